@@ -1,0 +1,212 @@
+Architecture
+============
+
+``csl_baseband`` is one synchronous block clocked at 384 MHz. Samples arrive
+at 38.4 Msps, one valid in every ten cycles, so sixteen samples make a block
+of 160 cycles. We organise all tracking work around that block: one correlator
+slice handles one channel's sixteen samples in one cycle, and the 96 channels
+take turns in fixed slots. Everything a channel needs between its slots lives
+in SRAM, so the logic per channel is a few words of memory and a few reset
+flops.
+
+.. code-block:: none
+
+   fe_i/fe_q/fe_valid                                    AXI4-Lite slave
+         |                                                      |
+    [csl_front] --block + strobe--> [csl_track] <--commands-- [csl_host]
+     conditioning      |             stage 1: context, setup,     |  ^
+     time base, PPS    |                      commits, lifecycle  |  |
+         |             |             NCO -> code generator ->     |  |
+      pps_out          |             correlator + integration     |  |
+                       |                 |            |           |  |
+                       |            dump queue   measurement -----+  |
+                       |                 |          buffer           |
+                       |                 +--------------------> ring writer
+                       |                                            |
+                                                           AXI4 master, irq
+
+Block schedule
+--------------
+
+The sample counter counts accepted samples from reset. Block ``k`` holds
+samples ``16k`` to ``16k+15``, and every NCO value, epoch, dump and measurement
+is defined against this count. The reference model therefore never needs the
+cycle timing, and the only cycle-exact rules are those in the interface
+specification's block schedule.
+
+When a block is complete the front end hands it to the tracking path, and the
+scheduler issues slots 0 to 95 on consecutive cycles. Channel ``c`` lives in
+bank ``c mod 2`` at address ``c / 2``. Each bank is a single-port SRAM, so
+bank 0 is read on even slot cycles and bank 1 on odd ones, and every slot is
+written back 31 cycles after its read, on the other parity. The same channel
+is read again at least 160 cycles later, after its writeback, so there is no
+read-after-write hazard and no bypass. The free bank cycles carry start images
+and the host's context snapshots.
+
+Slot pipeline
+-------------
+
+One slot carries one channel through these stages, one channel entering per
+cycle:
+
+#. Stage 1 reads the context and setup words and the lifecycle flops. It arms
+   a start at its named block, applies a pending commit in the block after an
+   interval boundary, merges a loop update due in this block, and executes a
+   pending abort.
+#. The NCO stage computes the sixteen carrier phases ``P + k F`` and code
+   positions exactly, finds the epoch sample, takes the measurement values at
+   the strobe sample, and produces the next block's NCO words.
+#. The code generator steps the two LFSRs (or reads the code SRAM), keeps a
+   window of finished pilot and data chips with multiplexing and secondary
+   codes applied, and produces the replica chip of each correlator for each
+   sample, with the BOC subcarrier.
+#. The correlator wipes off the carrier with the 32-phase table, correlates
+   very early, early, prompt, late and very late on the pilot and a prompt on
+   the data code, and splits the sums at the epoch sample. Each segment sum is
+   shifted by 0 to 2 bits with round half to even and added to its 24-bit
+   saturating accumulator. An interval that closes becomes a dump.
+#. The measurement buffer taps the slot after the NCO stage when the block
+   holds a strobe.
+#. Writeback stores the context and records the lifecycle changes that the
+   slot caused.
+
+All NCO and setup changes take effect at the first sample of a block, so the
+NCO stage never handles two increments in one block. A commit waiting for a
+boundary in block ``b`` is applied in the channel's slot of ``b + 1``. The
+samples of block ``b`` after the boundary belong to the new interval but still
+use the old words, and the model does the same.
+
+The pre-shift exists because the carrier table reaches ``|cos| + |sin| = 9``
+and a 2-bit sample reaches 3, so an unshifted sum grows by up to 27 a sample
+and would overflow 24 bits after about 8 ms. We shift by interval length
+(0 bits up to 7 ms, 1 bit to 14 ms, 2 bits to 20 ms). The rounding is half to
+even because plain rounding adds a mean of 1/8 count a segment at the 2-bit
+shift, which at 45 dB-Hz and 20 ms moves the carrier phase by about three
+degrees.
+
+Channel lifecycle
+-----------------
+
+A channel is stopped, armed, waiting for its epoch, running or stopping. The
+state and a 2-bit generation sit in reset flops, so nothing after a reset
+trusts RAM. A start writes the whole context in a free bank cycle and names a
+block ``B``. In block ``B`` the NCOs start from the staged words, and the
+channel waits without correlating until the prompt code crosses an epoch. At
+that sample the LFSRs load, and the first interval opens through the same
+split that closes intervals later, so no LFSR ever has to jump. Firmware and
+acquisition handover both start channels this way.
+
+The start also sends a start marker down the dump queue in channel order,
+carrying the generation and the NCO words. The loop units will initialise
+every piece of the channel's state from it before its first dump, and any loop
+update or status carrying an older generation is discarded.
+
+A stop ends the channel at its next interval boundary with a dump marked last.
+An abort stops it at its next slot without a dump, whatever its state, which
+is the way out of a start that can never fire.
+
+Dump path
+---------
+
+Dumps leave the pipeline in block order and, within a block, in channel order.
+They enter the dump queue, which holds two blocks' worth (192), because every
+channel can close an interval in the same block. Until the loop units exist,
+the host unit reads the queue directly, builds one 64-byte record per dump and
+writes it to the dump ring, with the loop fields at 0.
+
+The loop units will take each dump in order from the same queue, post their
+NCO update for block ``b + 128`` through the pending update file, and add the
+discriminator outputs, C/N0 and lock bits to the record.
+
+Host and rings
+--------------
+
+The AXI4-Lite slave holds global setup, the staging registers and commands,
+input-conditioning setup and statistics, the time base, the code-memory
+window and the ring setup. A command takes effect two cycles after its write
+is accepted, which gives the tracking path and the front end one fixed cycle
+in which to decide it.
+
+The AXI4 master writes 64-byte records as single bursts, with up to eight
+bursts outstanding and one ID, so responses return in order. A 96-record FIFO
+absorbs a whole block of dumps, so the tracking path never stalls. The write
+pointer moves only on OKAY responses, and a bus error freezes the ring at the
+failed record until firmware re-enables it.
+
+Time base and measurement
+-------------------------
+
+The PPS compare acts at the sample level in the front end. The strobe compare
+is latched once per block, just before the sweep, so a strobe is seen by every
+channel or by none, and a compare that names a block whose sweep has started
+is refused. The measurement taken at the strobe sample is exact: the NCO stage
+evaluates the phases at that sample from the block-start words, so a strobe on
+an epoch sample reports chip 0 and the new epoch count.
+
+Input conditioning
+------------------
+
+Each sample gets ten cycles. DC removal is a first-order tracker with a
+programmable shift, and requantization gives a sign and a magnitude bit, with
+the magnitude threshold servoed once per 1,024 samples toward a target
+occupancy. A channel in 1-bit mode uses the signs alone, with a sign-only
+carrier replica. The two adaptive notch filters and the pulse blanker will sit
+between DC removal and requantization, each notch with its own multiplier
+time-multiplexed over the ten cycles of a sample.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Form
+   * - Context (``csl_ctx_t``)
+     - Two banks of 48 words, single-port RAM macros
+   * - Setup (``csl_setup_t``)
+     - Two banks of 48 words, single-port RAM macros
+   * - Pending commit and update files
+     - Per channel, register files behind ``csl_rf_1r1w``
+   * - Lifecycle, generation, pending flags
+     - Reset flops
+   * - Code memory
+     - 4,096 words of 32 bits, single port, tracking before acquisition
+       before host
+   * - Dump queue
+     - 192 entries, 1R1W
+   * - Record FIFO
+     - 96 records
+   * - Measurement buffer
+     - 96 entries, one strobe
+
+Every RAM sits behind the wrappers in ``rtl/common``. Arrays of 4,096 bits or
+less are flops; larger ones map to the ASAP7 fakeram and fakeregfile macros.
+
+Planned units
+-------------
+
+The loop units, acquisition, notch filters and blanking are not built yet. The
+rules below are fixed now because the built units and the specification
+already depend on them.
+
+* A commit that writes the carrier frequency or code rate marks the channel,
+  and a loop update computed from a dump before that commit keeps its status
+  and alignment but drops the frequency it carries, so the host's value holds
+  from its own block.
+* Loop coefficients are double-buffered. Each applied commit builds the new
+  buffer as a full copy of the active one with the written fields replaced,
+  before the first dump with the new setup version is filtered, so a partial
+  commit never selects stale or unwritten coefficients.
+* In PCPC mode the thesis's beginning-phase offset (Digital Carrier and Code
+  Tracking for Global Navigation Satellite System, chapter on the PCPC
+  structure) is zero, because our carrier NCO is continuous and does not
+  restart at each interval. What remains is the FLL's own frequency step
+  inside an interval. The correction added back is the mean extra phase over
+  the interval, ``step x M^2 / (2N)`` for ``M`` samples after the step in an
+  interval of ``N`` samples, not the extra phase at the interval's end, which
+  would be about twice as large.
+* Acquisition of BOC(1,1) signals stores subcarrier half-chips as the code and
+  resamples to two samples per half-chip, so the main peak is searched at its
+  true delay rather than on a side peak. Hypothesis and rate are converted to
+  chips at handover.

@@ -1,0 +1,1033 @@
+Interface specification
+=======================
+
+``csl_baseband`` is one synchronous block with one clock and one active-low
+asynchronous reset. This document defines everything that can be seen at its
+ports: the port timing, the register map, the channel commands, the ring
+records and the outcome wherever two requests meet on one resource. The
+arithmetic behind every value is in :doc:`numerics`.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 384 MHz clock, every flop on the rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously inside
+   * - ``fe_valid``
+     - in
+     - 1
+     - One front-end sample in this cycle
+   * - ``fe_i``, ``fe_q``
+     - in
+     - 4 each
+     - Sample, two's complement
+   * - ``s_axil_aw*``
+     - in/out
+     - 
+     - AXI4-Lite write address: ``awvalid``, ``awready``, ``awaddr[15:0]``,
+       ``awprot[2:0]`` (ignored)
+   * - ``s_axil_w*``
+     - in/out
+     - 
+     - ``wvalid``, ``wready``, ``wdata[31:0]``, ``wstrb[3:0]``
+   * - ``s_axil_b*``
+     - in/out
+     - 
+     - ``bvalid``, ``bready``, ``bresp[1:0]``
+   * - ``s_axil_ar*``
+     - in/out
+     - 
+     - ``arvalid``, ``arready``, ``araddr[15:0]``, ``arprot[2:0]`` (ignored)
+   * - ``s_axil_r*``
+     - in/out
+     - 
+     - ``rvalid``, ``rready``, ``rdata[31:0]``, ``rresp[1:0]``
+   * - ``m_axi_aw*``
+     - out/in
+     - 
+     - AXI4 write address: ``awvalid``, ``awready``, ``awaddr[39:0]``,
+       ``awlen[7:0]``, ``awsize[2:0]``, ``awburst[1:0]``, ``awcache[3:0]``,
+       ``awprot[2:0]``
+   * - ``m_axi_w*``
+     - out/in
+     - 
+     - ``wvalid``, ``wready``, ``wdata[63:0]``, ``wstrb[7:0]``, ``wlast``
+   * - ``m_axi_b*``
+     - in/out
+     - 
+     - ``bvalid``, ``bready``, ``bresp[1:0]``
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt
+   * - ``pps_out``
+     - out
+     - 1
+     - Pulse per second from the sample counter
+
+The AXI4 master has a single ID, so it has no ID ports and its responses
+return in order. It has no read channels.
+
+Sample input
+~~~~~~~~~~~~
+
+A sample is accepted in a cycle where ``fe_valid`` is high, ``CONTROL.INPUT_EN``
+is set and at least ten cycles have passed since the previous accepted sample
+(the previous one was accepted in cycle ``t - 10`` or earlier). A valid that
+comes sooner is a protocol error: the sample is dropped, ``IC_PROTO_ERR``
+counts it and ``ERR_STATUS.INPUT_PROTOCOL`` is set. With ``INPUT_EN`` clear,
+``fe_valid`` is ignored altogether. Samples are counted from 0 after reset.
+
+Reset
+~~~~~
+
+``rst_n`` resets the whole block, its AXI4-Lite slave and its AXI4 master.
+AXI requires both ends of a link to reset together, so the system must reset
+the interconnect ports on both links with ``rst_n``. During reset and in the
+first cycle after it, ``awready``, ``wready``, ``arready``, ``bvalid`` and
+``rvalid`` of the slave and every ``valid`` of the master are low, and samples
+are ignored. An AXI4-Lite transaction presented in the second cycle after
+``rst_n`` rises is accepted normally.
+
+After reset every channel is stopped, both rings are disabled, the sample
+count is 0, every register holds its reset value, and nothing is assumed about
+RAM contents. A start writes the whole channel context, so no RAM content from
+before the reset can reach a ring.
+
+Block schedule
+--------------
+
+The cycle-exact rules below matter only to tests that place a command within
+a few cycles of a channel's slot. Everything else is defined by sample count.
+
+When the last sample of block ``k`` is accepted in cycle ``t``, the sweep of
+block ``k`` starts in cycle ``t + 40``. Channel ``c`` is read for that block
+in cycle ``t + 40 + c`` (its slot), and the pipeline writes its state back 31
+cycles later. These figures are ``CSL_SWEEP_DELAY`` and ``CSL_SLOT_LATENCY``
+in ``csl_pkg``. A stopped channel's slot reads and writes nothing.
+
+A write to the ``CMD`` register, or to a compare control register, is accepted
+in the cycle where both its address and data handshakes are complete (cycle
+``a``). The command takes effect in cycle ``a + 2``: its checks use the state
+of that cycle, and a slot read in cycle ``a + 2`` or earlier does not see it.
+
+Register map
+------------
+
+Registers are 32 bits wide at byte addresses. Every access must use all four
+byte strobes. The slave answers SLVERR, with no effect and read data 0, for:
+
+* an address that is not listed below, including reserved ranges;
+* a write with ``wstrb`` other than ``4'hF``;
+* a write to a read-only register;
+* a write to ``BASE_LO``, ``BASE_HI`` or ``SIZE_LOG2`` of a ring that is
+  enabled or still quiescing;
+* a write to ``CTX_SEL`` naming a channel above 95.
+
+The slave handles one transaction at a time. When a read and a write arrive in
+the same cycle the write is handled first. ``awprot`` and ``arprot`` are
+ignored.
+
+Access types: RW read-write, RO read-only, W1C write one to clear, WO
+write-only (reads return 0).
+
+Global
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x43534C42
+     - Block identifier
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Interface version 1.0
+   * - 0x0008
+     - ``CONFIG``
+     - RO
+     - 0x00000660
+     - [7:0] channels (96), [11:8] correlators (6)
+   * - 0x000C
+     - ``CONTROL``
+     - RW
+     - 0
+     - [0] ``INPUT_EN``
+   * - 0x0010
+     - ``TIME_LO``
+     - RO
+     - 0
+     - Samples accepted, bits 31:0. Reading it latches bits 63:32 into
+       ``TIME_HI``
+   * - 0x0014
+     - ``TIME_HI``
+     - RO
+     - 0
+     - Bits 63:32 latched by the last ``TIME_LO`` read
+   * - 0x0020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``DUMP_WATERMARK``, [1] ``DUMP_TIMEOUT``, [2] ``MEAS_DONE``,
+       [3] ``PPS``, [4] ``STROBE``, [8] ``ERROR`` (RO, the OR of
+       ``ERR_STATUS``)
+   * - 0x0024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bit positions. ``irq`` is high while any enabled status bit is set
+   * - 0x0028
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - [0] ``DUMP_AXI``, [1] ``MEAS_AXI``, [2] ``DUMP_DROP``,
+       [3] ``MEAS_DROP``, [4] ``INPUT_PROTOCOL``, [5] ``UPDATE_MISSED``,
+       [6] ``START_LATE``, [7] ``START_BUSY``, [8] ``COMPARE_REFUSED``,
+       [9] ``STROBE_REFUSED``, [10] ``CMD_REFUSED``
+   * - 0x002C
+     - ``REFUSE_COUNT``
+     - RO
+     - 0
+     - Refused commands and compares, wrapping
+
+``IRQ_STATUS`` bits 16 (acquisition) and 17 (loops) are reserved for the
+units that will set them.
+
+Time base
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0040
+     - ``PPS_CMP_LO``
+     - RW
+     - 0
+     - PPS sample count, bits 31:0
+   * - 0x0044
+     - ``PPS_CMP_HI``
+     - RW
+     - 0
+     - Bits 63:32
+   * - 0x0048
+     - ``PPS_PERIOD``
+     - RW
+     - 38400000
+     - Samples between pulses in periodic mode
+   * - 0x004C
+     - ``PPS_CTRL``
+     - RW
+     - 0
+     - [0] ``ARM`` (write 1 to arm, reads 1 while armed), [1] ``PERIODIC``
+   * - 0x0050
+     - ``PPS_WIDTH``
+     - RW
+     - 38400
+     - [23:0] pulse width in cycles, at least 1
+   * - 0x0060
+     - ``STB_CMP_LO``
+     - RW
+     - 0
+     - Strobe sample count, bits 31:0
+   * - 0x0064
+     - ``STB_CMP_HI``
+     - RW
+     - 0
+     - Bits 63:32
+   * - 0x0068
+     - ``STB_PERIOD``
+     - RW
+     - 38400
+     - Samples between strobes in periodic mode, at least 16
+   * - 0x006C
+     - ``STB_CTRL``
+     - RW
+     - 0
+     - [0] ``ARM``, [1] ``PERIODIC``, [2] ``ON_PPS``
+   * - 0x0070
+     - ``STB_COUNT``
+     - RO
+     - 0
+     - Strobes taken, wrapping. A strobe's index is the count before it
+   * - 0x0074
+     - ``STB_LAST_LO``
+     - RO
+     - 0
+     - Sample count of the last strobe taken, bits 31:0
+   * - 0x0078
+     - ``STB_LAST_HI``
+     - RO
+     - 0
+     - Bits 63:32
+
+``pps_out`` rises in the cycle after the PPS sample is accepted and stays high
+for ``PPS_WIDTH`` cycles. Writing ``PPS_CTRL`` with ``ARM`` set arms the
+compare, refused if the sample named by ``PPS_CMP`` has already been accepted
+in cycle ``a + 2``. A periodic PPS adds ``PPS_PERIOD`` to the compare at each
+pulse and stays armed. ``IRQ_STATUS.PPS`` is set at each pulse.
+
+Writing ``STB_CTRL`` with ``ARM`` set arms the strobe at sample ``STB_CMP``.
+It is refused if the sweep of the block holding that sample has started in
+cycle ``a + 2``, or if ``PERIODIC`` is set with ``STB_PERIOD`` below 16.
+Compares are latched at the start of each sweep, so a strobe reaches every
+channel or none. A periodic strobe adds ``STB_PERIOD`` after each strobe. With
+``ON_PPS`` set (and ``ARM`` set), a strobe is taken at every PPS sample. A
+refused arm leaves the compare disarmed, sets ``ERR_STATUS.COMPARE_REFUSED``
+and counts in ``REFUSE_COUNT``. Writing ``ARM`` as 0 disarms.
+
+A strobe whose block starts its sweep while the measurement buffer still holds
+the previous strobe is refused: it takes no index, sets
+``ERR_STATUS.STROBE_REFUSED`` and counts in ``REFUSE_COUNT``. A periodic
+strobe still moves on by its period. ``IRQ_STATUS.STROBE`` is set at every
+strobe taken.
+
+Input conditioning
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0100
+     - ``IC_CTRL``
+     - RW
+     - 0x00000A02
+     - [0] ``ONE_BIT``, [1] ``DC_EN``, [2] ``SERVO_EN``, [11:8] ``DC_SHIFT``
+   * - 0x0104
+     - ``IC_THRESH``
+     - RW
+     - 0x000000C0
+     - [11:0] threshold ``T``, the servo's current value when read
+   * - 0x0108
+     - ``IC_TARGET``
+     - RW
+     - 0x000002A4
+     - [11:0] target occupancy per window (676 of 2,048)
+   * - 0x010C
+     - ``IC_STEP``
+     - RW
+     - 0x00000004
+     - [7:0] servo step
+   * - 0x0110
+     - ``IC_OCC``
+     - RO
+     - 0
+     - [11:0] occupancy of the last window
+   * - 0x0114
+     - ``IC_DC_I``
+     - RO
+     - 0
+     - DC estimate of I, ``acc >>> 8`` sign-extended
+   * - 0x0118
+     - ``IC_DC_Q``
+     - RO
+     - 0
+     - DC estimate of Q
+   * - 0x011C
+     - ``IC_PROTO_ERR``
+     - RO
+     - 0
+     - Samples dropped for protocol errors, wrapping
+   * - 0x0140 + 4b
+     - ``IC_HIST_I[b]``
+     - RO
+     - 0
+     - [10:0] bin ``b`` (0 to 15) of I over the last window
+   * - 0x0180 + 4b
+     - ``IC_HIST_Q[b]``
+     - RO
+     - 0
+     - Bin ``b`` of Q
+
+Offsets 0x0120 to 0x013F are reserved for the notch filters and the blanker.
+
+Channel staging and commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The staging registers hold one channel image. A command copies it, or the
+part of it that a field mask names, to a channel. Staging registers keep their
+values after a command, so the firmware changes only what differs between
+channels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0200
+     - ``ST_CARR_PHASE``
+     - RW
+     - 0
+     - Carrier phase ``P`` at the start block
+   * - 0x0204
+     - ``ST_CARR_FREQ``
+     - RW
+     - 0
+     - Carrier frequency ``F``
+   * - 0x0208
+     - ``ST_CODE_RATE``
+     - RW
+     - 0
+     - Code rate ``R``, at most 0x60000000
+   * - 0x020C
+     - ``ST_CODE_FRAC``
+     - RW
+     - 0
+     - Chip fraction at the start block
+   * - 0x0210
+     - ``ST_CODE_CHIP``
+     - RW
+     - 0
+     - [19:0] chip index at the start block, below ``code_len``
+   * - 0x0214
+     - ``ST_CODE_LEN``
+     - RW
+     - 0
+     - [19:0] ``code_len``, at least 16
+   * - 0x0218
+     - ``ST_START_LO``
+     - RW
+     - 0
+     - Start block ``B``, bits 31:0
+   * - 0x021C
+     - ``ST_START_HI``
+     - RW
+     - 0
+     - [27:0] bits 59:32
+   * - 0x0220
+     - ``ST_GEN_CTRL``
+     - RW
+     - 0
+     - [0] ``pilot_mem``, [1] ``data_mem``, [2] ``mux``, [6:4] ``boc_log2``
+   * - 0x0224
+     - ``ST_MEM_BASE``
+     - RW
+     - 0
+     - [11:0] ``mem_base_pilot``, [27:16] ``mem_base_data``
+   * - 0x0230 + 0x20g
+     - ``ST_LFSR_TAPS[g]``
+     - RW
+     - 0
+     - [26:0] ``taps`` of LFSR ``g`` (0 or 1)
+   * - 0x0234 + 0x20g
+     - ``ST_LFSR_INIT[g]``
+     - RW
+     - 0
+     - [26:0] ``init``
+   * - 0x0238 + 0x20g
+     - ``ST_LFSR_MASK_P[g]``
+     - RW
+     - 0
+     - [26:0] ``mask_pilot``
+   * - 0x023C + 0x20g
+     - ``ST_LFSR_MASK_D[g]``
+     - RW
+     - 0
+     - [26:0] ``mask_data``
+   * - 0x0240 + 0x20g
+     - ``ST_LFSR_SHORT[g]``
+     - RW
+     - 0
+     - [19:0] ``short_len``, 0 for none
+   * - 0x0244 + 0x20g
+     - ``ST_LFSR_MODE[g]``
+     - RW
+     - 0
+     - [4:0] ``stages``, [8] ``galois``, [9] ``epoch_reset``
+   * - 0x0270
+     - ``ST_SEC_CTRL``
+     - RW
+     - 0
+     - [7:0] pilot ``len``, [14:8] pilot ``init``, [23:16] data ``len``,
+       [30:24] data ``init``
+   * - 0x0280 + 4w
+     - ``ST_SEC_PILOT[w]``
+     - RW
+     - 0
+     - Pilot secondary code bits ``32w`` to ``32w + 31`` (w = 0 to 3)
+   * - 0x0290 + 4w
+     - ``ST_SEC_DATA[w]``
+     - RW
+     - 0
+     - Data secondary code bits
+   * - 0x02A0
+     - ``ST_CORR``
+     - RW
+     - 0x00000808
+     - [4:0] ``offset_early`` (d1), [12:8] ``offset_very_early`` (d2)
+   * - 0x02A4
+     - ``ST_INTERVAL``
+     - RW
+     - 0x00000001
+     - [4:0] ``interval_epochs``, [9:8] ``align``, [13:12] ``sum_shift``,
+       [16] ``one_bit``
+   * - 0x02A8
+     - ``ST_MASK``
+     - RW
+     - 0
+     - Fields of a commit: [0] carrier frequency, [1] code rate,
+       [2] ``ST_CORR``, [3] ``ST_INTERVAL`` bits 13:0, [4] ``one_bit``
+   * - 0x02B0
+     - ``CMD``
+     - RW
+     - 0
+     - Write: [6:0] channel, [10:8] operation (0 commit, 1 start, 2 stop,
+       3 abort). Read: [2:0] result of the last command, [14:8] its channel
+
+Offsets 0x02C0 to 0x02FF are reserved for the loop coefficients.
+
+Channel status and context read-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0400 + 4c
+     - ``CH_STATUS[c]``
+     - RO
+     - 0
+     - [2:0] state, [5:4] generation, [8] commit pending, [9] abort pending,
+       [10] setup version, [14:12] result of the last command to the channel
+   * - 0x0600
+     - ``CTX_SEL``
+     - WO
+     - 
+     - [6:0] channel to snapshot. The write response waits for the snapshot
+   * - 0x0604
+     - ``CTX_CARR_PHASE``
+     - RO
+     - 0
+     - Snapshot: carrier phase ``P``
+   * - 0x0608
+     - ``CTX_CARR_FREQ``
+     - RO
+     - 0
+     - ``F``
+   * - 0x060C
+     - ``CTX_CYCLES_LO``
+     - RO
+     - 0
+     - ``C`` bits 31:0
+   * - 0x0610
+     - ``CTX_CYCLES_HI``
+     - RO
+     - 0
+     - [7:0] ``C`` bits 39:32
+   * - 0x0614
+     - ``CTX_CODE_FRAC``
+     - RO
+     - 0
+     - Chip fraction
+   * - 0x0618
+     - ``CTX_CODE_CHIP``
+     - RO
+     - 0
+     - [19:0] chip index
+   * - 0x061C
+     - ``CTX_CODE_RATE``
+     - RO
+     - 0
+     - ``R``
+   * - 0x0620
+     - ``CTX_EPOCH``
+     - RO
+     - 0
+     - Epoch count
+
+The snapshot is taken from the context RAM in a cycle that no slot uses. It
+holds the channel's values at the first sample of the next block that the
+channel has not yet swept. It is meant for firmware and debug; with the input
+paused it is exact. A stopped channel reads as it was left.
+
+Rings
+~~~~~
+
+The dump ring has its registers at 0x0700 and the measurement ring at 0x0740.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - ``BASE_LO``
+     - RW
+     - 0
+     - Ring base address bits 31:12; bits 11:0 read 0 and are ignored
+   * - +0x04
+     - ``BASE_HI``
+     - RW
+     - 0
+     - [7:0] address bits 39:32
+   * - +0x08
+     - ``SIZE_LOG2``
+     - RW
+     - 6
+     - [4:0] ring size as log2 of records, 6 to 16 (values outside are
+       taken as the nearest limit)
+   * - +0x0C
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``; read only: [1] ``BUSY`` (quiescing), [2] ``ERROR``
+   * - +0x10
+     - ``RD_PTR``
+     - RW
+     - 0
+     - [16:0] software read pointer
+   * - +0x14
+     - ``WR_PTR``
+     - RO
+     - 0
+     - [16:0] hardware write pointer
+   * - +0x18
+     - ``DROP_COUNT``
+     - RO
+     - 0
+     - Records dropped, wrapping
+   * - +0x1C
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - Address of the burst that failed, bits 31:0
+   * - +0x20
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - [7:0] bits 39:32
+   * - +0x24
+     - ``WATERMARK``
+     - RW
+     - 0
+     - [16:0] records (dump ring only; 0 disables)
+   * - +0x28
+     - ``TIMEOUT``
+     - RW
+     - 0
+     - [23:0] blocks (dump ring only; 0 disables)
+   * - +0x2C
+     - ``SEQ``
+     - RO
+     - 0
+     - Sequence number that the next record will take
+
+Code memory
+~~~~~~~~~~~
+
+Offsets 0x4000 to 0x7FFC map the 4,096 words of the code SRAM, word ``w`` at
+``0x4000 + 4w``. Tracking reads have priority over acquisition fills, and
+those over the host, so a host access can wait behind a fill for up to eight
+blocks and its response waits with it. A word that a running channel reads
+must not be written.
+
+Offsets 0x0800 to 0x08FF are reserved for the acquisition job queue.
+
+Channel lifecycle
+-----------------
+
+Each channel is in one of five states, kept in reset flops together with a
+2-bit generation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Meaning
+   * - stopped
+     - 0
+     - No slot activity, no records
+   * - armed
+     - 1
+     - Started for a future block ``B``
+   * - waiting for epoch
+     - 2
+     - NCOs run from block ``B``, no correlation until the next epoch
+   * - running
+     - 3
+     - Correlating and dumping
+   * - stopping
+     - 4
+     - Running until its next interval boundary
+
+Commands
+~~~~~~~~
+
+A write of ``CMD`` issues one command for one channel. Its outcome is decided
+in cycle ``a + 2`` and written to ``CMD`` (read) and to the channel's
+``CH_STATUS``. The write response follows the decision (for a start, after the
+image is stored), so firmware can read the result right after the response.
+Every refusal counts in ``REFUSE_COUNT`` and sets an ``ERR_STATUS`` bit: a
+late start sets ``START_LATE``, a busy start ``START_BUSY``, and the others
+``CMD_REFUSED``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Operation
+     - Accepted when
+     - Refusal (result code)
+   * - any
+     - channel below 96
+     - ``BAD_CHANNEL`` (1)
+   * - start
+     - stopped, no abort pending, every field legal, and the sweep of ``B``
+       has not started
+     - ``BUSY`` (2) if not stopped or abort pending, else ``BAD_FIELD`` (5),
+       else ``LATE`` (3)
+   * - commit
+     - armed, waiting or running, and the named fields legal
+     - ``NOT_RUNNING`` (4), ``BAD_FIELD`` (5)
+   * - stop
+     - running
+     - ``NOT_RUNNING`` (4)
+   * - abort
+     - not stopped
+     - ``STOPPED`` (6)
+
+Field limits: ``code_rate`` at most 0x60000000, ``code_len`` at least 16,
+``code_chip`` below ``code_len``, ``interval_epochs`` 1 to 20, ``sum_shift``
+at most 2, ``align`` at most 2, both offsets 1 to 16, ``boc_log2`` at most 4,
+each secondary ``len`` at most 128 with ``init`` below it (or both 0), and
+``stages`` 1 to 27 for an LFSR with a non-zero mask. A start checks every
+field; a commit checks the fields it names.
+
+Start
+~~~~~
+
+An accepted start writes the whole staged image (NCO words, code position,
+start block and every setup field) into the channel, increments its
+generation, clears its setup version, carrier cycle count and pending commit,
+and arms it. The field mask is ignored. In the channel's slot of block ``B``
+the channel enters waiting for epoch with the staged values as its values at
+sample ``16B``, and a start marker enters the dump queue in channel order. The
+start marker carries the generation and the NCO words, so every later stage
+can reset its state for the channel before the first dump.
+
+The channel then runs its NCOs without correlating. Its arm epoch is the first
+epoch at or after sample ``16B``, where an epoch on sample ``16B`` itself
+needs ``code_chip = 0`` and ``code_frac < code_rate`` (the position crossed
+chip 0 since the previous sample at the staged rate). At the arm epoch both
+LFSRs load, the secondary code indices start at their ``init`` values, the
+epoch count is 0, the first interval opens at the epoch sample, and the
+channel is running. A start with ``code_rate = 0`` never reaches an epoch and
+stays waiting until it is aborted.
+
+A start is refused as late if the sweep of block ``B`` started in cycle
+``a + 2`` or earlier.
+
+Commit
+~~~~~~
+
+A commit merges the fields named by ``ST_MASK`` into the channel's pending
+entry, replacing earlier pending values of the same fields. The pending entry
+is applied in the channel's slot of the block after the block that held an
+interval boundary (a closing epoch, or the arm epoch), and takes effect from
+the first sample of that block. The apply reads and clears the entry in one
+cycle. A commit that takes effect in the cycle of that read or later stays
+pending for the next boundary, so a commit is never lost and never applied
+twice. The samples of the boundary block after the boundary belong to the new
+interval but use the old values.
+
+Every applied commit flips the channel's setup version. A dump carries the
+setup version under which its interval closed, and the first dump after an
+applied commit that wrote the carrier frequency or the code rate carries the
+``FREQ_COMMIT`` flag.
+
+Stop and abort
+~~~~~~~~~~~~~~
+
+An accepted stop sets the channel to stopping. Its next closing epoch produces
+a dump marked ``LAST``, and the channel is stopped from that slot on. Firmware
+stops a channel, waits for the stopped state, then starts it again.
+
+An accepted abort sets the channel's abort pending flag. In the channel's next
+slot read after cycle ``a + 2`` the channel is stopped: its open interval is
+discarded without a dump, and its pending commit and pending update are
+cleared. A slot already in the pipeline when the abort is accepted finishes as
+it would have, including its dump. Abort is the way out of a start naming a
+far-off block, a start with rate 0, or a running channel given rate 0.
+
+Pending loop updates
+~~~~~~~~~~~~~~~~~~~~
+
+A loop update computed from a dump in block ``b`` takes effect at the first
+sample of block ``b + 128``. It carries the generation and setup version of
+its dump and is discarded when the generation differs from the channel's. If
+its setup version differs from the channel's, a commit was applied after its
+dump: its carrier frequency and cycle step are dropped if that commit wrote
+the carrier frequency, and its code rate is dropped if that commit wrote the
+code rate, so a host frequency write holds from its own block. An update still
+pending after its target block has passed is discarded and sets
+``ERR_STATUS.UPDATE_MISSED``. Nothing posts updates until the loop units exist.
+
+Meeting points
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - Commit and apply of one channel in one cycle
+     - The apply sees the entry as it was before the commit, and the commit
+       waits for the next boundary
+   * - Two commits to one channel before its apply
+     - Merged field by field, the later value wins
+   * - Start and the sweep of ``B``
+     - Refused as late if the sweep of ``B`` started in cycle ``a + 2`` or
+       earlier
+   * - Stop and the channel's own boundary slot
+     - A stop decided before the slot read marks that boundary's dump last;
+       otherwise the next one
+   * - Abort and a slot in the pipeline
+     - The slot finishes; the abort acts at the next slot read
+   * - Compare arm and the sweep of its block
+     - Refused if the sweep started in cycle ``a + 2`` or earlier
+   * - Host write and servo step on ``IC_THRESH``
+     - The host write wins
+   * - Code SRAM: tracking, acquisition fill, host
+     - Fixed priority in that order; the host response waits
+   * - Context snapshot and slots
+     - The snapshot uses a free cycle of the channel's bank
+   * - ``RD_PTR`` write and a record completing
+     - Both take effect; fill and watermark use the new values together
+   * - Read and write on AXI4-Lite in one cycle
+     - The write is handled first
+   * - Dump and measurement records on the master
+     - The order between the two rings is free; each ring is written in
+       sequence order
+
+Records
+-------
+
+Both rings hold 64-byte records written as one burst each: ``awlen`` 7,
+``awsize`` 3, ``awburst`` INCR, ``awcache`` 0b0011, ``awprot`` 0, ``wstrb``
+0xFF. A record is eight little-endian 64-bit words (word ``w`` at byte
+``8w``). Reserved bits are 0.
+
+Dump record
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - ``TYPE``
+     - 0x01
+   * - 1
+     - ``CHANNEL``
+     - [6:0] channel
+   * - 2
+     - ``FLAGS``
+     - [1:0] generation, [2] setup version, [3] ``LAST``, [4] ``SAT``
+       (accumulator saturated), [5] ``FREQ_COMMIT``, [6] ``FIRST`` (first
+       interval after a start)
+   * - 3
+     - 
+     - reserved
+   * - 4 to 7
+     - ``SEQ``
+     - Dump ring sequence number
+   * - 8 to 15
+     - ``BOUNDARY``
+     - Sample count of the closing epoch
+   * - 16 to 51
+     - ``SUMS``
+     - Twelve 24-bit two's complement sums, three bytes each, little-endian,
+       in the order VE I, VE Q, E I, E Q, P I, P Q, L I, L Q, VL I, VL Q,
+       DP I, DP Q
+   * - 52 to 55
+     - ``START_PHASE``
+     - Carrier phase at the interval's first sample
+   * - 56 to 57
+     - ``PHASE_ERR``
+     - Carrier discriminator output (0 until the loop units exist)
+   * - 58 to 59
+     - ``CODE_ERR``
+     - Code discriminator output (0)
+   * - 60 to 61
+     - ``CN0``
+     - C/N0 (0)
+   * - 62 to 63
+     - ``LOCK``
+     - Lock and slip flags (0)
+
+Start markers travel with the dumps but make no record.
+
+Measurement record
+~~~~~~~~~~~~~~~~~~
+
+A strobe produces one record for each of the 96 channels, in channel order.
+A stopped or armed channel's record has only its header and strobe fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - ``TYPE``
+     - 0x02
+   * - 1
+     - ``CHANNEL``
+     - [6:0] channel
+   * - 2
+     - ``FLAGS``
+     - [1:0] generation, [4:2] state
+   * - 3
+     - 
+     - reserved
+   * - 4 to 7
+     - ``SEQ``
+     - Measurement ring sequence number
+   * - 8 to 15
+     - ``STROBE``
+     - Sample count of the strobe
+   * - 16 to 19
+     - ``CODE_FRAC``
+     - Chip fraction at the strobe sample
+   * - 20 to 23
+     - ``CODE_CHIP``
+     - [19:0] chip index
+   * - 24 to 27
+     - ``EPOCH``
+     - Epoch count
+   * - 28 to 31
+     - ``CODE_RATE``
+     - ``R``
+   * - 32 to 35
+     - ``CARR_PHASE``
+     - ``p_k``
+   * - 36 to 39
+     - ``CARR_FREQ``
+     - ``F``
+   * - 40 to 44
+     - ``CARR_CYCLES``
+     - ``c_k``, 40 bits
+   * - 45 to 47
+     - 
+     - reserved
+   * - 48 to 49
+     - ``CN0``
+     - C/N0 (0 until the loop units exist)
+   * - 50 to 51
+     - ``STATUS``
+     - Lock and slip flags (0)
+   * - 52 to 55
+     - ``RESIDUAL``
+     - PCPC residual phase (0)
+   * - 56 to 59
+     - ``STROBE_INDEX``
+     - The strobe's index
+   * - 60 to 63
+     - 
+     - reserved
+
+Ring operation
+~~~~~~~~~~~~~~
+
+A ring of ``2^SIZE_LOG2`` records starts at ``BASE``, which must be aligned
+to the ring's size (and so to 4 KB). Pointers count records modulo
+``2^(SIZE_LOG2 + 1)``, and record ``p`` goes to ``BASE + 64 (p mod
+2^SIZE_LOG2)``, so no burst crosses 4 KB. The ring holds
+``WR_PTR - RD_PTR`` unread records and is full at ``2^SIZE_LOG2``. The write
+pointer moves only when a burst's response returns OKAY, in order.
+
+Enabling a disabled ring clears both pointers and ``SEQ``. Every record takes
+the next sequence number when it enters the ring's queue, or when it is
+dropped, so gaps in ``SEQ`` show drops. The master has at most eight bursts
+outstanding across both rings. W beats follow AW order, and a burst's first
+W beat is never presented before its AW.
+
+Dump records wait in a 96-record FIFO while the ring is full or the bus is
+slow. A dump that finds the FIFO full is dropped, counted in ``DROP_COUNT``
+and flagged in ``ERR_STATUS.DUMP_DROP``. No dump is lost while the ring has
+space, every write response returns within 12,000 cycles of its burst's last
+W beat, AW and W handshakes complete within 16 cycles, and at most 96 dump
+records and one strobe arrive in any 384,000 cycles.
+
+A strobe's 96 measurement records wait in the measurement buffer until they
+are written. The buffer is free again when the last of them has its OKAY
+response, which sets ``IRQ_STATUS.MEAS_DONE``. With the measurement ring
+disabled the records are dropped, counted and flagged in ``MEAS_DROP``, and
+the buffer frees at once.
+
+``IRQ_STATUS.DUMP_WATERMARK`` is set when the write pointer moves and the
+ring then holds ``WATERMARK`` records or more. ``DUMP_TIMEOUT`` is set when
+the ring has held unread records for ``TIMEOUT`` consecutive block sweeps with
+neither pointer moving.
+
+Bus errors
+~~~~~~~~~~
+
+On the first SLVERR or DECERR response of a ring, the ring's write pointer
+stays at the failed record, ``ERROR`` is set, the failing burst's address is
+latched in ``ERR_ADDR``, and ``ERR_STATUS.DUMP_AXI`` or ``MEAS_AXI`` is set.
+The ring issues no new AW. Its outstanding bursts complete their W beats and
+their responses are absorbed. The failed record, the records in flight after
+it, those waiting in its queue and those arriving while ``ERROR`` is set are
+all dropped and counted. Writing ``CTRL`` with ``ENABLE`` set clears
+``ERROR`` once the outstanding responses have returned, and the ring issues
+again from ``WR_PTR``.
+
+Writing ``ENABLE`` as 0 starts a quiesce: the ring accepts no new records
+(they are dropped and counted), sends the W beats of every accepted AW, waits
+for every response, then clears its queue and pointers. ``BUSY`` reads 1
+until then.

@@ -1,0 +1,386 @@
+Fixed-point definitions
+=======================
+
+Everything here is defined against the sample count, never against clock
+cycles, so the reference model can match the RTL bit for bit without knowing
+the pipeline. Sample ``n`` is the ``n``-th sample accepted at the input port
+after reset (the first is sample 0). Block ``k`` holds samples ``16k`` to
+``16k+15``, and sample ``n`` is at index ``n mod 16`` of its block.
+
+All arithmetic below is exact integer arithmetic. ``>>>`` is an arithmetic
+right shift (floor division by a power of two), ``mod`` gives a result in
+``[0, m)``, and widths wrap modulo their size only where this page says so.
+
+Input conditioning
+------------------
+
+The input values ``x`` are the 4-bit two's complement ``fe_i`` and ``fe_q``
+(-8 to 7). I and Q are conditioned by identical, independent paths.
+
+DC removal
+~~~~~~~~~~
+
+Each path keeps a signed 24-bit accumulator ``acc`` (units of 2^-16 input
+LSB), reset to 0. For every accepted sample:
+
+.. code-block:: none
+
+   d     = acc >>> 8                          (DC estimate, 2^-8 LSB)
+   y     = 256*x - d                          (conditioned value, 2^-8 LSB)
+   acc  <= acc + ((65536*x - acc) >>> DC_SHIFT)
+
+With ``DC_EN`` clear, ``acc`` is held at 0 and ``y = 256*x``. Clearing
+``DC_EN`` clears ``acc`` from the next sample. ``y`` always fits 14 bits
+(its magnitude never exceeds 3,840).
+
+The two notch filters and the pulse blanker sit between DC removal and
+requantization. They are not built yet: ``y`` passes through unchanged and
+every blank bit is 0.
+
+Requantization
+~~~~~~~~~~~~~~
+
+Each conditioned value becomes a sign bit and a magnitude bit:
+
+.. code-block:: none
+
+   s = 1 if y < 0, else 0
+   m = 1 if |y| >= T and ONE_BIT is clear, else 0
+
+``T`` is the 12-bit threshold (units of 2^-8 LSB). As a number the sample is
+``v = (s ? -1 : +1) * (m ? 3 : 1)`` for a channel in 2-bit mode, and
+``v = (s ? -1 : +1)`` for a channel in 1-bit mode.
+
+Threshold servo
+~~~~~~~~~~~~~~~
+
+Servo windows are the 1,024-sample spans starting at multiples of 1,024.
+Over each window the occupancy ``occ`` counts the magnitude bits that are set,
+on I and Q together (0 to 2,048). After the last sample of the window, if
+``SERVO_EN`` is set and ``ONE_BIT`` is clear:
+
+.. code-block:: none
+
+   occ > TARGET:  T <= min(T + STEP, 4095)
+   occ < TARGET:  T <= max(T - STEP, 0)
+
+The new threshold applies from the first sample of the next window. At the
+same point ``IC_OCC`` takes ``occ``, and the two 16-bin histograms take the
+counts of the window's raw 4-bit codes (bin ``b`` counts samples whose
+``fe_i`` or ``fe_q`` bit pattern equals ``b``, so bins 8 to 15 hold -8 to -1).
+A host write of ``IC_THRESH`` sets ``T`` for the next sample accepted after
+the write and wins over a servo step in the same cycle.
+
+Carrier NCO
+-----------
+
+The carrier NCO keeps a 32-bit phase ``P`` (units of 2^-32 cycle), a 32-bit
+two's complement frequency ``F`` (2^-32 cycle per sample, about 8.94 mHz) and
+a 40-bit cycle count ``C``. Together ``C`` and ``P`` form one 72-bit phase
+``PHI = C * 2^32 + P``. For the sample at index ``k`` of a block whose
+first-sample values are ``P``, ``C`` and ``F``:
+
+.. code-block:: none
+
+   PHI_k = PHI + k * F          (F sign-extended; k = 0 to 15)
+   p_k   = PHI_k mod 2^32       (the sample's phase)
+   c_k   = PHI_k >> 32          (the sample's cycle count, mod 2^40)
+
+The next block starts from ``PHI_16``. ``C`` therefore moves by the carries
+and borrows out of bit 31 and wraps modulo 2^40. A change of ``F`` by the host
+or the loops takes effect at the first sample of a block, so ``F`` is constant
+within a block.
+
+Carrier replica
+~~~~~~~~~~~~~~~
+
+The replica index is the top five bits of ``p_k``, ``i = p_k >> 27``. The
+table holds ``round(7 cos(2 pi (i + 0.5) / 32))`` and
+``round(7 sin(2 pi (i + 0.5) / 32))``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - cos
+     - 7
+     - 7
+     - 6
+     - 5
+     - 4
+     - 3
+     - 2
+     - 1
+   * - sin
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 7
+
+The other quadrants follow by symmetry: ``cos(i + 8) = -sin(i)`` and
+``sin(i + 8) = cos(i)``. Neither value is ever 0, and ``|cos| + |sin|`` is
+at most 9. In 1-bit mode the replica is the sign of each value (+1 or -1).
+
+Wipe-off
+~~~~~~~~
+
+With the sample ``v_i + j v_q`` and the replica ``c + j s``, the wiped sample
+is the product with the conjugate replica:
+
+.. code-block:: none
+
+   w_i = v_i * c + v_q * s
+   w_q = v_q * c - v_i * s
+
+A positive ``F`` therefore tracks a signal whose phase advances, and the
+accumulated carrier phase of a locked channel rises with positive Doppler.
+
+Code NCO
+--------
+
+The code NCO keeps a chip index ``chip`` in ``[0, L)``, a 32-bit chip
+fraction ``frac`` and a 32-bit unsigned rate ``R`` (2^-32 chip per sample),
+where ``L`` is the setup's code length (16 to 2^20 - 1 chips). ``R`` must not
+exceed ``0x6000_0000`` (0.375 chip per sample, six chips per block). Within a
+block whose first-sample values are ``chip``, ``frac`` and ``R``, the prompt
+position of sample ``k`` is the integer
+
+.. code-block:: none
+
+   a_k = chip * 2^32 + frac + k * R         (k = 0 to 16)
+
+``a_16`` starts the next block: if ``a_16 >= L * 2^32`` then ``L * 2^32`` is
+subtracted, and the next ``chip`` and ``frac`` are the upper and lower parts.
+
+Epochs
+~~~~~~
+
+A prompt code epoch falls on sample ``k`` when the prompt position crosses a
+multiple of ``L`` between sample ``k - 1`` and sample ``k``. Inside a block
+that is ``a_(k-1) < L * 2^32 <= a_k`` for ``k`` from 1 to 15. The crossing
+between sample 15 of one block and sample 0 of the next
+(``a_15 < L * 2^32 <= a_16``) is an epoch on sample 0 of the next block. The
+context carries this as a flag, so a change of ``R`` at the block boundary
+cannot lose it. At most one epoch falls in a block.
+
+At an epoch sample the chip index is 0 and the epoch count is the new one. The
+prompt chip index of sample ``k`` is ``(a_k >> 32)``, less ``L`` if it is
+``L`` or more.
+
+Correlator positions
+~~~~~~~~~~~~~~~~~~~~
+
+Correlator offsets are multiples of 1/32 chip. With ``d1`` the setup's
+``offset_early`` and ``d2`` its ``offset_very_early`` (each 1 to 16), the
+offsets are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Correlator
+     - Offset (1/32 chip)
+     - Code
+   * - very early (VE)
+     - ``+d2``
+     - pilot
+   * - early (E)
+     - ``+d1``
+     - pilot
+   * - prompt (P)
+     - 0
+     - pilot
+   * - late (L)
+     - ``-d1``
+     - pilot
+   * - very late (VL)
+     - ``-d2``
+     - pilot
+   * - data prompt (DP)
+     - 0
+     - data
+
+An early replica leads the prompt. Correlator ``o`` at sample ``k`` uses the
+position ``a_k + o * 2^27``. Its chip is the code stream's chip at
+``floor((a_k + o * 2^27) / 2^32)`` counted from the epoch of the block's
+first sample, so a position past ``L - 1`` reads the next epoch's first chips,
+and a negative one the previous epoch's last chips. The early-late spacing is
+``2 d1 / 32`` chip and the very-early-very-late spacing ``2 d2 / 32`` chip,
+from 1/16 to 1 chip each.
+
+BOC subcarrier
+~~~~~~~~~~~~~~
+
+With ``boc_log2 = b`` from 1 to 4 the replica is multiplied by a square-wave
+subcarrier with ``2^b`` half periods per chip. Its sign at position ``x`` is
+-1 when bit ``32 - b`` of ``x mod 2^32`` is set and +1 otherwise, evaluated at
+each correlator's own position. BOC(1,1) is ``b = 1``: +1 over the first half
+of each chip and -1 over the second. With ``b = 0`` there is no subcarrier.
+
+Code stream
+-----------
+
+Each channel has two code streams, pilot and data. A stream value is -1, 0 or
++1. Chips are numbered ``m = e * L + i`` from the arm epoch (``m = 0``, see
+the channel lifecycle in the interface specification), where ``e`` counts
+epochs since the arm epoch and ``i`` is the chip index within the epoch. Every
+chip before the arm epoch (``m < 0``) is 0 in both streams.
+
+Multiplexing
+~~~~~~~~~~~~
+
+With ``mux`` clear both streams have a chip at every ``m``. With ``mux`` set,
+even chip indices ``i`` belong to the data stream and odd ones to the pilot
+stream, and each stream is 0 on the other's chips (L2C: CM on even chips as
+data, CL on odd chips as pilot). Each generator below counts only its own
+chips: its chip number within the epoch is ``i`` without multiplexing and
+``i >> 1`` with it.
+
+LFSR generators
+~~~~~~~~~~~~~~~
+
+Two LFSRs, 0 and 1, each have ``stages`` (``n``, 1 to 27), ``taps``,
+``init``, ``short_len``, ``galois``, ``epoch_reset``, ``mask_pilot`` and
+``mask_data``. Only the low ``n`` bits of the state, taps and masks are used.
+The state ``S`` at a generator chip gives that chip's outputs, and then steps:
+
+.. code-block:: none
+
+   out_pilot = parity(S & mask_pilot)
+   out_data  = parity(S & mask_data)
+
+   Fibonacci (galois = 0):  S' = (S >> 1) | (parity(S & taps) << (n - 1))
+   Galois    (galois = 1):  S' = (S >> 1) ^ (S[0] ? taps : 0)
+
+A count of steps since the last load runs beside the state. When the count
+reaches ``short_len`` (if it is non-zero), the state is reloaded with ``init``
+instead of stepping, and the count restarts at 0. Both LFSRs are loaded with
+``init`` at the arm epoch, and an LFSR with ``epoch_reset`` set is also loaded
+at the first of its own chips in every later epoch. Without multiplexing both
+LFSRs step once per chip. With multiplexing LFSR 0 steps on odd chips (pilot)
+and LFSR 1 on even chips (data).
+
+The primary bits are ``out_pilot(LFSR 0) ^ out_pilot(LFSR 1)`` for the pilot
+stream and ``out_data(LFSR 0) ^ out_data(LFSR 1)`` for the data stream. A mask
+of zero drops an LFSR from a stream. GPS C/A uses LFSR 0 as G1 and LFSR 1 as
+G2 with the PRN's two phase-select stages as its mask. L5 uses XA (short cycle
+8,190) and XB, with the Q5 mask chosen to give XB's Q5 initial state as a
+delay of its I5 sequence. L2C uses multiplexing, with CL in LFSR 0 and CM in
+LFSR 1.
+
+Memory codes
+~~~~~~~~~~~~
+
+A stream with ``pilot_mem`` or ``data_mem`` set takes its primary bit from the
+code SRAM (4,096 words of 32 bits), and its LFSR bits are ignored. For
+generator chip number ``g`` within the epoch:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Streams from memory
+     - Word
+     - Bit
+   * - pilot only
+     - ``mem_base_pilot + (g >> 5)``
+     - ``g mod 32``
+   * - data only
+     - ``mem_base_data + (g >> 5)``
+     - ``g mod 32``
+   * - both
+     - ``mem_base_pilot + (g >> 4)``
+     - pilot ``g mod 16``, data ``16 + (g mod 16)``
+
+Word addresses wrap modulo 4,096. The firmware must not change words that a
+running channel reads.
+
+Secondary codes
+~~~~~~~~~~~~~~~
+
+Each stream has a secondary code of ``len`` bits (0 to 128, 0 for none) and a
+start index ``init`` below ``len``. In epoch ``e`` the secondary bit is bit
+``(e + init) mod len`` of the code, or 0 without a secondary code.
+
+Chip values
+~~~~~~~~~~~
+
+A chip of a stream is ``+1`` for bit 0 and ``-1`` for bit 1, where the bit is
+the primary bit XOR the secondary bit, and 0 on the other stream's chips under
+multiplexing. The replica of each correlator is this chip times the BOC sign
+at the correlator's position.
+
+Correlation
+-----------
+
+For each correlator and sample the contribution is ``w_i * r`` and
+``w_q * r`` with ``r`` the replica value, or 0 when the sample's blank bit is
+set. An interval is a run of samples between two interval boundaries. The
+part of an interval that lies in one block is a segment, and a block holds at
+most two segments of one channel, split at the epoch sample ``j``: samples 0
+to ``j - 1`` close the old interval and ``j`` to 15 open the new one.
+
+Each segment's sum ``q`` of contributions (for each of the twelve I and Q
+sums) is shifted right by the setup's ``sum_shift`` (0, 1 or 2) with rounding
+half to even:
+
+.. code-block:: none
+
+   t = q >>> s
+   r = q - (t << s)
+   h = 1 << (s - 1)                          (for s > 0)
+   result = t + 1 if r > h, or if r == h and t is odd; else t
+
+Plain rounding half up would add a mean of +1/8 count per segment at
+``s = 2``, which biases the carrier phase of long integrations by degrees.
+The firmware sets ``sum_shift`` to 0 for intervals up to 7 ms, 1 up to 14 ms
+and 2 up to 20 ms, so a clean full-scale signal fits the accumulators.
+
+Each shifted segment sum is added to its 24-bit accumulator, which saturates
+at -2^23 and 2^23 - 1. Any saturation sets the interval's saturation flag. A
+new interval starts from its first segment's shifted sums.
+
+The segment of a block after the boundary uses the setup and NCO words of that
+block, even where a commit applied at the next block changes them.
+
+Intervals
+---------
+
+An interval holds ``interval_epochs`` epochs (``N``, 1 to 20). The channel
+counts epochs since the interval began, and the epoch that brings the count to
+``N`` closes the interval and opens the next one at the same sample. The dump
+of a closed interval is produced in the block of its closing epoch, even when
+that epoch is on sample 0 and the closing segment is empty.
+
+The start phase of an interval is ``p_j`` at its first sample ``j``. The
+boundary of a dump is the sample count of its closing epoch, that is, the first
+sample of the next interval.
+
+Alignment to bit or secondary-code epochs shifts the interval count by a loop
+update and is defined with the loop units. Until then ``align`` is stored but
+intervals count code epochs from the arm epoch.
+
+Measurement
+-----------
+
+A strobe at sample ``n`` in block ``n >> 4`` takes, for each channel that is
+waiting for its epoch, running or stopping, the values at ``k = n mod 16``:
+``p_k`` and ``c_k`` of the carrier NCO, ``F``, the prompt chip index of
+``a_k`` and the fraction ``a_k mod 2^32``, ``R``, and the epoch count. A
+strobe on an epoch sample describes that sample, so its chip index is 0 and
+its epoch count is the new one. The epoch count is 0 from the start block to
+the arm epoch, stays 0 at the arm epoch, and increases by one at each later
+epoch, modulo 2^32.
+
+The loop fields (C/N0, lock status and PCPC residual) are 0 until the loop
+units exist.
