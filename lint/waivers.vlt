@@ -1,0 +1,9 @@
+`verilator_config
+
+// The package holds widths and codes shared by every unit, and each unit uses
+// only some of them
+lint_off -rule UNUSEDPARAM -file "*rtl/csl_pkg.sv"
+
+// Checkers read the block reset in "disable iff", which Verilator counts as a
+// synchronous use of a net that the design uses as an asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst*_n*"
