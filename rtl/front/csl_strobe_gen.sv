@@ -1,0 +1,192 @@
+// Measurement strobe of each block, decided in the cycle its block_valid is
+// raised. The compare (one-shot or periodic) or the PPS sample of the block
+// gives the strobe, and an arm in that same cycle still counts for the block.
+// A strobe that finds the measurement buffer busy is refused and takes no index.
+module csl_strobe_gen
+  import csl_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  packer_strobe_block_valid,
+    input  logic         [ CSL_BLOCK_INDEX_W-1:0] packer_strobe_block_index,
+    input  logic                                  packer_strobe_pps_valid,
+    input  logic         [CSL_SAMPLE_INDEX_W-1:0] packer_strobe_pps_sample,
+    input  csl_compare_t                          host_front_stb_cmp,
+    input  logic                                  host_front_stb_arm,
+    input  logic                                  host_front_stb_disarm,
+    input  logic                                  host_front_meas_done,
+    output csl_strobe_t                           strobe_track_strobe,
+    output logic                                  strobe_host_armed,
+    output logic                                  strobe_host_refused,
+    output logic                                  strobe_host_taken,
+    output logic                                  strobe_host_busy_refused,
+    output logic         [         CSL_SEQ_W-1:0] strobe_host_count,
+    output logic         [CSL_SAMPLE_COUNT_W-1:0] strobe_host_last
+);
+
+  localparam int unsigned HALF_W = CSL_SAMPLE_COUNT_W / 2;
+  localparam int unsigned BLOCK_HALF_W = CSL_BLOCK_INDEX_W / 2;
+  localparam logic [31:0] PERIOD_MIN = 32'(CSL_BLOCK_SAMPLES);
+
+  logic [CSL_SAMPLE_COUNT_W-1:0] compare;
+  logic [                  31:0] period;
+  logic                          periodic;
+  logic                          on_pps;
+  logic                          armed;
+  logic                          buffer_busy;
+  logic                          swept_any;
+  logic [ CSL_BLOCK_INDEX_W-1:0] swept_last;
+  logic                          step_high;
+  logic                          carry;
+
+  logic [ CSL_BLOCK_INDEX_W-1:0] host_block;
+  logic [      BLOCK_HALF_W-1:0] host_high;
+  logic [      BLOCK_HALF_W-1:0] host_low;
+  logic [      BLOCK_HALF_W-1:0] swept_high;
+  logic [      BLOCK_HALF_W-1:0] swept_low;
+  logic                          host_block_swept;
+  logic                          arm_late;
+  logic                          arm_bad_period;
+  logic                          arm_ok;
+
+  logic                          armed_now;
+  logic [            HALF_W-1:0] compare_high_now;
+  logic [CSL_SAMPLE_INDEX_W-1:0] compare_sample_now;
+  logic                          periodic_now;
+  logic                          on_pps_now;
+  logic                          hit_compare;
+  logic                          hit_pps;
+  logic                          hit;
+  logic                          busy_now;
+  logic                          taken;
+  logic [CSL_SAMPLE_INDEX_W-1:0] sample;
+  logic                          step;
+  logic [              HALF_W:0] sum_low;
+  logic [              HALF_W:0] host_sum_low;
+  logic [              HALF_W:0] held_sum_low;
+  logic                          host_index_match;
+  logic                          held_index_match;
+
+  // Arm check
+  // The sweep of a block has started once its block_valid lies in an earlier
+  // cycle. The 60-bit compare is split into two 30-bit halves.
+  assign host_block = host_front_stb_cmp.compare[CSL_SAMPLE_COUNT_W-1:CSL_SAMPLE_INDEX_W];
+  assign host_high = host_block[CSL_BLOCK_INDEX_W-1:BLOCK_HALF_W];
+  assign host_low = host_block[BLOCK_HALF_W-1:0];
+  assign swept_high = swept_last[CSL_BLOCK_INDEX_W-1:BLOCK_HALF_W];
+  assign swept_low = swept_last[BLOCK_HALF_W-1:0];
+  assign host_block_swept = swept_any
+      && ((host_high < swept_high) || ((host_high == swept_high) && (host_low <= swept_low)));
+  assign arm_late = !host_front_stb_cmp.on_pps && host_block_swept;
+  assign arm_bad_period = !host_front_stb_cmp.on_pps && host_front_stb_cmp.periodic
+      && (host_front_stb_cmp.period < PERIOD_MIN);
+  assign arm_ok = host_front_stb_arm && !arm_late && !arm_bad_period;
+  assign strobe_host_refused = host_front_stb_arm && (arm_late || arm_bad_period);
+
+  // Compare in force this cycle
+  always_comb begin
+    if (arm_ok) begin
+      armed_now = 1'b1;
+      compare_high_now = host_front_stb_cmp.compare[CSL_SAMPLE_COUNT_W-1:HALF_W];
+      compare_sample_now = host_front_stb_cmp.compare[CSL_SAMPLE_INDEX_W-1:0];
+      periodic_now = host_front_stb_cmp.periodic;
+      on_pps_now = host_front_stb_cmp.on_pps;
+    end else begin
+      armed_now = armed && !host_front_stb_arm && !host_front_stb_disarm;
+      compare_high_now = compare[CSL_SAMPLE_COUNT_W-1:HALF_W];
+      compare_sample_now = compare[CSL_SAMPLE_INDEX_W-1:0];
+      periodic_now = periodic;
+      on_pps_now = on_pps;
+    end
+  end
+
+  // Strobe of this block
+  // The index compare and the period sum are formed for both the host value
+  // and the held one, so the arm check only steers a mux behind them.
+  assign host_index_match = host_block == packer_strobe_block_index;
+  assign held_index_match =
+      compare[CSL_SAMPLE_COUNT_W-1:CSL_SAMPLE_INDEX_W] == packer_strobe_block_index;
+  assign host_sum_low = {1'b0, host_front_stb_cmp.compare[HALF_W-1:0]}
+      + {1'b0, host_front_stb_cmp.period};
+  assign held_sum_low = {1'b0, compare[HALF_W-1:0]} + {1'b0, period};
+
+  assign hit_compare = armed_now && !on_pps_now && (arm_ok ? host_index_match : held_index_match);
+  assign hit_pps = armed_now && on_pps_now && packer_strobe_pps_valid;
+  assign hit = packer_strobe_block_valid && (hit_compare || hit_pps);
+  assign sample = on_pps_now ? packer_strobe_pps_sample : compare_sample_now;
+  assign busy_now = buffer_busy && !host_front_meas_done;
+  assign taken = hit && !busy_now;
+  assign step = packer_strobe_block_valid && hit_compare && periodic_now;
+  assign sum_low = arm_ok ? host_sum_low : held_sum_low;
+
+  assign strobe_track_strobe.valid = taken;
+  assign strobe_track_strobe.sample = sample;
+  assign strobe_track_strobe.index = strobe_host_count;
+  assign strobe_host_taken = taken;
+  assign strobe_host_busy_refused = hit && busy_now;
+
+  // Compare state
+  // A periodic compare moves on in two halves. An arm in the cycle after the
+  // low half replaces the compare, so the high half is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare   <= '0;
+      period    <= '0;
+      periodic  <= 1'b0;
+      on_pps    <= 1'b0;
+      armed     <= 1'b0;
+      step_high <= 1'b0;
+      carry     <= 1'b0;
+    end else begin
+      step_high <= 1'b0;
+      armed     <= armed_now && !(hit_compare && packer_strobe_block_valid && !periodic_now);
+      if (arm_ok) begin
+        period   <= host_front_stb_cmp.period;
+        periodic <= host_front_stb_cmp.periodic;
+        on_pps   <= host_front_stb_cmp.on_pps;
+      end
+      if (step) begin
+        compare[HALF_W-1:0] <= sum_low[HALF_W-1:0];
+        compare[CSL_SAMPLE_COUNT_W-1:HALF_W] <= compare_high_now;
+        carry <= sum_low[HALF_W];
+        step_high <= 1'b1;
+      end else if (arm_ok) begin
+        compare <= host_front_stb_cmp.compare;
+      end else if (step_high && !host_front_stb_arm) begin
+        compare[CSL_SAMPLE_COUNT_W-1:HALF_W] <= compare[CSL_SAMPLE_COUNT_W-1:HALF_W]
+            + HALF_W'(carry);
+      end
+    end
+  end
+
+  assign strobe_host_armed = armed;
+
+  // Sweep progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swept_any  <= 1'b0;
+      swept_last <= '0;
+    end else if (packer_strobe_block_valid) begin
+      swept_any  <= 1'b1;
+      swept_last <= packer_strobe_block_index;
+    end
+  end
+
+  // Measurement buffer and strobe records
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_busy       <= 1'b0;
+      strobe_host_count <= '0;
+      strobe_host_last  <= '0;
+    end else begin
+      if (taken) begin
+        buffer_busy       <= 1'b1;
+        strobe_host_count <= strobe_host_count + 1'b1;
+        strobe_host_last  <= {packer_strobe_block_index, sample};
+      end else if (host_front_meas_done) begin
+        buffer_busy <= 1'b0;
+      end
+    end
+  end
+
+endmodule
