@@ -302,7 +302,9 @@ Compares are latched at the start of each sweep, so a strobe reaches every
 channel or none. A periodic strobe adds ``STB_PERIOD`` after each strobe. With
 ``ON_PPS`` set (and ``ARM`` set), a strobe is taken at every PPS sample. A
 refused arm leaves the compare disarmed, sets ``ERR_STATUS.COMPARE_REFUSED``
-and counts in ``REFUSE_COUNT``. Writing ``ARM`` as 0 disarms.
+and counts in ``REFUSE_COUNT``. Writing ``ARM`` as 0 disarms. The compare
+registers read back as written, and the advance of a periodic compare is kept
+inside. With ``ON_PPS`` set, ``STB_CMP`` and ``PERIODIC`` are ignored.
 
 A strobe whose block starts its sweep while the measurement buffer still holds
 the previous strobe is refused: it takes no index, sets
