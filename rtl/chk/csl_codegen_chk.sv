@@ -1,0 +1,139 @@
+// Assertions on csl_codegen_stage, bound to every instance
+module csl_codegen_chk
+  import csl_pkg::*;
+  import csl_codegen_pkg::*;
+(
+    input logic clk,
+    // The assertions sample the reset that the design uses asynchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only a few fields of the slots and the stage views are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csl_slot_t slot_in,
+    input csl_slot_t slot_out,
+    input csl_slot_t slot_s1,
+    input csl_slot_t slot_s3,
+    input csl_slot_t slot_s4,
+    input csl_codegen_state_t state_in,
+    input csl_codegen_state_t state_s4,
+    input csl_codegen_state_t state_next_s4,
+    input csl_codegen_chip_t [CSL_CODEGEN_STEPS-1:0] chips_all_s3,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic codegen_mem_read,
+    input logic valid_s1,
+    input logic valid_s3,
+    input logic valid_s4,
+    input logic active_in,
+    input logic active_s4,
+    input logic arm_in,
+    input logic arm_s3,
+    input logic arm_s4,
+    input logic [CSL_CODEGEN_STEPS_W-1:0] steps_in,
+    input logic [CSL_CODEGEN_STEPS_W-1:0] steps_s3,
+    input logic [CSL_CODEGEN_ADVANCE_W-1:0] advance_in
+);
+
+  localparam int unsigned SPAN_W = CSL_CHIP_W + 2;
+
+  logic                     uses_next_s3;
+  logic                     mem_code_s3;
+  logic signed [SPAN_W-1:0] window_gap_s4;
+  logic signed [SPAN_W-1:0] len_s4;
+
+  always_comb begin
+    uses_next_s3 = 1'b0;
+    for (int unsigned step = 0; step < CSL_CODEGEN_STEPS; step++) begin
+      if ((CSL_CODEGEN_STEPS_W'(step) < steps_s3) && (chips_all_s3[step].word_sel == CSL_WORD_NEXT)) begin
+        uses_next_s3 = 1'b1;
+      end
+    end
+  end
+
+  assign mem_code_s3 = slot_s3.setup.pilot_mem || slot_s3.setup.data_mem;
+
+  // After the slot the generator stands at position 8 of the block, which is
+  // chip_next - advance + 8 in the epoch
+  assign len_s4 = SPAN_W'(slot_s4.setup.code_len);
+  assign window_gap_s4 = SPAN_W'(slot_s4.ctx.code_chip) + SPAN_W'(8) -
+      SPAN_W'(state_next_s4.advance) - SPAN_W'(state_next_s4.gen.chip);
+
+  // Memory reads
+  one_read_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) codegen_mem_read |-> valid_s1);
+
+  reads_only_for_memory_codes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      codegen_mem_read |-> slot_s1.setup.pilot_mem || slot_s1.setup.data_mem);
+
+  next_word_was_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s3 && mem_code_s3 && (uses_next_s3 || arm_s3) |-> $past(
+      codegen_mem_read, 2
+  ));
+
+  // Rate limit: six chips a block in steady state, eight at the arm
+  advance_at_most_six :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_in |-> advance_in <= CSL_CODEGEN_ADVANCE_W'(6));
+
+  steady_steps_at_most_six :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_in && state_in.armed |-> steps_in <= CSL_CODEGEN_STEPS_W'(6));
+
+  arm_steps_at_most_eight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arm_in |-> steps_in <= CSL_CODEGEN_STEPS_W'(CSL_CODEGEN_STEPS) && steps_in >= 2);
+
+  // Window consistency
+  window_matches_code_nco :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s4 && active_s4 && (state_s4.armed || arm_s4) |->
+          (window_gap_s4 == '0) || (window_gap_s4 == len_s4) || (window_gap_s4 == -len_s4));
+
+  generator_chip_below_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s4 && active_s4 && (state_next_s4.armed) |->
+          state_next_s4.gen.chip < slot_s4.setup.code_len);
+
+  unarmed_state_is_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_in && !state_in.armed |-> slot_in.ctx.codegen == '0);
+
+  // Fixed latency
+  latency_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_in.valid |-> ##CSL_CODEGEN_LATENCY slot_out.valid);
+
+  no_slot_from_nowhere :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_out.valid |-> $past(
+      slot_in.valid, CSL_CODEGEN_LATENCY
+  ));
+
+endmodule
+
+bind csl_codegen_stage csl_codegen_chk u_csl_codegen_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .slot_in         (slot_in),
+    .slot_out        (slot_out),
+    .slot_s1         (slot_s1),
+    .slot_s3         (slot_s3),
+    .slot_s4         (slot_s4),
+    .state_in        (state_in),
+    .state_s4        (state_s4),
+    .state_next_s4   (state_next_s4),
+    .chips_all_s3    (chips_all_s3),
+    .codegen_mem_read(codegen_mem_read),
+    .valid_s1        (valid_s1),
+    .valid_s3        (valid_s3),
+    .valid_s4        (valid_s4),
+    .active_in       (active_in),
+    .active_s4       (active_s4),
+    .arm_in          (arm_in),
+    .arm_s3          (arm_s3),
+    .arm_s4          (arm_s4),
+    .steps_in        (steps_in),
+    .steps_s3        (steps_s3),
+    .advance_in      (advance_in)
+);

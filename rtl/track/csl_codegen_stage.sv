@@ -1,0 +1,525 @@
+// Code generator stage of the slot pipeline. We keep a window of nine finished
+// pilot and data chips (positions -1 to 7 around the block's first prompt
+// chip) in ctx.codegen, shift in the chips that the previous block advanced,
+// two generator steps per pipeline stage, and pick each correlator's replica
+// from the window. Memory codes keep the word of the next chip and the
+// epoch's first word, so one fetch per slot covers a word crossing. Before
+// the arm epoch an early correlator can reach chip 0, which we place into the
+// block's window without arming.
+module csl_codegen_stage
+  import csl_pkg::*;
+  import csl_codegen_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  csl_slot_t                       slot_in,
+    output csl_slot_t                       slot_out,
+    output logic                            codegen_mem_read,
+    output logic      [CSL_CODE_ADDR_W-1:0] codegen_mem_addr,
+    input  logic      [CSL_CODE_DATA_W-1:0] mem_codegen_data
+);
+
+  localparam int unsigned STEPS = CSL_CODEGEN_STEPS;
+  localparam int unsigned WINDOW = CSL_CODEGEN_WINDOW;
+
+  // Shift line, long enough for any step count the counter can hold
+  localparam int unsigned LINE = WINDOW + (1 << CSL_CODEGEN_STEPS_W) - 1;
+
+  typedef logic [CSL_CODEGEN_STEPS_W-1:0] steps_t;
+  typedef logic [CSL_CODEGEN_ADVANCE_W-1:0] advance_t;
+  typedef csl_codegen_chip_t [STEPS-1:0] chips_t;
+  typedef csl_chip_t [STEPS-1:0] values_t;
+
+  // Pipeline registers
+  logic                                     valid_s1;
+  logic                                     valid_s2;
+  logic                                     valid_s3;
+  logic                                     valid_s4;
+  logic                                     valid_s5;
+  logic                                     valid_s6;
+  csl_slot_t                                slot_s1;
+  csl_slot_t                                slot_s2;
+  csl_slot_t                                slot_s3;
+  csl_slot_t                                slot_s4;
+  csl_slot_t                                slot_s5;
+  csl_slot_t                                slot_s6;
+  logic                                     active_s1;
+  logic                                     active_s2;
+  logic                                     active_s3;
+  logic                                     active_s4;
+  logic                                     active_s5;
+  csl_chip_t          [         WINDOW-1:0] window_pilot_s5;
+  csl_chip_t          [         WINDOW-1:0] window_data_s5;
+  logic                                     arm_s1;
+  logic                                     arm_s2;
+  logic                                     arm_s3;
+  logic                                     arm_s4;
+  logic                                     preview_s1;
+  logic                                     preview_s2;
+  logic                                     preview_s3;
+  logic                                     preview_s4;
+  advance_t                                 preview_pos_s1;
+  advance_t                                 preview_pos_s2;
+  advance_t                                 preview_pos_s3;
+  advance_t                                 preview_pos_s4;
+  steps_t                                   steps_s1;
+  steps_t                                   steps_s2;
+  steps_t                                   steps_s3;
+  steps_t                                   steps_s4;
+  advance_t                                 advance_s1;
+  advance_t                                 advance_s2;
+  advance_t                                 advance_s3;
+  advance_t                                 advance_s4;
+  csl_codegen_gen_t                         gen_s1;
+  csl_codegen_gen_t                         gen_s2;
+  csl_codegen_gen_t                         gen_s3;
+  csl_codegen_gen_t                         gen_s4;
+  csl_word_sel_e                            word_sel_s1;
+  csl_word_sel_e                            word_sel_s2;
+  csl_word_sel_e                            word_sel_s3;
+  csl_word_sel_e                            word_sel_s4;
+  chips_t                                   chips_s1;
+  chips_t                                   chips_s2;
+  chips_t                                   chips_s3;
+  values_t                                  pilot_s4;
+  values_t                                  data_s4;
+  logic               [CSL_CODE_DATA_W-1:0] fetched_s4;
+
+  // Stage 1 decode
+  // A view of ctx.codegen, of which this stage reads only some fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  csl_codegen_state_t                       state_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     active_in;
+  logic                                     arm_in;
+  logic               [ CSL_REL_CHIP_W-1:0] rel_epoch_in;
+  steps_t                                   steps_in;
+  advance_t                                 advance_in;
+  csl_codegen_gen_t                         gen_arm_in;
+  csl_codegen_gen_t                         gen_start_in;
+  csl_word_sel_e                            word_sel_start_in;
+  logic                                     frac_carry_in;
+
+  assign state_in = csl_codegen_state_t'(slot_in.ctx.codegen);
+  assign active_in = slot_in.valid && ((slot_in.state == CSL_CH_WAIT_EPOCH) ||
+                                       (slot_in.state == CSL_CH_RUNNING) ||
+                                       (slot_in.state == CSL_CH_STOPPING));
+  assign arm_in = active_in && !state_in.armed && (slot_in.state == CSL_CH_WAIT_EPOCH) &&
+      slot_in.nco.epoch_valid;
+  assign rel_epoch_in = slot_in.nco.code_pos[slot_in.nco.epoch_sample].rel_chip;
+
+  always_comb begin
+    steps_in = '0;
+    if (active_in && state_in.armed) begin
+      steps_in = steps_t'(state_in.advance);
+    end else if (arm_in) begin
+      steps_in = steps_t'(STEPS) - steps_t'(rel_epoch_in);
+    end
+  end
+
+  // Advance of the next block: the carry of frac_15 + R shows as a wrapped
+  // next fraction below the rate.
+  assign frac_carry_in = slot_in.ctx.code_frac < slot_in.ctx.code_rate;
+  assign advance_in = slot_in.nco.code_pos[CSL_BLOCK_SAMPLES-1].rel_chip + advance_t'(frac_carry_in);
+
+  always_comb begin
+    gen_arm_in = '0;
+    for (int unsigned g = 0; g < 2; g++) begin
+      gen_arm_in.lfsr[g] = slot_in.setup.lfsr[g].init &
+          csl_codegen_stage_mask(slot_in.setup.lfsr[g].stages);
+      gen_arm_in.left[g] = slot_in.setup.lfsr[g].short_len;
+    end
+    gen_arm_in.sec_pilot = slot_in.setup.sec_pilot_init;
+    gen_arm_in.sec_data  = slot_in.setup.sec_data_init;
+  end
+
+  assign gen_start_in = state_in.armed ? state_in.gen : gen_arm_in;
+  assign word_sel_start_in = state_in.armed ? CSL_WORD_HELD : CSL_WORD_FIRST;
+
+  // Chip 0 ahead of the arm epoch, at window position L - chip of the block
+  logic [CSL_CHIP_W:0] preview_left_in;
+  logic                preview_in;
+
+  always_comb begin
+    if (slot_in.ctx.epoch_at_first) begin
+      preview_left_in = (CSL_CHIP_W + 1)'(advance_in) - (CSL_CHIP_W + 1)'(slot_in.ctx.code_chip);
+    end else begin
+      preview_left_in = (CSL_CHIP_W + 1)'(slot_in.setup.code_len) -
+          (CSL_CHIP_W + 1)'(slot_in.ctx.code_chip) + (CSL_CHIP_W + 1)'(advance_in);
+    end
+  end
+
+  assign preview_in = active_in && !state_in.armed && (slot_in.state == CSL_CH_WAIT_EPOCH) &&
+      !slot_in.nco.epoch_valid && (preview_left_in <= (CSL_CHIP_W + 1)'(CSL_CODEGEN_WINDOW - 2));
+
+  // Memory fetch
+  logic                       mem_any_in;
+  logic                       mem_dual_in;
+  logic [     CSL_CHIP_W-1:0] mem_number_in;
+  logic [CSL_CODE_ADDR_W-1:0] mem_base_in;
+  logic [CSL_CODE_ADDR_W-1:0] mem_word_in;
+  logic                       mem_near_end_in;
+  logic                       mem_read_in;
+  logic [CSL_CODE_ADDR_W-1:0] mem_addr_in;
+
+  assign mem_any_in = slot_in.setup.pilot_mem || slot_in.setup.data_mem;
+  assign mem_dual_in = slot_in.setup.pilot_mem && slot_in.setup.data_mem;
+  assign mem_number_in = slot_in.setup.mux ? (state_in.gen.chip >> 1) : state_in.gen.chip;
+  assign mem_base_in = slot_in.setup.pilot_mem ? slot_in.setup.mem_base_pilot
+                                               : slot_in.setup.mem_base_data;
+  assign mem_word_in = mem_dual_in ? CSL_CODE_ADDR_W'(mem_number_in >> 4)
+                                   : CSL_CODE_ADDR_W'(mem_number_in >> 5);
+  assign mem_near_end_in = mem_dual_in ?
+      ({1'b0, mem_number_in[3:0]} >= 5'(16 - CSL_CODEGEN_FETCH_AHEAD)) :
+      (mem_number_in[4:0] >= 5'(32 - CSL_CODEGEN_FETCH_AHEAD));
+  assign mem_read_in = mem_any_in && (arm_in || preview_in || (active_in && state_in.armed && mem_near_end_in &&
+                                                 (steps_in != '0)));
+  assign mem_addr_in = (arm_in || preview_in) ? mem_base_in : (mem_base_in + mem_word_in + CSL_CODE_ADDR_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      codegen_mem_read <= 1'b0;
+    end else begin
+      codegen_mem_read <= mem_read_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mem_read_in) begin
+      codegen_mem_addr <= mem_addr_in;
+    end
+  end
+
+  // Generator steps, two per stage
+  csl_codegen_gen_t              gen_step_in      [STEPS];
+  csl_codegen_gen_t              gen_step_out     [STEPS];
+  csl_word_sel_e                 word_sel_step_in [STEPS];
+  csl_word_sel_e                 word_sel_step_out[STEPS];
+  csl_codegen_chip_t [STEPS-1:0] chip_chain;
+  csl_setup_t                    step_setup       [STEPS];
+  steps_t                        step_count       [STEPS];
+
+  assign gen_step_in[0] = gen_start_in;
+  assign gen_step_in[1] = gen_step_out[0];
+  assign gen_step_in[2] = gen_s1;
+  assign gen_step_in[3] = gen_step_out[2];
+  assign gen_step_in[4] = gen_s2;
+  assign gen_step_in[5] = gen_step_out[4];
+  assign gen_step_in[6] = gen_s3;
+  assign gen_step_in[7] = gen_step_out[6];
+
+  assign word_sel_step_in[0] = word_sel_start_in;
+  assign word_sel_step_in[1] = word_sel_step_out[0];
+  assign word_sel_step_in[2] = word_sel_s1;
+  assign word_sel_step_in[3] = word_sel_step_out[2];
+  assign word_sel_step_in[4] = word_sel_s2;
+  assign word_sel_step_in[5] = word_sel_step_out[4];
+  assign word_sel_step_in[6] = word_sel_s3;
+  assign word_sel_step_in[7] = word_sel_step_out[6];
+
+  assign step_setup[0] = slot_in.setup;
+  assign step_setup[1] = slot_in.setup;
+  assign step_setup[2] = slot_s1.setup;
+  assign step_setup[3] = slot_s1.setup;
+  assign step_setup[4] = slot_s2.setup;
+  assign step_setup[5] = slot_s2.setup;
+  assign step_setup[6] = slot_s3.setup;
+  assign step_setup[7] = slot_s3.setup;
+
+  assign step_count[0] = steps_in;
+  assign step_count[1] = steps_in;
+  assign step_count[2] = steps_s1;
+  assign step_count[3] = steps_s1;
+  assign step_count[4] = steps_s2;
+  assign step_count[5] = steps_s2;
+  assign step_count[6] = steps_s3;
+  assign step_count[7] = steps_s3;
+
+  for (genvar step = 0; step < STEPS; step++) begin : g_step
+    csl_codegen_step u_step (
+        .setup       (step_setup[step]),
+        .enable      (steps_t'(step) < step_count[step]),
+        .gen_in      (gen_step_in[step]),
+        .word_sel_in (word_sel_step_in[step]),
+        .gen_out     (gen_step_out[step]),
+        .word_sel_out(word_sel_step_out[step]),
+        .chip_out    (chip_chain[step])
+    );
+  end
+
+  // Stage 1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= slot_in.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_in.valid) begin
+      slot_s1        <= slot_in;
+      active_s1      <= active_in;
+      arm_s1         <= arm_in;
+      preview_s1     <= preview_in;
+      preview_pos_s1 <= advance_t'(preview_left_in);
+      steps_s1       <= steps_in;
+      advance_s1     <= advance_in;
+      gen_s1         <= gen_step_out[1];
+      word_sel_s1    <= word_sel_step_out[1];
+      chips_s1       <= '0;
+      chips_s1[1:0]  <= chip_chain[1:0];
+    end
+  end
+
+  // Stage 2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      slot_s2        <= slot_s1;
+      active_s2      <= active_s1;
+      arm_s2         <= arm_s1;
+      preview_s2     <= preview_s1;
+      preview_pos_s2 <= preview_pos_s1;
+      steps_s2       <= steps_s1;
+      advance_s2     <= advance_s1;
+      gen_s2         <= gen_step_out[3];
+      word_sel_s2    <= word_sel_step_out[3];
+      chips_s2       <= chips_s1;
+      chips_s2[3:2]  <= chip_chain[3:2];
+    end
+  end
+
+  // Stage 3
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      slot_s3        <= slot_s2;
+      active_s3      <= active_s2;
+      arm_s3         <= arm_s2;
+      preview_s3     <= preview_s2;
+      preview_pos_s3 <= preview_pos_s2;
+      steps_s3       <= steps_s2;
+      advance_s3     <= advance_s2;
+      gen_s3         <= gen_step_out[5];
+      word_sel_s3    <= word_sel_step_out[5];
+      chips_s3       <= chips_s2;
+      chips_s3[5:4]  <= chip_chain[5:4];
+    end
+  end
+
+  // Stage 4: the fetched word is valid in this cycle
+  chips_t                                   chips_all_s3;
+  // A view of ctx.codegen, of which this stage reads only some fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  csl_codegen_state_t                       state_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               [CSL_CODE_DATA_W-1:0] first_word_s3;
+  values_t                                  pilot_values_s3;
+  values_t                                  data_values_s3;
+
+  assign state_s3 = csl_codegen_state_t'(slot_s3.ctx.codegen);
+  assign first_word_s3 = (arm_s3 || preview_s3) ? mem_codegen_data : state_s3.first_word;
+
+  always_comb begin
+    chips_all_s3 = chips_s3;
+    chips_all_s3[7:6] = chip_chain[7:6];
+  end
+
+  for (genvar step = 0; step < STEPS; step++) begin : g_resolve
+    csl_codegen_chip_t                       chip;
+    logic              [CSL_CODE_DATA_W-1:0] word;
+    logic              [                4:0] data_bit;
+    logic                                    pilot_primary;
+    logic                                    data_primary;
+
+    assign chip = chips_all_s3[step];
+
+    always_comb begin
+      case (chip.word_sel)
+        CSL_WORD_NEXT:  word = mem_codegen_data;
+        CSL_WORD_FIRST: word = first_word_s3;
+        default:        word = state_s3.word;
+      endcase
+    end
+
+    assign data_bit = (slot_s3.setup.pilot_mem && slot_s3.setup.data_mem) ?
+        {1'b1, chip.word_bit[3:0]} : chip.word_bit;
+    assign pilot_primary = slot_s3.setup.pilot_mem ? word[chip.word_bit] : chip.pilot_lfsr;
+    assign data_primary = slot_s3.setup.data_mem ? word[data_bit] : chip.data_lfsr;
+
+    always_comb begin
+      pilot_values_s3[step] = '0;
+      if (chip.pilot_own) begin
+        pilot_values_s3[step] = (pilot_primary ^ chip.pilot_sec) ? CSL_CODEGEN_MINUS
+                                                                 : CSL_CODEGEN_PLUS;
+      end
+
+      data_values_s3[step] = '0;
+      if (chip.data_own) begin
+        data_values_s3[step] = (data_primary ^ chip.data_sec) ? CSL_CODEGEN_MINUS
+                                                              : CSL_CODEGEN_PLUS;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      slot_s4        <= slot_s3;
+      active_s4      <= active_s3;
+      arm_s4         <= arm_s3;
+      preview_s4     <= preview_s3;
+      preview_pos_s4 <= preview_pos_s3;
+      steps_s4       <= steps_s3;
+      advance_s4     <= advance_s3;
+      gen_s4         <= gen_step_out[7];
+      word_sel_s4    <= word_sel_step_out[7];
+      pilot_s4       <= pilot_values_s3;
+      data_s4        <= data_values_s3;
+      fetched_s4     <= mem_codegen_data;
+    end
+  end
+
+  // Stage 5: shift the new chips into the window and close the state
+  csl_codegen_state_t            state_s4;
+  csl_codegen_state_t            state_next_s4;
+  csl_chip_t          [LINE-1:0] pilot_line_s4;
+  csl_chip_t          [LINE-1:0] data_line_s4;
+  csl_slot_t                     slot_next_s4;
+
+  assign state_s4 = csl_codegen_state_t'(slot_s4.ctx.codegen);
+
+  // Index 0 of the line is the oldest chip
+  always_comb begin
+    pilot_line_s4 = '0;
+    data_line_s4  = '0;
+    for (int unsigned index = 0; index < WINDOW; index++) begin
+      pilot_line_s4[index] = state_s4.window_pilot[index];
+      data_line_s4[index]  = state_s4.window_data[index];
+    end
+    for (int unsigned index = 0; index < STEPS; index++) begin
+      pilot_line_s4[WINDOW+index] = pilot_s4[index];
+      data_line_s4[WINDOW+index]  = data_s4[index];
+    end
+  end
+
+  always_comb begin
+    state_next_s4 = state_s4;
+
+    for (int unsigned index = 0; index < WINDOW; index++) begin
+      state_next_s4.window_pilot[index] = pilot_line_s4[index+32'(steps_s4)];
+      state_next_s4.window_data[index]  = data_line_s4[index+32'(steps_s4)];
+    end
+
+    state_next_s4.armed   = 1'b1;
+    state_next_s4.advance = advance_s4;
+    state_next_s4.gen     = gen_s4;
+
+    if (arm_s4) begin
+      state_next_s4.first_word = fetched_s4;
+    end
+
+    case (word_sel_s4)
+      CSL_WORD_NEXT:  state_next_s4.word = fetched_s4;
+      CSL_WORD_FIRST: state_next_s4.word = arm_s4 ? fetched_s4 : state_s4.first_word;
+      default:        state_next_s4.word = state_s4.word;
+    endcase
+  end
+
+  always_comb begin
+    slot_next_s4 = slot_s4;
+    if (active_s4 && (state_s4.armed || arm_s4)) begin
+      slot_next_s4.ctx.codegen = CSL_CODEGEN_STATE_W'(state_next_s4);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  // Window for this block's replica
+  csl_chip_t [WINDOW-1:0] window_pilot_s4;
+  csl_chip_t [WINDOW-1:0] window_data_s4;
+
+  always_comb begin
+    window_pilot_s4 = state_next_s4.window_pilot;
+    window_data_s4  = state_next_s4.window_data;
+    if (preview_s4) begin
+      window_pilot_s4 = '0;
+      window_data_s4  = '0;
+      for (int unsigned index = 1; index < WINDOW; index++) begin
+        if (32'(preview_pos_s4) + 1 == index) begin
+          window_pilot_s4[index] = pilot_s4[0];
+          window_data_s4[index]  = data_s4[0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      slot_s5         <= slot_next_s4;
+      active_s5       <= active_s4;
+      window_pilot_s5 <= window_pilot_s4;
+      window_data_s5  <= window_data_s4;
+    end
+  end
+
+  // Stage 6: replica from the window
+  csl_replica_t replica_s5;
+
+  csl_codegen_replica u_replica (
+      .setup       (slot_s5.setup),
+      .code_pos    (slot_s5.nco.code_pos),
+      .window_pilot(window_pilot_s5),
+      .window_data (window_data_s5),
+      .replica     (replica_s5)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      slot_s6         <= slot_s5;
+      slot_s6.replica <= active_s5 ? replica_s5 : '0;
+    end
+  end
+
+  always_comb begin
+    slot_out       = slot_s6;
+    slot_out.valid = valid_s6;
+  end
+
+endmodule
