@@ -1,0 +1,997 @@
+// Unit test of the correlator slice, dump queue and measurement buffer
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vcsl_corr_unit_tb.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kChannels = 96;
+constexpr int kSamples = 16;
+constexpr int kCorrelators = 6;
+constexpr int kLatency = 9;
+constexpr int kQueueDepth = 192;
+constexpr int kAccBits = 24;
+constexpr int32_t kAccMax = (1 << (kAccBits - 1)) - 1;
+constexpr int32_t kAccMin = -(1 << (kAccBits - 1));
+
+enum State { STOPPED = 0, ARMED = 1, WAIT_EPOCH = 2, RUNNING = 3, STOPPING = 4 };
+
+// Bit access on the simulator's wide words
+template <std::size_t N>
+void set_bits(VlWide<N>& word, int lsb, int width, uint64_t value) {
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> b) & 1) {
+      word[bit / 32] |= mask;
+    } else {
+      word[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& word, int lsb, int width) {
+  uint64_t value = 0;
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    value |= uint64_t((word[bit / 32] >> (bit % 32)) & 1) << b;
+  }
+  return value;
+}
+
+int32_t sign_extend(uint64_t value, int width) {
+  uint64_t sign = 1ull << (width - 1);
+  return int32_t(int64_t((value ^ sign)) - int64_t(sign));
+}
+
+// Carrier table from its definition
+int table_cos[32];
+int table_sin[32];
+
+void build_table() {
+  const double pi = std::acos(-1.0);
+  for (int i = 0; i < 32; i++) {
+    double angle = 2.0 * pi * (i + 0.5) / 32.0;
+    table_cos[i] = int(std::lround(7.0 * std::cos(angle)));
+    table_sin[i] = int(std::lround(7.0 * std::sin(angle)));
+  }
+  const int listed_cos[8] = {7, 7, 6, 5, 4, 3, 2, 1};
+  const int listed_sin[8] = {1, 2, 3, 4, 5, 6, 7, 7};
+  for (int i = 0; i < 8; i++) {
+    if (table_cos[i] != listed_cos[i] || table_sin[i] != listed_sin[i]) {
+      std::printf("FAIL carrier table entry %d differs from the listed values\n", i);
+      std::exit(1);
+    }
+  }
+}
+
+struct Slot {
+  bool valid = false;
+  int channel = 0;
+  int state = STOPPED;
+  int generation = 0;
+  bool start_apply = false;
+  uint64_t block = 0;
+  uint16_t sign_i = 0, mag_i = 0, sign_q = 0, mag_q = 0, blank = 0;
+  int carr_index[kSamples] = {};
+  int replica[kCorrelators][kSamples] = {};
+  bool epoch_valid = false;
+  int epoch_sample = 0;
+  uint32_t epoch_phase = 0;
+  int sum_shift = 0;
+  int interval_epochs = 1;
+  bool one_bit = false;
+  int32_t acc[kCorrelators][2] = {};
+  int interval_count = 0;
+  bool first_interval = false;
+  bool freq_committed = false;
+  bool saturated = false;
+  bool boundary_seen = false;
+  uint32_t start_phase = 0;
+  bool setup_version = false;
+  uint32_t carr_freq = 0;
+  uint32_t code_rate = 0;
+  uint32_t carr_phase = 0;   // next block, as the NCO stage leaves it
+  uint32_t block_phase = 0;  // first sample of this block, known to the test only
+  bool strobe_valid = false;
+  int strobe_sample = 0;
+  uint32_t strobe_index = 0;
+  uint32_t meas_carr_phase = 0;
+  uint64_t meas_carr_cycles = 0;
+  uint32_t meas_code_frac = 0;
+  uint32_t meas_code_chip = 0;
+  uint32_t meas_epoch_count = 0;
+};
+
+struct Dump {
+  bool start_marker = false;
+  int channel = 0;
+  int generation = 0;
+  bool setup_version = false;
+  bool last = false;
+  bool first = false;
+  bool saturated = false;
+  bool freq_committed = false;
+  uint64_t boundary = 0;
+  int32_t sums[kCorrelators][2] = {};
+  uint32_t start_phase = 0;
+  uint32_t carr_freq = 0;
+  uint32_t code_rate = 0;
+};
+
+struct Result {
+  bool valid = false;
+  bool closed = false;
+  int32_t acc[kCorrelators][2] = {};
+  int interval_count = 0;
+  bool first_interval = false;
+  bool freq_committed = false;
+  bool saturated = false;
+  bool boundary_seen = false;
+  uint32_t start_phase = 0;
+  bool push = false;
+  Dump dump;
+  int channel = 0;
+  uint64_t block = 0;
+};
+
+struct Meas {
+  int channel = 0;
+  int generation = 0;
+  int state = 0;
+  uint32_t code_frac = 0, code_chip = 0, epoch_count = 0, code_rate = 0, carr_phase = 0,
+           carr_freq = 0;
+  uint64_t carr_cycles = 0;
+  uint64_t strobe_sample = 0;
+  uint32_t strobe_index = 0;
+};
+
+// Coverage of the cases the test must reach
+std::map<std::string, long> coverage;
+
+void cover(const std::string& name) { coverage[name]++; }
+
+// Rounding half to even as written in the fixed-point definitions
+int32_t round_shift(int32_t sum, int shift) {
+  if (shift == 0) return sum;
+  int32_t divisor = 1 << shift;
+  int32_t truncated = sum >= 0 ? sum / divisor : -((-sum + divisor - 1) / divisor);
+  int32_t remainder = sum - truncated * divisor;
+  int32_t half = 1 << (shift - 1);
+  bool odd = (truncated % 2) != 0;
+  if (remainder == half) {
+    cover(std::string("tie_shift") + char('0' + shift) + (odd ? "_odd" : "_even"));
+  }
+  if (remainder > half || (remainder == half && odd)) return truncated + 1;
+  return truncated;
+}
+
+int32_t saturate(int64_t value, bool& clipped) {
+  if (value > kAccMax) {
+    clipped = true;
+    cover("clip_high");
+    return kAccMax;
+  }
+  if (value < kAccMin) {
+    clipped = true;
+    cover("clip_low");
+    return kAccMin;
+  }
+  return int32_t(value);
+}
+
+int sign_of(int value) { return value < 0 ? -1 : 1; }
+
+// Reference of the slice for one slot
+Result reference(const Slot& slot) {
+  Result out;
+  out.valid = slot.valid;
+  out.channel = slot.channel;
+  out.block = slot.block;
+  std::memcpy(out.acc, slot.acc, sizeof(out.acc));
+  out.interval_count = slot.interval_count;
+  out.first_interval = slot.first_interval;
+  out.freq_committed = slot.freq_committed;
+  out.saturated = slot.saturated;
+  out.boundary_seen = slot.boundary_seen;
+  out.start_phase = slot.start_phase;
+  if (!slot.valid) return out;
+
+  if (slot.start_apply) {
+    out.push = true;
+    out.dump.start_marker = true;
+    out.dump.channel = slot.channel;
+    out.dump.generation = slot.generation;
+    out.dump.setup_version = slot.setup_version;
+    out.dump.boundary = slot.block * kSamples;
+    out.dump.start_phase = slot.block_phase;
+    out.dump.carr_freq = slot.carr_freq;
+    out.dump.code_rate = slot.code_rate;
+    cover("start_marker");
+  }
+
+  bool waiting = slot.state == WAIT_EPOCH;
+  bool tracking = slot.state == RUNNING || slot.state == STOPPING;
+  if (!waiting && !tracking) return out;
+
+  // Wiped samples
+  int wiped[2][kSamples];
+  for (int k = 0; k < kSamples; k++) {
+    int scale_i = ((slot.mag_i >> k) & 1) && !slot.one_bit ? 3 : 1;
+    int scale_q = ((slot.mag_q >> k) & 1) && !slot.one_bit ? 3 : 1;
+    int v_i = ((slot.sign_i >> k) & 1) ? -scale_i : scale_i;
+    int v_q = ((slot.sign_q >> k) & 1) ? -scale_q : scale_q;
+    int c = table_cos[slot.carr_index[k]];
+    int s = table_sin[slot.carr_index[k]];
+    if (slot.one_bit) {
+      c = sign_of(c);
+      s = sign_of(s);
+    }
+    wiped[0][k] = v_i * c + v_q * s;
+    wiped[1][k] = v_q * c - v_i * s;
+  }
+
+  bool closing = tracking && slot.epoch_valid && slot.interval_count + 1 == slot.interval_epochs;
+  bool arming = waiting && slot.epoch_valid;
+  bool split = closing || arming;
+  bool stopping_close = closing && slot.state == STOPPING;
+
+  // Segment sums
+  int32_t old_sum[kCorrelators][2] = {};
+  int32_t new_sum[kCorrelators][2] = {};
+  for (int k = 0; k < kSamples; k++) {
+    if ((slot.blank >> k) & 1) continue;
+    bool in_new = split && k >= slot.epoch_sample;
+    for (int c = 0; c < kCorrelators; c++) {
+      for (int iq = 0; iq < 2; iq++) {
+        int term = wiped[iq][k] * slot.replica[c][k];
+        if (in_new) {
+          new_sum[c][iq] += term;
+        } else {
+          old_sum[c][iq] += term;
+        }
+      }
+    }
+  }
+
+  bool clipped = false;
+  int32_t added[kCorrelators][2];
+  int32_t opened[kCorrelators][2];
+  for (int c = 0; c < kCorrelators; c++) {
+    for (int iq = 0; iq < 2; iq++) {
+      added[c][iq] =
+          saturate(int64_t(slot.acc[c][iq]) + round_shift(old_sum[c][iq], slot.sum_shift), clipped);
+      opened[c][iq] = stopping_close ? 0 : round_shift(new_sum[c][iq], slot.sum_shift);
+    }
+  }
+
+  if (slot.epoch_valid) {
+    int j = slot.epoch_sample;
+    cover(j == 0    ? "epoch_sample_0"
+          : j == 1  ? "epoch_sample_1"
+          : j == 15 ? "epoch_sample_15"
+                    : "epoch_sample_other");
+  } else {
+    cover("epoch_none");
+  }
+  if (slot.blank) cover("blank_bits");
+  cover(std::string("shift_") + char('0' + slot.sum_shift) + (slot.one_bit ? "_1bit" : "_2bit"));
+
+  if (closing) {
+    out.closed = true;
+    out.push = true;
+    out.dump = Dump();
+    out.dump.channel = slot.channel;
+    out.dump.generation = slot.generation;
+    out.dump.setup_version = slot.setup_version;
+    out.dump.last = slot.state == STOPPING;
+    out.dump.first = slot.first_interval;
+    out.dump.saturated = slot.saturated || clipped;
+    out.dump.freq_committed = slot.freq_committed;
+    out.dump.boundary = slot.block * kSamples + slot.epoch_sample;
+    std::memcpy(out.dump.sums, added, sizeof(added));
+    out.dump.start_phase = slot.start_phase;
+    out.dump.carr_freq = slot.carr_freq;
+    out.dump.code_rate = slot.code_rate;
+    std::memcpy(out.acc, opened, sizeof(opened));
+    out.interval_count = 0;
+    out.start_phase = slot.epoch_phase;
+    out.first_interval = false;
+    out.freq_committed = false;
+    out.saturated = false;
+    out.boundary_seen = true;
+    cover("close_epochs_" + std::to_string(slot.interval_epochs));
+    if (slot.epoch_sample == 0) cover("close_sample_0");
+    if (slot.epoch_sample == 15) cover("close_sample_15");
+    if (out.dump.last) cover("close_last");
+    if (out.dump.saturated) cover("dump_saturated");
+    if (out.dump.first) cover("dump_first");
+    if (out.dump.freq_committed) cover("dump_freq_committed");
+  } else if (arming) {
+    std::memcpy(out.acc, opened, sizeof(opened));
+    out.interval_count = 0;
+    out.start_phase = slot.epoch_phase;
+    out.boundary_seen = true;
+    cover("arm_epoch");
+    if (slot.epoch_sample == 0) cover("arm_sample_0");
+    if (slot.start_apply) cover("arm_in_start_block");
+  } else if (tracking) {
+    std::memcpy(out.acc, added, sizeof(added));
+    out.saturated = slot.saturated || clipped;
+    out.boundary_seen = false;
+    if (slot.epoch_valid) out.interval_count = slot.interval_count + 1;
+  } else {
+    out.boundary_seen = false;
+  }
+  return out;
+}
+
+Meas measure(const Slot& slot) {
+  Meas m;
+  m.channel = slot.channel;
+  m.generation = slot.generation;
+  m.state = slot.state;
+  if (slot.state == WAIT_EPOCH || slot.state == RUNNING || slot.state == STOPPING) {
+    m.code_frac = slot.meas_code_frac;
+    m.code_chip = slot.meas_code_chip;
+    m.epoch_count = slot.meas_epoch_count;
+    m.code_rate = slot.code_rate;
+    m.carr_phase = slot.meas_carr_phase;
+    m.carr_freq = slot.carr_freq;
+    m.carr_cycles = slot.meas_carr_cycles;
+  }
+  m.strobe_sample = slot.block * kSamples + slot.strobe_sample;
+  m.strobe_index = slot.strobe_index;
+  return m;
+}
+
+// Channel as the scheduler and the NCO stage would present it
+struct Channel {
+  int state = STOPPED;
+  int generation = 0;
+  uint64_t start_block = 0;
+  int interval_epochs = 1;
+  int sum_shift = 0;
+  bool one_bit = false;
+  int32_t acc[kCorrelators][2] = {};
+  int interval_count = 0;
+  bool first_interval = false;
+  bool freq_committed = false;
+  bool saturated = false;
+  bool boundary_seen = false;
+  uint32_t start_phase = 0;
+  bool setup_version = false;
+  uint32_t phase = 0;
+  uint32_t freq = 0;
+  uint32_t rate = 0;
+  uint64_t next_epoch = 0;
+  int period = 64;
+};
+
+class Test {
+ public:
+  Test(uint32_t seed, int argc, char** argv) : rng_(seed), argc_(argc), argv_(argv) {}
+
+  int run(long blocks);
+  int overflow_check();
+
+ private:
+  uint32_t rand32() { return uint32_t(rng_()); }
+  int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+
+  Slot channel_slot(Channel& ch, int channel, uint64_t block, bool& probe);
+  Slot probe_slot(int channel, uint64_t block);
+  void fill_block_data(Slot& slot);
+  void apply(const Slot& slot);
+  void update_channel(Channel& ch, const Slot& slot, const Result& res);
+  void step(const Slot& slot, const Result& res);
+  void check_outputs();
+  void check_dump(const char* where, const Dump& want, const Dump& got);
+  void fail(const std::string& message);
+
+  std::mt19937_64 rng_;
+  int argc_;
+  char** argv_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vcsl_corr_unit_tb> dut_;
+  Channel channels_[kChannels];
+  std::deque<Result> pipe_;
+  std::deque<Dump> queue_;
+  std::deque<Meas> meas_;
+  long cycle_ = 0;
+  long errors_ = 0;
+  long checked_slots_ = 0;
+  long popped_dumps_ = 0;
+  long popped_meas_ = 0;
+  size_t max_queue_ = 0;
+  int queue_mode_ = 0;
+  int meas_mode_ = 0;
+  bool strobe_active_ = false;
+  bool draining_ = false;
+  uint32_t strobe_count_ = 0;
+  long strobes_done_ = 0;
+  double probe_rate_ = 0.0;
+};
+
+void Test::fail(const std::string& message) {
+  errors_++;
+  if (errors_ <= 20) std::printf("FAIL cycle %ld: %s\n", cycle_, message.c_str());
+}
+
+void Test::fill_block_data(Slot& slot) {
+  slot.sign_i = uint16_t(rand32());
+  slot.mag_i = uint16_t(rand32());
+  slot.sign_q = uint16_t(rand32());
+  slot.mag_q = uint16_t(rand32());
+  slot.blank = chance(0.15) ? uint16_t(rand32() & rand32()) : 0;
+  for (int c = 0; c < kCorrelators; c++) {
+    for (int k = 0; k < kSamples; k++) {
+      int r = uniform(0, 9);
+      slot.replica[c][k] = r == 0 ? 0 : (r <= 5 ? 1 : -1);
+    }
+  }
+  slot.meas_carr_phase = rand32();
+  slot.meas_carr_cycles = (uint64_t(rand32()) << 32 | rand32()) & ((1ull << 40) - 1);
+  slot.meas_code_frac = rand32();
+  slot.meas_code_chip = rand32() & 0xFFFFF;
+  slot.meas_epoch_count = rand32();
+}
+
+// A slot with every context field drawn at random, checked but not fed back
+Slot Test::probe_slot(int channel, uint64_t block) {
+  Slot s;
+  s.valid = true;
+  s.channel = channel;
+  s.block = block;
+  s.state = uniform(0, 4);
+  s.generation = uniform(0, 3);
+  s.start_apply = s.state == WAIT_EPOCH && chance(0.3);
+  fill_block_data(s);
+  s.carr_freq = rand32();
+  s.code_rate = rand32();
+  s.block_phase = rand32();
+  s.carr_phase = s.block_phase + (s.carr_freq << 4);
+  for (int k = 0; k < kSamples; k++) s.carr_index[k] = uniform(0, 31);
+  s.epoch_valid = (s.state >= WAIT_EPOCH) && chance(0.7);
+  if (s.epoch_valid) {
+    int pick = uniform(0, 5);
+    s.epoch_sample = pick == 0 ? 0 : pick == 1 ? 1 : pick == 2 ? 15 : uniform(0, 15);
+    s.epoch_phase = rand32();
+  }
+  s.sum_shift = uniform(0, 2);
+  s.interval_epochs = uniform(1, 20);
+  s.one_bit = chance(0.3);
+  for (int c = 0; c < kCorrelators; c++) {
+    for (int iq = 0; iq < 2; iq++) {
+      int pick = uniform(0, 3);
+      if (pick == 0) {
+        s.acc[c][iq] = kAccMax - uniform(0, 300);
+      } else if (pick == 1) {
+        s.acc[c][iq] = kAccMin + uniform(0, 300);
+      } else {
+        s.acc[c][iq] = sign_extend(rand32() & 0xFFFFFF, kAccBits);
+      }
+    }
+  }
+  s.interval_count = chance(0.5) ? s.interval_epochs - 1 : uniform(0, s.interval_epochs - 1);
+  s.first_interval = chance(0.5);
+  s.freq_committed = chance(0.5);
+  s.saturated = chance(0.2);
+  s.boundary_seen = chance(0.2);
+  s.start_phase = rand32();
+  s.setup_version = chance(0.5);
+  return s;
+}
+
+Slot Test::channel_slot(Channel& ch, int channel, uint64_t block, bool& probe) {
+  probe = chance(probe_rate_);
+  if (probe) return probe_slot(channel, block);
+
+  Slot s;
+  s.valid = true;
+  s.channel = channel;
+  s.block = block;
+
+  // Lifecycle as stage one would see it
+  if (ch.state == STOPPED && chance(0.03)) {
+    ch.state = ARMED;
+    ch.generation = (ch.generation + 1) & 3;
+    ch.start_block = block + uniform(1, 3);
+    ch.interval_epochs = uniform(1, 20);
+    ch.sum_shift = uniform(0, 2);
+    ch.one_bit = chance(0.3);
+    std::memset(ch.acc, 0, sizeof(ch.acc));
+    ch.interval_count = 0;
+    ch.first_interval = true;
+    ch.freq_committed = false;
+    ch.saturated = false;
+    ch.boundary_seen = false;
+    ch.start_phase = 0;
+    ch.setup_version = false;
+    ch.phase = rand32();
+    ch.freq = rand32();
+    ch.rate = rand32();
+    ch.period = chance(0.3) ? 16 * uniform(2, 6) : uniform(17, 400);
+    ch.next_epoch = ch.start_block * kSamples + (chance(0.2) ? 0 : uniform(0, ch.period - 1));
+  }
+  bool start = false;
+  if (ch.state == ARMED && block >= ch.start_block) {
+    ch.state = WAIT_EPOCH;
+    start = true;
+  }
+  if (ch.state != STOPPED && !start && chance(0.003)) {
+    ch.state = STOPPED;
+    cover("abort");
+  }
+  if (ch.state == RUNNING && chance(0.01)) ch.state = STOPPING;
+
+  // Commit applied in the block after a boundary
+  if (ch.boundary_seen && ch.state != STOPPED && chance(0.3)) {
+    ch.interval_epochs = uniform(1, 20);
+    ch.sum_shift = uniform(0, 2);
+    ch.one_bit = chance(0.3);
+    if (chance(0.5)) {
+      ch.freq = rand32();
+      ch.freq_committed = true;
+    }
+    ch.setup_version = !ch.setup_version;
+    cover("commit");
+  }
+  ch.boundary_seen = false;
+
+  s.state = ch.state;
+  s.generation = ch.generation;
+  s.start_apply = start;
+  fill_block_data(s);
+  s.sum_shift = ch.sum_shift;
+  s.interval_epochs = ch.interval_epochs;
+  s.one_bit = ch.one_bit;
+  std::memcpy(s.acc, ch.acc, sizeof(ch.acc));
+  s.interval_count = ch.interval_count;
+  s.first_interval = ch.first_interval;
+  s.freq_committed = ch.freq_committed;
+  s.saturated = ch.saturated;
+  s.boundary_seen = false;
+  s.start_phase = ch.start_phase;
+  s.setup_version = ch.setup_version;
+  s.carr_freq = ch.freq;
+  s.code_rate = ch.rate;
+  s.block_phase = ch.phase;
+  s.carr_phase = ch.phase;
+
+  // NCO results for a running channel
+  if (ch.state == WAIT_EPOCH || ch.state == RUNNING || ch.state == STOPPING) {
+    for (int k = 0; k < kSamples; k++) {
+      s.carr_index[k] = int((ch.phase + uint32_t(k) * ch.freq) >> 27);
+    }
+    uint64_t first = block * kSamples;
+    while (ch.next_epoch < first) ch.next_epoch += ch.period;
+    if (ch.next_epoch >= first && ch.next_epoch < first + kSamples) {
+      s.epoch_valid = true;
+      s.epoch_sample = int(ch.next_epoch - first);
+      s.epoch_phase = ch.phase + uint32_t(s.epoch_sample) * ch.freq;
+      ch.next_epoch += ch.period;
+    }
+    ch.phase += ch.freq << 4;
+    s.carr_phase = ch.phase;
+  } else {
+    s.meas_carr_phase = 0;
+  }
+  return s;
+}
+
+void Test::update_channel(Channel& ch, const Slot& slot, const Result& res) {
+  if (slot.state == WAIT_EPOCH || slot.state == RUNNING || slot.state == STOPPING) {
+    std::memcpy(ch.acc, res.acc, sizeof(ch.acc));
+    ch.interval_count = res.interval_count;
+    ch.first_interval = res.first_interval;
+    ch.freq_committed = res.freq_committed;
+    ch.saturated = res.saturated;
+    ch.boundary_seen = res.boundary_seen;
+    ch.start_phase = res.start_phase;
+  }
+  if (slot.state == WAIT_EPOCH && slot.epoch_valid) ch.state = RUNNING;
+  if (slot.state == STOPPING && res.closed) ch.state = STOPPED;
+}
+
+void Test::apply(const Slot& s) {
+  Vcsl_corr_unit_tb& d = *dut_;
+  int noise_words = int(sizeof(d.in_noise) / sizeof(d.in_noise[0]));
+  for (int w = 0; w < noise_words; w++) d.in_noise[w] = rand32();
+  d.in_valid = s.valid;
+  d.in_channel = s.channel;
+  d.in_state = s.state;
+  d.in_generation = s.generation;
+  d.in_start_apply = s.start_apply;
+  d.in_block_index = s.block;
+  d.in_sign_i = s.sign_i;
+  d.in_mag_i = s.mag_i;
+  d.in_sign_q = s.sign_q;
+  d.in_mag_q = s.mag_q;
+  d.in_blank = s.blank;
+  for (int k = 0; k < kSamples; k++) set_bits(d.in_carr_index, 5 * k, 5, s.carr_index[k]);
+  for (int c = 0; c < kCorrelators; c++) {
+    for (int k = 0; k < kSamples; k++) {
+      set_bits(d.in_replica, 2 * (kSamples * c + k), 2, uint64_t(s.replica[c][k]) & 3);
+    }
+  }
+  d.in_epoch_valid = s.epoch_valid;
+  d.in_epoch_sample = s.epoch_sample;
+  d.in_epoch_phase = s.epoch_phase;
+  d.in_sum_shift = s.sum_shift;
+  d.in_interval_epochs = s.interval_epochs;
+  d.in_one_bit = s.one_bit;
+  for (int c = 0; c < kCorrelators; c++) {
+    set_bits(d.in_acc, 48 * c + 24, 24, uint32_t(s.acc[c][0]) & 0xFFFFFF);
+    set_bits(d.in_acc, 48 * c, 24, uint32_t(s.acc[c][1]) & 0xFFFFFF);
+  }
+  d.in_interval_count = s.interval_count;
+  d.in_first_interval = s.first_interval;
+  d.in_freq_committed = s.freq_committed;
+  d.in_saturated = s.saturated;
+  d.in_boundary_seen = s.boundary_seen;
+  d.in_start_phase = s.start_phase;
+  d.in_setup_version = s.setup_version;
+  d.in_carr_freq = s.carr_freq;
+  d.in_code_rate = s.code_rate;
+  d.in_carr_phase = s.carr_phase;
+  d.in_strobe_valid = s.strobe_valid;
+  d.in_strobe_sample = s.strobe_sample;
+  d.in_strobe_index = s.strobe_index;
+  d.in_meas_carr_phase = s.meas_carr_phase;
+  d.in_meas_carr_cycles = s.meas_carr_cycles;
+  d.in_meas_code_frac = s.meas_code_frac;
+  d.in_meas_code_chip = s.meas_code_chip;
+  d.in_meas_epoch_count = s.meas_epoch_count;
+}
+
+void Test::check_dump(const char* where, const Dump& want, const Dump& got) {
+  char text[256];
+  auto field = [&](const char* name, uint64_t a, uint64_t b) {
+    if (a != b) {
+      std::snprintf(text, sizeof(text),
+                    "%s %s expected 0x%llx got 0x%llx (channel %d boundary %llu)",
+                    where, name, (unsigned long long)a, (unsigned long long)b, want.channel,
+                    (unsigned long long)want.boundary);
+      fail(text);
+    }
+  };
+  field("start_marker", want.start_marker, got.start_marker);
+  field("channel", want.channel, got.channel);
+  field("generation", want.generation, got.generation);
+  field("setup_version", want.setup_version, got.setup_version);
+  field("last", want.last, got.last);
+  field("first", want.first, got.first);
+  field("saturated", want.saturated, got.saturated);
+  field("freq_committed", want.freq_committed, got.freq_committed);
+  field("boundary", want.boundary, got.boundary);
+  for (int c = 0; c < kCorrelators; c++) {
+    for (int iq = 0; iq < 2; iq++) {
+      field(iq ? "sum_q" : "sum_i", uint32_t(want.sums[c][iq]), uint32_t(got.sums[c][iq]));
+    }
+  }
+  field("start_phase", want.start_phase, got.start_phase);
+  field("carr_freq", want.carr_freq, got.carr_freq);
+  field("code_rate", want.code_rate, got.code_rate);
+}
+
+template <typename Word>
+void read_sums(const Word& word, int32_t sums[kCorrelators][2]) {
+  for (int c = 0; c < kCorrelators; c++) {
+    sums[c][0] = sign_extend(get_bits(word, 48 * c + 24, 24), kAccBits);
+    sums[c][1] = sign_extend(get_bits(word, 48 * c, 24), kAccBits);
+  }
+}
+
+// Slot out and queue push, compared at the slice latency
+void Test::check_outputs() {
+  Vcsl_corr_unit_tb& d = *dut_;
+  if (pipe_.size() < kLatency) return;
+  Result want = pipe_.front();
+  pipe_.pop_front();
+  if (bool(d.out_valid) != want.valid) {
+    fail("slot_out valid mismatch");
+    return;
+  }
+  if (!want.valid) {
+    if (d.push) fail("push without a slot");
+    return;
+  }
+  checked_slots_++;
+  char text[200];
+  if (!d.out_passthru_ok) fail("slot fields outside the integration changed");
+  if (bool(d.out_interval_closed) != want.closed) fail("interval_closed mismatch");
+  int32_t acc[kCorrelators][2];
+  read_sums(d.out_acc, acc);
+  for (int c = 0; c < kCorrelators; c++) {
+    for (int iq = 0; iq < 2; iq++) {
+      if (acc[c][iq] != want.acc[c][iq]) {
+        std::snprintf(text, sizeof(text), "acc[%d][%d] expected %d got %d (channel %d block %llu)",
+                      c, iq, want.acc[c][iq], acc[c][iq], want.channel,
+                      (unsigned long long)want.block);
+        fail(text);
+      }
+    }
+  }
+  if (int(d.out_interval_count) != want.interval_count) fail("interval_count mismatch");
+  if (bool(d.out_first_interval) != want.first_interval) fail("first_interval mismatch");
+  if (bool(d.out_freq_committed) != want.freq_committed) fail("freq_committed mismatch");
+  if (bool(d.out_saturated) != want.saturated) fail("saturated mismatch");
+  if (bool(d.out_boundary_seen) != want.boundary_seen) fail("boundary_seen mismatch");
+  if (uint32_t(d.out_start_phase) != want.start_phase) fail("start_phase mismatch");
+  if (bool(d.push) != want.push) {
+    fail("push mismatch");
+    return;
+  }
+  if (want.push) {
+    Dump got;
+    got.start_marker = d.push_start_marker;
+    got.channel = d.push_channel;
+    got.generation = d.push_generation;
+    got.setup_version = d.push_setup_version;
+    got.last = d.push_last;
+    got.first = d.push_first;
+    got.saturated = d.push_saturated;
+    got.freq_committed = d.push_freq_committed;
+    got.boundary = d.push_boundary;
+    read_sums(d.push_sums, got.sums);
+    got.start_phase = d.push_start_phase;
+    got.carr_freq = d.push_carr_freq;
+    got.code_rate = d.push_code_rate;
+    check_dump("push", want.dump, got);
+  }
+}
+
+// One clock with host handshakes sampled before the edge
+void Test::step(const Slot& slot, const Result& res) {
+  Vcsl_corr_unit_tb& d = *dut_;
+  apply(slot);
+
+  // Host readiness patterns
+  if (cycle_ % 1500 == 0) queue_mode_ = draining_ ? 0 : uniform(0, 4);
+  if (cycle_ % 1100 == 0) meas_mode_ = draining_ ? 0 : uniform(0, 3);
+  double queue_p[5] = {1.0, 0.5, 0.1, 0.0, 0.9};
+  double meas_p[4] = {1.0, 0.4, 0.05, 0.0};
+  d.q_ready = chance(queue_p[queue_mode_]);
+  d.m_ready = chance(meas_p[meas_mode_]);
+
+  d.clk = 0;
+  d.eval();
+
+  if (d.q_valid && d.q_ready) {
+    if (queue_.empty()) {
+      fail("queue pop with nothing expected");
+    } else {
+      Dump got;
+      got.start_marker = d.q_start_marker;
+      got.channel = d.q_channel;
+      got.generation = d.q_generation;
+      got.setup_version = d.q_setup_version;
+      got.last = d.q_last;
+      got.first = d.q_first;
+      got.saturated = d.q_saturated;
+      got.freq_committed = d.q_freq_committed;
+      got.boundary = d.q_boundary;
+      read_sums(d.q_sums, got.sums);
+      got.start_phase = d.q_start_phase;
+      got.carr_freq = d.q_carr_freq;
+      got.code_rate = d.q_code_rate;
+      check_dump("queue", queue_.front(), got);
+      queue_.pop_front();
+      popped_dumps_++;
+    }
+  }
+  if (d.m_valid && d.m_ready) {
+    if (meas_.empty()) {
+      fail("measurement pop with nothing expected");
+    } else {
+      const Meas& want = meas_.front();
+      bool same = int(d.m_channel) == want.channel && int(d.m_generation) == want.generation &&
+                  int(d.m_state) == want.state && uint32_t(d.m_code_frac) == want.code_frac &&
+                  uint32_t(d.m_code_chip) == want.code_chip &&
+                  uint32_t(d.m_epoch_count) == want.epoch_count &&
+                  uint32_t(d.m_code_rate) == want.code_rate &&
+                  uint32_t(d.m_carr_phase) == want.carr_phase &&
+                  uint32_t(d.m_carr_freq) == want.carr_freq &&
+                  uint64_t(d.m_carr_cycles) == want.carr_cycles && d.m_loop_fields == 0 &&
+                  uint64_t(d.m_strobe_sample) == want.strobe_sample &&
+                  uint32_t(d.m_strobe_index) == want.strobe_index;
+      if (!same) fail("measurement record of channel " + std::to_string(want.channel) + " differs");
+      meas_.pop_front();
+      popped_meas_++;
+      if (meas_.empty() && !strobe_active_) strobes_done_++;
+    }
+  }
+
+  d.clk = 1;
+  d.eval();
+  context_->timeInc(1);
+  cycle_++;
+
+  pipe_.push_back(res);
+  check_outputs();
+  if (queue_.size() > max_queue_) max_queue_ = queue_.size();
+}
+
+int Test::run(long blocks) {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->commandArgs(argc_, argv_);
+  context_->fatalOnError(false);
+  dut_ = std::make_unique<Vcsl_corr_unit_tb>(context_.get());
+  Slot idle;
+
+  // Reset
+  dut_->rst_n = 0;
+  for (int i = 0; i < 5; i++) {
+    apply(idle);
+    dut_->q_ready = 0;
+    dut_->m_ready = 0;
+    dut_->clk = 0;
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+  }
+  dut_->rst_n = 1;
+
+  for (long b = 0; b < blocks; b++) {
+    uint64_t block = 1000 + uint64_t(b);
+    probe_rate_ = (b / 200) % 2 ? 0.3 : 0.02;
+
+    bool strobe = meas_.empty() && chance(0.08);
+    int strobe_sample = uniform(0, 15);
+    if (strobe) {
+      strobe_active_ = true;
+      cover("strobe");
+    }
+
+    for (int c = 0; c < kChannels; c++) {
+      bool probe = false;
+      Slot slot = channel_slot(channels_[c], c, block, probe);
+      if (strobe) {
+        slot.strobe_valid = true;
+        slot.strobe_sample = strobe_sample;
+        slot.strobe_index = strobe_count_;
+      }
+      Result res = reference(slot);
+
+      // The queue has no backpressure, so the test holds slots back instead
+      while (res.push && queue_.size() >= size_t(kQueueDepth)) {
+        cover("queue_held_full");
+        step(idle, Result());
+      }
+      if (res.push) queue_.push_back(res.dump);
+      if (strobe) meas_.push_back(measure(slot));
+      if (!probe) update_channel(channels_[c], slot, res);
+      step(slot, res);
+    }
+    if (strobe) {
+      strobe_active_ = false;
+      strobe_count_++;
+    }
+    int gap = chance(0.3) ? 0 : uniform(1, 64);
+    for (int i = 0; i < gap; i++) step(idle, Result());
+    if (errors_ > 20) break;
+  }
+
+  // Drain
+  queue_mode_ = 0;
+  meas_mode_ = 0;
+  draining_ = true;
+  for (int i = 0; i < 2000 && (!queue_.empty() || !meas_.empty()); i++) step(idle, Result());
+  for (int i = 0; i < kLatency + 4; i++) step(idle, Result());
+  if (!queue_.empty()) fail(std::to_string(queue_.size()) + " dumps never left the queue");
+  if (!meas_.empty()) fail(std::to_string(meas_.size()) + " measurements never left the buffer");
+  if (dut_->q_valid) fail("queue shows an entry after draining");
+  if (dut_->m_valid) fail("measurement buffer shows an entry after draining");
+  if (context_->gotError()) fail("an assertion failed");
+
+  // Coverage
+  std::vector<std::string> needed = {
+      "epoch_sample_0", "epoch_sample_1", "epoch_sample_15", "epoch_sample_other", "epoch_none",
+      "tie_shift1_even", "tie_shift1_odd", "tie_shift2_even", "tie_shift2_odd", "clip_high",
+      "clip_low", "dump_saturated", "arm_epoch", "arm_in_start_block", "close_last",
+      "start_marker", "commit", "abort", "blank_bits", "dump_first", "dump_freq_committed",
+      "shift_0_2bit", "shift_1_2bit", "shift_2_2bit", "shift_0_1bit", "shift_1_1bit",
+      "shift_2_1bit", "strobe", "queue_held_full", "close_sample_0", "close_sample_15",
+      "arm_sample_0"};
+  for (int n = 1; n <= 20; n++) needed.push_back("close_epochs_" + std::to_string(n));
+  for (const auto& name : needed) {
+    if (coverage[name] == 0) fail("coverage point not reached: " + name);
+  }
+  if (max_queue_ < size_t(kQueueDepth)) fail("queue never reached its depth");
+  if (strobes_done_ < 3) fail("fewer than three strobes drained");
+
+#if VM_COVERAGE
+  context_->coveragep()->write("coverage.dat");
+#endif
+  std::printf("cycles %ld, slots checked %ld, dumps popped %ld, measurements popped %ld, "
+              "strobes %ld, deepest queue %zu\n",
+              cycle_, checked_slots_, popped_dumps_, popped_meas_, strobes_done_, max_queue_);
+  for (const auto& entry : coverage) {
+    std::printf("  %-22s %ld\n", entry.first.c_str(), entry.second);
+  }
+  if (errors_) {
+    std::printf("FAILED with %ld errors\n", errors_);
+    return 1;
+  }
+  std::printf("PASSED\n");
+  return 0;
+}
+
+// The queue has no backpressure, so one push too many must trip the checker
+int Test::overflow_check() {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->commandArgs(argc_, argv_);
+  context_->fatalOnError(false);
+  dut_ = std::make_unique<Vcsl_corr_unit_tb>(context_.get());
+  Slot idle;
+  auto clock = [&](const Slot& slot) {
+    apply(slot);
+    dut_->q_ready = 0;
+    dut_->m_ready = 0;
+    dut_->clk = 0;
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+    context_->timeInc(1);
+  };
+
+  dut_->rst_n = 0;
+  for (int i = 0; i < 5; i++) clock(idle);
+  dut_->rst_n = 1;
+
+  std::printf("overflow check: one assertion failure on never_overflows is expected below\n");
+  std::fflush(stdout);
+  for (int n = 0; n <= kQueueDepth; n++) {
+    Slot s;
+    s.valid = true;
+    s.channel = n % kChannels;
+    s.block = 5000 + uint64_t(n / kChannels);
+    s.state = WAIT_EPOCH;
+    s.start_apply = true;
+    clock(s);
+    if (n + 1 == kQueueDepth) {
+      for (int i = 0; i < kLatency + 2; i++) clock(idle);
+      if (context_->gotError()) {
+        std::printf("FAIL an assertion fired before the queue was full\n");
+        return 1;
+      }
+    }
+  }
+  for (int i = 0; i < kLatency + 2; i++) clock(idle);
+  if (!context_->gotError()) {
+    std::printf("FAIL a push into the full queue went unnoticed\n");
+    return 1;
+  }
+  std::printf("overflow check PASSED\n");
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint32_t seed = 1;
+  long blocks = 3000;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(arg.substr(6)));
+    if (arg.rfind("+blocks=", 0) == 0) blocks = std::stol(arg.substr(8));
+  }
+  build_table();
+  Test test(seed, argc, argv);
+  if (test.run(blocks) != 0) return 1;
+  return test.overflow_check();
+}

@@ -1,0 +1,298 @@
+// Correlator slice and slot-side integration manager.
+// Every slot of a waiting, running or stopping channel has its block wiped off,
+// correlated against the six replicas and split at the epoch sample into the
+// segment that closes the open interval and the one that opens the next. The
+// interval decision is taken from the slot on entry, the segments are rounded
+// and added to the context accumulators, and a closing slot pushes its dump
+// (or a start slot its marker) into the queue as the slot leaves.
+module csl_corr_integ
+  import csl_pkg::*;
+  import csl_corr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input csl_slot_t slot_in,
+    output csl_slot_t slot_out,
+    output logic integ_queue_push,
+    output csl_dump_t integ_queue_dump
+);
+
+  localparam int unsigned STAGES = CSL_CORR_LATENCY;
+  localparam int unsigned SEGMENTS = 2;
+
+  typedef struct packed {
+    logic                      tracking;
+    logic                      epoch;
+    logic                      close;
+    logic                      arm;
+    logic                      last;
+    logic                      marker;
+    logic [CSL_INTERVAL_W-1:0] count_next;
+  } plan_t;
+
+  // Interval decision on entry
+  plan_t plan_s0;
+  logic [CSL_BLOCK_SAMPLES-1:0] mask_old_s0;
+  logic [CSL_BLOCK_SAMPLES-1:0] mask_new_s0;
+
+  always_comb begin
+    logic waiting;
+    logic boundary;
+    logic [CSL_BLOCK_SAMPLES-1:0] before_epoch;
+
+    waiting = slot_in.valid && (slot_in.state == CSL_CH_WAIT_EPOCH);
+    plan_s0.tracking = slot_in.valid && ((slot_in.state == CSL_CH_RUNNING) ||
+                                         (slot_in.state == CSL_CH_STOPPING));
+    plan_s0.epoch = (waiting || plan_s0.tracking) && slot_in.nco.epoch_valid;
+    plan_s0.count_next = slot_in.ctx.interval_count + 1'b1;
+    plan_s0.close = plan_s0.tracking && slot_in.nco.epoch_valid &&
+        (plan_s0.count_next >= slot_in.setup.interval_epochs);
+    plan_s0.arm = waiting && slot_in.nco.epoch_valid;
+    plan_s0.last = plan_s0.close && (slot_in.state == CSL_CH_STOPPING);
+    plan_s0.marker = slot_in.valid && slot_in.start_apply;
+    boundary = plan_s0.close || plan_s0.arm;
+
+    for (int k = 0; k < CSL_BLOCK_SAMPLES; k++) begin
+      before_epoch[k] = !boundary || (k < int'(slot_in.nco.epoch_sample));
+    end
+
+    // A stopping channel drops the segment after its last boundary
+    mask_old_s0 = plan_s0.tracking ? (before_epoch & ~slot_in.block.blank) : '0;
+    mask_new_s0 = (boundary && !plan_s0.last) ? (~before_epoch & ~slot_in.block.blank) : '0;
+  end
+
+  // Slot pipeline
+  logic      [STAGES-1:0] valid_stage;
+  csl_slot_t              slot_stage  [STAGES-1];
+  plan_t                  plan_stage  [STAGES-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_stage <= '0;
+    end else begin
+      valid_stage <= {valid_stage[STAGES-2:0], slot_in.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_in.valid) begin
+      slot_stage[0] <= slot_in;
+      plan_stage[0] <= plan_s0;
+    end
+  end
+
+  for (genvar s = 1; s < STAGES - 1; s++) begin : g_stage
+    always_ff @(posedge clk) begin
+      if (valid_stage[s-1]) begin
+        slot_stage[s] <= slot_stage[s-1];
+        plan_stage[s] <= plan_stage[s-1];
+      end
+    end
+  end
+
+  // Segment masks
+  logic [CSL_BLOCK_SAMPLES-1:0] mask_old_s1;
+  logic [CSL_BLOCK_SAMPLES-1:0] mask_new_s1;
+  logic [CSL_BLOCK_SAMPLES-1:0] mask_old_s2;
+  logic [CSL_BLOCK_SAMPLES-1:0] mask_new_s2;
+
+  always_ff @(posedge clk) begin
+    if (slot_in.valid) begin
+      mask_old_s1 <= mask_old_s0;
+      mask_new_s1 <= mask_new_s0;
+    end
+    if (valid_stage[0]) begin
+      mask_old_s2 <= mask_old_s1;
+      mask_new_s2 <= mask_new_s1;
+    end
+  end
+
+  // Wipe-off
+  csl_corr_wipe_t [CSL_BLOCK_SAMPLES-1:0] wipe_sum_i_s2;
+  csl_corr_wipe_t [CSL_BLOCK_SAMPLES-1:0] wipe_sum_q_s2;
+
+  csl_corr_wipe u_wipe (
+      .clk(clk),
+      .slot_valid_s0(slot_in.valid),
+      .slot_valid_s1(valid_stage[0]),
+      .slot_sign_i_s0(slot_in.block.sign_i),
+      .slot_mag_i_s0(slot_in.block.mag_i),
+      .slot_sign_q_s0(slot_in.block.sign_q),
+      .slot_mag_q_s0(slot_in.block.mag_q),
+      .slot_carr_index_s0(slot_in.nco.carr_index),
+      .slot_one_bit_s0(slot_in.setup.one_bit),
+      .wipe_sum_i_s2(wipe_sum_i_s2),
+      .wipe_sum_q_s2(wipe_sum_q_s2)
+  );
+
+  // Correlation sums, old then new segment
+  csl_corr_segment_t [SEGMENTS-1:0][CSL_CORRELATORS-1:0] sum_i_s6;
+  csl_corr_segment_t [SEGMENTS-1:0][CSL_CORRELATORS-1:0] sum_q_s6;
+
+  for (genvar g = 0; g < SEGMENTS; g++) begin : g_segment
+    for (genvar c = 0; c < CSL_CORRELATORS; c++) begin : g_correlator
+      csl_corr_sum u_sum_i (
+          .clk(clk),
+          .slot_valid_s2(valid_stage[1]),
+          .slot_valid_s3(valid_stage[2]),
+          .slot_valid_s4(valid_stage[3]),
+          .slot_valid_s5(valid_stage[4]),
+          .wipe_sum_s2(wipe_sum_i_s2),
+          .slot_replica_s2(slot_stage[1].replica[c]),
+          .slot_mask_s2((g == 0) ? mask_old_s2 : mask_new_s2),
+          .sum_segment_s6(sum_i_s6[g][c])
+      );
+
+      csl_corr_sum u_sum_q (
+          .clk(clk),
+          .slot_valid_s2(valid_stage[1]),
+          .slot_valid_s3(valid_stage[2]),
+          .slot_valid_s4(valid_stage[3]),
+          .slot_valid_s5(valid_stage[4]),
+          .wipe_sum_s2(wipe_sum_q_s2),
+          .slot_replica_s2(slot_stage[1].replica[c]),
+          .slot_mask_s2((g == 0) ? mask_old_s2 : mask_new_s2),
+          .sum_segment_s6(sum_q_s6[g][c])
+      );
+    end
+  end
+
+  // Rounding
+  csl_corr_segment_t [SEGMENTS-1:0][CSL_CORRELATORS-1:0] round_i_s7;
+  csl_corr_segment_t [SEGMENTS-1:0][CSL_CORRELATORS-1:0] round_q_s7;
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[5]) begin
+      for (int g = 0; g < SEGMENTS; g++) begin
+        for (int c = 0; c < CSL_CORRELATORS; c++) begin
+          round_i_s7[g][c] <= csl_corr_round(sum_i_s6[g][c], slot_stage[5].setup.sum_shift);
+          round_q_s7[g][c] <= csl_corr_round(sum_q_s6[g][c], slot_stage[5].setup.sum_shift);
+        end
+      end
+    end
+  end
+
+  // Accumulation of the old segment
+  csl_corr_acc_add_t [CSL_CORRELATORS-1:0] add_i_s8;
+  csl_corr_acc_add_t [CSL_CORRELATORS-1:0] add_q_s8;
+  csl_corr_segment_t [CSL_CORRELATORS-1:0] open_i_s8;
+  csl_corr_segment_t [CSL_CORRELATORS-1:0] open_q_s8;
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[6]) begin
+      for (int c = 0; c < CSL_CORRELATORS; c++) begin
+        add_i_s8[c]  <= csl_corr_acc_add(slot_stage[6].ctx.acc[c].i, round_i_s7[0][c]);
+        add_q_s8[c]  <= csl_corr_acc_add(slot_stage[6].ctx.acc[c].q, round_q_s7[0][c]);
+        open_i_s8[c] <= round_i_s7[1][c];
+        open_q_s8[c] <= round_q_s7[1][c];
+      end
+    end
+  end
+
+  // Context update and queue entry
+  csl_slot_t slot_held_s8;
+  csl_slot_t slot_update_s8;
+  plan_t plan_s8;
+  csl_slot_t slot_s9;
+  csl_dump_t dump_s9;
+  logic push_s9;
+  csl_dump_t dump_s8;
+  csl_sum_t [CSL_CORRELATORS-1:0] acc_sum_s8;
+  csl_sum_t [CSL_CORRELATORS-1:0] acc_open_s8;
+  logic clipped_s8;
+
+  assign slot_held_s8 = slot_stage[STAGES-2];
+  assign plan_s8 = plan_stage[STAGES-2];
+
+  always_comb begin
+    clipped_s8 = 1'b0;
+    for (int c = 0; c < CSL_CORRELATORS; c++) begin
+      acc_sum_s8[c].i = add_i_s8[c].value;
+      acc_sum_s8[c].q = add_q_s8[c].value;
+      acc_open_s8[c].i = CSL_ACC_W'(open_i_s8[c]);
+      acc_open_s8[c].q = CSL_ACC_W'(open_q_s8[c]);
+      clipped_s8 = clipped_s8 || add_i_s8[c].clipped || add_q_s8[c].clipped;
+    end
+  end
+
+  always_comb begin
+    csl_ctx_t ctx;
+
+    slot_update_s8 = slot_held_s8;
+    ctx = slot_update_s8.ctx;
+    slot_update_s8.interval_closed = plan_s8.close;
+
+    if (plan_s8.close || plan_s8.arm) begin
+      ctx.acc = acc_open_s8;
+      ctx.interval_count = '0;
+      ctx.start_phase = slot_update_s8.nco.epoch_phase;
+      ctx.boundary_seen = 1'b1;
+    end else if (plan_s8.tracking) begin
+      ctx.acc = acc_sum_s8;
+      ctx.saturated = ctx.saturated || clipped_s8;
+      ctx.boundary_seen = 1'b0;
+      if (plan_s8.epoch) begin
+        ctx.interval_count = plan_s8.count_next;
+      end
+    end else if (slot_update_s8.state == CSL_CH_WAIT_EPOCH) begin
+      ctx.boundary_seen = 1'b0;
+    end
+
+    if (plan_s8.close) begin
+      ctx.first_interval = 1'b0;
+      ctx.freq_committed = 1'b0;
+      ctx.saturated = 1'b0;
+    end
+    slot_update_s8.ctx = ctx;
+  end
+
+  always_comb begin
+    dump_s8 = '0;
+    dump_s8.channel = slot_held_s8.channel;
+    dump_s8.generation = slot_held_s8.generation;
+    dump_s8.setup_version = slot_held_s8.ctx.setup_version;
+    dump_s8.carr_freq = slot_held_s8.ctx.carr_freq;
+    dump_s8.code_rate = slot_held_s8.ctx.code_rate;
+
+    // The NCO stage has already moved the phase on to the next block
+    if (plan_s8.marker) begin
+      dump_s8.start_marker = 1'b1;
+      dump_s8.boundary = {slot_held_s8.block.index, CSL_SAMPLE_INDEX_W'(0)};
+      dump_s8.start_phase = slot_held_s8.ctx.carr_phase -
+          (slot_held_s8.ctx.carr_freq << CSL_SAMPLE_INDEX_W);
+    end else begin
+      dump_s8.last = plan_s8.last;
+      dump_s8.first = slot_held_s8.ctx.first_interval;
+      dump_s8.saturated = slot_held_s8.ctx.saturated || clipped_s8;
+      dump_s8.freq_committed = slot_held_s8.ctx.freq_committed;
+      dump_s8.boundary = {slot_held_s8.block.index, slot_held_s8.nco.epoch_sample};
+      dump_s8.sums = acc_sum_s8;
+      dump_s8.start_phase = slot_held_s8.ctx.start_phase;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_s9 <= 1'b0;
+    end else begin
+      push_s9 <= valid_stage[STAGES-2] && (plan_s8.close || plan_s8.marker);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_stage[STAGES-2]) begin
+      slot_s9 <= slot_update_s8;
+      dump_s9 <= dump_s8;
+    end
+  end
+
+  // Slot valid comes from the reset chain, the payload flops are not reset
+  always_comb begin
+    slot_out = slot_s9;
+    slot_out.valid = valid_stage[STAGES-1];
+  end
+
+  assign integ_queue_push = push_s9;
+  assign integ_queue_dump = dump_s9;
+
+endmodule

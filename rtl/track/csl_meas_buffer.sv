@@ -1,0 +1,216 @@
+// Measurement buffer for one strobe.
+// The sweep that carries a strobe writes one entry per channel, in channel
+// order, and the host side reads them back in the same order while the sweep
+// is still writing. The buffer frees itself when the host has taken the last
+// channel, and the front end holds back the next strobe until then.
+module csl_meas_buffer
+  import csl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // Only the strobe, the header and the measured fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csl_slot_t slot_in,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic buffer_host_valid,
+    output csl_meas_t buffer_host_meas,
+    output logic [CSL_SAMPLE_COUNT_W-1:0] buffer_host_strobe_sample,
+    output logic [CSL_SEQ_W-1:0] buffer_host_strobe_index,
+    input logic host_buffer_ready
+);
+
+  localparam int unsigned ADDR_W = $clog2(CSL_CHANNELS);
+  localparam int unsigned COUNT_W = $clog2(CSL_CHANNELS + 1);
+  localparam logic [COUNT_W-1:0] LAST_CHANNEL = COUNT_W'(CSL_CHANNELS - 1);
+
+  typedef struct packed {
+    logic [CSL_CHANNEL_W-1:0]    channel;
+    logic [CSL_GENERATION_W-1:0] generation;
+    csl_ch_state_e               state;
+    logic [CSL_FRAC_W-1:0]       code_frac;
+    logic [CSL_CHIP_W-1:0]       code_chip;
+    logic [CSL_EPOCH_W-1:0]      epoch_count;
+    logic [CSL_RATE_W-1:0]       code_rate;
+    logic [CSL_PHASE_W-1:0]      carr_phase;
+    logic [CSL_FREQ_W-1:0]       carr_freq;
+    logic [CSL_CYCLES_W-1:0]     carr_cycles;
+  } entry_t;
+
+  // Entry of the incoming slot
+  logic   slot_write_s0;
+  entry_t slot_entry_s0;
+
+  always_comb begin
+    logic measured;
+
+    measured = (slot_in.state == CSL_CH_WAIT_EPOCH) || (slot_in.state == CSL_CH_RUNNING) ||
+        (slot_in.state == CSL_CH_STOPPING);
+    slot_write_s0 = slot_in.valid && slot_in.strobe.valid;
+
+    slot_entry_s0 = '0;
+    slot_entry_s0.channel = slot_in.channel;
+    slot_entry_s0.generation = slot_in.generation;
+    slot_entry_s0.state = slot_in.state;
+    if (measured) begin
+      slot_entry_s0.code_frac   = slot_in.nco.meas_code_frac;
+      slot_entry_s0.code_chip   = slot_in.nco.meas_code_chip;
+      slot_entry_s0.epoch_count = slot_in.nco.meas_epoch_count;
+      slot_entry_s0.code_rate   = slot_in.ctx.code_rate;
+      slot_entry_s0.carr_phase  = slot_in.nco.meas_carr_phase;
+      slot_entry_s0.carr_freq   = slot_in.ctx.carr_freq;
+      slot_entry_s0.carr_cycles = slot_in.nco.meas_carr_cycles;
+    end
+  end
+
+  // Write stage
+  logic                       write_s1;
+  entry_t                     entry_s1;
+  logic   [CSL_CHANNEL_W-1:0] channel_s1;
+  logic   [      COUNT_W-1:0] fill_count;
+  logic   [      COUNT_W-1:0] issue_count;
+  logic   [      COUNT_W-1:0] pop_count;
+  logic                       pop_fire;
+  logic                       drained;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_s1 <= 1'b0;
+    end else begin
+      write_s1 <= slot_write_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_write_s0) begin
+      entry_s1   <= slot_entry_s0;
+      channel_s1 <= slot_in.channel;
+    end
+  end
+
+  // The strobe fields are the same on every slot of the sweep
+  logic [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s1;
+  logic [         CSL_SEQ_W-1:0] strobe_index_s1;
+
+  always_ff @(posedge clk) begin
+    if (slot_write_s0) begin
+      strobe_sample_s1 <= {slot_in.block.index, slot_in.strobe.sample};
+      strobe_index_s1  <= slot_in.strobe.index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_s1 && (fill_count == '0)) begin
+      buffer_host_strobe_sample <= strobe_sample_s1;
+      buffer_host_strobe_index  <= strobe_index_s1;
+    end
+  end
+
+  assign drained = pop_fire && (pop_count == LAST_CHANNEL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_count <= '0;
+    end else if (drained) begin
+      fill_count <= '0;
+    end else if (write_s1) begin
+      fill_count <= fill_count + 1'b1;
+    end
+  end
+
+  // Read side
+  logic         ram_read;
+  logic         read_pending;
+  entry_t       read_entry;
+  logic   [1:0] head_count;
+  logic   [2:0] head_load;
+  logic   [1:0] head_slot;
+  entry_t       head_entry   [2];
+
+  assign pop_fire  = buffer_host_valid && host_buffer_ready;
+  assign head_load = 3'(head_count) + 3'(read_pending);
+  assign ram_read  = (issue_count < fill_count) && ((head_load - 3'(pop_fire)) <= 3'd1);
+
+  csl_rf_1r1w #(
+      .WORDS(CSL_CHANNELS),
+      .WIDTH($bits(entry_t))
+  ) u_storage (
+      .clk       (clk),
+      .write     (write_s1),
+      .write_addr(ADDR_W'(channel_s1)),
+      .wdata     (entry_s1),
+      .read      (ram_read),
+      .read_addr (ADDR_W'(issue_count)),
+      .rdata     (read_entry)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_count <= '0;
+    end else if (drained) begin
+      issue_count <= '0;
+    end else if (ram_read) begin
+      issue_count <= issue_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_count <= '0;
+    end else if (drained) begin
+      pop_count <= '0;
+    end else if (pop_fire) begin
+      pop_count <= pop_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+    end else begin
+      read_pending <= ram_read;
+    end
+  end
+
+  // Two-entry head buffer
+  assign head_slot = head_count - 2'(pop_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_count <= '0;
+    end else if (read_pending != pop_fire) begin
+      head_count <= read_pending ? head_count + 1'b1 : head_count - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_pending && (head_slot == 2'd0)) begin
+      head_entry[0] <= read_entry;
+    end else if (pop_fire) begin
+      head_entry[0] <= head_entry[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_pending && (head_slot == 2'd1)) begin
+      head_entry[1] <= read_entry;
+    end
+  end
+
+  // Host side
+  assign buffer_host_valid = head_count != 2'd0;
+
+  always_comb begin
+    buffer_host_meas = '0;
+    buffer_host_meas.channel = head_entry[0].channel;
+    buffer_host_meas.generation = head_entry[0].generation;
+    buffer_host_meas.state = head_entry[0].state;
+    buffer_host_meas.code_frac = head_entry[0].code_frac;
+    buffer_host_meas.code_chip = head_entry[0].code_chip;
+    buffer_host_meas.epoch_count = head_entry[0].epoch_count;
+    buffer_host_meas.code_rate = head_entry[0].code_rate;
+    buffer_host_meas.carr_phase = head_entry[0].carr_phase;
+    buffer_host_meas.carr_freq = head_entry[0].carr_freq;
+    buffer_host_meas.carr_cycles = head_entry[0].carr_cycles;
+  end
+
+endmodule
