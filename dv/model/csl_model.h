@@ -1,0 +1,504 @@
+// Transaction-level reference model of csl_baseband
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+namespace csl {
+
+constexpr int kChannels = 96;
+constexpr int kCorrelators = 6;
+constexpr int kBlockSamples = 16;
+constexpr uint32_t kCodeMemWords = 4096;
+constexpr uint32_t kRateMax = 0x60000000u;
+constexpr uint64_t kCyclesMask = (uint64_t(1) << 40) - 1;
+
+// When a host action takes effect (cycle a + 2)
+struct Position {
+  uint64_t samples;
+  int64_t sweep_block;
+  int sweep_slot;
+};
+
+enum class Resp { Okay = 0, SlvErr = 2 };
+
+enum class ChannelState : uint8_t {
+  Stopped = 0,
+  Armed = 1,
+  WaitEpoch = 2,
+  Running = 3,
+  Stopping = 4
+};
+
+enum class Op : uint8_t { Commit = 0, Start = 1, Stop = 2, Abort = 3 };
+
+enum class Result : uint8_t {
+  Accepted = 0,
+  BadChannel = 1,
+  Busy = 2,
+  Late = 3,
+  NotRunning = 4,
+  BadField = 5,
+  Stopped = 6
+};
+
+// Register offsets
+namespace reg {
+constexpr uint16_t kId = 0x0000;
+constexpr uint16_t kVersion = 0x0004;
+constexpr uint16_t kConfig = 0x0008;
+constexpr uint16_t kControl = 0x000C;
+constexpr uint16_t kTimeLo = 0x0010;
+constexpr uint16_t kTimeHi = 0x0014;
+constexpr uint16_t kIrqStatus = 0x0020;
+constexpr uint16_t kIrqEnable = 0x0024;
+constexpr uint16_t kErrStatus = 0x0028;
+constexpr uint16_t kRefuseCount = 0x002C;
+constexpr uint16_t kPpsCmpLo = 0x0040;
+constexpr uint16_t kPpsCmpHi = 0x0044;
+constexpr uint16_t kPpsPeriod = 0x0048;
+constexpr uint16_t kPpsCtrl = 0x004C;
+constexpr uint16_t kPpsWidth = 0x0050;
+constexpr uint16_t kStbCmpLo = 0x0060;
+constexpr uint16_t kStbCmpHi = 0x0064;
+constexpr uint16_t kStbPeriod = 0x0068;
+constexpr uint16_t kStbCtrl = 0x006C;
+constexpr uint16_t kStbCount = 0x0070;
+constexpr uint16_t kStbLastLo = 0x0074;
+constexpr uint16_t kStbLastHi = 0x0078;
+constexpr uint16_t kIcCtrl = 0x0100;
+constexpr uint16_t kIcThresh = 0x0104;
+constexpr uint16_t kIcTarget = 0x0108;
+constexpr uint16_t kIcStep = 0x010C;
+constexpr uint16_t kIcOcc = 0x0110;
+constexpr uint16_t kIcDcI = 0x0114;
+constexpr uint16_t kIcDcQ = 0x0118;
+constexpr uint16_t kIcProtoErr = 0x011C;
+constexpr uint16_t kIcHistI = 0x0140;
+constexpr uint16_t kIcHistQ = 0x0180;
+constexpr uint16_t kStCarrPhase = 0x0200;
+constexpr uint16_t kStCarrFreq = 0x0204;
+constexpr uint16_t kStCodeRate = 0x0208;
+constexpr uint16_t kStCodeFrac = 0x020C;
+constexpr uint16_t kStCodeChip = 0x0210;
+constexpr uint16_t kStCodeLen = 0x0214;
+constexpr uint16_t kStStartLo = 0x0218;
+constexpr uint16_t kStStartHi = 0x021C;
+constexpr uint16_t kStGenCtrl = 0x0220;
+constexpr uint16_t kStMemBase = 0x0224;
+constexpr uint16_t kStLfsrTaps = 0x0230;  // + 0x20 g
+constexpr uint16_t kStLfsrInit = 0x0234;
+constexpr uint16_t kStLfsrMaskP = 0x0238;
+constexpr uint16_t kStLfsrMaskD = 0x023C;
+constexpr uint16_t kStLfsrShort = 0x0240;
+constexpr uint16_t kStLfsrMode = 0x0244;
+constexpr uint16_t kStSecCtrl = 0x0270;
+constexpr uint16_t kStSecPilot = 0x0280;  // + 4 w
+constexpr uint16_t kStSecData = 0x0290;
+constexpr uint16_t kStCorr = 0x02A0;
+constexpr uint16_t kStInterval = 0x02A4;
+constexpr uint16_t kStMask = 0x02A8;
+constexpr uint16_t kCmd = 0x02B0;
+constexpr uint16_t kChStatus = 0x0400;  // + 4 c
+constexpr uint16_t kCtxSel = 0x0600;
+constexpr uint16_t kCtxCarrPhase = 0x0604;
+constexpr uint16_t kCtxCarrFreq = 0x0608;
+constexpr uint16_t kCtxCyclesLo = 0x060C;
+constexpr uint16_t kCtxCyclesHi = 0x0610;
+constexpr uint16_t kCtxCodeFrac = 0x0614;
+constexpr uint16_t kCtxCodeChip = 0x0618;
+constexpr uint16_t kCtxCodeRate = 0x061C;
+constexpr uint16_t kCtxEpoch = 0x0620;
+constexpr uint16_t kDumpRing = 0x0700;
+constexpr uint16_t kMeasRing = 0x0740;
+constexpr uint16_t kRingBaseLo = 0x00;
+constexpr uint16_t kRingBaseHi = 0x04;
+constexpr uint16_t kRingSizeLog2 = 0x08;
+constexpr uint16_t kRingCtrl = 0x0C;
+constexpr uint16_t kRingRdPtr = 0x10;
+constexpr uint16_t kRingWrPtr = 0x14;
+constexpr uint16_t kRingDropCount = 0x18;
+constexpr uint16_t kRingErrAddrLo = 0x1C;
+constexpr uint16_t kRingErrAddrHi = 0x20;
+constexpr uint16_t kRingWatermark = 0x24;
+constexpr uint16_t kRingTimeout = 0x28;
+constexpr uint16_t kRingSeq = 0x2C;
+constexpr uint16_t kCodeMem = 0x4000;
+}  // namespace reg
+
+// Interrupt and error bits
+namespace irq {
+constexpr uint32_t kDumpWatermark = 1u << 0;
+constexpr uint32_t kDumpTimeout = 1u << 1;
+constexpr uint32_t kMeasDone = 1u << 2;
+constexpr uint32_t kPps = 1u << 3;
+constexpr uint32_t kStrobe = 1u << 4;
+constexpr uint32_t kError = 1u << 8;
+}  // namespace irq
+
+namespace err {
+constexpr uint32_t kDumpAxi = 1u << 0;
+constexpr uint32_t kMeasAxi = 1u << 1;
+constexpr uint32_t kDumpDrop = 1u << 2;
+constexpr uint32_t kMeasDrop = 1u << 3;
+constexpr uint32_t kInputProtocol = 1u << 4;
+constexpr uint32_t kUpdateMissed = 1u << 5;
+constexpr uint32_t kStartLate = 1u << 6;
+constexpr uint32_t kStartBusy = 1u << 7;
+constexpr uint32_t kCompareRefused = 1u << 8;
+constexpr uint32_t kStrobeRefused = 1u << 9;
+constexpr uint32_t kCmdRefused = 1u << 10;
+}  // namespace err
+
+struct DumpFields {
+  uint8_t type;
+  uint8_t channel;
+  uint8_t generation;
+  bool setup_version;
+  bool last;
+  bool saturated;
+  bool freq_commit;
+  bool first;
+  uint32_t seq;
+  uint64_t boundary;
+  int32_t sums[kCorrelators][2];  // VE, E, P, L, VL, DP; I then Q
+  uint32_t start_phase;
+  uint16_t phase_err;
+  uint16_t code_err;
+  uint16_t cn0;
+  uint16_t lock;
+};
+
+struct MeasFields {
+  uint8_t type;
+  uint8_t channel;
+  uint8_t generation;
+  uint8_t state;
+  uint32_t seq;
+  uint64_t strobe;
+  uint32_t code_frac;
+  uint32_t code_chip;
+  uint32_t epoch;
+  uint32_t code_rate;
+  uint32_t carr_phase;
+  uint32_t carr_freq;
+  uint64_t carr_cycles;
+  uint16_t cn0;
+  uint16_t status;
+  uint32_t residual;
+  uint32_t strobe_index;
+};
+
+struct Record {
+  uint8_t bytes[64];
+
+  // The model's view of the ring when the record took its sequence number.
+  // A record made while the ring was disabled is dropped by the design.
+  bool ring_enabled = false;
+  uint32_t ring_session = 0;  // counts enables of the ring
+
+  DumpFields dump() const;
+  MeasFields meas() const;
+  uint64_t word(int index) const;
+};
+
+DumpFields decode_dump(const Record &record);
+MeasFields decode_meas(const Record &record);
+
+struct LfsrSetup {
+  uint32_t taps = 0;
+  uint32_t init = 0;
+  uint32_t mask_pilot = 0;
+  uint32_t mask_data = 0;
+  uint32_t short_len = 0;
+  uint8_t stages = 0;
+  bool galois = false;
+  bool epoch_reset = false;
+};
+
+struct Setup {
+  std::array<LfsrSetup, 2> lfsr;
+  bool pilot_mem = false;
+  bool data_mem = false;
+  bool mux = false;
+  uint8_t boc_log2 = 0;
+  uint16_t mem_base_pilot = 0;
+  uint16_t mem_base_data = 0;
+  uint32_t code_len = 0;
+  std::array<uint32_t, 4> sec_pilot{};
+  uint8_t sec_pilot_len = 0;
+  uint8_t sec_pilot_init = 0;
+  std::array<uint32_t, 4> sec_data{};
+  uint8_t sec_data_len = 0;
+  uint8_t sec_data_init = 0;
+  uint8_t offset_early = 8;
+  uint8_t offset_very_early = 8;
+  uint8_t interval_epochs = 1;
+  uint8_t align = 0;
+  uint8_t sum_shift = 0;
+  bool one_bit = false;
+};
+
+struct CommitEntry {
+  bool pending = false;
+  uint8_t mask = 0;
+  uint32_t carr_freq = 0;
+  uint32_t code_rate = 0;
+  uint8_t offset_early = 0;
+  uint8_t offset_very_early = 0;
+  uint8_t interval_epochs = 0;
+  uint8_t align = 0;
+  uint8_t sum_shift = 0;
+  bool one_bit = false;
+};
+
+// Chip stream of one channel, produced in order from the arm epoch
+struct ChipStream {
+  static constexpr int kWindow = 64;
+  int64_t next_chip = 0;
+  std::array<uint32_t, 2> state{};
+  std::array<uint32_t, 2> count{};
+  std::array<int8_t, kWindow> pilot{};
+  std::array<int8_t, kWindow> data{};
+};
+
+struct Channel {
+  ChannelState state = ChannelState::Stopped;
+  uint8_t generation = 0;
+  bool setup_version = false;
+  Result last_result = Result::Accepted;
+  bool abort_pending = false;
+  CommitEntry commit;
+  Setup setup;
+  uint64_t start_block = 0;
+
+  // Context at the first sample of the next block to sweep
+  uint32_t carr_phase = 0;
+  uint32_t carr_freq = 0;
+  uint64_t carr_cycles = 0;
+  uint32_t code_frac = 0;
+  uint32_t code_chip = 0;
+  uint32_t code_rate = 0;
+  uint32_t epoch_count = 0;
+  bool epoch_at_first = false;
+  int64_t epoch_index = -1;  // epochs since the arm epoch at the last swept sample
+  uint32_t interval_count = 0;
+  bool boundary_seen = false;
+  bool first_interval = false;
+  bool freq_committed = false;
+  bool saturated = false;
+  uint32_t start_phase = 0;
+  std::array<std::array<int32_t, 2>, kCorrelators> acc{};
+  ChipStream chips;
+};
+
+struct StartMarker {
+  int channel;
+  uint8_t generation;
+  uint64_t block;
+  uint32_t carr_phase;
+  uint32_t carr_freq;
+  uint32_t code_rate;
+};
+
+struct Compare {
+  uint64_t compare = 0;
+  uint32_t period = 0;
+  bool armed = false;
+  bool periodic = false;
+  bool on_pps = false;
+};
+
+struct Ring {
+  uint32_t base_lo = 0;
+  uint32_t base_hi = 0;
+  uint32_t size_log2 = 6;
+  bool enable = false;
+  bool ever_disabled = false;  // quiesce timing is unknown after a disable
+  uint32_t rd_ptr = 0;
+  uint32_t watermark = 0;
+  uint32_t timeout = 0;
+  uint32_t seq = 0;
+  uint32_t session = 0;
+  uint64_t dropped = 0;  // records made while the ring was disabled
+};
+
+// One conditioned path (I or Q)
+struct IcPath {
+  int32_t acc = 0;
+  std::array<uint32_t, 16> hist_window{};
+  std::array<uint32_t, 16> hist{};
+};
+
+struct ConditionedBlock {
+  uint64_t index = 0;
+  std::array<uint8_t, kBlockSamples> sign_i{};
+  std::array<uint8_t, kBlockSamples> mag_i{};
+  std::array<uint8_t, kBlockSamples> sign_q{};
+  std::array<uint8_t, kBlockSamples> mag_q{};
+};
+
+struct Strobe {
+  bool valid = false;
+  uint64_t sample = 0;
+  uint32_t index = 0;
+};
+
+class Model {
+ public:
+  Model();
+  void reset();
+
+  // One accepted sample, in order (values -8..7)
+  void sample(int i4, int q4);
+  // A valid dropped for arriving too soon after the previous accepted one
+  void protocol_error();
+
+  // Writes, reads and advance() first sweep every slot before `when`. A sweep
+  // needs all 16 samples of its block, and std::runtime_error is thrown
+  // when they have not arrived.
+  Resp write(uint16_t addr, uint32_t data, Position when, uint8_t wstrb = 0xF);
+  Resp read(uint16_t addr, uint32_t &data, Position when);
+  void advance(Position when);
+
+  // The harness saw IRQ_STATUS.MEAS_DONE: the measurement buffer is free
+  // from this position on.
+  void meas_done(Position when);
+
+  // Bits of the last read value that are determined. Bits outside the
+  // mask depend on bus or pipeline timing and are not predicted: TIME_LO,
+  // IRQ_STATUS bits 0 to 2, ERR_STATUS bits 0 to 3, the ring pointers, BUSY,
+  // ERROR, DROP_COUNT, ERR_ADDR and SEQ, code SRAM words never written, and
+  // the context snapshot unless it was taken with the input paused. Reads of
+  // CH_STATUS and CMD are exact for the position given, so a harness must
+  // pass the position of the cycle the slave samples them in.
+  uint32_t last_read_mask = 0;
+  bool last_read_exact() const { return last_read_mask == 0xFFFFFFFFu; }
+  // False when the last response depends on timing the model does not see
+  // (a ring register write during a quiesce).
+  bool last_resp_exact = true;
+
+  std::deque<Record> dump_records, meas_records;
+  std::deque<StartMarker> start_markers;
+  std::deque<uint64_t> pps_samples;
+
+  // Introspection
+  const Channel &channel(int index) const { return channels_[index]; }
+  uint64_t samples() const { return sample_count_; }
+  uint32_t threshold() const { return threshold_; }
+  uint32_t occupancy() const { return occupancy_; }
+  int32_t dc_acc(bool q) const { return q ? ic_q_.acc : ic_i_.acc; }
+  uint32_t hist(bool q, int bin) const {
+    return q ? ic_q_.hist[bin] : ic_i_.hist[bin];
+  }
+  uint32_t proto_errors() const { return proto_errors_; }
+  uint32_t strobe_count() const { return strobe_count_; }
+  uint64_t strobe_last() const { return strobe_last_; }
+  const Strobe &current_strobe() const { return strobe_; }
+  bool meas_busy() const { return meas_busy_; }
+  uint32_t err_status() const { return err_status_; }
+  uint32_t irq_status() const { return irq_status_; }
+  uint32_t refuse_count() const { return refuse_count_; }
+  int64_t next_sweep_block() const { return next_block_; }
+  int next_sweep_slot() const { return next_slot_; }
+
+  // Values of the carrier replica table, exposed for the self-tests
+  static void carrier_replica(uint32_t phase, bool one_bit, int &cos_value,
+                              int &sin_value);
+  static int64_t round_shift(int64_t sum, int shift);
+  // Staging registers decoded into a setup, and its legality for a start
+  Setup staged_setup() const;
+  bool start_fields_legal(const Setup &setup) const;
+  // Chips 0 to count - 1 of a stream as the channel generator makes them,
+  // reading the model's code SRAM
+  std::vector<int8_t> generator_chips(const Setup &setup, bool data, int64_t count);
+
+ private:
+  struct Staging {
+    uint32_t carr_phase = 0, carr_freq = 0, code_rate = 0, code_frac = 0;
+    uint32_t code_chip = 0, code_len = 0, start_lo = 0, start_hi = 0;
+    uint32_t gen_ctrl = 0, mem_base = 0;
+    std::array<uint32_t, 2> taps{}, init{}, mask_p{}, mask_d{}, short_len{},
+        mode{};
+    uint32_t sec_ctrl = 0;
+    std::array<uint32_t, 4> sec_pilot{}, sec_data{};
+    uint32_t corr = 0x808, interval = 1, mask = 0;
+  };
+
+  void condition(int i4, int q4);
+  void process_slot(int64_t block, int slot);
+  void sweep_start(int64_t block);
+  const ConditionedBlock &block_at(int64_t block) const;
+  void run_channel(Channel &ch, int index, const ConditionedBlock &block,
+                   ChannelState slot_state);
+  void correlate(Channel &ch, const ConditionedBlock &block,
+                 const uint64_t *position, const uint32_t *phase, int first,
+                 int end, int64_t epoch_chip,
+                 std::array<std::array<int64_t, 2>, kCorrelators> &sums);
+  int chip_value(Channel &ch, int64_t chip, bool data);
+  void produce_chip(Channel &ch);
+  void emit_dump(Channel &ch, int index, uint64_t boundary, bool last);
+  void emit_meas(const Channel &ch, int index, ChannelState state, bool full,
+                 const uint64_t *position, const uint32_t *phase,
+                 const uint64_t *cycles, uint32_t epoch_count);
+  Record ring_record(Ring &ring);
+  void command(uint32_t data, Position when);
+  void refuse(uint32_t err_bit);
+  bool commit_fields_legal(uint8_t mask) const;
+  void arm_pps(uint32_t data, Position when);
+  void arm_strobe(uint32_t data, Position when);
+  void snapshot(int index);
+  Resp ring_write(Ring &ring, uint16_t offset, uint32_t data);
+  Resp ring_read(const Ring &ring, uint16_t offset, uint32_t &data);
+  static bool listed(uint16_t addr);
+
+  std::array<Channel, kChannels> channels_;
+  Staging staging_;
+  std::vector<uint32_t> code_mem_;
+  std::vector<bool> code_mem_written_;
+
+  // Sample input and conditioning
+  uint64_t sample_count_ = 0;
+  uint32_t control_ = 0;
+  uint32_t ic_ctrl_ = 0xA02;
+  uint32_t threshold_ = 0xC0;
+  uint32_t ic_target_ = 0x2A4;
+  uint32_t ic_step_ = 4;
+  uint32_t occupancy_ = 0;
+  uint32_t occupancy_window_ = 0;
+  uint32_t proto_errors_ = 0;
+  IcPath ic_i_, ic_q_;
+  std::deque<ConditionedBlock> blocks_;
+  ConditionedBlock filling_;
+
+  // Schedule
+  int64_t next_block_ = 0;
+  int next_slot_ = 0;
+
+  // Status
+  uint32_t irq_status_ = 0;
+  uint32_t irq_enable_ = 0;
+  uint32_t err_status_ = 0;
+  uint32_t refuse_count_ = 0;
+  uint32_t cmd_result_ = 0;
+  uint32_t time_hi_ = 0;
+
+  // Time base
+  Compare pps_, stb_;
+  uint32_t pps_width_ = 38400;
+  uint32_t strobe_count_ = 0;
+  uint64_t strobe_last_ = 0;
+  Strobe strobe_;
+  bool meas_busy_ = false;
+  std::deque<uint64_t> pps_pending_;
+
+  // Context snapshot
+  std::array<uint32_t, 9> ctx_view_{};
+  bool ctx_exact_ = true;
+
+  Ring dump_ring_, meas_ring_;
+};
+
+}  // namespace csl
