@@ -1,0 +1,77 @@
+// Ring writer invariants
+module csl_host_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       started,
+    input logic       host_track_dump_ready,
+    input logic       track_host_meas_valid,
+    input logic       host_track_meas_ready,
+    input logic       dump_arrive,
+    input logic       dump_push_valid,
+    input logic       dump_push_ready,
+    input logic       dump_arrive_drop,
+    input logic       dump_pop_valid,
+    input logic       dump_pop_ready,
+    input logic [1:0] writer_ring_issue,
+    input logic [1:0] ring_issue_allowed,
+    input logic [1:0] ring_writer_valid,
+    input logic [6:0] meas_resolved,
+    input logic       host_front_meas_done
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // The tracking path is never held for dumps
+  a_dump_ready :
+  assert property (started |-> host_track_dump_ready);
+
+  // Every dump that makes a record is either queued or dropped, never both
+  a_dump_push_or_drop :
+  assert property (dump_arrive |-> (dump_push_valid && dump_push_ready) != dump_arrive_drop);
+  a_dump_drop_only_on_arrival :
+  assert property (dump_arrive_drop |-> dump_arrive);
+
+  // FIFO and measurement handshakes
+  a_pop_needs_valid :
+  assert property (dump_pop_ready |-> dump_pop_valid);
+  a_meas_ready_needs_valid :
+  assert property (host_track_meas_ready |-> track_host_meas_valid);
+
+  // Issue only from a candidate of an open ring with space
+  a_issue_one_ring :
+  assert property (writer_ring_issue != 2'b11);
+  a_issue_candidate :
+  assert property ((writer_ring_issue & ~ring_writer_valid) == 2'b00);
+  a_issue_allowed :
+  assert property ((writer_ring_issue & ~ring_issue_allowed) == 2'b00);
+
+  // Measurement accounting stays within one strobe
+  a_meas_count :
+  assert property (meas_resolved < 7'd96);
+  a_meas_done_pulse :
+  assert property (host_front_meas_done |=> !host_front_meas_done);
+
+endmodule
+
+bind csl_ring_writer csl_host_chk u_host_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .started              (started),
+    .host_track_dump_ready(host_track_dump_ready),
+    .track_host_meas_valid(track_host_meas_valid),
+    .host_track_meas_ready(host_track_meas_ready),
+    .dump_arrive          (dump_arrive),
+    .dump_push_valid      (dump_push_valid),
+    .dump_push_ready      (dump_push_ready),
+    .dump_arrive_drop     (dump_arrive_drop),
+    .dump_pop_valid       (dump_pop_valid),
+    .dump_pop_ready       (dump_pop_ready),
+    .writer_ring_issue    (writer_ring_issue),
+    .ring_issue_allowed   (ring_issue_allowed),
+    .ring_writer_valid    (ring_writer_valid),
+    .meas_resolved        (meas_resolved),
+    .host_front_meas_done (host_front_meas_done)
+);

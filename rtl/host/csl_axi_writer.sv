@@ -1,0 +1,210 @@
+// AXI4 write master shared by the two rings.
+// Each record is one INCR burst of eight 64-bit beats. An AW is loaded into
+// the output register together with its record into a two-entry W buffer, so
+// the next burst's AW goes out while the current one sends its beats and a
+// burst can start every eight cycles. W beats start only after their own AW
+// handshake, and an eight-entry queue of ring numbers routes the in-order
+// responses back to the rings.
+module csl_axi_writer
+  import csl_pkg::*;
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    // Candidates, index 0 dump and 1 measurement
+    input  logic [               1:0]                     ring_writer_valid,
+    input  logic [               1:0][CSL_AXI_ADDR_W-1:0] ring_writer_addr,
+    input  logic [               1:0][  CSL_RECORD_W-1:0] ring_writer_record,
+    output logic [               1:0]                     writer_ring_issue,
+    output logic [               1:0]                     writer_ring_response,
+    output logic                                          writer_ring_response_okay,
+    // AXI4 master
+    output logic                                          m_axi_awvalid,
+    input  logic                                          m_axi_awready,
+    output logic [CSL_AXI_ADDR_W-1:0]                     m_axi_awaddr,
+    output logic [               7:0]                     m_axi_awlen,
+    output logic [               2:0]                     m_axi_awsize,
+    output logic [               1:0]                     m_axi_awburst,
+    output logic [               3:0]                     m_axi_awcache,
+    output logic [               2:0]                     m_axi_awprot,
+    output logic                                          m_axi_wvalid,
+    input  logic                                          m_axi_wready,
+    output logic [CSL_AXI_DATA_W-1:0]                     m_axi_wdata,
+    output logic [               7:0]                     m_axi_wstrb,
+    output logic                                          m_axi_wlast,
+    input  logic                                          m_axi_bvalid,
+    output logic                                          m_axi_bready,
+    input  logic [               1:0]                     m_axi_bresp
+);
+
+  localparam int unsigned OutstandingW = 4;
+  localparam int unsigned BufferDepth = 2;
+  localparam int unsigned BeatW = 3;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [1:0] RespOkay = 2'b00;
+
+  logic                                                 started;
+  logic                                                 aw_valid;
+  logic [         CSL_AXI_ADDR_W-1:0]                   aw_addr;
+  logic                                                 aw_fire;
+  logic                                                 w_fire;
+  logic                                                 w_last_fire;
+  logic                                                 b_fire;
+  logic                                                 load;
+  logic                                                 load_ring;
+  logic                                                 last_ring;
+  logic [           OutstandingW-1:0]                   outstanding;
+  logic [                        1:0]                   buffer_count;
+  logic                                                 buffer_read;
+  logic                                                 buffer_write;
+  logic [            BufferDepth-1:0][CSL_RECORD_W-1:0] buffer;
+  logic [                        1:0]                   aw_ahead;
+  logic [                  BeatW-1:0]                   beat;
+  logic [CSL_AXI_MAX_OUTSTANDING-1:0]                   response_ring;
+  logic [                  BeatW-1:0]                   response_head;
+  logic [                  BeatW-1:0]                   response_tail;
+  logic                                                 head_ring;
+
+  // Master ports stay quiet in the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else begin
+      started <= 1'b1;
+    end
+  end
+
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
+  assign w_fire = m_axi_wvalid && m_axi_wready;
+  assign w_last_fire = w_fire && m_axi_wlast;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
+
+  // Arbitration, alternating when both rings have a record
+  always_comb begin
+    load_ring = 1'b0;
+    if (ring_writer_valid == 2'b11) begin
+      load_ring = !last_ring;
+    end else begin
+      load_ring = ring_writer_valid[1];
+    end
+  end
+
+  assign load = started && (ring_writer_valid != '0) && (!aw_valid || m_axi_awready) &&
+      (outstanding < OutstandingW'(CSL_AXI_MAX_OUTSTANDING)) &&
+      (buffer_count < 2'(BufferDepth) || w_last_fire);
+
+  assign writer_ring_issue[0] = load && !load_ring;
+  assign writer_ring_issue[1] = load && load_ring;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_ring <= 1'b0;
+    end else if (load) begin
+      last_ring <= load_ring;
+    end
+  end
+
+  // AW register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid <= 1'b0;
+      aw_addr  <= '0;
+    end else if (load) begin
+      aw_valid <= 1'b1;
+      aw_addr  <= ring_writer_addr[load_ring];
+    end else if (aw_fire) begin
+      aw_valid <= 1'b0;
+    end
+  end
+
+  // Bursts loaded and not yet answered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else if (load != b_fire) begin
+      outstanding <= load ? outstanding + OutstandingW'(1) : outstanding - OutstandingW'(1);
+    end
+  end
+
+  // Record buffer, read side at entry 0
+  assign buffer_read  = w_last_fire;
+  assign buffer_write = load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_count <= '0;
+    end else if (buffer_read != buffer_write) begin
+      buffer_count <= buffer_write ? buffer_count + 2'd1 : buffer_count - 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (buffer_read) begin
+      buffer[0] <= buffer[1];
+    end
+    if (buffer_write) begin
+      if (buffer_count == 2'd0 || buffer_count == 2'd1 && buffer_read) begin
+        buffer[0] <= ring_writer_record[load_ring];
+      end else begin
+        buffer[1] <= ring_writer_record[load_ring];
+      end
+    end
+  end
+
+  // AW handshakes whose beats have not all gone
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ahead <= '0;
+    end else if (aw_fire != w_last_fire) begin
+      aw_ahead <= aw_fire ? aw_ahead + 2'd1 : aw_ahead - 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat <= '0;
+    end else if (w_fire) begin
+      beat <= beat + BeatW'(1);
+    end
+  end
+
+  // Ring of each burst in AW order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_tail <= '0;
+      response_head <= '0;
+    end else begin
+      if (load) begin
+        response_tail <= response_tail + BeatW'(1);
+      end
+      if (b_fire) begin
+        response_head <= response_head + BeatW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      response_ring[response_tail] <= load_ring;
+    end
+  end
+
+  assign head_ring = response_ring[response_head];
+  assign writer_ring_response[0] = b_fire && !head_ring;
+  assign writer_ring_response[1] = b_fire && head_ring;
+  assign writer_ring_response_okay = (m_axi_bresp == RespOkay);
+
+  // Ports
+  assign m_axi_awvalid = aw_valid;
+  assign m_axi_awaddr = aw_addr;
+  assign m_axi_awlen = 8'(CSL_RECORD_BEATS - 1);
+  assign m_axi_awsize = 3'd3;
+  assign m_axi_awburst = BurstIncr;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot = 3'b000;
+  assign m_axi_wvalid = (aw_ahead != '0);
+  assign m_axi_wdata = buffer[0][CSL_AXI_DATA_W*beat+:CSL_AXI_DATA_W];
+  assign m_axi_wstrb = 8'hFF;
+  assign m_axi_wlast = (beat == BeatW'(CSL_RECORD_BEATS - 1));
+  assign m_axi_bready = started;
+
+endmodule

@@ -1,0 +1,80 @@
+// Byte layout of the dump and measurement records
+module csl_record_build
+  import csl_pkg::*;
+(
+    // Start marker and NCO words make no record field
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  csl_dump_t                          ring_dump,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [         CSL_SEQ_W-1:0] ring_dump_seq,
+    input  csl_meas_t                          track_host_meas,
+    input  logic      [         CSL_SEQ_W-1:0] ring_meas_seq,
+    input  logic      [CSL_SAMPLE_COUNT_W-1:0] track_host_meas_strobe_sample,
+    input  logic      [                  31:0] track_host_meas_strobe_index,
+    output logic      [      CSL_RECORD_W-1:0] build_dump_record,
+    output logic      [      CSL_RECORD_W-1:0] build_meas_record
+);
+
+  localparam int unsigned SumsOffset = 16;
+
+  logic [                  7:0]                dump_flags;
+  logic [2*CSL_CORRELATORS-1:0][CSL_ACC_W-1:0] dump_sums;
+  logic [                  7:0]                meas_flags;
+  logic                                        meas_full;
+
+  // Dump record
+  assign dump_flags = {
+    1'b0,
+    ring_dump.first,
+    ring_dump.freq_committed,
+    ring_dump.saturated,
+    ring_dump.last,
+    ring_dump.setup_version,
+    ring_dump.generation
+  };
+
+  // Sums in correlator order, I before Q
+  for (genvar c = 0; c < CSL_CORRELATORS; c++) begin : gen_sums
+    assign dump_sums[2*c]   = ring_dump.sums[c].i;
+    assign dump_sums[2*c+1] = ring_dump.sums[c].q;
+  end
+
+  always_comb begin
+    build_dump_record = '0;
+    build_dump_record[0*8+:8] = CSL_RECORD_DUMP;
+    build_dump_record[1*8+:8] = 8'(ring_dump.channel);
+    build_dump_record[2*8+:8] = dump_flags;
+    build_dump_record[4*8+:32] = ring_dump_seq;
+    build_dump_record[8*8+:64] = ring_dump.boundary;
+    build_dump_record[SumsOffset*8+:2*CSL_CORRELATORS*CSL_ACC_W] = dump_sums;
+    build_dump_record[52*8+:32] = ring_dump.start_phase;
+  end
+
+  // Measurement record, channel fields only for a channel that has started
+  assign meas_flags = {3'd0, track_host_meas.state, track_host_meas.generation};
+  assign meas_full = (track_host_meas.state != CSL_CH_STOPPED) &&
+      (track_host_meas.state != CSL_CH_ARMED);
+
+  always_comb begin
+    build_meas_record = '0;
+    build_meas_record[0*8+:8] = CSL_RECORD_MEAS;
+    build_meas_record[1*8+:8] = 8'(track_host_meas.channel);
+    build_meas_record[2*8+:8] = meas_flags;
+    build_meas_record[4*8+:32] = ring_meas_seq;
+    build_meas_record[8*8+:64] = track_host_meas_strobe_sample;
+    if (meas_full) begin
+      build_meas_record[16*8+:32] = track_host_meas.code_frac;
+      build_meas_record[20*8+:32] = 32'(track_host_meas.code_chip);
+      build_meas_record[24*8+:32] = track_host_meas.epoch_count;
+      build_meas_record[28*8+:32] = track_host_meas.code_rate;
+      build_meas_record[32*8+:32] = track_host_meas.carr_phase;
+      build_meas_record[36*8+:32] = track_host_meas.carr_freq;
+      build_meas_record[40*8+:40] = track_host_meas.carr_cycles;
+      build_meas_record[48*8+:16] = track_host_meas.cn0;
+      build_meas_record[50*8+:16] = track_host_meas.status;
+      build_meas_record[52*8+:32] = track_host_meas.residual;
+    end
+    build_meas_record[56*8+:32] = track_host_meas_strobe_index;
+  end
+
+endmodule

@@ -1,0 +1,273 @@
+// State and pointers of one ring.
+// The ring is open while enabled with no bus error and no quiesce. An open
+// ring issues records while the issue pointer is less than a ring size ahead
+// of the software read pointer, and the write pointer follows the OKAY
+// responses in order. A bus error stops issue until ENABLE is written again
+// and every outstanding response is back, then issue restarts from WR_PTR.
+module csl_ring_ctrl
+  import csl_pkg::*;
+#(
+    parameter bit HasInterrupts = 1'b1
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // Configuration
+    input  logic [CSL_AXI_ADDR_W-1:12] regs_ring_base,
+    input  logic [                4:0] regs_ring_size_log2,
+    input  logic [ CSL_RING_PTR_W-1:0] regs_ring_watermark,
+    input  logic [               23:0] regs_ring_timeout,
+    input  logic                       regs_ring_ctrl_write_s2,
+    input  logic                       regs_ring_rd_ptr_write_s2,
+    input  logic [ CSL_RING_PTR_W-1:0] regs_ring_wdata_s2,
+    input  logic                       front_ring_block_pulse,
+    // Records
+    input  logic                       ring_seq_take,
+    input  logic                       ring_queue_empty,
+    input  logic [                1:0] ring_drop_step,
+    input  logic                       writer_ring_issue,
+    input  logic                       writer_ring_response,
+    input  logic                       writer_ring_response_okay,
+    output logic                       ring_open,
+    output logic                       ring_issue_allowed,
+    output logic                       ring_flush,
+    output logic [ CSL_AXI_ADDR_W-1:0] ring_issue_addr,
+    output logic [      CSL_SEQ_W-1:0] ring_seq,
+    // Status
+    output logic                       ring_regs_enable,
+    output logic                       ring_regs_busy,
+    output logic                       ring_regs_error,
+    output logic [ CSL_RING_PTR_W-1:0] ring_regs_rd_ptr,
+    output logic [ CSL_RING_PTR_W-1:0] ring_regs_wr_ptr,
+    output logic [               31:0] ring_regs_drop_count,
+    output logic [ CSL_AXI_ADDR_W-1:0] ring_regs_err_addr,
+    output logic                       ring_irq_watermark,
+    output logic                       ring_irq_timeout,
+    output logic                       ring_irq_axi,
+    output logic                       ring_irq_drop
+);
+
+  localparam int unsigned OutstandingW = 4;
+  localparam int unsigned SlotShift = 6;
+  localparam int unsigned TimeoutW = 24;
+
+  logic                              enable;
+  logic                              quiesce;
+  logic                              error;
+  logic                              error_clear_pending;
+  logic [        CSL_RING_PTR_W-1:0] issue_ptr;
+  logic [        CSL_RING_PTR_W-1:0] wr_ptr;
+  logic [        CSL_RING_PTR_W-1:0] rd_ptr;
+  logic [             CSL_SEQ_W-1:0] seq;
+  logic [                      31:0] drop_count;
+  logic [        CSL_AXI_ADDR_W-1:0] err_addr;
+  logic [          OutstandingW-1:0] outstanding;
+  logic [        CSL_RING_PTR_W-1:0] ptr_mask;
+  logic [        CSL_RING_PTR_W-1:0] slot_mask;
+  logic [        CSL_RING_PTR_W-1:0] ring_size;
+  logic [        CSL_RING_PTR_W-1:0] issue_ptr_next;
+  logic [        CSL_RING_PTR_W-1:0] wr_ptr_next;
+  logic [        CSL_RING_PTR_W-1:0] rd_ptr_next;
+  logic                              room;
+  logic [        CSL_RING_PTR_W-1:0] unread;
+  logic                              fresh_start;
+  logic                              quiesce_end;
+  logic                              error_clear;
+  logic                              response_move;
+  logic                              response_fail;
+  logic [CSL_AXI_ADDR_W-1:SlotShift] wr_addr;
+  logic                              wr_moved;
+  logic                              rd_moved;
+  logic [              TimeoutW-1:0] sweep_count;
+
+  // Ring geometry
+  // SIZE_LOG2 changes only while the ring is disabled, so the masks are
+  // registered to keep the shift out of the address adder path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_size <= CSL_RING_PTR_W'(1) << CSL_RING_SIZE_LOG2_MIN;
+      slot_mask <= (CSL_RING_PTR_W'(1) << CSL_RING_SIZE_LOG2_MIN) - CSL_RING_PTR_W'(1);
+      ptr_mask  <= (CSL_RING_PTR_W'(2) << CSL_RING_SIZE_LOG2_MIN) - CSL_RING_PTR_W'(1);
+    end else begin
+      ring_size <= CSL_RING_PTR_W'(1) << regs_ring_size_log2;
+      slot_mask <= (CSL_RING_PTR_W'(1) << regs_ring_size_log2) - CSL_RING_PTR_W'(1);
+      ptr_mask  <= (CSL_RING_PTR_W'(2) << regs_ring_size_log2) - CSL_RING_PTR_W'(1);
+    end
+  end
+
+  assign unread = (wr_ptr - rd_ptr) & ptr_mask;
+
+  // Addresses of the next issue and of the failed record
+  assign ring_issue_addr = {
+    {regs_ring_base, 6'd0} + (CSL_AXI_ADDR_W - SlotShift)'(issue_ptr & slot_mask), 6'd0
+  };
+  assign wr_addr = {regs_ring_base, 6'd0} + (CSL_AXI_ADDR_W - SlotShift)'(wr_ptr & slot_mask);
+
+  // Mode changes
+  assign fresh_start = regs_ring_ctrl_write_s2 && regs_ring_wdata_s2[0] && !enable && !quiesce ||
+      quiesce_end && enable;
+  assign quiesce_end = quiesce && (outstanding == '0) && ring_queue_empty;
+  assign error_clear = error && error_clear_pending && (outstanding == '0) && ring_queue_empty &&
+      !quiesce;
+  assign response_move = writer_ring_response && writer_ring_response_okay && !error;
+  assign response_fail = writer_ring_response && !writer_ring_response_okay && !error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable <= 1'b0;
+      quiesce <= 1'b0;
+      error <= 1'b0;
+      error_clear_pending <= 1'b0;
+    end else begin
+      if (regs_ring_ctrl_write_s2) begin
+        enable <= regs_ring_wdata_s2[0];
+        if (!regs_ring_wdata_s2[0] && enable) begin
+          quiesce <= 1'b1;
+        end
+        error_clear_pending <= regs_ring_wdata_s2[0] && enable && error;
+      end
+      if (quiesce_end) begin
+        quiesce <= 1'b0;
+      end
+      if (response_fail) begin
+        error <= 1'b1;
+      end else if (fresh_start || error_clear) begin
+        error <= 1'b0;
+      end
+      if (error_clear) begin
+        error_clear_pending <= 1'b0;
+      end
+    end
+  end
+
+  // Pointers
+  always_comb begin
+    issue_ptr_next = issue_ptr;
+    wr_ptr_next = wr_ptr;
+    rd_ptr_next = rd_ptr;
+    if (fresh_start || quiesce_end) begin
+      issue_ptr_next = '0;
+      wr_ptr_next = '0;
+      rd_ptr_next = '0;
+    end else begin
+      if (error_clear) begin
+        issue_ptr_next = wr_ptr;
+      end else if (writer_ring_issue) begin
+        issue_ptr_next = (issue_ptr + CSL_RING_PTR_W'(1)) & ptr_mask;
+      end
+      if (response_move) begin
+        wr_ptr_next = (wr_ptr + CSL_RING_PTR_W'(1)) & ptr_mask;
+      end
+      if (regs_ring_rd_ptr_write_s2) begin
+        rd_ptr_next = regs_ring_wdata_s2;
+      end
+    end
+  end
+
+  // Room is judged on the next pointers and registered, so the issue
+  // decision does not wait for the subtract
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_ptr <= '0;
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      room <= 1'b1;
+    end else begin
+      issue_ptr <= issue_ptr_next;
+      wr_ptr <= wr_ptr_next;
+      rd_ptr <= rd_ptr_next;
+      room <= ((issue_ptr_next - rd_ptr_next) & ptr_mask) < ring_size;
+    end
+  end
+
+  // Outstanding bursts of this ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else if (writer_ring_issue != writer_ring_response) begin
+      outstanding <= writer_ring_issue ? outstanding + OutstandingW'(1) :
+          outstanding - OutstandingW'(1);
+    end
+  end
+
+  // Sequence numbers and drops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq <= '0;
+    end else if (fresh_start) begin
+      seq <= '0;
+    end else if (ring_seq_take) begin
+      seq <= seq + CSL_SEQ_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_count <= '0;
+    end else begin
+      drop_count <= drop_count + 32'(ring_drop_step) +
+          32'(writer_ring_response && (error || !writer_ring_response_okay));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_addr <= '0;
+    end else if (response_fail) begin
+      err_addr <= {wr_addr, 6'd0};
+    end
+  end
+
+  // Watermark, judged with the pointers of the cycle after the move
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_moved <= 1'b0;
+      rd_moved <= 1'b0;
+    end else begin
+      wr_moved <= response_move;
+      rd_moved <= regs_ring_rd_ptr_write_s2 && (regs_ring_wdata_s2[CSL_RING_PTR_W-1:0] != rd_ptr);
+    end
+  end
+
+  // Sweeps with unread records and no pointer movement
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_count <= '0;
+    end else if (wr_moved || rd_moved || unread == '0) begin
+      sweep_count <= '0;
+    end else if (front_ring_block_pulse && sweep_count != '1) begin
+      sweep_count <= sweep_count + TimeoutW'(1);
+    end
+  end
+
+  if (HasInterrupts) begin : gen_interrupts
+    assign ring_irq_watermark = wr_moved && (regs_ring_watermark != '0) &&
+        (unread >= regs_ring_watermark);
+    assign ring_irq_timeout = front_ring_block_pulse && !wr_moved && !rd_moved &&
+        (unread != '0) && (regs_ring_timeout != '0) &&
+        (sweep_count + TimeoutW'(1) == regs_ring_timeout);
+  end else begin : gen_no_interrupts
+    logic unused_interrupt_inputs;
+    assign unused_interrupt_inputs = ^{regs_ring_watermark, regs_ring_timeout,
+                                       front_ring_block_pulse, sweep_count};
+    assign ring_irq_watermark = 1'b0;
+    assign ring_irq_timeout = 1'b0;
+  end
+
+  // Outputs
+  // A failing response closes the ring in its own cycle, so no AW is loaded behind it
+  assign ring_open = enable && !quiesce && !error && !response_fail;
+  assign ring_issue_allowed = ring_open && room;
+  assign ring_flush = error || quiesce || !enable;
+  assign ring_seq = seq;
+  assign ring_regs_enable = enable;
+  assign ring_regs_busy = quiesce;
+  assign ring_regs_error = error;
+  assign ring_regs_rd_ptr = rd_ptr;
+  assign ring_regs_wr_ptr = wr_ptr;
+  assign ring_regs_drop_count = drop_count;
+  assign ring_regs_err_addr = err_addr;
+  assign ring_irq_axi = response_fail;
+  assign ring_irq_drop = (ring_drop_step != '0) ||
+      (writer_ring_response && (error || !writer_ring_response_okay));
+
+endmodule

@@ -1,0 +1,367 @@
+// Ring writer for the dump and measurement rings.
+// Dumps are numbered on arrival and wait in a 96-record FIFO, so the tracking
+// path is never held. Measurements are numbered when they are taken from the
+// tracking path, which holds them while the ring is full. Records that a ring
+// cannot take are dropped and counted, and the measurement buffer is released
+// once all 96 records of a strobe have been answered or dropped.
+module csl_ring_writer
+  import csl_pkg::*;
+(
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    // Configuration and status
+    input  logic      [                   1:0][CSL_AXI_ADDR_W-1:12] regs_ring_base,
+    input  logic      [                   1:0][                4:0] regs_ring_size_log2,
+    input  logic      [    CSL_RING_PTR_W-1:0]                      regs_ring_watermark,
+    input  logic      [                  23:0]                      regs_ring_timeout,
+    input  logic      [                   1:0]                      regs_ring_ctrl_write_s2,
+    input  logic      [                   1:0]                      regs_ring_rd_ptr_write_s2,
+    input  logic      [    CSL_RING_PTR_W-1:0]                      regs_ring_wdata_s2,
+    output logic      [                   1:0]                      ring_regs_enable,
+    output logic      [                   1:0]                      ring_regs_busy,
+    output logic      [                   1:0]                      ring_regs_error,
+    output logic      [                   1:0][ CSL_RING_PTR_W-1:0] ring_regs_rd_ptr,
+    output logic      [                   1:0][ CSL_RING_PTR_W-1:0] ring_regs_wr_ptr,
+    output logic      [                   1:0][               31:0] ring_regs_drop_count,
+    output logic      [                   1:0][ CSL_AXI_ADDR_W-1:0] ring_regs_err_addr,
+    output logic      [                   1:0][      CSL_SEQ_W-1:0] ring_regs_seq,
+    // Interrupt events
+    output logic                                                    ring_irq_dump_watermark,
+    output logic                                                    ring_irq_dump_timeout,
+    output logic                                                    ring_irq_meas_done,
+    output logic                                                    ring_irq_dump_axi,
+    output logic                                                    ring_irq_meas_axi,
+    output logic                                                    ring_irq_dump_drop,
+    output logic                                                    ring_irq_meas_drop,
+    // Front end
+    input  logic                                                    front_host_block_pulse,
+    output logic                                                    host_front_meas_done,
+    // Tracking path
+    input  logic                                                    track_host_dump_valid,
+    // Dump NCO words serve the loop units and make no record field
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  csl_dump_t                                               track_host_dump,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                                    host_track_dump_ready,
+    input  logic                                                    track_host_meas_valid,
+    input  csl_meas_t                                               track_host_meas,
+    input  logic      [CSL_SAMPLE_COUNT_W-1:0]                      track_host_meas_strobe_sample,
+    input  logic      [                  31:0]                      track_host_meas_strobe_index,
+    output logic                                                    host_track_meas_ready,
+    // AXI4 master
+    output logic                                                    m_axi_awvalid,
+    input  logic                                                    m_axi_awready,
+    output logic      [    CSL_AXI_ADDR_W-1:0]                      m_axi_awaddr,
+    output logic      [                   7:0]                      m_axi_awlen,
+    output logic      [                   2:0]                      m_axi_awsize,
+    output logic      [                   1:0]                      m_axi_awburst,
+    output logic      [                   3:0]                      m_axi_awcache,
+    output logic      [                   2:0]                      m_axi_awprot,
+    output logic                                                    m_axi_wvalid,
+    input  logic                                                    m_axi_wready,
+    output logic      [    CSL_AXI_DATA_W-1:0]                      m_axi_wdata,
+    output logic      [                   7:0]                      m_axi_wstrb,
+    output logic                                                    m_axi_wlast,
+    input  logic                                                    m_axi_bvalid,
+    output logic                                                    m_axi_bready,
+    input  logic      [                   1:0]                      m_axi_bresp
+);
+
+  localparam int unsigned DumpRing = 0;
+  localparam int unsigned MeasRing = 1;
+  localparam int unsigned MeasCountW = 7;
+
+  // Dump fields kept in the FIFO
+  typedef struct packed {
+    logic [CSL_SEQ_W-1:0]           seq;
+    logic [CSL_CHANNEL_W-1:0]       channel;
+    logic [CSL_GENERATION_W-1:0]    generation;
+    logic                           setup_version;
+    logic                           last;
+    logic                           first;
+    logic                           saturated;
+    logic                           freq_committed;
+    logic [CSL_SAMPLE_COUNT_W-1:0]  boundary;
+    csl_sum_t [CSL_CORRELATORS-1:0] sums;
+    logic [CSL_PHASE_W-1:0]         start_phase;
+  } dump_entry_t;
+
+  localparam int unsigned DumpEntryW = $bits(dump_entry_t);
+  localparam int unsigned FifoCountW = $clog2(CSL_RECORD_FIFO_DEPTH + 1);
+
+  logic                                               started;
+  logic        [             1:0]                     ring_open;
+  logic        [             1:0]                     ring_issue_allowed;
+  logic        [             1:0]                     ring_flush;
+  logic        [             1:0][CSL_AXI_ADDR_W-1:0] ring_issue_addr;
+  logic        [             1:0][     CSL_SEQ_W-1:0] ring_seq;
+  logic        [             1:0]                     ring_seq_take;
+  logic        [             1:0]                     ring_queue_empty;
+  logic        [             1:0][               1:0] ring_drop_step;
+  logic        [             1:0]                     ring_irq_watermark;
+  logic        [             1:0]                     ring_irq_timeout;
+  logic        [             1:0]                     ring_irq_axi;
+  logic        [             1:0]                     ring_irq_drop;
+  logic        [             1:0]                     writer_ring_issue;
+  logic        [             1:0]                     writer_ring_response;
+  logic                                               writer_ring_response_okay;
+  logic        [             1:0]                     ring_writer_valid;
+  logic        [             1:0][CSL_AXI_ADDR_W-1:0] ring_writer_addr;
+  logic        [             1:0][  CSL_RECORD_W-1:0] ring_writer_record;
+
+  logic                                               dump_arrive;
+  logic                                               dump_push_valid;
+  logic                                               dump_push_ready;
+  dump_entry_t                                        dump_push_entry;
+  logic                                               dump_pop_valid;
+  logic                                               dump_pop_ready;
+  dump_entry_t                                        dump_pop_entry;
+  // The FIFO fill is not needed, push_ready tells a full FIFO
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  FifoCountW-1:0]                     dump_fifo_count;
+  logic                                               dump_fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                               dump_arrive_drop;
+  logic                                               dump_flush_drop;
+  csl_dump_t                                          dump_record_fields;
+  logic        [CSL_RECORD_W-1:0]                     dump_record;
+  logic        [CSL_RECORD_W-1:0]                     meas_record;
+  logic                                               meas_take;
+  logic                                               meas_drop;
+  logic        [  MeasCountW-1:0]                     meas_resolved;
+  logic        [  MeasCountW-1:0]                     meas_resolved_next;
+  logic                                               meas_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else begin
+      started <= 1'b1;
+    end
+  end
+
+  // Dump arrival, start markers make no record
+  assign host_track_dump_ready = started;
+  assign dump_arrive = track_host_dump_valid && host_track_dump_ready &&
+      !track_host_dump.start_marker;
+  assign dump_push_valid = dump_arrive && ring_open[DumpRing];
+  assign dump_arrive_drop = dump_arrive && !(ring_open[DumpRing] && dump_push_ready);
+
+  assign dump_push_entry.seq = ring_seq[DumpRing];
+  assign dump_push_entry.channel = track_host_dump.channel;
+  assign dump_push_entry.generation = track_host_dump.generation;
+  assign dump_push_entry.setup_version = track_host_dump.setup_version;
+  assign dump_push_entry.last = track_host_dump.last;
+  assign dump_push_entry.first = track_host_dump.first;
+  assign dump_push_entry.saturated = track_host_dump.saturated;
+  assign dump_push_entry.freq_committed = track_host_dump.freq_committed;
+  assign dump_push_entry.boundary = track_host_dump.boundary;
+  assign dump_push_entry.sums = track_host_dump.sums;
+  assign dump_push_entry.start_phase = track_host_dump.start_phase;
+
+  csl_fifo #(
+      .DEPTH(CSL_RECORD_FIFO_DEPTH),
+      .WIDTH(DumpEntryW)
+  ) u_dump_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(dump_push_valid),
+      .push_ready(dump_push_ready),
+      .push_data (dump_push_entry),
+      .pop_valid (dump_pop_valid),
+      .pop_ready (dump_pop_ready),
+      .pop_data  (dump_pop_entry),
+      .count     (dump_fifo_count),
+      .full      (dump_fifo_full)
+  );
+
+  // A closed ring empties its queue one record per cycle
+  assign dump_flush_drop = dump_pop_valid && ring_flush[DumpRing];
+  assign dump_pop_ready = writer_ring_issue[DumpRing] || dump_flush_drop;
+
+  assign dump_record_fields.start_marker = 1'b0;
+  assign dump_record_fields.channel = dump_pop_entry.channel;
+  assign dump_record_fields.generation = dump_pop_entry.generation;
+  assign dump_record_fields.setup_version = dump_pop_entry.setup_version;
+  assign dump_record_fields.last = dump_pop_entry.last;
+  assign dump_record_fields.first = dump_pop_entry.first;
+  assign dump_record_fields.saturated = dump_pop_entry.saturated;
+  assign dump_record_fields.freq_committed = dump_pop_entry.freq_committed;
+  assign dump_record_fields.boundary = dump_pop_entry.boundary;
+  assign dump_record_fields.sums = dump_pop_entry.sums;
+  assign dump_record_fields.start_phase = dump_pop_entry.start_phase;
+  assign dump_record_fields.carr_freq = '0;
+  assign dump_record_fields.code_rate = '0;
+
+  // Measurements are taken when issued or dropped
+  assign meas_drop = started && track_host_meas_valid && !ring_open[MeasRing];
+  assign meas_take = writer_ring_issue[MeasRing] || meas_drop;
+  assign host_track_meas_ready = meas_take;
+
+  csl_record_build u_record_build (
+      .ring_dump                    (dump_record_fields),
+      .ring_dump_seq                (dump_pop_entry.seq),
+      .track_host_meas              (track_host_meas),
+      .ring_meas_seq                (ring_seq[MeasRing]),
+      .track_host_meas_strobe_sample(track_host_meas_strobe_sample),
+      .track_host_meas_strobe_index (track_host_meas_strobe_index),
+      .build_dump_record            (dump_record),
+      .build_meas_record            (meas_record)
+  );
+
+  // Ring control
+  assign ring_seq_take[DumpRing] = dump_arrive;
+  assign ring_seq_take[MeasRing] = meas_take;
+  assign ring_queue_empty[DumpRing] = !dump_pop_valid;
+  assign ring_queue_empty[MeasRing] = 1'b1;
+  assign ring_drop_step[DumpRing] = 2'(dump_arrive_drop) + 2'(dump_flush_drop);
+  assign ring_drop_step[MeasRing] = 2'(meas_drop);
+
+  csl_ring_ctrl #(
+      .HasInterrupts(1'b1)
+  ) u_dump_ring (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_ring_base           (regs_ring_base[DumpRing]),
+      .regs_ring_size_log2      (regs_ring_size_log2[DumpRing]),
+      .regs_ring_watermark      (regs_ring_watermark),
+      .regs_ring_timeout        (regs_ring_timeout),
+      .regs_ring_ctrl_write_s2  (regs_ring_ctrl_write_s2[DumpRing]),
+      .regs_ring_rd_ptr_write_s2(regs_ring_rd_ptr_write_s2[DumpRing]),
+      .regs_ring_wdata_s2       (regs_ring_wdata_s2),
+      .front_ring_block_pulse   (front_host_block_pulse),
+      .ring_seq_take            (ring_seq_take[DumpRing]),
+      .ring_queue_empty         (ring_queue_empty[DumpRing]),
+      .ring_drop_step           (ring_drop_step[DumpRing]),
+      .writer_ring_issue        (writer_ring_issue[DumpRing]),
+      .writer_ring_response     (writer_ring_response[DumpRing]),
+      .writer_ring_response_okay(writer_ring_response_okay),
+      .ring_open                (ring_open[DumpRing]),
+      .ring_issue_allowed       (ring_issue_allowed[DumpRing]),
+      .ring_flush               (ring_flush[DumpRing]),
+      .ring_issue_addr          (ring_issue_addr[DumpRing]),
+      .ring_seq                 (ring_seq[DumpRing]),
+      .ring_regs_enable         (ring_regs_enable[DumpRing]),
+      .ring_regs_busy           (ring_regs_busy[DumpRing]),
+      .ring_regs_error          (ring_regs_error[DumpRing]),
+      .ring_regs_rd_ptr         (ring_regs_rd_ptr[DumpRing]),
+      .ring_regs_wr_ptr         (ring_regs_wr_ptr[DumpRing]),
+      .ring_regs_drop_count     (ring_regs_drop_count[DumpRing]),
+      .ring_regs_err_addr       (ring_regs_err_addr[DumpRing]),
+      .ring_irq_watermark       (ring_irq_watermark[DumpRing]),
+      .ring_irq_timeout         (ring_irq_timeout[DumpRing]),
+      .ring_irq_axi             (ring_irq_axi[DumpRing]),
+      .ring_irq_drop            (ring_irq_drop[DumpRing])
+  );
+
+  csl_ring_ctrl #(
+      .HasInterrupts(1'b0)
+  ) u_meas_ring (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_ring_base           (regs_ring_base[MeasRing]),
+      .regs_ring_size_log2      (regs_ring_size_log2[MeasRing]),
+      .regs_ring_watermark      ('0),
+      .regs_ring_timeout        ('0),
+      .regs_ring_ctrl_write_s2  (regs_ring_ctrl_write_s2[MeasRing]),
+      .regs_ring_rd_ptr_write_s2(regs_ring_rd_ptr_write_s2[MeasRing]),
+      .regs_ring_wdata_s2       (regs_ring_wdata_s2),
+      .front_ring_block_pulse   (1'b0),
+      .ring_seq_take            (ring_seq_take[MeasRing]),
+      .ring_queue_empty         (ring_queue_empty[MeasRing]),
+      .ring_drop_step           (ring_drop_step[MeasRing]),
+      .writer_ring_issue        (writer_ring_issue[MeasRing]),
+      .writer_ring_response     (writer_ring_response[MeasRing]),
+      .writer_ring_response_okay(writer_ring_response_okay),
+      .ring_open                (ring_open[MeasRing]),
+      .ring_issue_allowed       (ring_issue_allowed[MeasRing]),
+      .ring_flush               (ring_flush[MeasRing]),
+      .ring_issue_addr          (ring_issue_addr[MeasRing]),
+      .ring_seq                 (ring_seq[MeasRing]),
+      .ring_regs_enable         (ring_regs_enable[MeasRing]),
+      .ring_regs_busy           (ring_regs_busy[MeasRing]),
+      .ring_regs_error          (ring_regs_error[MeasRing]),
+      .ring_regs_rd_ptr         (ring_regs_rd_ptr[MeasRing]),
+      .ring_regs_wr_ptr         (ring_regs_wr_ptr[MeasRing]),
+      .ring_regs_drop_count     (ring_regs_drop_count[MeasRing]),
+      .ring_regs_err_addr       (ring_regs_err_addr[MeasRing]),
+      .ring_irq_watermark       (ring_irq_watermark[MeasRing]),
+      .ring_irq_timeout         (ring_irq_timeout[MeasRing]),
+      .ring_irq_axi             (ring_irq_axi[MeasRing]),
+      .ring_irq_drop            (ring_irq_drop[MeasRing])
+  );
+
+  // Bus master
+  assign ring_writer_valid[DumpRing] = dump_pop_valid && ring_issue_allowed[DumpRing];
+  assign ring_writer_valid[MeasRing] = started && track_host_meas_valid &&
+      ring_issue_allowed[MeasRing];
+  assign ring_writer_addr = ring_issue_addr;
+  assign ring_writer_record[DumpRing] = dump_record;
+  assign ring_writer_record[MeasRing] = meas_record;
+
+  csl_axi_writer u_axi_writer (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ring_writer_valid        (ring_writer_valid),
+      .ring_writer_addr         (ring_writer_addr),
+      .ring_writer_record       (ring_writer_record),
+      .writer_ring_issue        (writer_ring_issue),
+      .writer_ring_response     (writer_ring_response),
+      .writer_ring_response_okay(writer_ring_response_okay),
+      .m_axi_awvalid            (m_axi_awvalid),
+      .m_axi_awready            (m_axi_awready),
+      .m_axi_awaddr             (m_axi_awaddr),
+      .m_axi_awlen              (m_axi_awlen),
+      .m_axi_awsize             (m_axi_awsize),
+      .m_axi_awburst            (m_axi_awburst),
+      .m_axi_awcache            (m_axi_awcache),
+      .m_axi_awprot             (m_axi_awprot),
+      .m_axi_wvalid             (m_axi_wvalid),
+      .m_axi_wready             (m_axi_wready),
+      .m_axi_wdata              (m_axi_wdata),
+      .m_axi_wstrb              (m_axi_wstrb),
+      .m_axi_wlast              (m_axi_wlast),
+      .m_axi_bvalid             (m_axi_bvalid),
+      .m_axi_bready             (m_axi_bready),
+      .m_axi_bresp              (m_axi_bresp)
+  );
+
+  // Measurement buffer release after 96 answered or dropped records
+  assign meas_resolved_next = meas_resolved + MeasCountW'(meas_drop) +
+      MeasCountW'(writer_ring_response[MeasRing]);
+  assign meas_done = (meas_resolved_next >= MeasCountW'(CSL_CHANNELS));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_resolved <= '0;
+    end else begin
+      meas_resolved <= meas_done ? meas_resolved_next - MeasCountW'(CSL_CHANNELS) :
+          meas_resolved_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_front_meas_done <= 1'b0;
+    end else begin
+      host_front_meas_done <= meas_done;
+    end
+  end
+
+  assign ring_regs_seq = ring_seq;
+
+  // The measurement ring has no queue to flush and no interrupts
+  logic unused_meas_ring;
+  assign unused_meas_ring = ^{ring_flush[MeasRing], ring_irq_watermark[MeasRing],
+                              ring_irq_timeout[MeasRing]};
+
+  // Interrupt events
+  assign ring_irq_dump_watermark = ring_irq_watermark[DumpRing];
+  assign ring_irq_dump_timeout = ring_irq_timeout[DumpRing];
+  assign ring_irq_meas_done = meas_done;
+  assign ring_irq_dump_axi = ring_irq_axi[DumpRing];
+  assign ring_irq_meas_axi = ring_irq_axi[MeasRing];
+  assign ring_irq_dump_drop = ring_irq_drop[DumpRing];
+  assign ring_irq_meas_drop = ring_irq_drop[MeasRing];
+
+endmodule
