@@ -589,6 +589,8 @@ Rings
 ~~~~~
 
 The dump ring has its registers at 0x0700 and the measurement ring at 0x0740.
+The measurement ring has no watermark or timeout: its ``WATERMARK`` and
+``TIMEOUT`` read 0 and ignore writes.
 
 .. list-table::
    :header-rows: 1

@@ -1113,8 +1113,13 @@ Resp Model::ring_write(Ring &ring, uint16_t offset, uint32_t data) {
       return Resp::Okay;
     }
     case reg::kRingRdPtr: ring.rd_ptr = data & 0x1FFFF; return Resp::Okay;
-    case reg::kRingWatermark: ring.watermark = data & 0x1FFFF; return Resp::Okay;
-    case reg::kRingTimeout: ring.timeout = data & 0xFFFFFF; return Resp::Okay;
+    // The measurement ring has no watermark or timeout: its registers read 0
+    case reg::kRingWatermark:
+      if (&ring == &dump_ring_) ring.watermark = data & 0x1FFFF;
+      return Resp::Okay;
+    case reg::kRingTimeout:
+      if (&ring == &dump_ring_) ring.timeout = data & 0xFFFFFF;
+      return Resp::Okay;
     default: return Resp::SlvErr;
   }
 }
