@@ -123,6 +123,15 @@ A write to the ``CMD`` register, or to a compare control register, is accepted
 in the cycle where both its address and data handshakes are complete (cycle
 ``a``). The command takes effect in cycle ``a + 2``: its checks use the state
 of that cycle, and a slot read in cycle ``a + 2`` or earlier does not see it.
+A register read likewise returns the state held in cycle ``a + 2``.
+
+A slot's own effects on the channel's state reach the host at fixed points
+after the slot read in cycle ``r``. An abort, a commit apply and its setup
+version flip show from cycle ``r + 1``. The change from armed to waiting shows
+from ``r + 2``. The changes from waiting to running (at the arm epoch) and from
+stopping to stopped (at the last dump) are written back in cycle ``r + 31`` and
+show from ``r + 32``, so a command decided before then still sees the old
+state.
 
 Register map
 ------------
@@ -353,7 +362,8 @@ Input conditioning
      - ``IC_DC_I``
      - RO
      - 0
-     - DC estimate of I, ``acc >>> 8`` sign-extended
+     - DC estimate of I, ``acc >>> 8`` sign-extended. It may lag a sample
+       accepted in the three cycles before the read takes effect
    * - 0x0118
      - ``IC_DC_Q``
      - RO
@@ -1008,10 +1018,11 @@ W beat, AW and W handshakes complete within 16 cycles, and at most 96 dump
 records and one strobe arrive in any 384,000 cycles.
 
 A strobe's 96 measurement records wait in the measurement buffer until they
-are written. The buffer is free again when the last of them has its OKAY
-response, which sets ``IRQ_STATUS.MEAS_DONE``. With the measurement ring
-disabled the records are dropped, counted and flagged in ``MEAS_DROP``, and
-the buffer frees at once.
+are written. The buffer is free again when each of them has had its OKAY
+response or has been dropped, and that sets ``IRQ_STATUS.MEAS_DONE``. With the
+measurement ring disabled the records are dropped, counted and flagged in
+``MEAS_DROP``, and the buffer frees at once. Records dropped after a bus
+error free the buffer in the same way.
 
 ``IRQ_STATUS.DUMP_WATERMARK`` is set when the write pointer moves and the
 ring then holds ``WATERMARK`` records or more. ``DUMP_TIMEOUT`` is set when

@@ -346,10 +346,39 @@ void Model::sweep_start(int64_t block) {
   }
 }
 
+uint32_t Model::status_word(const Channel &ch) const {
+  return uint32_t(ch.state) | (uint32_t(ch.generation) << 4) |
+         (uint32_t(ch.commit.pending) << 8) | (uint32_t(ch.abort_pending) << 9) |
+         (uint32_t(ch.setup_version) << 10) | (uint32_t(ch.last_result) << 12);
+}
+
+bool Model::slot_visible(const Channel &ch, Position when, int64_t delay) const {
+  if (when.sweep_cycle < 0 || when.sweep_block > ch.slot_block) return true;
+  return when.sweep_block == ch.slot_block && when.sweep_cycle >= ch.slot_index + delay;
+}
+
+void Model::settle(Channel &ch, Position when) {
+  if (ch.change_pending && slot_visible(ch, when, kWritebackVisible)) {
+    ch.change_pending = false;
+    // Stopping ends an abort that is still pending
+    if (ch.state == ChannelState::Stopped) ch.abort_pending = false;
+  }
+}
+
+ChannelState Model::host_state(const Channel &ch, Position when) const {
+  if (ch.change_pending && !slot_visible(ch, when, kWritebackVisible)) return ch.change_from;
+  return ch.state;
+}
+
 void Model::process_slot(int64_t block, int slot) {
   if (slot == 0) sweep_start(block);
   Channel &ch = channels_[slot];
   const bool strobe = strobe_.valid;
+  ch.change_pending = false;
+  ch.slot_block = block;
+  ch.slot_index = slot;
+  ch.status_before = status_word(ch);
+  ch.armed_in_slot = false;
 
   if (ch.state == ChannelState::Stopped) {
     if (strobe) emit_meas(ch, slot, ch.state, false, nullptr, nullptr, nullptr, 0);
@@ -371,6 +400,7 @@ void Model::process_slot(int64_t block, int slot) {
       return;
     }
     ch.state = ChannelState::WaitEpoch;
+    ch.armed_in_slot = true;
     ch.epoch_at_first = ch.code_chip == 0 && ch.code_frac < ch.code_rate;
     ch.epoch_index = -1;
     start_markers.push_back(StartMarker{slot, ch.generation, uint64_t(block),
@@ -445,6 +475,8 @@ void Model::run_channel(Channel &ch, int index, const ConditionedBlock &block,
   if (ch.state == ChannelState::WaitEpoch) {
     if (epoch >= 0) {
       // Arm epoch
+      ch.change_pending = true;
+      ch.change_from = ChannelState::WaitEpoch;
       ch.state = ChannelState::Running;
       ch.epoch_count = 0;
       ch.interval_count = 0;
@@ -497,6 +529,8 @@ void Model::run_channel(Channel &ch, int index, const ConditionedBlock &block,
       ch.freq_committed = false;
       ch.saturated = false;
       if (last) {
+        ch.change_pending = true;
+        ch.change_from = ChannelState::Stopping;
         ch.state = ChannelState::Stopped;
       } else {
         ch.boundary_seen = true;
@@ -826,12 +860,14 @@ void Model::command(uint32_t data, Position when) {
     result = Result::BadChannel;
   } else {
     Channel &ch = channels_[index];
+    settle(ch, when);
+    const ChannelState state = host_state(ch, when);
     switch (op) {
       case uint32_t(Op::Start): {
         Setup setup = staged_setup();
         uint64_t start_block =
             (uint64_t(staging_.start_hi & 0xFFFFFFF) << 32) | staging_.start_lo;
-        if (ch.state != ChannelState::Stopped || ch.abort_pending) {
+        if (state != ChannelState::Stopped || ch.abort_pending) {
           result = Result::Busy;
           err_bit = err::kStartBusy;
         } else if (!start_fields_legal(setup)) {
@@ -867,8 +903,8 @@ void Model::command(uint32_t data, Position when) {
       }
       case uint32_t(Op::Commit): {
         const uint8_t mask = uint8_t(staging_.mask & 0x1F);
-        if (ch.state != ChannelState::Armed && ch.state != ChannelState::WaitEpoch &&
-            ch.state != ChannelState::Running) {
+        if (state != ChannelState::Armed && state != ChannelState::WaitEpoch &&
+            state != ChannelState::Running) {
           result = Result::NotRunning;
         } else if (!commit_fields_legal(mask)) {
           result = Result::BadField;
@@ -892,14 +928,14 @@ void Model::command(uint32_t data, Position when) {
         break;
       }
       case uint32_t(Op::Stop):
-        if (ch.state == ChannelState::Running) {
+        if (state == ChannelState::Running) {
           ch.state = ChannelState::Stopping;
         } else {
           result = Result::NotRunning;
         }
         break;
       case uint32_t(Op::Abort):
-        if (ch.state != ChannelState::Stopped) {
+        if (state != ChannelState::Stopped) {
           ch.abort_pending = true;
         } else {
           result = Result::Stopped;
@@ -1178,10 +1214,18 @@ Resp Model::read(uint16_t addr, uint32_t &data, Position when) {
     return Resp::Okay;
   }
   if (addr >= reg::kChStatus && addr < reg::kChStatus + 4 * kChannels) {
-    const Channel &ch = channels_[(addr - reg::kChStatus) / 4];
-    data = uint32_t(ch.state) | (uint32_t(ch.generation) << 4) |
-           (uint32_t(ch.commit.pending) << 8) | (uint32_t(ch.abort_pending) << 9) |
-           (uint32_t(ch.setup_version) << 10) | (uint32_t(ch.last_result) << 12);
+    Channel &ch = channels_[(addr - reg::kChStatus) / 4];
+    settle(ch, when);
+    if (!slot_visible(ch, when, 1)) {
+      // A read in the cycle of the slot read sees the flops before it
+      data = ch.status_before;
+    } else {
+      data = status_word(ch);
+      data = (data & ~7u) | uint32_t(host_state(ch, when));
+      if (ch.armed_in_slot && !slot_visible(ch, when, kArmVisible)) {
+        data = (data & ~7u) | uint32_t(ChannelState::Armed);
+      }
+    }
     return Resp::Okay;
   }
   if (addr >= 0x0230 && addr <= 0x0264) {

@@ -20,7 +20,15 @@ struct Position {
   uint64_t samples;
   int64_t sweep_block;
   int sweep_slot;
+  // Cycles from the start of that sweep (slot 0's read) to the action; -1 if
+  // unknown, in which case every slot effect counts as visible
+  int64_t sweep_cycle = -1;
 };
+
+// A slot's lifecycle change reaches the host in its writeback cycle, 31 cycles
+// after the read, and the arm two cycles after the read
+constexpr int64_t kWritebackVisible = 32;
+constexpr int64_t kArmVisible = 2;
 
 enum class Resp { Okay = 0, SlvErr = 2 };
 
@@ -292,6 +300,15 @@ struct Channel {
   uint32_t start_phase = 0;
   std::array<std::array<int32_t, 2>, kCorrelators> acc{};
   ChipStream chips;
+
+  // Host view of the last slot: its status before the read, the arm, and a
+  // lifecycle change that is visible only after the writeback
+  int64_t slot_block = -1;
+  int slot_index = 0;
+  uint32_t status_before = 0;
+  bool armed_in_slot = false;
+  bool change_pending = false;
+  ChannelState change_from = ChannelState::Stopped;
 };
 
 struct StartMarker {
@@ -445,6 +462,10 @@ class Model {
                  const uint64_t *cycles, uint32_t epoch_count);
   Record ring_record(Ring &ring);
   void command(uint32_t data, Position when);
+  uint32_t status_word(const Channel &ch) const;
+  bool slot_visible(const Channel &ch, Position when, int64_t delay) const;
+  void settle(Channel &ch, Position when);
+  ChannelState host_state(const Channel &ch, Position when) const;
   void refuse(uint32_t err_bit);
   bool commit_fields_legal(uint8_t mask) const;
   void arm_pps(uint32_t data, Position when);
