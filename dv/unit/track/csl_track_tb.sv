@@ -1,0 +1,270 @@
+// Test wrapper of csl_track: flat command and update fields, internal probes
+module csl_track_tb
+  import csl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic        block_valid,
+    input logic [59:0] block_index,
+    input logic        strobe_valid,
+
+    input  logic        cmd_valid,
+    input  logic [ 2:0] cmd_op,
+    input  logic [ 6:0] cmd_channel,
+    input  logic [ 4:0] cmd_mask,
+    input  logic [59:0] cmd_start_block,
+    input  logic [31:0] cmd_carr_phase,
+    input  logic [31:0] cmd_carr_freq,
+    input  logic [31:0] cmd_code_rate,
+    input  logic [31:0] cmd_code_frac,
+    input  logic [19:0] cmd_code_chip,
+    input  logic [19:0] cmd_code_len,
+    input  logic [ 4:0] cmd_interval_epochs,
+    input  logic [ 1:0] cmd_align,
+    input  logic [ 1:0] cmd_sum_shift,
+    input  logic        cmd_one_bit,
+    input  logic [ 4:0] cmd_offset_early,
+    input  logic [ 4:0] cmd_offset_very_early,
+    input  logic [ 2:0] cmd_boc_log2,
+    input  logic [ 7:0] cmd_sec_len,
+    input  logic [ 6:0] cmd_sec_init,
+    input  logic [26:0] cmd_lfsr_mask,
+    input  logic [ 4:0] cmd_lfsr_stages,
+    output logic        cmd_done,
+    output logic [ 2:0] cmd_result,
+
+    input  logic [6:0] status_channel,
+    output logic [2:0] status_state,
+    output logic [1:0] status_generation,
+    output logic       status_commit_pending,
+    output logic       status_abort_pending,
+    output logic       status_setup_version,
+    output logic [2:0] status_last_result,
+
+    input  logic        ctx_req,
+    input  logic [ 6:0] ctx_channel,
+    output logic        ctx_done,
+    output logic [31:0] ctx_carr_phase,
+    output logic [31:0] ctx_carr_freq,
+    output logic [39:0] ctx_carr_cycles,
+    output logic [31:0] ctx_code_frac,
+    output logic [19:0] ctx_code_chip,
+    output logic [31:0] ctx_code_rate,
+    output logic [31:0] ctx_epoch_count,
+
+    input  logic        update_valid,
+    input  logic [ 6:0] update_channel,
+    input  logic [59:0] update_target,
+    input  logic [ 1:0] update_generation,
+    input  logic        update_setup_version,
+    input  logic [ 4:0] update_flags,
+    input  logic [31:0] update_carr_freq,
+    input  logic [31:0] update_code_rate,
+    input  logic [15:0] update_cycle_step,
+    input  logic [31:0] update_phase_step,
+    input  logic [ 4:0] update_interval_count,
+    output logic        update_missed,
+
+    output logic       dump_valid,
+    output logic [6:0] dump_channel,
+    output logic [1:0] dump_generation,
+    output logic       dump_start_marker,
+    output logic       dump_last,
+    output logic       dump_setup_version,
+    output logic       dump_freq_committed,
+    input  logic       dump_ready,
+
+    // Bank ports
+    output logic [1:0] probe_ctx_en,
+    output logic [1:0] probe_ctx_write,
+    output logic [5:0] probe_ctx_addr0,
+    output logic [5:0] probe_ctx_addr1,
+    output logic [1:0] probe_setup_en,
+    output logic [1:0] probe_setup_write,
+
+    // Slot at the end of stage 1
+    output logic        probe_slot_valid,
+    output logic        probe_slot_active,
+    output logic [ 6:0] probe_slot_channel,
+    output logic [ 2:0] probe_slot_state,
+    output logic [ 1:0] probe_slot_generation,
+    output logic        probe_slot_start_apply,
+    output logic        probe_slot_commit_apply,
+    output logic        probe_slot_last_interval,
+    output logic [59:0] probe_slot_block,
+    output logic [31:0] probe_slot_carr_freq,
+    output logic [31:0] probe_slot_code_rate,
+    output logic [31:0] probe_slot_carr_phase,
+    output logic [39:0] probe_slot_carr_cycles,
+    output logic [ 4:0] probe_slot_interval_count,
+    output logic        probe_slot_setup_version,
+    output logic        probe_slot_wrote_carr,
+    output logic        probe_slot_wrote_rate,
+    output logic        probe_slot_freq_committed,
+    output logic        probe_slot_boundary_seen,
+    output logic [ 4:0] probe_slot_offset_early,
+    output logic [ 4:0] probe_slot_offset_very_early,
+    output logic [ 4:0] probe_slot_interval_epochs,
+    output logic [ 1:0] probe_slot_align,
+    output logic [ 1:0] probe_slot_sum_shift,
+    output logic        probe_slot_one_bit
+);
+
+  // The test reads a few fields of the dump and the slot, and leaves the code
+  // memory and measurement ports idle
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off PINCONNECTEMPTY */
+  csl_block_t     block;
+  csl_strobe_t    strobe;
+  csl_cmd_t       cmd;
+  csl_ch_status_t status;
+  csl_ctx_view_t  view;
+  csl_update_t    update;
+  csl_dump_t      dump;
+  csl_result_e    result;
+  csl_slot_t      slot;
+
+  always_comb begin
+    block                              = '0;
+    block.index                        = block_index;
+    strobe                             = '0;
+    strobe.valid                       = strobe_valid;
+
+    cmd                                = '0;
+    cmd.op                             = csl_op_e'(cmd_op);
+    cmd.channel                        = cmd_channel;
+    cmd.mask                           = cmd_mask;
+    cmd.image.start_block              = cmd_start_block;
+    cmd.image.carr_phase               = cmd_carr_phase;
+    cmd.image.carr_freq                = cmd_carr_freq;
+    cmd.image.code_rate                = cmd_code_rate;
+    cmd.image.code_frac                = cmd_code_frac;
+    cmd.image.code_chip                = cmd_code_chip;
+    cmd.image.setup.code_len           = cmd_code_len;
+    cmd.image.setup.interval_epochs    = cmd_interval_epochs;
+    cmd.image.setup.align              = csl_align_e'(cmd_align);
+    cmd.image.setup.sum_shift          = cmd_sum_shift;
+    cmd.image.setup.one_bit            = cmd_one_bit;
+    cmd.image.setup.offset_early       = cmd_offset_early;
+    cmd.image.setup.offset_very_early  = cmd_offset_very_early;
+    cmd.image.setup.boc_log2           = cmd_boc_log2;
+    cmd.image.setup.sec_pilot_len      = cmd_sec_len;
+    cmd.image.setup.sec_pilot_init     = cmd_sec_init;
+    cmd.image.setup.lfsr[0].mask_pilot = cmd_lfsr_mask;
+    cmd.image.setup.lfsr[0].stages     = cmd_lfsr_stages;
+
+    update                             = '0;
+    update.target_block                = update_target;
+    update.generation                  = update_generation;
+    update.setup_version               = update_setup_version;
+    update.carr_freq_valid             = update_flags[0];
+    update.code_rate_valid             = update_flags[1];
+    update.cycle_step_valid            = update_flags[2];
+    update.align_valid                 = update_flags[3];
+    update.status_valid                = update_flags[4];
+    update.carr_freq                   = update_carr_freq;
+    update.code_rate                   = update_code_rate;
+    update.cycle_step                  = update_cycle_step;
+    update.phase_step                  = update_phase_step;
+    update.interval_count              = update_interval_count;
+  end
+
+  csl_track u_dut (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .front_track_block_valid      (block_valid),
+      .front_track_block            (block),
+      .front_track_strobe           (strobe),
+      .host_track_cmd_valid         (cmd_valid),
+      .host_track_cmd               (cmd),
+      .track_host_cmd_done          (cmd_done),
+      .track_host_cmd_result        (result),
+      .host_track_status_channel    (status_channel),
+      .track_host_status            (status),
+      .host_track_ctx_req           (ctx_req),
+      .host_track_ctx_channel       (ctx_channel),
+      .track_host_ctx_done          (ctx_done),
+      .track_host_ctx               (view),
+      .host_track_code_req          (1'b0),
+      .host_track_code_write        (1'b0),
+      .host_track_code_addr         ('0),
+      .host_track_code_wdata        ('0),
+      .track_host_code_done         (),
+      .track_host_code_rdata        (),
+      .loop_track_update_valid      (update_valid),
+      .loop_track_update_channel    (update_channel),
+      .loop_track_update            (update),
+      .track_host_update_missed     (update_missed),
+      .track_host_dump_valid        (dump_valid),
+      .track_host_dump              (dump),
+      .host_track_dump_ready        (dump_ready),
+      .track_host_meas_valid        (),
+      .track_host_meas              (),
+      .track_host_meas_strobe_sample(),
+      .track_host_meas_strobe_index (),
+      .host_track_meas_ready        (1'b1)
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cmd_result                   = 3'(result);
+  assign status_state                 = 3'(status.state);
+  assign status_generation            = status.generation;
+  assign status_commit_pending        = status.commit_pending;
+  assign status_abort_pending         = status.abort_pending;
+  assign status_setup_version         = status.setup_version;
+  assign status_last_result           = 3'(status.last_result);
+
+  assign ctx_carr_phase               = view.carr_phase;
+  assign ctx_carr_freq                = view.carr_freq;
+  assign ctx_carr_cycles              = view.carr_cycles;
+  assign ctx_code_frac                = view.code_frac;
+  assign ctx_code_chip                = view.code_chip;
+  assign ctx_code_rate                = view.code_rate;
+  assign ctx_epoch_count              = view.epoch_count;
+
+  assign dump_channel                 = dump.channel;
+  assign dump_generation              = dump.generation;
+  assign dump_start_marker            = dump.start_marker;
+  assign dump_last                    = dump.last;
+  assign dump_setup_version           = dump.setup_version;
+  assign dump_freq_committed          = dump.freq_committed;
+
+  // Probes
+  assign probe_ctx_en                 = u_dut.u_ctx_store.bank_en;
+  assign probe_ctx_write              = u_dut.u_ctx_store.bank_write;
+  assign probe_ctx_addr0              = u_dut.u_ctx_store.bank_addr[0];
+  assign probe_ctx_addr1              = u_dut.u_ctx_store.bank_addr[1];
+  assign probe_setup_en               = u_dut.u_ctx_store.bank_setup_en;
+  assign probe_setup_write            = u_dut.u_ctx_store.bank_setup_write;
+
+  assign slot                         = u_dut.prep_pad_slot_s5;
+  assign probe_slot_valid             = slot.valid;
+  assign probe_slot_active            = slot.active;
+  assign probe_slot_channel           = slot.channel;
+  assign probe_slot_state             = 3'(slot.state);
+  assign probe_slot_generation        = slot.generation;
+  assign probe_slot_start_apply       = slot.start_apply;
+  assign probe_slot_commit_apply      = slot.commit_apply;
+  assign probe_slot_last_interval     = slot.last_interval;
+  assign probe_slot_block             = slot.block.index;
+  assign probe_slot_carr_freq         = slot.ctx.carr_freq;
+  assign probe_slot_code_rate         = slot.ctx.code_rate;
+  assign probe_slot_carr_phase        = slot.ctx.carr_phase;
+  assign probe_slot_carr_cycles       = slot.ctx.carr_cycles;
+  assign probe_slot_interval_count    = slot.ctx.interval_count;
+  assign probe_slot_setup_version     = slot.ctx.setup_version;
+  assign probe_slot_wrote_carr        = slot.ctx.commit_wrote_carr;
+  assign probe_slot_wrote_rate        = slot.ctx.commit_wrote_rate;
+  assign probe_slot_freq_committed    = slot.ctx.freq_committed;
+  assign probe_slot_boundary_seen     = slot.ctx.boundary_seen;
+  assign probe_slot_offset_early      = slot.setup.offset_early;
+  assign probe_slot_offset_very_early = slot.setup.offset_very_early;
+  assign probe_slot_interval_epochs   = slot.setup.interval_epochs;
+  assign probe_slot_align             = 2'(slot.setup.align);
+  assign probe_slot_sum_shift         = slot.setup.sum_shift;
+  assign probe_slot_one_bit           = slot.setup.one_bit;
+
+endmodule

@@ -1,0 +1,1516 @@
+// Scheduler and lifecycle test of csl_track against its own cycle model
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vcsl_track_tb.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kChannels = 96;
+constexpr int kSlotLatency = 31;
+constexpr int kPrepLatency = 5;
+constexpr int kBlockCycles = 160;
+constexpr uint32_t kRateMax = 0x60000000u;
+constexpr uint64_t kCycleMask = (uint64_t(1) << 40) - 1;
+constexpr uint64_t kIndexMask = (uint64_t(1) << 60) - 1;
+
+enum State { kStopped = 0, kArmed = 1, kWaitEpoch = 2, kRunning = 3, kStopping = 4 };
+enum Op { kCommit = 0, kStart = 1, kStop = 2, kAbort = 3 };
+enum Result {
+  kAccepted = 0,
+  kBadChannel = 1,
+  kBusy = 2,
+  kLate = 3,
+  kNotRunning = 4,
+  kBadField = 5,
+  kResultStopped = 6
+};
+enum Field { kFieldCarr = 1, kFieldRate = 2, kFieldCorr = 4, kFieldInterval = 8, kFieldOneBit = 16 };
+enum UpdateFlag { kUpdCarr = 1, kUpdRate = 2, kUpdStep = 4, kUpdAlign = 8 };
+
+struct Setup {
+  uint32_t code_len = 0;
+  int interval_epochs = 0, align = 0, sum_shift = 0, one_bit = 0, offset_early = 0,
+      offset_very_early = 0;
+};
+
+struct Ctx {
+  uint64_t start_block = 0;
+  uint32_t phase = 0, freq = 0, frac = 0, chip = 0, rate = 0, epoch = 0;
+  uint64_t cycles = 0;
+  bool epoch_at_first = false;
+  int interval_count = 0;
+  bool boundary = false, setup_version = false, wrote_carr = false, wrote_rate = false,
+       freq_committed = false;
+};
+
+struct Command {
+  bool valid = false;
+  int op = 0, channel = 0, mask = 0;
+  uint64_t start_block = 0;
+  uint32_t phase = 0, freq = 0, rate = 0, frac = 0, chip = 0, code_len = 16;
+  int interval_epochs = 1, align = 0, sum_shift = 0, one_bit = 0, offset_early = 8,
+      offset_very_early = 8, boc_log2 = 0, sec_len = 0, sec_init = 0, lfsr_stages = 10;
+  uint32_t lfsr_mask = 0;
+};
+
+struct Update {
+  int channel = 0;
+  uint64_t target = 0;
+  int generation = 0;
+  bool setup_version = false;
+  int flags = 0;
+  uint32_t freq = 0, rate = 0, phase_step = 0;
+  int16_t cycle_step = 0;
+  int interval_count = 0;
+};
+
+struct CommitFields {
+  uint32_t freq = 0, rate = 0;
+  int offset_early = 0, offset_very_early = 0, interval_epochs = 0, align = 0, sum_shift = 0,
+      one_bit = 0;
+};
+
+struct Channel {
+  int state = kStopped, generation = 0, last_result = 0;
+  bool abort = false, setup_version = false, boundary = false;
+  int commit_mask = 0;
+  CommitFields commit;
+  bool update_valid = false;
+  Update update;
+  Ctx ctx;
+  Setup setup;
+  bool ram_known = false;
+};
+
+struct SlotExpect {
+  bool active = false;
+  int channel = 0, state = 0, generation = 0;
+  bool start_apply = false, commit_apply = false, last_interval = false;
+  uint64_t block = 0;
+  Ctx ctx;
+  Setup setup;
+};
+
+struct Writeback {
+  int channel = 0;
+  int slot_state = 0;
+  bool epoch = false, closed = false, apply = false;
+  Ctx ctx;
+  Setup setup;
+};
+
+struct Dump {
+  int channel = 0, generation = 0;
+  bool start_marker = false, last = false, setup_version = false, freq_committed = false;
+  uint64_t read_cycle = 0;
+  bool optional = false;
+};
+
+struct Inputs {
+  bool block_valid = false;
+  uint64_t block_index = 0;
+  Command cmd;
+  bool update_valid = false;
+  Update update;
+  bool ctx_req = false;
+  int ctx_channel = 0;
+  int status_channel = 0;
+};
+
+struct BankOp {
+  bool en = false, write = false, setup_en = false, setup_write = false;
+  int addr = 0;
+};
+
+struct Expect {
+  bool cmd_done = false;
+  int cmd_result = 0;
+  Channel status;
+  bool status_valid = false;
+  BankOp bank[2];
+  bool missed = false;
+  bool slot_valid = false;
+  SlotExpect slot;
+  bool ctx_done = false;
+  Ctx view;
+};
+
+// Code and carrier NCO over one block, from the fixed-point definitions
+struct NcoResult {
+  bool epoch = false;
+};
+
+NcoResult advance_block(Ctx& ctx, uint32_t code_len, bool waiting) {
+  NcoResult result;
+  const unsigned __int128 limit = (unsigned __int128)code_len << 32;
+  const unsigned __int128 start = ((unsigned __int128)ctx.chip << 32) | ctx.frac;
+  bool epoch = ctx.epoch_at_first;
+  for (int k = 1; k < 16; k++) {
+    unsigned __int128 before = start + (unsigned __int128)(k - 1) * ctx.rate;
+    unsigned __int128 after = before + ctx.rate;
+    if (before < limit && limit <= after) epoch = true;
+  }
+  unsigned __int128 a15 = start + (unsigned __int128)15 * ctx.rate;
+  unsigned __int128 a16 = a15 + ctx.rate;
+  ctx.epoch_at_first = a15 < limit && limit <= a16;
+  if (a16 >= limit) a16 -= limit;
+  ctx.chip = uint32_t(a16 >> 32);
+  ctx.frac = uint32_t(a16);
+  if (epoch && !waiting) ctx.epoch++;
+  // PHI moves by 16 F, with F two's complement
+  __int128 phi = ((__int128)ctx.cycles << 32) | ctx.phase;
+  phi += (__int128)16 * (int32_t)ctx.freq;
+  ctx.phase = uint32_t(phi);
+  ctx.cycles = uint64_t(phi >> 32) & kCycleMask;
+  result.epoch = epoch;
+  return result;
+}
+
+class Model {
+ public:
+  Channel ch[kChannels];
+  std::vector<Dump> dumps;
+  uint64_t cycle = 0;
+
+  void reset() {
+    // A slot still in flight may or may not have reached the queue
+    for (auto& d : dumps) {
+      if (d.read_cycle + kSlotLatency > cycle) d.optional = true;
+    }
+    for (auto& c : ch) {
+      Ctx keep_ctx = c.ctx;
+      Setup keep_setup = c.setup;
+      bool known = c.ram_known;
+      c = Channel();
+      c.ctx = keep_ctx;
+      c.setup = keep_setup;
+      c.ram_known = known;
+    }
+    sweep_active = false;
+    swept_valid = false;
+    start_pending = false;
+    readback_busy = false;
+    readback_issued = false;
+    writebacks.clear();
+    slots.clear();
+    arms.clear();
+    update_clears.clear();
+    missed.clear();
+    readback_done.clear();
+    posted_prev = -1;
+  }
+
+  // One cycle: expected outputs for the inputs of this cycle, then the state
+  // at its end
+  Expect step(const Inputs& in) {
+    Expect e;
+    const uint64_t t = cycle;
+
+    // Status from the flops at the start of the cycle
+    if (in.status_channel < kChannels) {
+      e.status = ch[in.status_channel];
+      e.status_valid = true;
+    }
+
+    // Slot read of this cycle
+    bool slot_read = false;
+    int slot_channel = 0;
+    if (sweep_active) {
+      slot_read = true;
+      slot_channel = sweep_channel;
+    }
+
+    // Command decision
+    int result = -1;
+    bool accepted = false;
+    const Command& cmd = in.cmd;
+    if (cmd.valid) {
+      result = decide(cmd);
+      accepted = result == kAccepted;
+      if (!(accepted && cmd.op == kStart)) {
+        e.cmd_done = true;
+        e.cmd_result = result;
+      }
+    }
+
+    // Slot read effects decided from the start-of-cycle state
+    bool read_live = false, read_abort = false, read_apply = false;
+    SlotExpect slot;
+    Writeback wb;
+    bool has_dump = false;
+    Dump dump;
+    int update_decision = 0;  // 0 keep, 1 clear
+    bool update_missed = false;
+    if (slot_read) {
+      Channel& c = ch[slot_channel];
+      read_abort = c.abort;
+      const bool starting = start_pending && start_channel == slot_channel;
+      read_live = c.state != kStopped && !c.abort && !starting;
+      slot.active = read_live;
+      slot.channel = slot_channel;
+      slot.generation = c.generation;
+      slot.block = block_index;
+      slot.state = read_abort ? kStopped : c.state;
+      if (read_live) {
+        Ctx x = c.ctx;
+        Setup s = c.setup;
+        if (c.state == kArmed && block_index == x.start_block) {
+          slot.state = kWaitEpoch;
+          slot.start_apply = true;
+          arms.push_back({t + 1, slot_channel});
+        }
+        read_apply = c.boundary && c.commit_mask != 0 && c.state != kArmed;
+        if (read_apply) {
+          slot.commit_apply = true;
+          const int m = c.commit_mask;
+          if (m & kFieldCarr) x.freq = c.commit.freq;
+          if (m & kFieldRate) x.rate = c.commit.rate;
+          if (m & kFieldCorr) {
+            s.offset_early = c.commit.offset_early;
+            s.offset_very_early = c.commit.offset_very_early;
+          }
+          if (m & kFieldInterval) {
+            s.interval_epochs = c.commit.interval_epochs;
+            s.align = c.commit.align;
+            s.sum_shift = c.commit.sum_shift;
+          }
+          if (m & kFieldOneBit) s.one_bit = c.commit.one_bit;
+          x.setup_version = !x.setup_version;
+          x.wrote_carr = (m & kFieldCarr) != 0;
+          x.wrote_rate = (m & kFieldRate) != 0;
+          x.freq_committed = x.freq_committed || x.wrote_carr || x.wrote_rate;
+        }
+        x.boundary = false;
+
+        // Pending update
+        if (c.update_valid) {
+          const Update& u = c.update;
+          if (u.generation != c.generation) {
+            update_decision = 1;
+          } else if (u.target == block_index) {
+            update_decision = 1;
+            const bool version_match = u.setup_version == x.setup_version;
+            const bool keep_carr = version_match || !x.wrote_carr;
+            const bool keep_rate = version_match || !x.wrote_rate;
+            if ((u.flags & kUpdCarr) && keep_carr) x.freq = u.freq;
+            if ((u.flags & kUpdRate) && keep_rate) x.rate = u.rate;
+            if (u.flags & kUpdAlign) x.interval_count = u.interval_count;
+            if ((u.flags & kUpdStep) && keep_carr) {
+              __int128 phi = ((__int128)x.cycles << 32) | x.phase;
+              phi += ((__int128)u.cycle_step << 32) + u.phase_step;
+              x.phase = uint32_t(phi);
+              x.cycles = uint64_t(phi >> 32) & kCycleMask;
+            }
+          } else if (u.target < block_index) {
+            update_decision = 1;
+            update_missed = true;
+          }
+        }
+        slot.ctx = x;
+        slot.setup = s;
+        slot.last_interval = slot.state == kStopping;
+
+        // NCO and interval rules of the later stages
+        wb.channel = slot_channel;
+        wb.slot_state = slot.state;
+        wb.apply = read_apply;
+        bool epoch = false;
+        if (slot.state == kWaitEpoch || slot.state == kRunning || slot.state == kStopping) {
+          epoch = advance_block(x, s.code_len, slot.state == kWaitEpoch).epoch;
+        }
+        if (slot.start_apply) {
+          dumps.push_back({slot_channel, c.generation, true, false, x.setup_version, false, t});
+        }
+        if (epoch) {
+          if (slot.state == kWaitEpoch) {
+            x.boundary = true;
+            x.interval_count = 0;
+          } else {
+            if (x.interval_count + 1 >= s.interval_epochs) {
+              has_dump = true;
+              dump = {slot_channel, c.generation, false, slot.state == kStopping, x.setup_version,
+                      x.freq_committed, t};
+              x.interval_count = 0;
+              x.boundary = true;
+              x.freq_committed = false;
+              wb.closed = true;
+            } else {
+              x.interval_count++;
+            }
+          }
+        }
+        if (has_dump) dumps.push_back(dump);
+        wb.epoch = epoch;
+        wb.ctx = x;
+        wb.setup = s;
+        writebacks.push_back({t + kSlotLatency, wb});
+      }
+      slots.push_back({t + kPrepLatency, slot});
+      if (read_live) {
+        if (update_decision) update_clears.push_back({t + 1, slot_channel});
+        if (update_missed) missed.push_back(t + 2);
+      }
+    }
+
+    // Bank activity: slot read, writeback, start image, read-back
+    bool busy[2] = {false, false};
+    if (slot_read && read_live) {
+      BankOp& b = e.bank[slot_channel & 1];
+      b.en = b.setup_en = true;
+      b.addr = slot_channel >> 1;
+      busy[slot_channel & 1] = true;
+    }
+    const Writeback* due = nullptr;
+    if (!writebacks.empty() && writebacks.front().first == t) {
+      due = &writebacks.front().second;
+      BankOp& b = e.bank[due->channel & 1];
+      b.en = b.write = true;
+      b.setup_en = b.setup_write = due->apply;
+      b.addr = due->channel >> 1;
+      busy[due->channel & 1] = true;
+    }
+    bool start_now = false;
+    Command start_image;
+    if (start_pending || (accepted && cmd.op == kStart)) {
+      start_image = start_pending ? pending_image : cmd;
+      const int bank = start_image.channel & 1;
+      if (!busy[bank]) {
+        start_now = true;
+        BankOp& b = e.bank[bank];
+        b.en = b.write = b.setup_en = b.setup_write = true;
+        b.addr = start_image.channel >> 1;
+        e.cmd_done = true;
+        e.cmd_result = kAccepted;
+      }
+    }
+    if (readback_busy && !readback_issued) {
+      const int bank = readback_channel & 1;
+      const bool start_here = start_now && (start_image.channel & 1) == bank;
+      if (!busy[bank] && !start_here) {
+        BankOp& b = e.bank[bank];
+        b.en = true;
+        b.addr = readback_channel >> 1;
+        readback_issued = true;
+        readback_done.push_back({t + 2, ch[readback_channel].ctx});
+      }
+    }
+    if (!readback_done.empty() && readback_done.front().first == t) {
+      e.ctx_done = true;
+      e.view = readback_done.front().second;
+      readback_done.pop_front();
+      readback_busy = false;
+      readback_issued = false;
+    }
+
+    // Outputs from delayed events
+    if (!slots.empty() && slots.front().first == t) {
+      e.slot_valid = true;
+      e.slot = slots.front().second;
+      slots.pop_front();
+    }
+    if (!missed.empty() && missed.front() == t) {
+      e.missed = true;
+      missed.pop_front();
+    }
+
+    // End of cycle: command, arm, writeback, read, in this order
+    if (cmd.valid && cmd.channel < kChannels) {
+      Channel& c = ch[cmd.channel];
+      c.last_result = result;
+      if (accepted) {
+        switch (cmd.op) {
+          case kStart:
+            c.state = kArmed;
+            c.generation = (c.generation + 1) & 3;
+            c.setup_version = false;
+            c.boundary = false;
+            c.commit_mask = 0;
+            c.update_valid = false;
+            start_pending = true;
+            pending_image = cmd;
+            start_channel = cmd.channel;
+            break;
+          case kStop:
+            c.state = kStopping;
+            break;
+          case kAbort:
+            c.abort = true;
+            break;
+          default:
+            break;
+        }
+      }
+    }
+    if (!arms.empty() && arms.front().first == t) {
+      Channel& c = ch[arms.front().second];
+      if (c.state == kArmed) c.state = kWaitEpoch;
+      arms.pop_front();
+    }
+    if (due) {
+      Channel& c = ch[due->channel];
+      c.boundary = due->ctx.boundary;
+      c.ctx = due->ctx;
+      if (due->apply) c.setup = due->setup;
+      if (due->slot_state == kWaitEpoch && due->epoch && c.state == kWaitEpoch) c.state = kRunning;
+      if (due->slot_state == kStopping && due->closed && c.state == kStopping) {
+        c.state = kStopped;
+        c.abort = false;
+      }
+      writebacks.pop_front();
+    }
+    if (start_now) {
+      Channel& c = ch[start_image.channel];
+      Ctx x;
+      x.start_block = start_image.start_block;
+      x.phase = start_image.phase;
+      x.freq = start_image.freq;
+      x.rate = start_image.rate;
+      x.frac = start_image.frac;
+      x.chip = start_image.chip;
+      x.epoch_at_first = start_image.chip == 0 && start_image.frac < start_image.rate;
+      c.ctx = x;
+      Setup s;
+      s.code_len = start_image.code_len;
+      s.interval_epochs = start_image.interval_epochs;
+      s.align = start_image.align;
+      s.sum_shift = start_image.sum_shift;
+      s.one_bit = start_image.one_bit;
+      s.offset_early = start_image.offset_early;
+      s.offset_very_early = start_image.offset_very_early;
+      c.setup = s;
+      c.ram_known = true;
+      start_pending = false;
+    }
+    // Commit mask: the read clears first, a commit of this cycle merges after
+    if (slot_read) {
+      Channel& c = ch[slot_channel];
+      if (read_abort) {
+        c.state = kStopped;
+        c.abort = false;
+      }
+      if (read_apply) c.setup_version = !c.setup_version;
+      if (read_apply || read_abort) c.commit_mask = 0;
+    }
+    if (accepted && cmd.op == kCommit) {
+      Channel& c = ch[cmd.channel];
+      c.commit_mask |= cmd.mask;
+      if (cmd.mask & kFieldCarr) c.commit.freq = cmd.freq;
+      if (cmd.mask & kFieldRate) c.commit.rate = cmd.rate;
+      if (cmd.mask & kFieldCorr) {
+        c.commit.offset_early = cmd.offset_early;
+        c.commit.offset_very_early = cmd.offset_very_early;
+      }
+      if (cmd.mask & kFieldInterval) {
+        c.commit.interval_epochs = cmd.interval_epochs;
+        c.commit.align = cmd.align;
+        c.commit.sum_shift = cmd.sum_shift;
+      }
+      if (cmd.mask & kFieldOneBit) c.commit.one_bit = cmd.one_bit;
+    }
+    // Update entry: a post wins, then start, abort and the stage-1 clear
+    {
+      int clear_channel = -1;
+      if (!update_clears.empty() && update_clears.front().first == t) {
+        clear_channel = update_clears.front().second;
+        update_clears.pop_front();
+        if (posted_prev == clear_channel) clear_channel = -1;
+      }
+      if (clear_channel >= 0) ch[clear_channel].update_valid = false;
+      if (slot_read && read_abort) ch[slot_channel].update_valid = false;
+      if (in.update_valid && in.update.channel < kChannels) {
+        ch[in.update.channel].update_valid = true;
+        ch[in.update.channel].update = in.update;
+      }
+      posted_prev = (in.update_valid && slot_read && in.update.channel == slot_channel)
+                        ? slot_channel
+                        : -1;
+    }
+
+    // Read-back request
+    if (!readback_busy && in.ctx_req && !e.ctx_done) {
+      readback_busy = true;
+      readback_channel = in.ctx_channel;
+    }
+
+    // Sweep counter and last sweep started
+    if (in.block_valid) {
+      sweep_active = true;
+      sweep_channel = 0;
+      block_index = in.block_index;
+      swept_valid = true;
+      swept_index = in.block_index;
+    } else if (sweep_active) {
+      sweep_active = sweep_channel != kChannels - 1;
+      sweep_channel++;
+    }
+    cycle++;
+    return e;
+  }
+
+  int decide(const Command& c) const {
+    if (c.channel >= kChannels) return kBadChannel;
+    const Channel& k = ch[c.channel];
+    auto offset_ok = [](int o) { return o >= 1 && o <= 16; };
+    auto interval_ok = [](const Command& x) {
+      return x.interval_epochs >= 1 && x.interval_epochs <= 20 && x.sum_shift <= 2 && x.align <= 2;
+    };
+    switch (c.op) {
+      case kStart: {
+        if (k.state != kStopped || k.abort) return kBusy;
+        bool ok = c.rate <= kRateMax && c.code_len >= 16 && c.chip < c.code_len &&
+                  interval_ok(c) && offset_ok(c.offset_early) &&
+                  offset_ok(c.offset_very_early) && c.boc_log2 <= 4 &&
+                  ((c.sec_len <= 128 && c.sec_init < c.sec_len) ||
+                   (c.sec_len == 0 && c.sec_init == 0)) &&
+                  (c.lfsr_mask == 0 || (c.lfsr_stages >= 1 && c.lfsr_stages <= 27));
+        if (!ok) return kBadField;
+        if (swept_valid && c.start_block <= swept_index) return kLate;
+        return kAccepted;
+      }
+      case kCommit: {
+        if (k.state != kArmed && k.state != kWaitEpoch && k.state != kRunning) return kNotRunning;
+        bool ok = (!(c.mask & kFieldRate) || c.rate <= kRateMax) &&
+                  (!(c.mask & kFieldCorr) ||
+                   (offset_ok(c.offset_early) && offset_ok(c.offset_very_early))) &&
+                  (!(c.mask & kFieldInterval) || interval_ok(c));
+        return ok ? kAccepted : kBadField;
+      }
+      case kStop:
+        return k.state == kRunning ? kAccepted : kNotRunning;
+      case kAbort:
+        return k.state == kStopped ? kResultStopped : kAccepted;
+      default:
+        return kBadField;
+    }
+  }
+
+  bool closing_in_flight(int channel) const {
+    for (const auto& w : writebacks) {
+      if (w.second.channel == channel && w.second.slot_state == kStopping && w.second.closed) {
+        return true;
+      }
+    }
+    return false;
+  }
+
+  // Whether the channel's next slot closes an interval, from its stored
+  // context, valid once the previous slot has been written back
+  bool next_slot_closes(int channel) const {
+    const Channel& c = ch[channel];
+    if (c.state != kRunning && c.state != kStopping) return false;
+    Ctx x = c.ctx;
+    const bool epoch = advance_block(x, c.setup.code_len, false).epoch;
+    return epoch && c.ctx.interval_count + 1 >= c.setup.interval_epochs;
+  }
+
+  // Cycle of the pending writeback that stops the channel, or 0
+  uint64_t stopping_writeback(int channel) const {
+    for (const auto& w : writebacks) {
+      if (w.second.channel == channel && w.second.slot_state == kStopping && w.second.closed) {
+        return w.first;
+      }
+    }
+    return 0;
+  }
+
+  // Scheduling facts the driver uses to place commands
+  bool sweep_active = false;
+  int sweep_channel = 0;
+  uint64_t block_index = 0;
+  bool swept_valid = false;
+  uint64_t swept_index = 0;
+  bool start_pending = false;
+  int start_channel = 0;
+  bool readback_busy = false;
+
+ private:
+  Command pending_image;
+  bool readback_issued = false;
+  int readback_channel = 0;
+  std::deque<std::pair<uint64_t, Writeback>> writebacks;
+  std::deque<std::pair<uint64_t, SlotExpect>> slots;
+  std::deque<std::pair<uint64_t, int>> arms;
+  std::deque<std::pair<uint64_t, int>> update_clears;
+  std::deque<uint64_t> missed;
+  std::deque<std::pair<uint64_t, Ctx>> readback_done;
+  int posted_prev = -1;
+};
+
+// Harness
+class Bench {
+ public:
+  Bench(uint64_t seed, int argc, char** argv) : rng(seed) {
+    ctx = std::make_unique<VerilatedContext>();
+    ctx->commandArgs(argc, argv);
+    dut = std::make_unique<Vcsl_track_tb>(ctx.get());
+    dut->clk = 0;
+    dut->rst_n = 0;
+    dut->dump_ready = 1;
+    dut->eval();
+  }
+
+  ~Bench() {
+    dut->final();
+#if VM_COVERAGE
+    ctx->coveragep()->write("coverage.dat");
+#endif
+  }
+
+  void reset_cycles(int cycles) {
+    dut->rst_n = 0;
+    clear_inputs();
+    for (int i = 0; i < cycles; i++) {
+      dut->clk = 0;
+      dut->eval();
+      dut->clk = 1;
+      dut->eval();
+      dut->clk = 0;
+      dut->eval();
+    }
+    dut->rst_n = 1;
+    model.reset();
+    next_block_cycle = model.cycle + 5;
+  }
+
+  void clear_inputs() {
+    dut->block_valid = 0;
+    dut->cmd_valid = 0;
+    dut->update_valid = 0;
+  }
+
+  // One clock cycle with the given inputs
+  void tick(const Inputs& in) {
+    dut->block_valid = in.block_valid;
+    dut->block_index = in.block_index;
+    dut->strobe_valid = 0;
+    const Command& c = in.cmd;
+    dut->cmd_valid = c.valid;
+    dut->cmd_op = c.op;
+    dut->cmd_channel = c.channel;
+    dut->cmd_mask = c.mask;
+    dut->cmd_start_block = c.start_block;
+    dut->cmd_carr_phase = c.phase;
+    dut->cmd_carr_freq = c.freq;
+    dut->cmd_code_rate = c.rate;
+    dut->cmd_code_frac = c.frac;
+    dut->cmd_code_chip = c.chip;
+    dut->cmd_code_len = c.code_len;
+    dut->cmd_interval_epochs = c.interval_epochs;
+    dut->cmd_align = c.align;
+    dut->cmd_sum_shift = c.sum_shift;
+    dut->cmd_one_bit = c.one_bit;
+    dut->cmd_offset_early = c.offset_early;
+    dut->cmd_offset_very_early = c.offset_very_early;
+    dut->cmd_boc_log2 = c.boc_log2;
+    dut->cmd_sec_len = c.sec_len;
+    dut->cmd_sec_init = c.sec_init;
+    dut->cmd_lfsr_mask = c.lfsr_mask;
+    dut->cmd_lfsr_stages = c.lfsr_stages;
+    dut->status_channel = in.status_channel;
+    dut->ctx_req = in.ctx_req;
+    dut->ctx_channel = in.ctx_channel;
+    const Update& u = in.update;
+    dut->update_valid = in.update_valid;
+    dut->update_channel = u.channel;
+    dut->update_target = u.target;
+    dut->update_generation = u.generation;
+    dut->update_setup_version = u.setup_version;
+    dut->update_flags = u.flags;
+    dut->update_carr_freq = u.freq;
+    dut->update_code_rate = u.rate;
+    dut->update_cycle_step = uint16_t(u.cycle_step);
+    dut->update_phase_step = u.phase_step;
+    dut->update_interval_count = u.interval_count;
+    dut->clk = 0;
+    dut->eval();
+
+    const uint64_t t = model.cycle;
+    Expect e = model.step(in);
+    check(e, t);
+    collect_dump();
+
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+    if (in.cmd.valid) commands[in.cmd.op]++;
+  }
+
+  void check(const Expect& e, uint64_t t) {
+    // Command answer
+    expect_eq(t, "cmd_done", dut->cmd_done, e.cmd_done);
+    if (e.cmd_done) {
+      expect_eq(t, "cmd_result", dut->cmd_result, e.cmd_result);
+      results[e.cmd_result]++;
+    }
+
+    // Status
+    if (e.status_valid) {
+      const Channel& s = e.status;
+      expect_eq(t, "status.state", dut->status_state, s.state);
+      expect_eq(t, "status.generation", dut->status_generation, s.generation);
+      expect_eq(t, "status.commit_pending", dut->status_commit_pending, s.commit_mask != 0);
+      expect_eq(t, "status.abort_pending", dut->status_abort_pending, s.abort);
+      expect_eq(t, "status.setup_version", dut->status_setup_version, s.setup_version);
+      expect_eq(t, "status.last_result", dut->status_last_result, s.last_result);
+    }
+
+    // Banks
+    const unsigned addr[2] = {dut->probe_ctx_addr0, dut->probe_ctx_addr1};
+    for (int bank = 0; bank < 2; bank++) {
+      const BankOp& b = e.bank[bank];
+      std::string name = "bank" + std::to_string(bank);
+      expect_eq(t, (name + ".en").c_str(), (dut->probe_ctx_en >> bank) & 1, b.en);
+      expect_eq(t, (name + ".write").c_str(), (dut->probe_ctx_write >> bank) & 1, b.write);
+      if (b.en) expect_eq(t, (name + ".addr").c_str(), addr[bank], b.addr);
+      expect_eq(t, (name + ".setup_en").c_str(), (dut->probe_setup_en >> bank) & 1, b.setup_en);
+      expect_eq(t, (name + ".setup_write").c_str(), (dut->probe_setup_write >> bank) & 1,
+                b.setup_write);
+      if (b.en && b.write) bank_writes++;
+    }
+
+    // Missed update
+    expect_eq(t, "update_missed", dut->update_missed, e.missed);
+    if (e.missed) missed_count++;
+
+    // Slot leaving stage 1
+    expect_eq(t, "slot.valid", dut->probe_slot_valid, e.slot_valid);
+    if (e.slot_valid && dut->probe_slot_valid) {
+      const SlotExpect& s = e.slot;
+      expect_eq(t, "slot.active", dut->probe_slot_active, s.active);
+      expect_eq(t, "slot.channel", dut->probe_slot_channel, s.channel);
+      expect_eq(t, "slot.state", dut->probe_slot_state, s.state);
+      expect_eq(t, "slot.generation", dut->probe_slot_generation, s.generation);
+      expect_eq(t, "slot.block", dut->probe_slot_block, s.block);
+      if (s.active) {
+        expect_eq(t, "slot.start_apply", dut->probe_slot_start_apply, s.start_apply);
+        expect_eq(t, "slot.commit_apply", dut->probe_slot_commit_apply, s.commit_apply);
+        expect_eq(t, "slot.last_interval", dut->probe_slot_last_interval, s.last_interval);
+        expect_eq(t, "slot.carr_freq", dut->probe_slot_carr_freq, s.ctx.freq);
+        expect_eq(t, "slot.code_rate", dut->probe_slot_code_rate, s.ctx.rate);
+        expect_eq(t, "slot.carr_phase", dut->probe_slot_carr_phase, s.ctx.phase);
+        expect_eq(t, "slot.carr_cycles", dut->probe_slot_carr_cycles, s.ctx.cycles);
+        expect_eq(t, "slot.interval_count", dut->probe_slot_interval_count, s.ctx.interval_count);
+        expect_eq(t, "slot.setup_version", dut->probe_slot_setup_version, s.ctx.setup_version);
+        expect_eq(t, "slot.wrote_carr", dut->probe_slot_wrote_carr, s.ctx.wrote_carr);
+        expect_eq(t, "slot.wrote_rate", dut->probe_slot_wrote_rate, s.ctx.wrote_rate);
+        expect_eq(t, "slot.freq_committed", dut->probe_slot_freq_committed, s.ctx.freq_committed);
+        expect_eq(t, "slot.boundary_seen", dut->probe_slot_boundary_seen, 0);
+        expect_eq(t, "slot.offset_early", dut->probe_slot_offset_early, s.setup.offset_early);
+        expect_eq(t, "slot.offset_very_early", dut->probe_slot_offset_very_early,
+                  s.setup.offset_very_early);
+        expect_eq(t, "slot.interval_epochs", dut->probe_slot_interval_epochs,
+                  s.setup.interval_epochs);
+        expect_eq(t, "slot.align", dut->probe_slot_align, s.setup.align);
+        expect_eq(t, "slot.sum_shift", dut->probe_slot_sum_shift, s.setup.sum_shift);
+        expect_eq(t, "slot.one_bit", dut->probe_slot_one_bit, s.setup.one_bit);
+        if (s.commit_apply) applies++;
+        if (s.start_apply) arms_seen++;
+      }
+    }
+
+    // Context read-back
+    expect_eq(t, "ctx_done", dut->ctx_done, e.ctx_done);
+    if (e.ctx_done && dut->ctx_done) {
+      readbacks++;
+      expect_eq(t, "ctx.carr_phase", dut->ctx_carr_phase, e.view.phase);
+      expect_eq(t, "ctx.carr_freq", dut->ctx_carr_freq, e.view.freq);
+      expect_eq(t, "ctx.carr_cycles", dut->ctx_carr_cycles, e.view.cycles);
+      expect_eq(t, "ctx.code_frac", dut->ctx_code_frac, e.view.frac);
+      expect_eq(t, "ctx.code_chip", dut->ctx_code_chip, e.view.chip);
+      expect_eq(t, "ctx.code_rate", dut->ctx_code_rate, e.view.rate);
+      expect_eq(t, "ctx.epoch_count", dut->ctx_epoch_count, e.view.epoch);
+    }
+  }
+
+  void collect_dump() {
+    if (!dut->dump_valid) return;
+    Dump d;
+    d.channel = dut->dump_channel;
+    d.generation = dut->dump_generation;
+    d.start_marker = dut->dump_start_marker;
+    d.last = dut->dump_last;
+    d.setup_version = dut->dump_setup_version;
+    d.freq_committed = dut->dump_freq_committed;
+    seen_dumps.push_back(d);
+  }
+
+  void compare_dumps() {
+    const auto& want = model.dumps;
+    size_t i = 0, j = 0;
+    while (i < seen_dumps.size() && j < want.size()) {
+      const Dump& a = seen_dumps[i];
+      const Dump& b = want[j];
+      const bool same = a.channel == b.channel && a.generation == b.generation &&
+                        a.start_marker == b.start_marker && a.last == b.last &&
+                        a.setup_version == b.setup_version &&
+                        a.freq_committed == b.freq_committed;
+      if (same) {
+        i++;
+        j++;
+      } else if (b.optional) {
+        j++;
+      } else {
+        std::printf(
+            "FAIL dump %zu: got ch %d gen %d marker %d last %d sv %d fc %d, want ch %d gen %d "
+            "marker %d last %d sv %d fc %d\n",
+            i, a.channel, a.generation, a.start_marker, a.last, a.setup_version,
+            a.freq_committed, b.channel, b.generation, b.start_marker, b.last, b.setup_version,
+            b.freq_committed);
+        errors++;
+        return;
+      }
+    }
+    while (j < want.size() && want[j].optional) j++;
+    if (i != seen_dumps.size() || j != want.size()) {
+      fail(model.cycle, "dump count", seen_dumps.size(), want.size());
+    }
+  }
+
+  template <typename A, typename B>
+  void expect_eq(uint64_t t, const char* what, A got, B want) {
+    if (uint64_t(got) != uint64_t(want)) fail(t, what, uint64_t(got), uint64_t(want));
+  }
+
+  void fail(uint64_t t, const char* what, uint64_t got, uint64_t want) {
+    errors++;
+    if (errors <= 20) {
+      std::printf("FAIL cycle %llu (%s): %s got 0x%llx want 0x%llx\n", (unsigned long long)t,
+                  phase.c_str(), what, (unsigned long long)got, (unsigned long long)want);
+    }
+  }
+
+  // Inputs of the next cycle with the block schedule filled in
+  Inputs next_inputs() {
+    Inputs in;
+    if (!paused && model.cycle >= next_block_cycle) {
+      in.block_valid = true;
+      in.block_index = next_block;
+      next_block++;
+      // Blocks come at most every 160 cycles, later when the input slows
+      next_block_cycle = model.cycle + kBlockCycles + (jitter && rng() % 4 == 0 ? rng() % 40 : 0);
+    }
+    in.status_channel = watch[status_rotation++ % watch.size()];
+    return in;
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) tick(next_inputs());
+  }
+
+  // Run until the cycle before a sweep would start
+  void run_to_block_valid() {
+    while (paused || model.cycle < next_block_cycle) tick(next_inputs());
+  }
+
+  Command legal_start(int channel, uint64_t block) {
+    Command c;
+    c.valid = true;
+    c.op = kStart;
+    c.channel = channel;
+    c.start_block = block;
+    c.phase = rng();
+    c.freq = rng();
+    c.code_len = 16 + rng() % 40;
+    c.rate = 0x10000000u + rng() % 0x50000000u;
+    c.chip = rng() % c.code_len;
+    if (rng() % 4 == 0) c.chip = 0;
+    c.frac = rng();
+    c.interval_epochs = 1 + rng() % 3;
+    c.sum_shift = rng() % 3;
+    c.align = rng() % 3;
+    c.offset_early = 1 + rng() % 16;
+    c.offset_very_early = 1 + rng() % 16;
+    c.one_bit = rng() & 1;
+    c.boc_log2 = rng() % 5;
+    c.sec_len = rng() % 2 ? 0 : 1 + rng() % 128;
+    c.sec_init = c.sec_len ? rng() % c.sec_len : 0;
+    c.lfsr_mask = rng() % 2 ? 0 : 1 + rng() % 1000;
+    c.lfsr_stages = 1 + rng() % 27;
+    return c;
+  }
+
+  // A start whose channel reaches an epoch every few blocks, with one epoch
+  // per interval
+  Command fast_start(int channel, uint64_t block) {
+    Command c = legal_start(channel, block);
+    c.rate = kRateMax;
+    c.code_len = 16;
+    c.chip %= 16;
+    c.interval_epochs = 1;
+    return c;
+  }
+
+  Command simple(int op, int channel) {
+    Command c;
+    c.valid = true;
+    c.op = op;
+    c.channel = channel;
+    return c;
+  }
+
+  Command commit(int channel, int mask) {
+    Command c;
+    c.valid = true;
+    c.op = kCommit;
+    c.channel = channel;
+    c.mask = mask;
+    c.freq = rng();
+    c.rate = 0x08000000u + rng() % 0x58000000u;
+    c.offset_early = 1 + rng() % 16;
+    c.offset_very_early = 1 + rng() % 16;
+    c.interval_epochs = 1 + rng() % 3;
+    c.align = rng() % 3;
+    c.sum_shift = rng() % 3;
+    c.one_bit = rng() & 1;
+    return c;
+  }
+
+  void issue(const Command& c) {
+    Inputs in = next_inputs();
+    in.cmd = c;
+    tick(in);
+  }
+
+  // Wait for a channel's state, with the model as the reference
+  bool wait_state(int channel, int state, int limit) {
+    for (int i = 0; i < limit; i++) {
+      if (model.ch[channel].state == state) return true;
+      tick(next_inputs());
+    }
+    return model.ch[channel].state == state;
+  }
+
+  // The same, where the phase cannot do its job without that state
+  void require_state(int channel, int state, int limit) {
+    if (!wait_state(channel, state, limit)) {
+      fail(model.cycle, "channel never reached the state", model.ch[channel].state, state);
+    }
+  }
+
+  void readback(int channel) {
+    Inputs in = next_inputs();
+    in.ctx_req = true;
+    in.ctx_channel = channel;
+    int guard = 0;
+    while (true) {
+      tick(in);
+      if (dut->ctx_done || guard++ > 400) break;
+      in = next_inputs();
+      in.ctx_req = true;
+      in.ctx_channel = channel;
+    }
+    if (guard > 400) fail(model.cycle, "read-back never done", 0, 1);
+  }
+
+  // Pause the input until every writeback has landed, then read contexts
+  void paused_readbacks(const std::vector<int>& channels) {
+    paused = true;
+    run(kSlotLatency + kChannels + 8);
+    for (int c : channels) {
+      if (model.ch[c].ram_known) readback(c);
+    }
+    paused = false;
+    next_block_cycle = model.cycle + 1;
+  }
+
+  std::mt19937_64 rng;
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Vcsl_track_tb> dut;
+  Model model;
+  std::vector<Dump> seen_dumps;
+  std::vector<int> watch = {0, 1, 2, 3, 12, 33, 46, 47, 48, 70, 93, 94, 95};
+  size_t status_rotation = 0;
+  uint64_t next_block = 10;
+  uint64_t next_block_cycle = 0;
+  bool jitter = false;
+  bool paused = false;
+  std::string phase;
+  int errors = 0;
+  int applies = 0, arms_seen = 0, readbacks = 0, missed_count = 0;
+  uint64_t bank_writes = 0;
+  std::map<int, int> results;
+  std::map<int, int> commands;
+};
+
+// Directed phases
+
+void phase_reset_first_cycle(Bench& b) {
+  b.phase = "command in the first cycle after reset";
+  b.reset_cycles(3);
+  b.issue(b.legal_start(5, 20));
+  b.issue(b.simple(kStop, 6));
+  b.issue(b.simple(kAbort, 7));
+  b.issue(b.commit(8, kFieldCarr));
+  b.issue(b.simple(kCommit, 100));
+  b.run(20);
+}
+
+// Start in every cycle from four before the block_valid cycle of B to four
+// after the sweep start, for channels at both ends of each bank
+void phase_start_window(Bench& b) {
+  b.phase = "start window";
+  const int channels[] = {0, 1, 30, 31, 62, 95};
+  for (int channel : channels) {
+    for (int offset = -4; offset <= 4; offset++) {
+      if (b.model.ch[channel].state != kStopped || b.model.ch[channel].abort) {
+        if (b.model.ch[channel].state != kStopped && !b.model.ch[channel].abort) {
+          b.issue(b.simple(kAbort, channel));
+        }
+        b.wait_state(channel, kStopped, 400);
+      }
+      b.run_to_block_valid();
+      b.tick(b.next_inputs());  // block_valid of the block before B
+      const uint64_t target = b.next_block;
+      const uint64_t valid_cycle = b.next_block_cycle;
+      while (b.model.cycle < valid_cycle + offset) b.tick(b.next_inputs());
+      b.issue(b.legal_start(channel, target));
+      // The spec's own boundary, checked apart from the model
+      const int want = offset <= 0 ? kAccepted : kLate;
+      b.expect_eq(b.model.cycle, "start window result", b.model.ch[channel].last_result, want);
+      b.run(200);
+    }
+  }
+}
+
+// Starts decided while the bank is busy with the current sweep, for a B that
+// is the next block
+void phase_start_busy_bank(Bench& b) {
+  b.phase = "start during a sweep";
+  for (int k = 0; k < 24; k++) {
+    const int channel = (k * 37 + 11) % kChannels;
+    if (b.model.ch[channel].state != kStopped) continue;
+    b.run_to_block_valid();
+    b.tick(b.next_inputs());
+    const int offset = 20 + (k * 7) % 110;
+    b.run(offset);
+    b.issue(b.legal_start(channel, b.next_block));
+    b.run(5);
+  }
+  b.run(600);
+  // A start whose channel is read again before the image finds a free
+  // cycle: that read must neither use the bank nor write it back
+  const int late_reads[][2] = {{94, 60}, {95, 61}, {64, 40}, {90, 80}, {93, 92}};
+  // Arm every other channel for a far block, so every slot uses its bank
+  for (int channel = 0; channel < kChannels; channel++) {
+    if (b.model.ch[channel].state != kStopped) {
+      b.issue(b.simple(kAbort, channel));
+      b.wait_state(channel, kStopped, 400);
+    }
+  }
+  for (int channel = 0; channel < kChannels; channel++) {
+    bool tested = false;
+    for (const auto& pair : late_reads) tested = tested || pair[0] == channel;
+    if (tested) continue;
+    b.issue(b.legal_start(channel, b.next_block + 100000));
+    while (b.model.start_pending) b.tick(b.next_inputs());
+  }
+  for (const auto& pair : late_reads) {
+    const int channel = pair[0];
+    if (b.model.ch[channel].state != kStopped) {
+      b.issue(b.simple(kAbort, channel));
+      b.wait_state(channel, kStopped, 400);
+    }
+    b.run_to_block_valid();
+    b.tick(b.next_inputs());
+    b.run(pair[1] - 1);
+    b.issue(b.legal_start(channel, b.next_block));
+    b.expect_eq(b.model.cycle, "start held for a free cycle", b.model.start_pending, 1);
+    b.run(400);
+  }
+  for (int channel = 0; channel < kChannels; channel++) {
+    if (b.model.ch[channel].state != kStopped) b.issue(b.simple(kAbort, channel));
+  }
+  b.run(400);
+}
+
+void phase_refusals(Bench& b) {
+  b.phase = "refusals";
+  // Bad fields, one at a time, on a stopped channel
+  for (int k = 0; k < 14; k++) {
+    Command c = b.legal_start(40, b.next_block + 5);
+    switch (k) {
+      case 0: c.rate = kRateMax + 1; break;
+      case 1: c.code_len = 15; break;
+      case 2: c.chip = c.code_len; break;
+      case 3: c.interval_epochs = 0; break;
+      case 4: c.interval_epochs = 21; break;
+      case 5: c.sum_shift = 3; break;
+      case 6: c.align = 3; break;
+      case 7: c.offset_early = 0; break;
+      case 8: c.offset_very_early = 17; break;
+      case 9: c.boc_log2 = 5; break;
+      case 10: c.sec_len = 129; c.sec_init = 0; break;
+      case 11: c.sec_len = 10; c.sec_init = 10; break;
+      case 12: c.lfsr_mask = 5; c.lfsr_stages = 0; break;
+      default: c.lfsr_mask = 5; c.lfsr_stages = 28; break;
+    }
+    b.issue(c);
+  }
+  // Legal edges
+  Command edge = b.legal_start(41, b.next_block + 5);
+  edge.rate = kRateMax;
+  edge.code_len = 16;
+  edge.chip = 15;
+  edge.interval_epochs = 20;
+  edge.offset_early = 16;
+  edge.offset_very_early = 1;
+  edge.sec_len = 128;
+  edge.sec_init = 127;
+  edge.lfsr_mask = 1;
+  edge.lfsr_stages = 27;
+  b.issue(edge);
+  b.run(10);
+  b.issue(b.legal_start(41, b.next_block + 5));  // busy
+  b.issue(b.simple(kStop, 41));                  // armed is not running
+  b.issue(b.simple(kStop, 42));
+  b.issue(b.simple(kAbort, 42));
+  b.issue(b.simple(kCommit, 42));
+  Command bad_commit = b.commit(41, kFieldRate);
+  bad_commit.rate = kRateMax + 1;
+  b.issue(bad_commit);
+  bad_commit = b.commit(41, kFieldCorr);
+  bad_commit.offset_early = 0;
+  b.issue(bad_commit);
+  bad_commit = b.commit(41, kFieldInterval);
+  bad_commit.sum_shift = 3;
+  b.issue(bad_commit);
+  bad_commit = b.commit(41, kFieldCarr | kFieldOneBit);
+  bad_commit.rate = kRateMax + 1;  // not named, so not checked
+  b.issue(bad_commit);
+  b.issue(b.simple(kAbort, 41));
+  b.issue(b.legal_start(41, b.next_block + 5));  // busy while abort pending
+  b.issue(b.simple(kStart, 96));
+  b.issue(b.simple(kAbort, 127));
+  Command odd = b.simple(5, 3);
+  b.issue(odd);
+  b.run(400);
+}
+
+// Find a running channel whose next slot applies a commit, and place a
+// commit at each offset from four before to four after that slot's read
+void phase_commit_vs_apply(Bench& b) {
+  b.phase = "commit against apply";
+  const int channel = 33;
+  Command c = b.fast_start(channel, b.next_block + 2);
+  b.issue(c);
+  b.require_state(channel, kRunning, 3000);
+  for (int offset = -4; offset <= 4; offset++) {
+    // Wait for a block whose read of the channel applies (boundary seen)
+    int guard = 0;
+    while (guard++ < 40) {
+      b.run_to_block_valid();
+      // The read of channel is at valid + 1 + channel; the flag is final
+      // once the previous writeback has landed, well before this cycle
+      if (b.model.ch[channel].boundary) break;
+      b.tick(b.next_inputs());
+    }
+    // Leave a pending entry from before, so the apply has something to take
+    b.issue(b.commit(channel, kFieldCorr));
+    const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
+    while (b.model.cycle < read_cycle + offset) b.tick(b.next_inputs());
+    b.issue(b.commit(channel, (offset & 1) ? kFieldCarr | kFieldInterval : kFieldRate));
+    b.run(60);
+  }
+  // Two commits merged field by field
+  b.issue(b.commit(channel, kFieldCarr | kFieldRate));
+  b.issue(b.commit(channel, kFieldRate | kFieldOneBit));
+  b.run(1200);
+}
+
+void phase_stop_abort(Bench& b) {
+  b.phase = "stop and abort";
+  const int channel = 70;
+  for (int offset = -3; offset <= 3; offset++) {
+    if (b.model.ch[channel].state != kStopped) {
+      b.issue(b.simple(kAbort, channel));
+      b.wait_state(channel, kStopped, 400);
+    }
+    Command c = b.fast_start(channel, b.next_block + 1);
+    b.issue(c);
+    b.require_state(channel, kRunning, 3000);
+    // Place the stop around the read of a slot that closes an interval: a
+    // stop before that read marks its dump last, a later one the next dump
+    for (int block = 0; block < 40; block++) {
+      b.run_to_block_valid();
+      if (b.model.next_slot_closes(channel)) break;
+      b.tick(b.next_inputs());
+    }
+    const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
+    while (b.model.cycle < read_cycle + offset) b.tick(b.next_inputs());
+    b.issue(b.simple(kStop, channel));
+    // A new start around the writeback that stops the channel: busy up to
+    // that cycle, accepted after it
+    int guard = 0;
+    while (b.model.stopping_writeback(channel) == 0 && guard++ < 3000) b.tick(b.next_inputs());
+    const uint64_t stop_cycle = b.model.stopping_writeback(channel);
+    if (stop_cycle != 0) {
+      const uint64_t at = stop_cycle + (offset + 3) % 3 - 1;
+      while (b.model.cycle < at) b.tick(b.next_inputs());
+      b.issue(b.legal_start(channel, b.next_block + 3));
+      b.issue(b.legal_start(channel, b.next_block + 3));
+      while (b.model.start_pending) b.tick(b.next_inputs());
+    } else {
+      b.fail(b.model.cycle, "stop never closed", b.model.ch[channel].state,
+             b.model.ch[channel].last_result);
+    }
+    b.run(100);
+  }
+  // Abort of armed, waiting and running channels, and at the slot read
+  for (int offset = -2; offset <= 2; offset++) {
+    Command c = b.legal_start(channel, b.next_block + 1);
+    b.issue(c);
+    b.run_to_block_valid();
+    const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
+    while (b.model.cycle < read_cycle + offset) b.tick(b.next_inputs());
+    b.issue(b.simple(kAbort, channel));
+    b.issue(b.simple(kAbort, channel));
+    b.wait_state(channel, kStopped, 1000);
+    b.run(200);
+  }
+  // A start in the cycle of the abort's read is busy, one cycle later it is
+  // accepted
+  for (int offset = 0; offset <= 1; offset++) {
+    if (b.model.ch[channel].state != kStopped) {
+      b.issue(b.simple(kAbort, channel));
+      b.wait_state(channel, kStopped, 400);
+    }
+    b.issue(b.legal_start(channel, b.next_block + 5));
+    b.run_to_block_valid();
+    b.run(2);
+    b.issue(b.simple(kAbort, channel));
+    const uint64_t read_cycle = b.next_block_cycle - kBlockCycles + 1 + channel;
+    while (b.model.cycle < read_cycle + offset) b.tick(b.next_inputs());
+    b.issue(b.legal_start(channel, b.next_block + 5));
+    const int want = offset == 0 ? kBusy : kAccepted;
+    b.expect_eq(b.model.cycle, "start at the abort read", b.model.ch[channel].last_result, want);
+    while (b.model.start_pending) b.tick(b.next_inputs());
+    b.run(200);
+  }
+  // An abort pending at the read and a stop decided in that read's cycle
+  for (int round = 0; round < 2; round++) {
+    if (b.model.ch[channel].state != kStopped) {
+      b.issue(b.simple(kAbort, channel));
+      b.wait_state(channel, kStopped, 400);
+    }
+    Command c = b.fast_start(channel, b.next_block + 1);
+    b.issue(c);
+    b.require_state(channel, kRunning, 3000);
+    b.run_to_block_valid();
+    const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
+    while (b.model.cycle < read_cycle - 1) b.tick(b.next_inputs());
+    b.issue(b.simple(kAbort, channel));
+    b.issue(b.simple(round ? kStop : kCommit, channel));
+    b.run(300);
+  }
+  // An abort while the closing slot of a stop is in flight
+  for (int round = 0; round < 40; round++) {
+    if (b.model.ch[channel].state != kStopped) {
+      b.issue(b.simple(kAbort, channel));
+      b.wait_state(channel, kStopped, 400);
+    }
+    Command c = b.fast_start(channel, b.next_block + 1);
+    b.issue(c);
+    b.require_state(channel, kRunning, 3000);
+    b.issue(b.simple(kStop, channel));
+    for (int block = 0; block < 20; block++) {
+      b.run_to_block_valid();
+      const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
+      while (b.model.cycle < read_cycle + 1 + round % 29) b.tick(b.next_inputs());
+      if (b.model.closing_in_flight(channel)) break;
+    }
+    b.issue(b.simple(kAbort, channel));
+    b.run(200);
+    b.issue(b.legal_start(channel, b.next_block + 1));
+    b.run(200);
+  }
+  // A far start aborted while armed
+  b.issue(b.legal_start(channel, b.next_block + 1000));
+  b.run(500);
+  b.issue(b.simple(kAbort, channel));
+  b.wait_state(channel, kStopped, 400);
+  b.run(100);
+}
+
+void phase_updates(Bench& b) {
+  b.phase = "loop updates";
+  const int channel = 12;
+  if (b.model.ch[channel].state != kStopped) {
+    b.issue(b.simple(kAbort, channel));
+    b.wait_state(channel, kStopped, 400);
+  }
+  Command c = b.fast_start(channel, b.next_block + 1);
+  b.issue(c);
+  b.require_state(channel, kRunning, 3000);
+  auto post = [&](uint64_t target, int generation, bool version, int flags, int at_offset) {
+    b.run_to_block_valid();
+    const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
+    while (b.model.cycle < read_cycle + at_offset) b.tick(b.next_inputs());
+    Inputs in = b.next_inputs();
+    in.update_valid = true;
+    in.update.channel = channel;
+    in.update.target = target;
+    in.update.generation = generation;
+    in.update.setup_version = version;
+    in.update.flags = flags;
+    in.update.freq = b.rng();
+    in.update.rate = b.rng() % kRateMax;
+    in.update.cycle_step = int16_t(b.rng());
+    in.update.phase_step = b.rng();
+    in.update.interval_count = 0;
+    b.tick(in);
+  };
+  for (int offset = -3; offset <= 3; offset++) {
+    const Channel& k = b.model.ch[channel];
+    // Target the block of the next sweep, placed around that sweep's read
+    post(b.next_block, k.generation, k.setup_version, kUpdCarr | kUpdRate | kUpdStep, offset);
+    b.run(300);
+  }
+  // Target two blocks ahead, then already passed, then another generation
+  post(b.next_block + 2, b.model.ch[channel].generation, b.model.ch[channel].setup_version,
+       kUpdCarr | kUpdStep | kUpdAlign, -20);
+  b.run(600);
+  post(b.next_block - 1, b.model.ch[channel].generation, b.model.ch[channel].setup_version,
+       kUpdCarr, -20);
+  b.run(400);
+  post(b.next_block, (b.model.ch[channel].generation + 1) & 3, b.model.ch[channel].setup_version,
+       kUpdCarr, -20);
+  b.run(400);
+  // An applied commit that wrote the rate drops a stale update's rate only
+  for (int round = 0; round < 6; round++) {
+    b.issue(b.commit(channel, round & 1 ? kFieldRate : kFieldCarr));
+    int guard = 0;
+    while (b.model.ch[channel].commit_mask != 0 && guard++ < 5000) b.tick(b.next_inputs());
+    post(b.next_block, b.model.ch[channel].generation, !b.model.ch[channel].setup_version,
+         kUpdCarr | kUpdRate | kUpdStep, -30);
+    b.run(400);
+  }
+  b.paused_readbacks({channel});
+}
+
+// Random commands, updates and read-backs over a few channels
+void phase_random(Bench& b, int cycles) {
+  b.phase = "random";
+  b.jitter = true;
+  const int pool[] = {0, 1, 2, 3, 46, 47, 48, 93, 94, 95};
+  for (int i = 0; i < cycles; i++) {
+    Inputs in = b.next_inputs();
+    const int channel = pool[b.rng() % 10];
+    const unsigned pick = b.rng() % 100;
+    if (b.model.start_pending) {
+      // The host sends nothing while a start waits for its image
+    } else if (pick < 3) {
+      in.cmd = b.legal_start(channel, b.next_block + (b.rng() % 3));
+      if (b.rng() % 8 == 0) in.cmd.rate = 0;
+    } else if (pick < 6) {
+      in.cmd = b.commit(channel, 1 + b.rng() % 31);
+    } else if (pick < 7) {
+      in.cmd = b.simple(kStop, channel);
+    } else if (pick < 8 && b.rng() % 3 == 0) {
+      in.cmd = b.simple(kAbort, channel);
+    } else if (pick < 10) {
+      const Channel& k = b.model.ch[channel];
+      in.update_valid = true;
+      in.update.channel = channel;
+      in.update.target = b.next_block + (b.rng() % 4) - 2;
+      in.update.generation = b.rng() % 4 == 0 ? b.rng() % 4 : k.generation;
+      in.update.setup_version = b.rng() % 4 == 0 ? !k.setup_version : k.setup_version;
+      in.update.flags = b.rng() % 16;
+      in.update.freq = b.rng();
+      in.update.rate = b.rng() % kRateMax;
+      in.update.cycle_step = int16_t(b.rng());
+      in.update.phase_step = b.rng();
+      in.update.interval_count = b.rng() % 3;
+    }
+    b.tick(in);
+    if (b.rng() % 2000 == 0) b.paused_readbacks({pool[b.rng() % 10], pool[b.rng() % 10]});
+  }
+  b.jitter = false;
+}
+
+void phase_readback_in_sweep(Bench& b) {
+  b.phase = "read-back during sweeps";
+  // Every channel armed for a far block keeps both banks busy in the sweep
+  for (int channel = 0; channel < kChannels; channel++) {
+    if (b.model.ch[channel].state != kStopped) {
+      b.issue(b.simple(kAbort, channel));
+      b.wait_state(channel, kStopped, 400);
+    }
+  }
+  for (int channel = 0; channel < kChannels; channel++) {
+    b.issue(b.legal_start(channel, b.next_block + 100000));
+    while (b.model.start_pending) b.tick(b.next_inputs());
+  }
+  for (int k = 0; k < 40; k++) {
+    b.run_to_block_valid();
+    b.run(1 + (k * 13) % 158);
+    const int channel = (k * 29) % kChannels;
+    if (!b.model.ch[channel].ram_known) continue;
+    b.readback(channel);
+  }
+  for (int channel = 0; channel < kChannels; channel++) b.issue(b.simple(kAbort, channel));
+  b.run(400);
+}
+
+void phase_reset_mid_sweep(Bench& b) {
+  b.phase = "reset in mid-sweep";
+  b.run_to_block_valid();
+  b.run(50);
+  b.reset_cycles(2);
+  b.issue(b.legal_start(0, 3));
+  b.run(20);
+  b.next_block = 1;
+  b.run(2000);
+  b.paused_readbacks({0});
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  int random_cycles = 200000;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoull(argv[++i], 0, 0);
+    if (!std::strcmp(argv[i], "--cycles") && i + 1 < argc) random_cycles = std::atoi(argv[++i]);
+  }
+  Bench b(seed, argc, argv);
+  b.reset_cycles(4);
+  phase_reset_first_cycle(b);
+  b.run(400);
+  phase_refusals(b);
+  phase_start_window(b);
+  phase_start_busy_bank(b);
+  phase_commit_vs_apply(b);
+  phase_stop_abort(b);
+  phase_updates(b);
+  phase_readback_in_sweep(b);
+  phase_random(b, random_cycles);
+  b.paused_readbacks({0, 1, 2, 3, 46, 47, 48, 93, 94, 95});
+  phase_reset_mid_sweep(b);
+  b.paused = true;
+  b.run(200);
+  b.compare_dumps();
+
+  std::printf("cycles %llu, bank writes %llu, applies %d, arms %d, read-backs %d, missed %d\n",
+              (unsigned long long)b.model.cycle, (unsigned long long)b.bank_writes, b.applies,
+              b.arms_seen, b.readbacks, b.missed_count);
+  std::printf("results:");
+  for (auto& r : b.results) std::printf(" %d:%d", r.first, r.second);
+  std::printf("\ndumps %zu\n", b.seen_dumps.size());
+  if (b.errors) {
+    std::printf("FAIL: %d mismatches\n", b.errors);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

@@ -1,0 +1,128 @@
+// Assertions on the channel lifecycle flops and the commit apply
+module csl_lifecycle_chk
+  import csl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Only a few fields of each input are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csl_ch_state_e                        state                   [CSL_CHANNELS],
+    input logic          [CSL_GENERATION_W-1:0] generation              [CSL_CHANNELS],
+    input logic                                 life_store_start,
+    input logic          [   CSL_CHANNEL_W-1:0] life_store_start_channel,
+    input logic                                 life_commit_write,
+    input logic          [   CSL_CHANNEL_W-1:0] life_commit_channel,
+    input logic          [    CSL_CHANNELS-1:0] commit_life_pending,
+    input logic                                 sched_slot_valid,
+    input logic          [   CSL_CHANNEL_W-1:0] sched_slot_channel,
+    input logic                                 life_read_apply,
+    input logic                                 life_read_live,
+    input csl_ch_state_e                        read_state,
+    input logic                                 read_abort,
+    input logic          [   CSL_CHANNEL_W-1:0] store_start_channel,
+    input logic                                 host_track_cmd_valid,
+    input logic                                 store_start_pending
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // Legal edges: the five forward steps and an abort from any live state
+  function automatic logic legal_edge(csl_ch_state_e from, csl_ch_state_e to);
+    case (from)
+      CSL_CH_STOPPED:    return to == CSL_CH_ARMED;
+      CSL_CH_ARMED:      return to == CSL_CH_WAIT_EPOCH || to == CSL_CH_STOPPED;
+      CSL_CH_WAIT_EPOCH: return to == CSL_CH_RUNNING || to == CSL_CH_STOPPED;
+      CSL_CH_RUNNING:    return to == CSL_CH_STOPPING || to == CSL_CH_STOPPED;
+      CSL_CH_STOPPING:   return to == CSL_CH_STOPPED;
+      default:           return 1'b0;
+    endcase
+  endfunction
+
+  for (genvar channel = 0; channel < CSL_CHANNELS; channel++) begin : g_channel
+    csl_ch_state_e                        state_q;
+    logic          [CSL_GENERATION_W-1:0] generation_q;
+    logic                                 started_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q      <= CSL_CH_STOPPED;
+        generation_q <= '0;
+        started_q    <= 1'b0;
+      end else begin
+        state_q      <= state[channel];
+        generation_q <= generation[channel];
+        started_q    <= life_store_start && (life_store_start_channel == CSL_CHANNEL_W'(channel));
+      end
+    end
+
+    state_edge_legal :
+    assert property (@(posedge clk) disable iff (!rst_n) state[channel] != state_q |-> legal_edge(
+        state_q, state[channel]
+    ));
+
+    generation_only_at_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        generation[channel] != generation_q |-> started_q);
+  end
+
+  // A commit apply empties the entry unless a commit merged in that cycle
+  logic                     apply_q;
+  logic [CSL_CHANNEL_W-1:0] apply_channel_q;
+  logic                     merged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_q         <= 1'b0;
+      apply_channel_q <= '0;
+      merged_q        <= 1'b0;
+    end else begin
+      apply_q         <= sched_slot_valid && life_read_apply;
+      apply_channel_q <= sched_slot_channel;
+      merged_q        <= life_commit_write && (life_commit_channel == sched_slot_channel);
+    end
+  end
+
+  commit_applied_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply_q && !merged_q |-> !commit_life_pending[apply_channel_q]);
+
+  apply_needs_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid && life_read_apply |-> commit_life_pending[sched_slot_channel]);
+
+  // The bank read decided a cycle early matches the state of the read cycle
+  logic read_starting;
+  assign read_starting = store_start_pending && (store_start_channel == sched_slot_channel);
+
+  early_live_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid |-> life_read_live ==
+      ((read_state != CSL_CH_STOPPED) && !read_abort && !read_starting));
+
+  // The host waits for a start's answer before its next command
+  no_command_while_start_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_track_cmd_valid |-> !store_start_pending);
+
+endmodule
+
+bind csl_track csl_lifecycle_chk u_lifecycle_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .state                   (u_lifecycle.state),
+    .generation              (u_lifecycle.generation),
+    .life_store_start        (life_store_start),
+    .life_store_start_channel(life_store_start_channel),
+    .life_commit_write       (life_commit_write),
+    .life_commit_channel     (life_commit_channel),
+    .commit_life_pending     (commit_life_pending),
+    .sched_slot_valid        (sched_slot_valid),
+    .sched_slot_channel      (sched_slot_channel),
+    .life_read_apply         (life_read_apply),
+    .life_read_live          (life_read_live),
+    .read_state              (u_lifecycle.read_state),
+    .read_abort              (u_lifecycle.read_abort),
+    .store_start_channel     (store_start_channel),
+    .host_track_cmd_valid    (host_track_cmd_valid),
+    .store_start_pending     (store_start_pending)
+);

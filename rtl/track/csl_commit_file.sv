@@ -1,0 +1,155 @@
+// Pending commit entries, one per channel.
+// Field values live in one register file per field group, so a commit writes
+// only the groups it names, and the mask bits live in reset flops. A slot read
+// takes the mask and clears it in the same cycle. A commit in that cycle sets
+// its bits after the clear and writes a register file that still returns the
+// old word to that read, so it stays pending whole.
+module csl_commit_file
+  import csl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Commit merge
+    input logic                                   life_commit_write,
+    input logic               [CSL_CHANNEL_W-1:0] life_commit_channel,
+    input logic               [   CSL_FIELDS-1:0] life_commit_mask,
+    input csl_commit_fields_t                     life_commit_fields,
+
+    // Clear by start
+    input logic                     life_store_start,
+    input logic [CSL_CHANNEL_W-1:0] life_store_start_channel,
+
+    // Slot read, applied or aborted
+    input  logic                                   sched_slot_valid,
+    input  logic               [CSL_CHANNEL_W-1:0] sched_slot_channel,
+    input  logic                                   life_read_apply,
+    input  logic                                   life_read_abort,
+    output logic               [   CSL_FIELDS-1:0] commit_read_mask,
+    output csl_commit_fields_t                     commit_slot_fields_s1,
+
+    output logic [CSL_CHANNELS-1:0] commit_life_pending
+);
+
+  localparam int unsigned CORR_W = 2 * CSL_OFFSET_W;
+  localparam int unsigned INTERVAL_W = CSL_INTERVAL_W + $bits(csl_align_e) + CSL_SHIFT_W;
+
+  logic [CSL_FIELDS-1:0] mask           [CSL_CHANNELS];
+
+  logic [CSL_FIELDS-1:0] group_write;
+  logic [    CORR_W-1:0] corr_wdata;
+  logic [    CORR_W-1:0] corr_rdata;
+  logic [INTERVAL_W-1:0] interval_wdata;
+  logic [INTERVAL_W-1:0] interval_rdata;
+
+  // Mask flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        mask[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        logic clear;
+        logic merge;
+        clear = (sched_slot_valid && (sched_slot_channel == CSL_CHANNEL_W'(channel)) &&
+                 (life_read_apply || life_read_abort)) ||
+            (life_store_start && (life_store_start_channel == CSL_CHANNEL_W'(channel)));
+        merge = life_commit_write && (life_commit_channel == CSL_CHANNEL_W'(channel));
+        if (clear || merge) begin
+          mask[channel] <= (clear ? '0 : mask[channel]) | (merge ? life_commit_mask : '0);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      commit_life_pending[channel] = mask[channel] != '0;
+    end
+  end
+
+  always_comb begin
+    commit_read_mask = '0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      if (sched_slot_channel == CSL_CHANNEL_W'(channel)) commit_read_mask = mask[channel];
+    end
+  end
+
+  // Field groups
+  assign group_write = life_commit_write ? life_commit_mask : '0;
+  assign corr_wdata = {life_commit_fields.offset_early, life_commit_fields.offset_very_early};
+  assign interval_wdata = {
+    life_commit_fields.interval_epochs, life_commit_fields.align, life_commit_fields.sum_shift
+  };
+
+  csl_rf_1r1w #(
+      .WORDS(CSL_CHANNELS),
+      .WIDTH(CSL_FREQ_W)
+  ) u_carr_freq (
+      .clk       (clk),
+      .write     (group_write[CSL_FIELD_CARR_FREQ]),
+      .write_addr(life_commit_channel),
+      .wdata     (life_commit_fields.carr_freq),
+      .read      (sched_slot_valid),
+      .read_addr (sched_slot_channel),
+      .rdata     (commit_slot_fields_s1.carr_freq)
+  );
+
+  csl_rf_1r1w #(
+      .WORDS(CSL_CHANNELS),
+      .WIDTH(CSL_RATE_W)
+  ) u_code_rate (
+      .clk       (clk),
+      .write     (group_write[CSL_FIELD_CODE_RATE]),
+      .write_addr(life_commit_channel),
+      .wdata     (life_commit_fields.code_rate),
+      .read      (sched_slot_valid),
+      .read_addr (sched_slot_channel),
+      .rdata     (commit_slot_fields_s1.code_rate)
+  );
+
+  csl_rf_1r1w #(
+      .WORDS(CSL_CHANNELS),
+      .WIDTH(CORR_W)
+  ) u_corr (
+      .clk       (clk),
+      .write     (group_write[CSL_FIELD_CORR]),
+      .write_addr(life_commit_channel),
+      .wdata     (corr_wdata),
+      .read      (sched_slot_valid),
+      .read_addr (sched_slot_channel),
+      .rdata     (corr_rdata)
+  );
+
+  csl_rf_1r1w #(
+      .WORDS(CSL_CHANNELS),
+      .WIDTH(INTERVAL_W)
+  ) u_interval (
+      .clk       (clk),
+      .write     (group_write[CSL_FIELD_INTERVAL]),
+      .write_addr(life_commit_channel),
+      .wdata     (interval_wdata),
+      .read      (sched_slot_valid),
+      .read_addr (sched_slot_channel),
+      .rdata     (interval_rdata)
+  );
+
+  csl_rf_1r1w #(
+      .WORDS(CSL_CHANNELS),
+      .WIDTH(1)
+  ) u_one_bit (
+      .clk       (clk),
+      .write     (group_write[CSL_FIELD_INPUT_MODE]),
+      .write_addr(life_commit_channel),
+      .wdata     (life_commit_fields.one_bit),
+      .read      (sched_slot_valid),
+      .read_addr (sched_slot_channel),
+      .rdata     (commit_slot_fields_s1.one_bit)
+  );
+
+  assign {commit_slot_fields_s1.offset_early, commit_slot_fields_s1.offset_very_early} = corr_rdata;
+  assign {commit_slot_fields_s1.interval_epochs, commit_slot_fields_s1.align,
+          commit_slot_fields_s1.sum_shift} = interval_rdata;
+
+endmodule

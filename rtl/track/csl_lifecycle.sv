@@ -1,0 +1,356 @@
+// Channel lifecycle flops and the host command decision.
+// Every command is decided in its arrival cycle against the flops of that
+// cycle. Slot reads, the stage-1 arm and the writeback move the state later
+// in the same cycle order, so none of them undoes a command decided after the
+// slot was read.
+module csl_lifecycle
+  import csl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Host command
+    input  logic        host_track_cmd_valid,
+    input  csl_cmd_t    host_track_cmd,
+    output logic        track_host_cmd_done,
+    output csl_result_e track_host_cmd_result,
+
+    // Last sweep started, for late starts
+    input logic                         sched_swept_valid,
+    input logic [CSL_BLOCK_INDEX_W-1:0] sched_swept_index,
+
+    // Start image to the banks
+    output logic                           life_store_start,
+    output logic       [CSL_CHANNEL_W-1:0] life_store_start_channel,
+    output csl_start_t                     life_store_start_image,
+    input  logic                           store_start_pending,
+    input  logic       [CSL_CHANNEL_W-1:0] store_start_channel,
+    input  logic                           store_start_written,
+
+    // Commit merge
+    output logic                                   life_commit_write,
+    output logic               [CSL_CHANNEL_W-1:0] life_commit_channel,
+    output logic               [   CSL_FIELDS-1:0] life_commit_mask,
+    output csl_commit_fields_t                     life_commit_fields,
+    input  logic               [ CSL_CHANNELS-1:0] commit_life_pending,
+
+    // Slot read
+    input  logic                                 sched_next_valid,
+    input  logic          [   CSL_CHANNEL_W-1:0] sched_next_channel,
+    input  logic                                 sched_slot_valid,
+    input  logic          [   CSL_CHANNEL_W-1:0] sched_slot_channel,
+    output logic                                 life_read_live,
+    output logic                                 life_read_abort,
+    output logic                                 life_read_apply,
+    output csl_ch_state_e                        life_read_state,
+    output logic          [CSL_GENERATION_W-1:0] life_read_generation,
+
+    // Stage-1 arm
+    input logic                     prep_life_arm,
+    input logic [CSL_CHANNEL_W-1:0] prep_life_channel,
+
+    // Writeback
+    input logic                              wb_life_valid,
+    input logic          [CSL_CHANNEL_W-1:0] wb_life_channel,
+    input csl_ch_state_e                     wb_life_state,
+    input logic                              wb_life_epoch,
+    input logic                              wb_life_closed,
+    input logic                              wb_life_boundary,
+
+    // Status
+    input  logic           [CSL_CHANNEL_W-1:0] host_track_status_channel,
+    output csl_ch_status_t                     track_host_status
+);
+
+  csl_ch_state_e                        state               [CSL_CHANNELS];
+  logic          [CSL_GENERATION_W-1:0] generation          [CSL_CHANNELS];
+  logic          [    CSL_CHANNELS-1:0] abort_pending;
+  logic          [    CSL_CHANNELS-1:0] setup_version;
+  logic          [    CSL_CHANNELS-1:0] boundary;
+  csl_result_e                          last_result         [CSL_CHANNELS];
+
+  // Command fields
+  csl_op_e                              cmd_op;
+  logic          [   CSL_CHANNEL_W-1:0] cmd_channel;
+  logic                                 cmd_channel_ok;
+  csl_start_t                           cmd_image;
+  // The image goes to the banks whole, only the limited fields are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  csl_setup_t                           cmd_setup;
+  /* verilator lint_on UNUSEDSIGNAL */
+  csl_ch_state_e                        cmd_state;
+  logic                                 cmd_abort_pending;
+  logic                                 rate_ok;
+  logic                                 code_ok;
+  logic                                 interval_fields_ok;
+  logic                                 offsets_ok;
+  logic                                 secondary_fields_ok;
+  logic                                 lfsr_fields_ok;
+  logic                                 start_fields_ok;
+  logic                                 commit_fields_ok;
+  logic                                 start_late;
+  csl_result_e                          cmd_result;
+  logic                                 cmd_accepted;
+
+  // Read fields
+  csl_ch_state_e                        read_state;
+  logic                                 read_abort;
+  logic          [CSL_GENERATION_W-1:0] read_generation;
+  logic                                 read_boundary;
+  logic                                 read_pending;
+  csl_ch_state_e                        next_state;
+  logic                                 next_abort;
+  logic                                 next_live;
+  logic                                 live;
+
+  assign cmd_op         = host_track_cmd.op;
+  assign cmd_channel    = host_track_cmd.channel;
+  assign cmd_channel_ok = cmd_channel < CSL_CHANNEL_W'(CSL_CHANNELS);
+  assign cmd_image      = host_track_cmd.image;
+  assign cmd_setup      = host_track_cmd.image.setup;
+
+  // Channel selects compare every index, so a channel number past 95 reads
+  // as a stopped channel rather than past the end of the flops
+  always_comb begin
+    cmd_state         = CSL_CH_STOPPED;
+    cmd_abort_pending = 1'b0;
+    read_state        = CSL_CH_STOPPED;
+    read_abort        = 1'b0;
+    read_generation   = '0;
+    read_boundary     = 1'b0;
+    read_pending      = 1'b0;
+    track_host_status = '0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      if (cmd_channel == CSL_CHANNEL_W'(channel)) begin
+        cmd_state         = state[channel];
+        cmd_abort_pending = abort_pending[channel];
+      end
+      if (sched_slot_channel == CSL_CHANNEL_W'(channel)) begin
+        read_state      = state[channel];
+        read_abort      = abort_pending[channel];
+        read_generation = generation[channel];
+        read_boundary   = boundary[channel];
+        read_pending    = commit_life_pending[channel];
+      end
+      if (host_track_status_channel == CSL_CHANNEL_W'(channel)) begin
+        track_host_status.state          = state[channel];
+        track_host_status.generation     = generation[channel];
+        track_host_status.commit_pending = commit_life_pending[channel];
+        track_host_status.abort_pending  = abort_pending[channel];
+        track_host_status.setup_version  = setup_version[channel];
+        track_host_status.last_result    = last_result[channel];
+      end
+    end
+  end
+
+  // Field limits
+  function automatic logic offset_ok(logic [CSL_OFFSET_W-1:0] offset);
+    return (offset >= CSL_OFFSET_W'(1)) && (offset <= CSL_OFFSET_W'(CSL_OFFSET_MAX));
+  endfunction
+
+  function automatic logic interval_ok(logic [CSL_INTERVAL_W-1:0] epochs,
+                                       logic [CSL_SHIFT_W-1:0] shift, csl_align_e align);
+    return (epochs >= CSL_INTERVAL_W'(1)) && (epochs <= CSL_INTERVAL_W'(CSL_INTERVAL_MAX)) &&
+        (shift <= CSL_SHIFT_W'(2)) && (align != 2'd3);
+  endfunction
+
+  function automatic logic secondary_ok(logic [CSL_SEC_LEN_W-1:0] len,
+                                        logic [CSL_SEC_INDEX_W-1:0] init);
+    return ((len <= CSL_SEC_LEN_W'(CSL_SEC_MAX)) && (CSL_SEC_LEN_W'(init) < len)) ||
+        ((len == '0) && (init == '0));
+  endfunction
+
+  function automatic logic lfsr_ok(logic [CSL_LFSR_W-1:0] mask_pilot,
+                                   logic [CSL_LFSR_W-1:0] mask_data,
+                                   logic [CSL_LFSR_STAGES_W-1:0] stages);
+    return ((mask_pilot == '0) && (mask_data == '0)) ||
+        ((stages >= CSL_LFSR_STAGES_W'(1)) && (stages <= CSL_LFSR_STAGES_W'(CSL_LFSR_W)));
+  endfunction
+
+  assign rate_ok = cmd_image.code_rate <= CSL_RATE_MAX;
+  assign code_ok = (cmd_setup.code_len >= CSL_CHIP_W'(CSL_CODE_LEN_MIN)) &&
+      (cmd_image.code_chip < cmd_setup.code_len) &&
+      (cmd_setup.boc_log2 <= CSL_BOC_W'(CSL_BOC_LOG2_MAX));
+  assign interval_fields_ok = interval_ok(
+      cmd_setup.interval_epochs, cmd_setup.sum_shift, cmd_setup.align
+  );
+  assign offsets_ok = offset_ok(cmd_setup.offset_early) && offset_ok(cmd_setup.offset_very_early);
+  assign secondary_fields_ok = secondary_ok(
+      cmd_setup.sec_pilot_len, cmd_setup.sec_pilot_init
+  ) && secondary_ok(
+      cmd_setup.sec_data_len, cmd_setup.sec_data_init
+  );
+  assign lfsr_fields_ok = lfsr_ok(
+      cmd_setup.lfsr[0].mask_pilot, cmd_setup.lfsr[0].mask_data, cmd_setup.lfsr[0].stages
+  ) && lfsr_ok(
+      cmd_setup.lfsr[1].mask_pilot, cmd_setup.lfsr[1].mask_data, cmd_setup.lfsr[1].stages
+  );
+
+  // A start checks every field, a commit only the fields it names
+  assign start_fields_ok = rate_ok && code_ok && interval_fields_ok && offsets_ok &&
+      secondary_fields_ok && lfsr_fields_ok;
+  assign commit_fields_ok = (!host_track_cmd.mask[CSL_FIELD_CODE_RATE] || rate_ok) &&
+      (!host_track_cmd.mask[CSL_FIELD_CORR] || offsets_ok) &&
+      (!host_track_cmd.mask[CSL_FIELD_INTERVAL] || interval_fields_ok);
+
+  assign start_late = sched_swept_valid && (cmd_image.start_block <= sched_swept_index);
+
+  // Decision
+  always_comb begin
+    cmd_result = CSL_RESULT_ACCEPTED;
+    if (!cmd_channel_ok) begin
+      cmd_result = CSL_RESULT_BAD_CHANNEL;
+    end else begin
+      case (cmd_op)
+        CSL_OP_START: begin
+          if ((cmd_state != CSL_CH_STOPPED) || cmd_abort_pending) begin
+            cmd_result = CSL_RESULT_BUSY;
+          end else if (!start_fields_ok) begin
+            cmd_result = CSL_RESULT_BAD_FIELD;
+          end else if (start_late) begin
+            cmd_result = CSL_RESULT_LATE;
+          end
+        end
+        CSL_OP_COMMIT: begin
+          if ((cmd_state != CSL_CH_ARMED) && (cmd_state != CSL_CH_WAIT_EPOCH) &&
+              (cmd_state != CSL_CH_RUNNING)) begin
+            cmd_result = CSL_RESULT_NOT_RUNNING;
+          end else if (!commit_fields_ok) begin
+            cmd_result = CSL_RESULT_BAD_FIELD;
+          end
+        end
+        CSL_OP_STOP: begin
+          if (cmd_state != CSL_CH_RUNNING) cmd_result = CSL_RESULT_NOT_RUNNING;
+        end
+        CSL_OP_ABORT: begin
+          if (cmd_state == CSL_CH_STOPPED) cmd_result = CSL_RESULT_STOPPED;
+        end
+        default: cmd_result = CSL_RESULT_BAD_FIELD;
+      endcase
+    end
+  end
+
+  assign cmd_accepted = host_track_cmd_valid && (cmd_result == CSL_RESULT_ACCEPTED);
+
+  // An accepted start answers once its image is in the banks
+  assign life_store_start = cmd_accepted && (cmd_op == CSL_OP_START);
+  assign life_store_start_channel = cmd_channel;
+  assign life_store_start_image = cmd_image;
+  assign track_host_cmd_done = (host_track_cmd_valid && !life_store_start) || store_start_written;
+  assign track_host_cmd_result = host_track_cmd_valid ? cmd_result : CSL_RESULT_ACCEPTED;
+
+  // Commit merge
+  assign life_commit_write = cmd_accepted && (cmd_op == CSL_OP_COMMIT);
+  assign life_commit_channel = cmd_channel;
+  assign life_commit_mask = host_track_cmd.mask;
+  assign life_commit_fields.carr_freq = cmd_image.carr_freq;
+  assign life_commit_fields.code_rate = cmd_image.code_rate;
+  assign life_commit_fields.offset_early = cmd_setup.offset_early;
+  assign life_commit_fields.offset_very_early = cmd_setup.offset_very_early;
+  assign life_commit_fields.interval_epochs = cmd_setup.interval_epochs;
+  assign life_commit_fields.align = cmd_setup.align;
+  assign life_commit_fields.sum_shift = cmd_setup.sum_shift;
+  assign life_commit_fields.one_bit = cmd_setup.one_bit;
+
+  // Whether the next cycle's slot reads the banks is decided a cycle early,
+  // so the bank enables leave a flop. A command or a start image written in
+  // this cycle for that channel is the only event that changes the answer.
+  always_comb begin
+    next_state = CSL_CH_STOPPED;
+    next_abort = 1'b0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      if (sched_next_channel == CSL_CHANNEL_W'(channel)) begin
+        next_state = state[channel];
+        next_abort = abort_pending[channel];
+      end
+    end
+    next_live = (next_state != CSL_CH_STOPPED) && !next_abort;
+    if (store_start_pending && (store_start_channel == sched_next_channel)) begin
+      next_live = store_start_written;
+    end
+    if (life_store_start && (cmd_channel == sched_next_channel)) begin
+      next_live = store_start_written;
+    end
+    if (host_track_cmd_valid && (cmd_op == CSL_OP_ABORT) && (cmd_channel == sched_next_channel)) begin
+      next_live = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= 1'b0;
+    end else begin
+      live <= sched_next_valid && next_live;
+    end
+  end
+
+  assign life_read_state = read_state;
+  assign life_read_generation = read_generation;
+  assign life_read_abort = sched_slot_valid && read_abort;
+  assign life_read_live = sched_slot_valid && live;
+  assign life_read_apply = life_read_live && read_boundary && read_pending &&
+      (read_state != CSL_CH_ARMED);
+
+  // Per-channel flops, updated in the order command, arm, writeback, read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        state[channel]       <= CSL_CH_STOPPED;
+        generation[channel]  <= '0;
+        last_result[channel] <= CSL_RESULT_ACCEPTED;
+      end
+      abort_pending <= '0;
+      setup_version <= '0;
+      boundary      <= '0;
+    end else begin
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        if (host_track_cmd_valid && cmd_channel_ok && (cmd_channel == CSL_CHANNEL_W'(channel))) begin
+          last_result[channel] <= cmd_result;
+          if (cmd_accepted) begin
+            case (cmd_op)
+              CSL_OP_START: begin
+                state[channel]         <= CSL_CH_ARMED;
+                generation[channel]    <= generation[channel] + 1'b1;
+                setup_version[channel] <= 1'b0;
+                boundary[channel]      <= 1'b0;
+              end
+              CSL_OP_STOP:  state[channel] <= CSL_CH_STOPPING;
+              CSL_OP_ABORT: abort_pending[channel] <= 1'b1;
+              default:      ;
+            endcase
+          end
+        end
+
+        if (prep_life_arm && (prep_life_channel == CSL_CHANNEL_W'(channel)) &&
+            (state[channel] == CSL_CH_ARMED)) begin
+          state[channel] <= CSL_CH_WAIT_EPOCH;
+        end
+
+        // A stop that closed its interval also ends an abort still pending
+        if (wb_life_valid && (wb_life_channel == CSL_CHANNEL_W'(channel))) begin
+          boundary[channel] <= wb_life_boundary;
+          if ((wb_life_state == CSL_CH_WAIT_EPOCH) && wb_life_epoch &&
+              (state[channel] == CSL_CH_WAIT_EPOCH)) begin
+            state[channel] <= CSL_CH_RUNNING;
+          end
+          if ((wb_life_state == CSL_CH_STOPPING) && wb_life_closed &&
+              (state[channel] == CSL_CH_STOPPING)) begin
+            state[channel]         <= CSL_CH_STOPPED;
+            abort_pending[channel] <= 1'b0;
+          end
+        end
+
+        if (sched_slot_valid && (sched_slot_channel == CSL_CHANNEL_W'(channel))) begin
+          if (read_abort) begin
+            state[channel]         <= CSL_CH_STOPPED;
+            abort_pending[channel] <= 1'b0;
+          end
+          if (life_read_apply) begin
+            setup_version[channel] <= !setup_version[channel];
+          end
+        end
+      end
+    end
+  end
+
+endmodule

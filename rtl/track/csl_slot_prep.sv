@@ -1,0 +1,274 @@
+// Stage 1 of the slot pipeline: builds the slot from the banks and the files.
+// The cycle after the read merges a due commit, decides the arm and the
+// pending update, and clears the boundary flag. Three more cycles merge the
+// update, with its 72-bit carrier phase step added in pieces of at most 32
+// bits.
+module csl_slot_prep
+  import csl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Slot read
+    input logic                                 sched_slot_valid,
+    input logic          [   CSL_CHANNEL_W-1:0] sched_slot_channel,
+    input csl_block_t                           sched_block,
+    input csl_strobe_t                          sched_strobe,
+    input logic                                 life_read_live,
+    input logic                                 life_read_abort,
+    input logic                                 life_read_apply,
+    input csl_ch_state_e                        life_read_state,
+    input logic          [CSL_GENERATION_W-1:0] life_read_generation,
+    input logic          [      CSL_FIELDS-1:0] commit_read_mask,
+    input logic                                 update_read_valid,
+
+    // Read data
+    input csl_ctx_t           store_slot_ctx_s1,
+    input csl_setup_t         store_slot_setup_s1,
+    input csl_commit_fields_t commit_slot_fields_s1,
+    // The secondary index and status of an update have no context field yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csl_update_t        update_slot_entry_s1,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Decisions back to the flops
+    output logic                     prep_life_arm,
+    output logic                     prep_update_clear,
+    output logic [CSL_CHANNEL_W-1:0] prep_channel,
+    output logic                     track_host_update_missed,
+
+    output csl_slot_t prep_pad_slot_s5
+);
+
+  localparam int unsigned CYCLES_SPLIT = 20;
+
+  // Read cycle snapshot
+  logic                                 read_valid_s1;
+  logic          [   CSL_CHANNEL_W-1:0] read_channel_s1;
+  logic                                 read_live_s1;
+  logic                                 read_abort_s1;
+  logic                                 read_apply_s1;
+  csl_ch_state_e                        read_state_s1;
+  logic          [CSL_GENERATION_W-1:0] read_generation_s1;
+  logic          [      CSL_FIELDS-1:0] read_mask_s1;
+  logic                                 read_update_s1;
+
+  // Stage 1 result
+  csl_slot_t                            slot_s1;
+  logic                                 arm_s1;
+  logic                                 update_use_s1;
+  logic                                 update_missed_s1;
+  logic                                 update_due_s1;
+  logic                                 update_carr_s1;
+  logic                                 update_rate_s1;
+  logic                                 update_step_s1;
+
+  // Update merge stages, with valid and active in reset flops
+  logic          [                 1:0] live_s2;
+  logic          [                 1:0] live_s3;
+  logic          [                 1:0] live_s4;
+  logic          [                 1:0] live_s5;
+  csl_slot_t                            slot_s2;
+  logic          [      CSL_FREQ_W-1:0] update_freq_s2;
+  logic          [      CSL_RATE_W-1:0] update_rate_value_s2;
+  logic signed   [                15:0] update_cycle_step_s2;
+  logic          [     CSL_PHASE_W-1:0] update_phase_step_s2;
+  logic          [  CSL_INTERVAL_W-1:0] update_interval_s2;
+  logic                                 update_align_s2;
+  logic                                 update_use_s2;
+  logic                                 update_carr_s2;
+  logic                                 update_rate_s2;
+  logic                                 update_step_s2;
+  logic signed   [                15:0] cycle_step_s3;
+  logic                                 step_s3;
+  logic                                 phase_carry_s3;
+  csl_slot_t                            slot_s3;
+  csl_slot_t                            slot_s4;
+  logic                                 step_s4;
+  logic                                 step_sign_s4;
+  logic                                 cycles_carry_s4;
+  csl_slot_t                            slot_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s1 <= 1'b0;
+    end else begin
+      read_valid_s1 <= sched_slot_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_slot_valid) begin
+      read_channel_s1    <= sched_slot_channel;
+      read_live_s1       <= life_read_live;
+      read_abort_s1      <= life_read_abort;
+      read_apply_s1      <= life_read_apply;
+      read_state_s1      <= life_read_state;
+      read_generation_s1 <= life_read_generation;
+      read_mask_s1       <= commit_read_mask;
+      read_update_s1     <= update_read_valid;
+    end
+  end
+
+  // Arm, commit and boundary
+  assign arm_s1 = read_valid_s1 && read_live_s1 && (read_state_s1 == CSL_CH_ARMED) &&
+      (sched_block.index == store_slot_ctx_s1.start_block);
+
+  always_comb begin
+    slot_s1            = '0;
+    slot_s1.valid      = read_valid_s1;
+    slot_s1.active     = read_live_s1;
+    slot_s1.channel    = read_channel_s1;
+    slot_s1.generation = read_generation_s1;
+    slot_s1.block      = sched_block;
+    slot_s1.strobe     = sched_strobe;
+    // A slot without a bank read carries zeros, not the bank's last word
+    slot_s1.setup      = read_live_s1 ? store_slot_setup_s1 : '0;
+    slot_s1.ctx        = read_live_s1 ? store_slot_ctx_s1 : '0;
+
+    if (read_abort_s1) begin
+      slot_s1.state = CSL_CH_STOPPED;
+    end else if (arm_s1) begin
+      slot_s1.state       = CSL_CH_WAIT_EPOCH;
+      slot_s1.start_apply = 1'b1;
+    end else begin
+      slot_s1.state = read_state_s1;
+    end
+    slot_s1.last_interval = slot_s1.state == CSL_CH_STOPPING;
+
+    if (read_apply_s1) begin
+      slot_s1.commit_apply = 1'b1;
+      if (read_mask_s1[CSL_FIELD_CARR_FREQ]) begin
+        slot_s1.ctx.carr_freq = commit_slot_fields_s1.carr_freq;
+      end
+      if (read_mask_s1[CSL_FIELD_CODE_RATE]) begin
+        slot_s1.ctx.code_rate = commit_slot_fields_s1.code_rate;
+      end
+      if (read_mask_s1[CSL_FIELD_CORR]) begin
+        slot_s1.setup.offset_early      = commit_slot_fields_s1.offset_early;
+        slot_s1.setup.offset_very_early = commit_slot_fields_s1.offset_very_early;
+      end
+      if (read_mask_s1[CSL_FIELD_INTERVAL]) begin
+        slot_s1.setup.interval_epochs = commit_slot_fields_s1.interval_epochs;
+        slot_s1.setup.align           = commit_slot_fields_s1.align;
+        slot_s1.setup.sum_shift       = commit_slot_fields_s1.sum_shift;
+      end
+      if (read_mask_s1[CSL_FIELD_INPUT_MODE]) begin
+        slot_s1.setup.one_bit = commit_slot_fields_s1.one_bit;
+      end
+      slot_s1.ctx.setup_version = !store_slot_ctx_s1.setup_version;
+      slot_s1.ctx.commit_wrote_carr = read_mask_s1[CSL_FIELD_CARR_FREQ];
+      slot_s1.ctx.commit_wrote_rate = read_mask_s1[CSL_FIELD_CODE_RATE];
+      slot_s1.ctx.freq_committed    = store_slot_ctx_s1.freq_committed ||
+          read_mask_s1[CSL_FIELD_CARR_FREQ] || read_mask_s1[CSL_FIELD_CODE_RATE];
+    end
+    slot_s1.ctx.boundary_seen = 1'b0;
+  end
+
+  // Pending update: merged at its target block, dropped once it has passed
+  always_comb begin
+    logic generation_match;
+    logic version_match;
+    generation_match = update_slot_entry_s1.generation == read_generation_s1;
+    version_match = update_slot_entry_s1.setup_version == slot_s1.ctx.setup_version;
+    update_use_s1 = read_valid_s1 && read_live_s1 && read_update_s1;
+    update_due_s1 = sched_block.index == update_slot_entry_s1.target_block;
+    update_missed_s1 = update_use_s1 && generation_match &&
+        (sched_block.index > update_slot_entry_s1.target_block);
+    update_carr_s1   = update_slot_entry_s1.carr_freq_valid &&
+        (version_match || !slot_s1.ctx.commit_wrote_carr);
+    update_step_s1   = update_slot_entry_s1.cycle_step_valid &&
+        (version_match || !slot_s1.ctx.commit_wrote_carr);
+    update_rate_s1   = update_slot_entry_s1.code_rate_valid &&
+        (version_match || !slot_s1.ctx.commit_wrote_rate);
+    prep_update_clear = update_use_s1 && (!generation_match || update_due_s1 || update_missed_s1);
+    update_use_s1 = update_use_s1 && generation_match && update_due_s1;
+  end
+
+  assign prep_life_arm = arm_s1;
+  assign prep_channel  = read_channel_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_host_update_missed <= 1'b0;
+    end else begin
+      track_host_update_missed <= update_missed_s1;
+    end
+  end
+
+  // Frequency, rate, interval count and the low phase word
+  always_ff @(posedge clk) begin
+    slot_s2              <= slot_s1;
+    update_freq_s2       <= update_slot_entry_s1.carr_freq;
+    update_rate_value_s2 <= update_slot_entry_s1.code_rate;
+    update_cycle_step_s2 <= update_slot_entry_s1.cycle_step;
+    update_phase_step_s2 <= update_slot_entry_s1.phase_step;
+    update_interval_s2   <= update_slot_entry_s1.interval_count;
+    update_align_s2      <= update_slot_entry_s1.align_valid;
+    update_use_s2        <= update_use_s1;
+    update_carr_s2       <= update_carr_s1;
+    update_rate_s2       <= update_rate_s1;
+    update_step_s2       <= update_step_s1;
+  end
+
+  always_ff @(posedge clk) begin
+    slot_s3        <= slot_s2;
+    step_s3        <= 1'b0;
+    cycle_step_s3  <= update_cycle_step_s2;
+    phase_carry_s3 <= 1'b0;
+    if (update_use_s2) begin
+      if (update_carr_s2) slot_s3.ctx.carr_freq <= update_freq_s2;
+      if (update_rate_s2) slot_s3.ctx.code_rate <= update_rate_value_s2;
+      if (update_align_s2) slot_s3.ctx.interval_count <= update_interval_s2;
+      if (update_step_s2) begin
+        {phase_carry_s3, slot_s3.ctx.carr_phase} <=
+            {1'b0, slot_s2.ctx.carr_phase} + {1'b0, update_phase_step_s2};
+        step_s3 <= 1'b1;
+      end
+    end
+  end
+
+  // Cycle count, low and high halves in turn so no add is wider than 20 bits
+  always_ff @(posedge clk) begin
+    slot_s4         <= slot_s3;
+    step_s4         <= step_s3;
+    step_sign_s4    <= cycle_step_s3[15];
+    cycles_carry_s4 <= 1'b0;
+    if (step_s3) begin
+      {cycles_carry_s4, slot_s4.ctx.carr_cycles[CYCLES_SPLIT-1:0]} <=
+          {1'b0, slot_s3.ctx.carr_cycles[CYCLES_SPLIT-1:0]} +
+          {1'b0, {(CYCLES_SPLIT - 16) {cycle_step_s3[15]}}, cycle_step_s3} +
+          (CYCLES_SPLIT + 1)'(phase_carry_s3);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_s5 <= slot_s4;
+    if (step_s4) begin
+      slot_s5.ctx.carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT] <=
+          slot_s4.ctx.carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT] +
+          {(CSL_CYCLES_W - CYCLES_SPLIT) {step_sign_s4}} +
+          (CSL_CYCLES_W - CYCLES_SPLIT)'(cycles_carry_s4);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_s2 <= '0;
+      live_s3 <= '0;
+      live_s4 <= '0;
+      live_s5 <= '0;
+    end else begin
+      live_s2 <= {slot_s1.valid, slot_s1.active};
+      live_s3 <= live_s2;
+      live_s4 <= live_s3;
+      live_s5 <= live_s4;
+    end
+  end
+
+  always_comb begin
+    prep_pad_slot_s5 = slot_s5;
+    {prep_pad_slot_s5.valid, prep_pad_slot_s5.active} = live_s5;
+  end
+
+endmodule

@@ -1,0 +1,85 @@
+// Pending loop updates, one per channel.
+// The update word sits in a register file and its valid bit in a reset flop.
+// Stage 1 consumes the entry in the cycle after the slot read, so an update
+// posted in the read cycle or in that cycle is kept for the next block.
+module csl_update_file
+  import csl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Post from the loops
+    input logic                            loop_track_update_valid,
+    input logic        [CSL_CHANNEL_W-1:0] loop_track_update_channel,
+    input csl_update_t                     loop_track_update,
+
+    // Clear by start
+    input logic                     life_store_start,
+    input logic [CSL_CHANNEL_W-1:0] life_store_start_channel,
+
+    // Slot read
+    input  logic                            sched_slot_valid,
+    input  logic        [CSL_CHANNEL_W-1:0] sched_slot_channel,
+    input  logic                            life_read_abort,
+    output logic                            update_read_valid,
+    output csl_update_t                     update_slot_entry_s1,
+
+    // Consumed by stage 1
+    input logic                     prep_update_clear,
+    input logic [CSL_CHANNEL_W-1:0] prep_update_channel
+);
+
+  logic [CSL_CHANNELS-1:0] valid;
+  logic                    posted_at_read;
+  logic                    channel_ok;
+
+  assign channel_ok = loop_track_update_channel < CSL_CHANNEL_W'(CSL_CHANNELS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_at_read <= 1'b0;
+    end else begin
+      posted_at_read <= loop_track_update_valid && sched_slot_valid &&
+          (loop_track_update_channel == sched_slot_channel);
+    end
+  end
+
+  // Valid flops: a post wins over every clear in its cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid <= '0;
+    end else begin
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        if (loop_track_update_valid && (loop_track_update_channel == CSL_CHANNEL_W'(channel))) begin
+          valid[channel] <= 1'b1;
+        end else if ((life_store_start && (life_store_start_channel == CSL_CHANNEL_W'(channel))) ||
+                     (life_read_abort && (sched_slot_channel == CSL_CHANNEL_W'(channel))) ||
+                     (prep_update_clear && !posted_at_read &&
+                      (prep_update_channel == CSL_CHANNEL_W'(channel)))) begin
+          valid[channel] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    update_read_valid = 1'b0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      if (sched_slot_channel == CSL_CHANNEL_W'(channel)) update_read_valid = valid[channel];
+    end
+  end
+
+  csl_rf_1r1w #(
+      .WORDS(CSL_CHANNELS),
+      .WIDTH($bits(csl_update_t))
+  ) u_entry (
+      .clk       (clk),
+      .write     (loop_track_update_valid && channel_ok),
+      .write_addr(loop_track_update_channel),
+      .wdata     (loop_track_update),
+      .read      (sched_slot_valid),
+      .read_addr (sched_slot_channel),
+      .rdata     (update_slot_entry_s1)
+  );
+
+endmodule
