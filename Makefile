@@ -1,0 +1,70 @@
+# Lint, tests and the elaboration check of csl_baseband.
+# The commands of the simulator and synthesis are in tools/flow.mk.
+
+JOBS ?= 2
+BUILD ?= build
+TOP ?= csl_baseband
+RTL_LIST ?= rtl/csl_baseband.f
+SIM_LIST ?= rtl/csl_baseband_sim.f
+UNITS ?=
+TESTS ?=
+RAM_SEED ?=
+RUN_TIMEOUT ?= 300
+LINT_WAIVERS = lint/waivers.vlt
+# The synthesizable build is linted with the RAM macro models standing in for the macros
+MACRO_MODELS = dv/macros/csl_macro_pkg.sv dv/macros/csl_sram_model.sv dv/macros/csl_regfile_model.sv \
+	$(sort $(wildcard dv/macros/fakeram*.sv dv/macros/fakeregfile*.sv))
+
+include tools/flow.mk
+
+.PHONY: ci lint lint-rtl lint-sim slang-rtl slang-sim lint-module test clean
+
+# Lint both shipped builds: the synthesizable one and the one with models and checkers
+lint: lint-rtl lint-sim slang-rtl slang-sim
+
+lint-rtl:
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(RTL_LIST) $(MACRO_MODELS) \
+	  -Mdir $(BUILD)/lint/rtl
+
+lint-sim:
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(SIM_LIST) -Mdir $(BUILD)/lint/sim
+
+slang-rtl:
+	slang --quiet -Werror --top $(TOP) -f $(RTL_LIST) $(MACRO_MODELS)
+
+slang-sim:
+	slang --quiet -Werror --top $(TOP) -f $(SIM_LIST)
+
+# One module from a file list, for example:
+#   make lint-module MODULE=csl_fifo LIST=dv/unit/common/files.f
+# Verilator reports the warnings of every file in the list, not only those
+# under MODULE, so a unit's own list gives the cleanest answer.
+LIST ?= $(SIM_LIST)
+lint-module:
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(MODULE) -f $(LIST) \
+	  -Mdir $(BUILD)/lint/$(MODULE)
+	slang --quiet -Werror --top $(MODULE) -f $(LIST)
+
+# Unit tests under dv/unit and the top-level tests; UNITS=name runs only those units
+test:
+	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --units "$(UNITS)" --tests "$(TESTS)" --ram-seed "$(RAM_SEED)" \
+	  --run-timeout $(RUN_TIMEOUT) --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)"
+
+# Every step runs, in this order, and the target fails if any of them failed
+ci:
+	@rm -f $(BUILD)/test_summary.txt; status=0; \
+	for target in lint test elab; do \
+	  echo "=== make $$target"; \
+	  $(MAKE) --no-print-directory -k $$target || { echo "=== make $$target failed"; status=1; }; \
+	done; \
+	echo "=== test results"; \
+	cat $(BUILD)/test_summary.txt 2>/dev/null || echo "no test summary"; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)
+
+# Synthesis of each unit and of the full design, with its report in $(BUILD)/synth/REPORT.md
+.PHONY: synth
+synth:
+	$(MAKE) --no-print-directory -f tools/synth.mk synth BUILD=$(BUILD) RTL_LIST=$(RTL_LIST)

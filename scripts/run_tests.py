@@ -1,0 +1,272 @@
+#!/usr/bin/env python3
+"""Build and run the unit tests and the top-level tests."""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+INCLUDE_DIRS = ["include", "dv/tb", "dv/model", "dv/siggen", "dv/tests"]
+MACRO_MODELS = ["dv/macros/csl_macro_pkg.sv", "dv/macros/csl_sram_model.sv",
+                "dv/macros/csl_regfile_model.sv"]
+
+
+def read_lines(path):
+    """Non-empty lines of a list file, without comments."""
+    lines = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                lines.append(line)
+    return lines
+
+
+def file_list(path):
+    """Entries of a .f file, without // comments."""
+    entries = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0].strip()
+            if line:
+                entries.append(line)
+    return entries
+
+
+def run(command, log_path, timeout, cwd=ROOT):
+    """Run a command into a log; returns (ok, reason)."""
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return False, "timed out after %d s" % timeout
+        except OSError as error:
+            return False, str(error)
+    if result.returncode != 0:
+        return False, "exit code %d" % result.returncode
+    return True, ""
+
+
+def include_flags():
+    flags = []
+    for folder in INCLUDE_DIRS:
+        flags += ["-CFLAGS", "-I" + os.path.join(ROOT, folder)]
+    return flags
+
+
+def macro_files(listed):
+    """Macro models the simulator needs beside a unit's own list, unless it names its own."""
+    models = MACRO_MODELS + sorted(glob.glob("dv/macros/fake*.sv", root_dir=ROOT))
+    listed_names = {os.path.basename(entry) for entry in listed}
+    return [model for model in models if os.path.basename(model) not in listed_names]
+
+
+class Results:
+
+    def __init__(self):
+        self.passed = []
+        self.failed = []
+        self.known = []
+
+    def record(self, name, ok, reason, log, known_reason=None):
+        if ok:
+            self.passed.append(name)
+            note = " (listed as a known failure, now passes)" if known_reason else ""
+            print("PASS %s%s" % (name, note), flush=True)
+        elif known_reason is not None:
+            self.known.append(name)
+            print("KNOWN FAILURE %s: %s (%s); known issue: %s" % (name, reason, log, known_reason),
+                  flush=True)
+        else:
+            self.failed.append(name)
+            print("FAIL %s: %s (%s)" % (name, reason, log), flush=True)
+
+
+def unit_test(folder, args, results):
+    name = os.path.basename(folder.rstrip("/"))
+    label = "unit/" + name
+    out = os.path.join(args.build, "unit", name)
+    os.makedirs(out, exist_ok=True)
+    build_log = os.path.join(out, "build.log")
+    run_log = os.path.join(out, "run.log")
+
+    top_path = os.path.join(folder, "TOP")
+    if not os.path.isfile(top_path):
+        results.record(label, False, "no TOP file", folder)
+        return
+    top = open(top_path).read().strip()
+    harness = sorted(glob.glob(os.path.join(folder, "*.cpp")))
+    testbench = os.path.join(folder, "tb.sv")
+    start = time.time()
+
+    if top == "none":
+        # C++ only, built with the model and the signal generator
+        if not os.path.isfile(os.path.join(folder, "tb.cpp")):
+            results.record(label, False, "TOP is none but there is no tb.cpp", folder)
+            return
+        sources = harness + sorted(glob.glob("dv/model/*.cpp", root_dir=ROOT))
+        sources += sorted(glob.glob("dv/siggen/*.cpp", root_dir=ROOT))
+        binary = os.path.join(out, "tb")
+        command = [args.cxx, "-std=c++17", "-O2", "-o", binary]
+        command += ["-I" + os.path.join(ROOT, folder_name) for folder_name in INCLUDE_DIRS]
+        command += [os.path.join(ROOT, source) for source in sources]
+    else:
+        list_path = os.path.join(folder, "files.f")
+        if not os.path.isfile(list_path):
+            results.record(label, False, "no files.f", folder)
+            return
+        listed = file_list(list_path)
+        command = shlex.split(args.sim) + ["--top-module", top, "-Mdir", out, "-o", "tb"]
+        command += ["-f", list_path] + macro_files(listed)
+        if os.path.isfile(testbench):
+            command += shlex.split(args.sim_sv) + [testbench]
+        elif os.path.isfile(os.path.join(folder, "tb.cpp")):
+            command += shlex.split(args.sim_cpp) + include_flags() + harness
+        else:
+            results.record(label, False, "neither tb.cpp nor tb.sv", folder)
+            return
+        binary = os.path.join(out, "tb")
+
+    ok, reason = run(command, build_log, args.build_timeout)
+    if not ok:
+        results.record(label, False, "build " + reason, build_log)
+        return
+    ok, reason = run([os.path.abspath(binary)] + args.plusargs, run_log, args.run_timeout)
+    results.record(label, ok, reason or "", run_log)
+    print("  %s took %.1f s" % (label, time.time() - start), flush=True)
+
+
+def known_failures(results):
+    """Known failures with their reasons; each must be in doc/known_issues.rst."""
+    path = os.path.join(ROOT, "dv/tests/known_failures.txt")
+    known = {}
+    if not os.path.isfile(path):
+        return known
+    doc_path = os.path.join(ROOT, "doc/known_issues.rst")
+    doc = open(doc_path).read() if os.path.isfile(doc_path) else ""
+    for line in read_lines(path):
+        words = line.split(None, 1)
+        reason = words[1] if len(words) > 1 else ""
+        if not reason:
+            results.record("known_failures.txt " + words[0], False, "no reason given", path)
+            continue
+        if words[0] not in doc:
+            results.record("known_failures.txt " + words[0], False,
+                           "not described in doc/known_issues.rst", path)
+            continue
+        known[words[0]] = reason
+    return known
+
+
+def top_tests(args, results):
+    list_path = os.path.join(ROOT, "dv/tests/tests.txt")
+    test_sources = sorted(glob.glob("dv/tests/*.cpp", root_dir=ROOT))
+    if not os.path.isfile(list_path) or not test_sources:
+        print("SKIPPED top-level tests: dv/tests/tests.txt or dv/tests/*.cpp does not exist yet "
+              "(this is not a pass)", flush=True)
+        return
+    tests = read_lines(list_path)
+    if args.tests:
+        tests = [line for line in tests if line.split()[0] in args.tests.split()]
+    if not tests:
+        print("SKIPPED top-level tests: dv/tests/tests.txt lists no test (this is not a pass)",
+              flush=True)
+        return
+    known = known_failures(results)
+
+    out = os.path.join(args.build, "tb")
+    os.makedirs(out, exist_ok=True)
+    build_log = os.path.join(out, "build.log")
+    sources = []
+    for folder in ("dv/tb", "dv/model", "dv/siggen", "dv/tests"):
+        sources += sorted(glob.glob(folder + "/*.cpp", root_dir=ROOT))
+    command = shlex.split(args.sim) + ["--top-module", "csl_baseband", "-Mdir", out, "-o", "csl_tb"]
+    command += ["-f", "rtl/csl_baseband_sim.f"] + shlex.split(args.sim_cpp) + include_flags()
+    command += sources
+    start = time.time()
+    ok, reason = run(command, build_log, args.build_timeout)
+    print("  top-level build took %.1f s" % (time.time() - start), flush=True)
+    if not ok:
+        for line in tests:
+            name = line.split()[0]
+            results.record("top/" + name, False, "build " + reason, build_log, known.get(name))
+        return
+
+    binary = os.path.abspath(os.path.join(out, "csl_tb"))
+
+    def run_one(index, line):
+        words = line.split()
+        log = os.path.join(out, "%03d_%s.log" % (index, words[0]))
+        ok, reason = run([binary, "--test", words[0]] + words[1:] + args.plusargs, log,
+                         args.run_timeout)
+        return line, ok, reason, log
+
+    # Tests run side by side, one per job
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, index, line) for index, line in enumerate(tests)]
+        for future in concurrent.futures.as_completed(futures):
+            line, ok, reason, log = future.result()
+            results.record("top/" + line, ok, reason, log, known.get(line.split()[0]))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build", help="build folder")
+    parser.add_argument("--sim", required=True, help="simulator build command with its options")
+    parser.add_argument("--sim-cpp", required=True, help="options for a C++ harness")
+    parser.add_argument("--sim-sv", required=True, help="options for an SV testbench")
+    parser.add_argument("--cxx", default="g++")
+    parser.add_argument("--jobs", type=int, default=2, help="top-level tests run at once")
+    parser.add_argument("--units", default="", help="unit test folders to run (default all)")
+    parser.add_argument("--no-top", action="store_true", help="leave out the top-level tests")
+    parser.add_argument("--tests", default="", help="top-level tests to run (default all)")
+    parser.add_argument("--ram-seed", default="", help="seed of the RAM models' start contents")
+    parser.add_argument("--build-timeout", type=int, default=1200)
+    parser.add_argument("--run-timeout", type=int, default=600)
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+    args.plusargs = ["+csl_ram_seed=" + args.ram_seed] if args.ram_seed else []
+
+    results = Results()
+    wanted = args.units.split()
+    folders = sorted(path for path in glob.glob(os.path.join(ROOT, "dv/unit/*")) if os.path.isdir(path))
+    if wanted:
+        missing = [name for name in wanted if not os.path.isdir(os.path.join(ROOT, "dv/unit", name))]
+        for name in missing:
+            results.record("unit/" + name, False, "no such folder", "dv/unit")
+        folders = [path for path in folders if os.path.basename(path) in wanted]
+    if args.tests and not wanted:
+        folders = []
+    for folder in folders:
+        unit_test(os.path.relpath(folder, ROOT), args, results)
+    if args.no_top or (wanted and not args.tests):
+        print("SKIPPED top-level tests: not asked for", flush=True)
+    else:
+        top_tests(args, results)
+
+    total = len(results.passed) + len(results.failed) + len(results.known)
+    if results.known:
+        print("known failures: " + " ".join(results.known))
+    if results.failed:
+        print("unexpected failures: " + " ".join(results.failed))
+    summary = "%d passed, %d failed" % (len(results.passed), len(results.failed) + len(results.known))
+    os.makedirs(args.build, exist_ok=True)
+    with open(os.path.join(args.build, "test_summary.txt"), "w") as handle:
+        handle.write(summary + "\n")
+    print(summary)
+    if total == 0:
+        print("no test ran", file=sys.stderr)
+        return 1
+    return 1 if results.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
