@@ -1,0 +1,258 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants (deliberate test bugs, applied to copies)."""
+
+import argparse
+import concurrent.futures
+import csv
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+# Simulator build options, passed in by the Makefile
+SIM_BUILD = os.environ.get("SIM_BUILD", "")
+SIM_CPP = os.environ.get("SIM_CPP", "")
+SIM_SV = os.environ.get("SIM_SV", "")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" ^ ", " | "),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("'0", "'1"),
+    ("~", ""),
+    ("!", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|else|case|unique|priority)\b|valid|ready|state|enable|_en\b|"
+    r"ptr|count|full|empty|pending|done|req|grant|arm|start|stop|abort|last"
+)
+
+SKIP_START = (
+    "//", "input", "output", "inout", "logic", "localparam", "parameter",
+    "typedef", "module", "import", "endmodule", ".", "`", "assert", "cover",
+    "bind", "function", "endfunction", "int ", "genvar", "wire", "reg ",
+)
+
+# Unit of each RTL folder and the unit test that is meant to catch its faults
+UNITS = {
+    "rtl/front/": ("front", "unit:front"),
+    "rtl/host/": ("host", "unit:host"),
+    "rtl/common/": ("common", "unit:common"),
+}
+TRACK_UNITS = [
+    ("csl_nco", "nco", "unit:nco"),
+    ("csl_codegen", "codegen", "unit:codegen"),
+    ("csl_lfsr", "codegen", "unit:codegen"),
+    ("csl_code_mem", "codegen", "unit:codegen"),
+    ("csl_corr", "corr", "unit:corr"),
+    ("csl_integ", "corr", "unit:corr"),
+    ("csl_dump", "corr", "unit:corr"),
+    ("csl_meas", "corr", "unit:corr"),
+]
+
+
+def unit_of(path):
+    for prefix, value in UNITS.items():
+        if path.startswith(prefix):
+            return value
+    if path.startswith("rtl/track/"):
+        name = os.path.basename(path)
+        for prefix, unit, test in TRACK_UNITS:
+            if name.startswith(prefix):
+                return unit, test
+        return "track", "unit:track"
+    return None
+
+
+def candidates():
+    found = []
+    for folder, _, files in os.walk(os.path.join(ROOT, "rtl")):
+        for name in sorted(files):
+            path = os.path.relpath(os.path.join(folder, name), ROOT)
+            if not name.endswith(".sv") or path.startswith("rtl/chk/"):
+                continue
+            if name in ("csl_pkg.sv", "csl_baseband.sv") or unit_of(path) is None:
+                continue
+            with open(os.path.join(ROOT, path)) as handle:
+                for number, text in enumerate(handle, 1):
+                    line = text.rstrip("\n")
+                    code = line.split("//")[0]
+                    if not code.strip() or code.strip().startswith(SKIP_START):
+                        continue
+                    # Reset polarity and loop bounds give no useful fault
+                    if "rst_n" in code or code.strip().startswith("for "):
+                        continue
+                    for old, new in OPERATORS:
+                        if old in code:
+                            kind = "control" if CONTROL_WORDS.search(code) else "data"
+                            found.append((path, number, line, old, new, kind))
+                            break
+    return found
+
+
+def shuf(items, count, seed):
+    """Pick with coreutils shuf so the draw is reproducible from the seed."""
+    if not items:
+        return []
+    # A byte stream from the seed, so shuf's choice is spread and repeatable
+    with tempfile.NamedTemporaryFile("wb", delete=False) as source:
+        for block in range(4096):
+            source.write(hashlib.sha256(b"%d:%d" % (seed, block)).digest())
+    try:
+        lines = "\n".join(str(index) for index in range(len(items))) + "\n"
+        picked = subprocess.run(
+            ["shuf", "-n", str(count), "--random-source=" + source.name],
+            input=lines, capture_output=True, text=True, check=True,
+        ).stdout.split()
+    finally:
+        os.unlink(source.name)
+    return [items[int(index)] for index in picked]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool = [item for item in candidates() if (item[0], item[2]) not in taken]
+    control = [item for item in pool if item[5] == "control"]
+    data = [item for item in pool if item[5] == "data"]
+    half = args.count // 2
+    picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + 1)
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    for path, number, line, old, new, kind in picked:
+        unit, test = unit_of(path)
+        rows.append({
+            "id": "m%02d" % next_id, "unit": unit, "kind": kind, "file": path,
+            "line": number, "old": line.strip(),
+            "new": line.replace(old, new, 1).strip(), "test": test,
+        })
+        next_id += 1
+    write_table(rows)
+    print("table has %d rows" % len(rows))
+    return 0
+
+
+def apply(row, tree):
+    path = os.path.join(tree, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    hint = int(row["line"]) - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return False
+    index = min(matches, key=lambda found: abs(found - hint))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def run_one(row, timeout):
+    """Apply one mutant to a copy of the tree and run its test there."""
+    tree = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(tree, ignore_errors=True)
+    os.makedirs(tree)
+    for item in ("rtl", "dv", "scripts", "tools", "lint", "include", "doc", "Makefile"):
+        source = os.path.join(ROOT, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(tree, item),
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        elif os.path.exists(source):
+            shutil.copy(source, tree)
+    if not apply(row, tree):
+        return row, "gone", "line not found"
+    kind, name = row["test"].split(":", 1)
+    select = ["--units", name] if kind == "unit" else ["--tests", name]
+    command = [sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
+               "--build", os.path.join(tree, "build"), "--jobs", "1",
+               "--sim", SIM_BUILD, "--sim-cpp", SIM_CPP, "--sim-sv", SIM_SV] + select
+    try:
+        result = subprocess.run(command, cwd=tree, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "survived", "wall-clock time-out, no kill"
+    output = result.stdout
+    if re.search(r"^FAIL \S+: build ", output, re.M):
+        return row, "unbuilt", "does not build"
+    if result.returncode != 0 and re.search(r"^FAIL ", output, re.M):
+        shutil.rmtree(tree, ignore_errors=True)
+        return row, "killed", "test failed"
+    if result.returncode == 0 and re.search(r"^PASS ", output, re.M):
+        shutil.rmtree(tree, ignore_errors=True)
+        return row, "survived", "test passed"
+    return row, "error", "runner output not understood"
+
+
+def run(args):
+    selected = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    if not selected:
+        print("no mutants selected")
+        return 1
+    counts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, row, args.timeout) for row in selected]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, reason = future.result()
+            counts[verdict] = counts.get(verdict, 0) + 1
+            print("%s %s (%s, %s): %s -> %s" % (row["id"], verdict.upper(), row["test"], reason,
+                                               row["old"], row["new"]), flush=True)
+    print("mutants: " + ", ".join("%d %s" % (count, verdict)
+                                  for verdict, count in sorted(counts.items())))
+    return 0 if set(counts) == {"killed"} else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    drawing = commands.add_parser("draw")
+    drawing.add_argument("--count", type=int, default=30)
+    drawing.add_argument("--seed", type=int, default=1)
+    running = commands.add_parser("run")
+    running.add_argument("--units", nargs="*")
+    running.add_argument("--timeout", type=int, default=900)
+    running.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    if args.command == "draw":
+        return draw(args)
+    if not SIM_BUILD:
+        print("SIM_BUILD is not set; run this through make mutants")
+        return 1
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
