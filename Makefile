@@ -17,10 +17,14 @@ MACRO_MODELS = dv/macros/csl_macro_pkg.sv dv/macros/csl_sram_model.sv dv/macros/
 
 include tools/flow.mk
 
-.PHONY: ci lint lint-rtl lint-sim slang-rtl slang-sim lint-module test clean
+.PHONY: ci mutants header lint lint-rtl lint-sim slang-rtl slang-sim lint-module test clean
 
 # Lint both shipped builds: the synthesizable one and the one with models and checkers
-lint: lint-rtl lint-sim slang-rtl slang-sim
+lint: lint-rtl lint-sim slang-rtl slang-sim header
+
+# The register header must match the register tables of the interface document
+header:
+	python3 scripts/gen_regs.py --check
 
 lint-rtl:
 	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(RTL_LIST) $(MACRO_MODELS) \
@@ -50,10 +54,17 @@ test:
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --units "$(UNITS)" --tests "$(TESTS)" --ram-seed "$(RAM_SEED)" \
 	  --run-timeout $(RUN_TIMEOUT) --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)"
 
+# Deliberate one-line faults of the units listed in dv/mutants/ci_units.txt,
+# each applied to a copy of the tree and run against its test
+MUTANT_UNITS ?= $(shell cat dv/mutants/ci_units.txt)
+mutants:
+	SIM_BUILD="$(SIM_BUILD)" SIM_CPP="$(SIM_CPP)" SIM_SV="$(SIM_SV)" \
+	  python3 scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS)
+
 # Every step runs, in this order, and the target fails if any of them failed
 ci:
 	@rm -f $(BUILD)/test_summary.txt; status=0; \
-	for target in lint test elab; do \
+	for target in lint test elab mutants; do \
 	  echo "=== make $$target"; \
 	  $(MAKE) --no-print-directory -k $$target || { echo "=== make $$target failed"; status=1; }; \
 	done; \
