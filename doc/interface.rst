@@ -751,9 +751,11 @@ late start sets ``START_LATE``, a busy start ``START_BUSY``, and the others
 Field limits: ``code_rate`` at most 0x60000000, ``code_len`` at least 16,
 ``code_chip`` below ``code_len``, ``interval_epochs`` 1 to 20, ``sum_shift``
 at most 2, ``align`` at most 2, both offsets 1 to 16, ``boc_log2`` at most 4,
-each secondary ``len`` at most 128 with ``init`` below it (or both 0), and
-``stages`` 1 to 27 for an LFSR with a non-zero mask. A start checks every
-field; a commit checks the fields it names.
+each secondary ``len`` at most 128 with ``init`` below it (or both 0),
+``stages`` 1 to 27 for an LFSR with a non-zero mask, and, with ``mux`` set, a
+zero ``mask_data`` on LFSR 0 and a zero ``mask_pilot`` on LFSR 1 (each LFSR
+then feeds only its own stream). A start checks every field; a commit checks
+the fields it names.
 
 Start
 ~~~~~
@@ -783,7 +785,9 @@ Commit
 ~~~~~~
 
 A commit merges the fields named by ``ST_MASK`` into the channel's pending
-entry, replacing earlier pending values of the same fields. The pending entry
+entry, replacing earlier pending values of the same fields. A commit that
+names no field is accepted and changes nothing: it leaves nothing pending and
+flips no setup version. The pending entry
 is applied in the channel's slot of the block after the block that held an
 interval boundary (a closing epoch, or the arm epoch), and takes effect from
 the first sample of that block. The apply reads and clears the entry in one
@@ -1004,7 +1008,10 @@ to the ring's size (and so to 4 KB). Pointers count records modulo
 ``WR_PTR - RD_PTR`` unread records and is full at ``2^SIZE_LOG2``. The write
 pointer moves only when a burst's response returns OKAY, in order.
 
-Enabling a disabled ring clears both pointers and ``SEQ``. Every record takes
+Enabling a disabled ring clears both pointers and ``SEQ``. A dump whose slot
+was read up to 64 cycles before the enable takes effect may be numbered in
+either the old or the new enable, so firmware that needs an exact first
+record enables the ring between sweeps. Every record takes
 the next sequence number when it enters the ring's queue, or when it is
 dropped, so gaps in ``SEQ`` show drops. The master has at most eight bursts
 outstanding across both rings. W beats follow AW order, and a burst's first

@@ -830,6 +830,8 @@ bool Model::start_fields_legal(const Setup &setup) const {
     bool used = lfsr.mask_pilot != 0 || lfsr.mask_data != 0;
     if (used && (lfsr.stages < 1 || lfsr.stages > 27)) return false;
   }
+  // Under multiplexing each LFSR feeds only its own stream
+  if (setup.mux && (setup.lfsr[0].mask_data != 0 || setup.lfsr[1].mask_pilot != 0)) return false;
   return true;
 }
 
@@ -877,6 +879,7 @@ void Model::command(uint32_t data, Position when) {
           err_bit = err::kStartLate;
         } else {
           ch.setup = setup;
+          ch.context_written = true;
           ch.start_block = start_block;
           ch.carr_phase = staging_.carr_phase;
           ch.carr_freq = staging_.carr_freq;
@@ -908,7 +911,8 @@ void Model::command(uint32_t data, Position when) {
           result = Result::NotRunning;
         } else if (!commit_fields_legal(mask)) {
           result = Result::BadField;
-        } else {
+        } else if (mask != 0) {
+          // A commit that names no field changes nothing
           CommitEntry &entry = ch.commit;
           entry.pending = true;
           entry.mask |= mask;
@@ -1117,7 +1121,8 @@ Resp Model::write(uint16_t addr, uint32_t data, Position when, uint8_t wstrb) {
       if ((data & 0x7F) >= uint32_t(kChannels)) return Resp::SlvErr;
       snapshot(int(data & 0x7F));
       ctx_exact_ = when.sweep_slot == kChannels &&
-                   when.samples < uint64_t(when.sweep_block + 2) * kBlockSamples;
+                   when.samples < uint64_t(when.sweep_block + 2) * kBlockSamples &&
+                   channels_[data & 0x7F].context_written;
       return Resp::Okay;
     default:
       // Read-only registers

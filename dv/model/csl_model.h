@@ -301,6 +301,9 @@ struct Channel {
   std::array<std::array<int32_t, 2>, kCorrelators> acc{};
   ChipStream chips;
 
+  // No start since reset leaves the context RAM unknown
+  bool context_written = false;
+
   // Host view of the last slot: its status before the read, the arm, and a
   // lifecycle change that is visible only after the writeback
   int64_t slot_block = -1;

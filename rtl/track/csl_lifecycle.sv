@@ -86,6 +86,7 @@ module csl_lifecycle
   logic                                 offsets_ok;
   logic                                 secondary_fields_ok;
   logic                                 lfsr_fields_ok;
+  logic                                 mux_fields_ok;
   logic                                 start_fields_ok;
   logic                                 commit_fields_ok;
   logic                                 start_late;
@@ -186,9 +187,14 @@ module csl_lifecycle
       cmd_setup.lfsr[1].mask_pilot, cmd_setup.lfsr[1].mask_data, cmd_setup.lfsr[1].stages
   );
 
+  // Under multiplexing an LFSR only steps on its own stream's chips, so a
+  // mask on the other stream is refused rather than given a meaning
+  assign mux_fields_ok = !cmd_setup.mux ||
+      ((cmd_setup.lfsr[0].mask_data == '0) && (cmd_setup.lfsr[1].mask_pilot == '0));
+
   // A start checks every field, a commit only the fields it names
   assign start_fields_ok = rate_ok && code_ok && interval_fields_ok && offsets_ok &&
-      secondary_fields_ok && lfsr_fields_ok;
+      secondary_fields_ok && lfsr_fields_ok && mux_fields_ok;
   assign commit_fields_ok = (!host_track_cmd.mask[CSL_FIELD_CODE_RATE] || rate_ok) &&
       (!host_track_cmd.mask[CSL_FIELD_CORR] || offsets_ok) &&
       (!host_track_cmd.mask[CSL_FIELD_INTERVAL] || interval_fields_ok);

@@ -1100,6 +1100,11 @@ void test_random_against_direct() {
     s.pilot_mem = random() % 3 == 0;
     s.data_mem = random() % 3 == 0;
     s.mux = random() % 3 == 0;
+    if (s.mux) {
+      // Under multiplexing each LFSR may feed only its own stream
+      s.lfsr[0].mask_data = 0;
+      s.lfsr[1].mask_pilot = 0;
+    }
     s.boc_log2 = uint8_t(random() % 5);
     s.mem_base_pilot = uint16_t(random() % 4096);
     s.mem_base_data = uint16_t(random() % 4096);
@@ -1195,6 +1200,10 @@ void test_command_fuzz() {
             code.setup.sum_shift = uint8_t(random() % 3);
             code.setup.boc_log2 = uint8_t(random() % 5);
             code.setup.mux = random() & 1;
+            if (code.setup.mux) {
+              code.setup.lfsr[0].mask_data = 0;
+              code.setup.lfsr[1].mask_pilot = 0;
+            }
             code.setup.pilot_mem = random() & 1;
             bench.staging(code.setup, when);
             bench.start(channel, uint64_t(block + 1 + int64_t(random() % 20)), uint32_t(random()),
