@@ -11,9 +11,15 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+# Survivors proved equivalent, each with its miter in dv/mutants/equiv/<id>.sby
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
+EQUIV_DIR = os.path.join(ROOT, "dv", "mutants", "equiv")
+PROOF_TIMEOUT = 120
+WORK = os.path.join(ROOT, "build", "mutants")
 # Simulator build options, passed in by the Makefile
 SIM_BUILD = os.environ.get("SIM_BUILD", "")
 SIM_CPP = os.environ.get("SIM_CPP", "")
@@ -128,10 +134,10 @@ def shuf(items, count, seed):
     return [items[int(index)] for index in picked]
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def read_table(path=TABLE):
+    if not os.path.exists(path):
         return []
-    with open(TABLE) as handle:
+    with open(path) as handle:
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
@@ -181,18 +187,74 @@ def apply(row, tree):
     return True
 
 
-def run_one(row, timeout):
-    """Apply one mutant to a copy of the tree and run its test there."""
-    tree = os.path.join(ROOT, "build", "mutants", row["id"])
+def prove(row, tree, method):
+    """Run the miter of the original and the mutated copy in tree with sby."""
+    template = os.path.join(EQUIV_DIR, row["id"] + ".sby")
+    if method != "sby":
+        return False, "no runner for proof method " + method
+    if not os.path.exists(template):
+        return False, "no proof " + os.path.relpath(template, ROOT)
+    work = os.path.join(WORK, row["id"] + "_proof")
+    shutil.rmtree(work, ignore_errors=True)
+
+    # Both copies get the same views, for example a data output masked by its valid
+    views = [view for view in read_table(os.path.join(EQUIV_DIR, "views.tsv"))
+             if view["id"] == row["id"]]
+    for side, source in (("gold", ROOT), ("gate", tree)):
+        shutil.copytree(os.path.join(source, "rtl"), os.path.join(work, side, "rtl"))
+        for view in views:
+            if not apply(view, os.path.join(work, side)):
+                return False, "view line not found in " + view["file"]
+
+    with open(template) as handle:
+        text = handle.read()
+    places = {"{gold}": os.path.join(work, "gold"), "{gate}": os.path.join(work, "gate"),
+              "{top}": os.path.join(EQUIV_DIR, "top.v")}
+    for key, value in places.items():
+        text = text.replace(key, value)
+    with open(os.path.join(work, "proof.sby"), "w") as handle:
+        handle.write(text)
+
+    # sby leaves solvers behind when it is killed, so the time-out ends its whole group
+    start = time.monotonic()
+    try:
+        process = subprocess.Popen(["sby", "-j", "1", "-f", "proof.sby"], cwd=work,
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                   start_new_session=True)
+    except OSError as error:
+        return False, "sby does not start: %s" % error
+    try:
+        output = process.communicate(timeout=PROOF_TIMEOUT)[0]
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, 9)
+        process.communicate()
+        return False, "proof time-out after %d s" % PROOF_TIMEOUT
+    seconds = time.monotonic() - start
+    with open(os.path.join(work, "proof.log"), "w") as handle:
+        handle.write(output)
+    results = re.findall(r"DONE \((\w+), rc=\d+\)", output)
+    if process.returncode == 0 and results and set(results) == {"PASS"}:
+        return True, "proof passed in %.0f s" % seconds
+    return False, "proof %s in %.0f s" % ("/".join(results) or "error", seconds)
+
+
+def copy_tree(row, items):
+    tree = os.path.join(WORK, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
-    for item in ("rtl", "dv", "scripts", "tools", "lint", "include", "doc", "Makefile"):
+    for item in items:
         source = os.path.join(ROOT, item)
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(tree, item),
                             ignore=shutil.ignore_patterns("__pycache__"))
         elif os.path.exists(source):
             shutil.copy(source, tree)
+    return tree
+
+
+def run_one(row, timeout, equivalent):
+    """Apply one mutant to a copy of the tree and run its test there."""
+    tree = copy_tree(row, ("rtl", "dv", "scripts", "tools", "lint", "include", "doc", "Makefile"))
     if not apply(row, tree):
         return row, "gone", "line not found"
     kind, name = row["test"].split(":", 1)
@@ -212,8 +274,13 @@ def run_one(row, timeout):
         shutil.rmtree(tree, ignore_errors=True)
         return row, "killed", "test failed"
     if result.returncode == 0 and re.search(r"^PASS ", output, re.M):
+        verdict, reason = "survived", "test passed"
+        if row["id"] in equivalent:
+            proved, reason = prove(row, tree, equivalent[row["id"]]["method"])
+            verdict = "equivalent" if proved else "survived"
+            reason = "test passed, " + reason
         shutil.rmtree(tree, ignore_errors=True)
-        return row, "survived", "test passed"
+        return row, verdict, reason
     return row, "error", "runner output not understood"
 
 
@@ -222,9 +289,10 @@ def run(args):
     if not selected:
         print("no mutants selected")
         return 1
+    equivalent = {row["id"]: row for row in read_table(EQUIVALENT)}
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.timeout) for row in selected]
+        futures = [pool.submit(run_one, row, args.timeout, equivalent) for row in selected]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, reason = future.result()
             counts[verdict] = counts.get(verdict, 0) + 1
@@ -232,10 +300,34 @@ def run(args):
                                                row["old"], row["new"]), flush=True)
     print("mutants: " + ", ".join("%d %s" % (count, verdict)
                                   for verdict, count in sorted(counts.items())))
-    return 0 if set(counts) == {"killed"} else 1
+    return 0 if set(counts) <= {"killed", "equivalent"} else 1
+
+
+def prove_only(args):
+    """Run only the proofs of the given mutants, without their tests."""
+    equivalent = {row["id"]: row for row in read_table(EQUIVALENT)}
+    rows = [row for row in read_table() if row["id"] in args.ids]
+    if len(rows) != len(args.ids):
+        print("not in the table: " + " ".join(sorted(set(args.ids) - {row["id"] for row in rows})))
+        return 1
+    status = 0
+    for row in rows:
+        tree = copy_tree(row, ("rtl",))
+        if row["id"] not in equivalent:
+            proved, reason = False, "not listed in " + os.path.relpath(EQUIVALENT, ROOT)
+        elif apply(row, tree):
+            proved, reason = prove(row, tree, equivalent[row["id"]]["method"])
+        else:
+            proved, reason = False, "line not found"
+        shutil.rmtree(tree, ignore_errors=True)
+        verdict = "EQUIVALENT" if proved else "NOT PROVED"
+        print("%s %s (%s)" % (row["id"], verdict, reason), flush=True)
+        status |= 0 if proved else 1
+    return status
 
 
 def main():
+    global WORK
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
     drawing = commands.add_parser("draw")
@@ -245,9 +337,16 @@ def main():
     running.add_argument("--units", nargs="*")
     running.add_argument("--timeout", type=int, default=900)
     running.add_argument("--jobs", type=int, default=2)
+    proving = commands.add_parser("prove")
+    proving.add_argument("--ids", nargs="+", required=True)
+    for command in (running, proving):
+        command.add_argument("--work", default=WORK, help="folder of the mutated copies")
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args)
+    WORK = os.path.abspath(args.work)
+    if args.command == "prove":
+        return prove_only(args)
     if not SIM_BUILD:
         print("SIM_BUILD is not set; run this through make mutants")
         return 1
