@@ -157,7 +157,8 @@ module csl_host_regs
   localparam logic [5:0] RingTimeout = 6'h28;
   localparam logic [5:0] RingSeq = 6'h2C;
 
-  localparam int unsigned StatusWait = 2;
+  // CH_STATUS is taken in cycle a + 2, the cycle in which commands are decided
+  localparam int unsigned StatusWait = 1;
 
   typedef enum logic [2:0] {
     PendingNone,
