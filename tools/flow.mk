@@ -2,7 +2,7 @@
 # Makefile at the root. JOBS, BUILD, TOP and RTL_LIST come from there.
 
 # Simulation: Verilator's options through the simulator's own front end
-SIM_BUILD = poppy verilate -j $(JOBS) --assert -Wno-fatal \
+SIM_BUILD = poppy verilate -j $(JOBS) --assert -Wno-fatal --x-assign unique --x-initial unique \
 	-CFLAGS -std=c++17 -CFLAGS -O2
 SIM_CPP = --cc --exe --build
 SIM_SV = --binary --timing
