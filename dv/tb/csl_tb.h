@@ -1,0 +1,392 @@
+// Top-level testbench harness around the verilated csl_baseband
+#pragma once
+
+#include <cstdarg>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "csl_model.h"
+
+class Vcsl_baseband;
+class VerilatedContext;
+
+namespace csl_tb {
+
+constexpr int kChannels = 96;
+constexpr int kSweepDelay = 40;
+constexpr int kSampleCycles = 10;
+constexpr int kBlockSamples = 16;
+constexpr int kMaxOutstanding = 8;
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  int threads = 1;
+  uint64_t cycles = 0;
+  bool verbose = false;
+  std::vector<std::string> plusargs;
+};
+
+// Raised when a test cannot go on
+struct TestAbort {
+  std::string why;
+};
+
+class Harness;
+
+// AXI4-Lite transactions
+
+struct AxilTxn {
+  bool write = false;
+  uint16_t addr = 0;
+  uint32_t data = 0;
+  uint8_t strb = 0xF;
+  uint8_t prot = 0;
+  int aw_delay = 0;
+  int w_delay = 0;
+  bool check_model = true;
+  int expect_resp = -1;
+
+  uint64_t present_cycle = 0;
+  int64_t aw_cycle = -1;
+  int64_t w_cycle = -1;
+  int64_t accept_cycle = -1;
+  int64_t resp_cycle = -1;
+  uint32_t rdata = 0;
+  int resp = -1;
+
+  bool modelled = false;
+  csl::Position position{};
+  int64_t last_sample_cycle = -1;
+  int model_resp = 0;
+  uint32_t model_data = 0;
+  bool exact = true;
+  bool resp_exact = true;
+  uint32_t exact_mask = 0xFFFFFFFF;
+  bool done = false;
+
+  std::function<void(AxilTxn &)> on_done;
+};
+
+using TxnPtr = std::shared_ptr<AxilTxn>;
+
+class AxilMaster {
+ public:
+  explicit AxilMaster(Harness &h) : h_(h) {}
+  void reset();
+  void submit(const TxnPtr &txn);
+  void drive();
+  void sample();
+  bool idle() const { return writes_.empty() && reads_.empty(); }
+
+  double bready_stall = 0.0;
+  double rready_stall = 0.0;
+
+ private:
+  Harness &h_;
+  std::deque<TxnPtr> writes_;
+  std::deque<TxnPtr> reads_;
+  bool aw_sent_ = false;
+  bool w_sent_ = false;
+  bool ar_sent_ = false;
+  bool bready_ = false;
+  bool rready_ = false;
+};
+
+// AXI4 slave memory behind the record master
+
+enum class BusResp { Okay = 0, SlvErr = 2, DecErr = 3 };
+
+struct MemPolicy {
+  double aw_stall = 0.0;
+  double w_stall = 0.0;
+  int stall_max = 16;
+  uint32_t b_min = 1;
+  uint32_t b_max = 8;
+  uint64_t hold_from = 0;
+  uint64_t hold_until = 0;
+  bool hold_responses = false;
+};
+
+struct Burst {
+  uint64_t addr = 0;
+  uint64_t index = 0;
+  int ring = -1;
+  int beats = 0;
+  uint64_t data[8]{};
+  int64_t last_cycle = -1;
+  uint64_t due = 0;
+  BusResp resp = BusResp::Okay;
+};
+
+struct RingWindow {
+  uint64_t base = 0;
+  uint64_t bytes = 0;
+  bool error_seen = false;
+  int64_t error_cycle = -1;
+  uint64_t aw_count = 0;
+};
+
+class AxiMemory {
+ public:
+  explicit AxiMemory(Harness &h) : h_(h) {}
+  void reset();
+  void drive();
+  void sample();
+
+  uint64_t read64(uint64_t addr) const;
+  void poke64(uint64_t addr, uint64_t value) { words_[addr >> 3] = value; }
+  void read_record(uint64_t addr, uint8_t out[64]) const;
+
+  void set_window(int ring, uint64_t base, uint64_t bytes);
+  void allow_issue(int ring) { windows_[ring].error_seen = false; }
+  void inject(int ring, uint64_t ring_burst, BusResp resp) { injections_[{ring, ring_burst}] = resp; }
+  uint64_t ring_bursts(int ring) const { return windows_[ring].aw_count; }
+
+  MemPolicy policy;
+  uint64_t bursts = 0;
+  uint64_t errors_answered = 0;
+  int outstanding() const { return static_cast<int>(open_.size() + answered_.size()); }
+  uint64_t written_at(uint64_t addr) const;
+  int max_outstanding_seen = 0;
+  int outstanding_at_last_error = 0;
+  int64_t last_error_cycle = -1;
+  int64_t last_okay_cycle = -1;
+  uint64_t last_okay_addr = 0;
+  uint64_t last_error_addr = 0;
+  bool mid_burst() const { return !open_.empty() && open_.front().beats != 0; }
+
+ private:
+  int ring_of(uint64_t addr) const;
+
+  Harness &h_;
+  std::unordered_map<uint64_t, uint64_t> words_;
+  std::unordered_map<uint64_t, uint64_t> stamps_;
+  bool b_presenting_ = false;
+  std::deque<Burst> open_;
+  std::deque<Burst> answered_;
+  std::map<std::pair<int, uint64_t>, BusResp> injections_;
+  RingWindow windows_[2];
+  bool awready_ = false;
+  bool wready_ = false;
+  int aw_stall_run_ = 0;
+  int w_stall_run_ = 0;
+  int64_t aw_presented_ = -1;
+};
+
+// Ring reader and record scoreboard
+
+class RingReader {
+ public:
+  RingReader(Harness &h, int ring) : h_(h), ring_(ring), regs_(ring == 0 ? 0x0700 : 0x0740) {}
+
+  void configure(uint64_t base, int size_log2);
+  void enable();
+  void disable_and_wait();
+  void tick();
+  void drain(uint64_t quiet_cycles = 4000);
+  void after_reset();
+  void mark_epoch();
+  bool busy() const { return in_flight_; }
+  void quiet_for_timing();
+
+  uint16_t reg(uint16_t offset) const { return static_cast<uint16_t>(regs_ + offset); }
+  std::deque<csl::Record> &model_records();
+
+  bool paused = false;
+  uint64_t poll_interval = 400;
+  bool active = false;
+
+  uint64_t base = 0;
+  int size_log2 = 6;
+  uint32_t rd_ptr = 0;
+  uint32_t wr_ptr = 0;
+  uint64_t records = 0;
+  uint64_t gaps = 0;
+  uint32_t drop_count = 0;
+  uint64_t wraps = 0;
+  uint32_t max_fill = 0;
+  std::vector<csl::Record> seen;
+
+ private:
+  void poll();
+  void consume(uint32_t new_wr);
+  void sweep_written();
+  bool match(const csl::Record &got);
+
+  Harness &h_;
+  int ring_;
+  uint16_t regs_ = 0;
+  uint64_t next_poll_ = 0;
+  bool in_flight_ = false;
+  int64_t last_seq_ = -1;
+  size_t stale_ = 0;
+  uint64_t epoch_stamp_ = 0;
+  uint64_t last_stamp_ = 0;
+  int mismatches_ = 0;
+};
+
+// Front-end sample driver
+
+using SampleSource = std::function<void(uint64_t n, int &i, int &q)>;
+
+struct FrontEndPolicy {
+  int period = kSampleCycles;
+  int jitter = 0;
+  double early_rate = 0.0;
+  double idle_rate = 0.0;
+};
+
+// Host view of one channel image in the staging registers
+
+struct Image {
+  uint32_t carr_phase = 0;
+  uint32_t carr_freq = 0;
+  uint32_t code_rate = 0;
+  uint32_t code_frac = 0;
+  uint32_t code_chip = 0;
+  uint32_t code_len = 0;
+  uint64_t start_block = 0;
+  uint32_t gen_ctrl = 0;
+  uint32_t mem_base = 0;
+  uint32_t lfsr_taps[2]{};
+  uint32_t lfsr_init[2]{};
+  uint32_t lfsr_mask_pilot[2]{};
+  uint32_t lfsr_mask_data[2]{};
+  uint32_t lfsr_short[2]{};
+  uint32_t lfsr_mode[2]{};
+  uint32_t sec_ctrl = 0;
+  uint32_t sec_pilot[4]{};
+  uint32_t sec_data[4]{};
+  uint32_t corr = 0x00000808;
+  uint32_t interval = 0x00000001;
+  uint32_t mask = 0;
+};
+
+class Harness {
+ public:
+  explicit Harness(const Options &options);
+  ~Harness();
+
+  // Clocking
+  void step();
+  void run(uint64_t cycles);
+  void wait_until(const std::function<bool()> &done, uint64_t limit, const char *what);
+  void reset(int cycles = 8);
+  void assert_reset();
+  void release_reset();
+  uint64_t cycle() const { return cycle_; }
+  uint64_t budget = 1000000;
+
+  // Host accesses: blocking ones compare with the model on completion
+  TxnPtr submit(const TxnPtr &txn);
+  TxnPtr access(const TxnPtr &txn);
+  uint32_t read(uint16_t addr, int *resp = nullptr);
+  int write(uint16_t addr, uint32_t data, uint8_t strb = 0xF);
+  int command(int channel, int op);
+  void stage(const Image &image, bool force = false);
+  void set_input(bool enable);
+
+  // Position bookkeeping
+  csl::Position position_at(uint64_t cycle) const;
+  uint64_t samples() const { return samples_; }
+  int64_t last_accept() const { return last_accept_; }
+  int64_t sweep_start(int64_t block) const;
+  int64_t predict_accept(uint64_t sample) const;
+  int64_t predict_sweep(int64_t block) const { return predict_accept(16 * block + 15) + kSweepDelay; }
+  uint64_t current_block() const { return samples_ / kBlockSamples; }
+
+  // Front end
+  SampleSource source;
+  FrontEndPolicy fe;
+  bool fe_running = false;
+  uint64_t proto_errors = 0;
+
+  // Checks
+  void fail(const char *fmt, ...) __attribute__((format(printf, 2, 3)));
+  void note(const char *fmt, ...) __attribute__((format(printf, 2, 3)));
+  bool check(bool cond, const char *fmt, ...) __attribute__((format(printf, 3, 4)));
+  int errors() const { return errors_; }
+  uint64_t reads_checked = 0;
+
+  // Parts
+  const Options &options;
+  std::mt19937_64 rng;
+  csl::Model model;
+  AxilMaster axil;
+  AxiMemory mem;
+  RingReader dump;
+  RingReader meas;
+  Vcsl_baseband *dut() { return dut_; }
+  void write_coverage(const std::string &path);
+  bool dut_irq() const;
+  bool dut_pps() const;
+  bool in_reset() const { return in_reset_; }
+  std::function<void()> on_cycle;
+
+  uint32_t random32() { return static_cast<uint32_t>(rng()); }
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
+  int between(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng); }
+
+ private:
+  friend class AxilMaster;
+  friend class AxiMemory;
+  friend class RingReader;
+  void drive_front_end();
+  void sample_front_end();
+  void settle_accesses();
+  void finish(const TxnPtr &txn);
+  bool exact(uint32_t &mask) const;
+
+  std::unique_ptr<VerilatedContext> context_;
+  Vcsl_baseband *dut_ = nullptr;
+  uint64_t cycle_ = 0;
+  bool in_reset_ = false;
+  int errors_ = 0;
+
+  uint64_t samples_ = 0;
+  int64_t last_accept_ = -1000;
+  std::deque<std::pair<int64_t, int64_t>> sweeps_;
+  bool input_en_ = false;
+  int64_t input_hold_until_ = -1;
+  bool control_pending_ = false;
+  int64_t next_valid_ = 0;
+  bool fe_valid_now_ = false;
+  bool fe_sample_now_ = false;
+  int fe_i_now_ = 0;
+  int fe_q_now_ = 0;
+
+  std::deque<TxnPtr> effects_;
+  Image staged_{};
+  bool staged_valid_ = false;
+};
+
+// Tests
+
+using TestFn = void (*)(Harness &);
+
+struct TestInfo {
+  const char *name;
+  uint64_t budget;
+  TestFn fn;
+};
+
+std::vector<TestInfo> &tests();
+
+struct TestRegistrar {
+  TestRegistrar(const char *name, uint64_t budget, TestFn fn) { tests().push_back({name, budget, fn}); }
+};
+
+#define CSL_TEST(name, budget)                                      \
+  static void test_##name(::csl_tb::Harness &h);                    \
+  static ::csl_tb::TestRegistrar registrar_##name(#name, budget, test_##name); \
+  static void test_##name(::csl_tb::Harness &h)
+
+}  // namespace csl_tb
