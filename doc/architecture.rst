@@ -80,9 +80,9 @@ The pre-shift exists because the carrier table reaches ``|cos| + |sin| = 9``
 and a 2-bit sample reaches 3, so an unshifted sum grows by up to 27 a sample
 and would overflow 24 bits after about 8 ms. We shift by interval length
 (0 bits up to 7 ms, 1 bit to 14 ms, 2 bits to 20 ms). The rounding is half to
-even because plain rounding adds a mean of 1/8 count a segment at the 2-bit
-shift, which at 45 dB-Hz and 20 ms moves the carrier phase by about three
-degrees.
+even because plain rounding half up adds close to a quarter count to every
+segment at the 2-bit shift, and at 45 dB-Hz over 20 ms that moves the carrier
+phase by several degrees.
 
 Channel lifecycle
 -----------------

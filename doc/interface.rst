@@ -593,7 +593,8 @@ Channel status and context read-back
 The snapshot is taken from the context RAM in a cycle that no slot uses. It
 holds the channel's values at the first sample of the next block that the
 channel has not yet swept. It is meant for firmware and debug; with the input
-paused it is exact. A stopped channel reads as it was left.
+paused it is exact. A stopped channel reads as it was left, and a channel not
+started since reset reads whatever the RAM holds.
 
 Rings
 ~~~~~
@@ -805,7 +806,8 @@ Stop and abort
 ~~~~~~~~~~~~~~
 
 An accepted stop sets the channel to stopping. Its next closing epoch produces
-a dump marked ``LAST``, and the channel is stopped from that slot on. Firmware
+a dump marked ``LAST``, and the channel is stopped from that slot on. A commit
+still pending at the stop stays pending, and the next start clears it. Firmware
 stops a channel, waits for the stopped state, then starts it again.
 
 An accepted abort sets the channel's abort pending flag. In the channel's next
@@ -1008,10 +1010,10 @@ to the ring's size (and so to 4 KB). Pointers count records modulo
 ``WR_PTR - RD_PTR`` unread records and is full at ``2^SIZE_LOG2``. The write
 pointer moves only when a burst's response returns OKAY, in order.
 
-Enabling a disabled ring clears both pointers and ``SEQ``. A dump whose slot
-was read up to 64 cycles before the enable takes effect may be numbered in
-either the old or the new enable, so firmware that needs an exact first
-record enables the ring between sweeps. Every record takes
+Enabling a disabled ring clears both pointers and ``SEQ`` but not
+``DROP_COUNT``. A dump whose slot was read up to 48 cycles before the enable
+takes effect may be numbered in either the old or the new enable, so firmware
+that needs an exact first record enables the ring between sweeps. Every record takes
 the next sequence number when it enters the ring's queue, or when it is
 dropped, so gaps in ``SEQ`` show drops. The master has at most eight bursts
 outstanding across both rings. W beats follow AW order, and a burst's first

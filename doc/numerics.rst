@@ -341,8 +341,9 @@ half to even:
    h = 1 << (s - 1)                          (for s > 0)
    result = t + 1 if r > h, or if r == h and t is odd; else t
 
-Plain rounding half up would add a mean of +1/8 count per segment at
-``s = 2``, which biases the carrier phase of long integrations by degrees.
+Plain rounding half up biases every segment sum upward. Most 16-sample
+segment sums are even, so at ``s = 2`` the bias is close to +1/4 count per
+segment, and over a 20 ms interval it moves the carrier phase by degrees.
 The firmware sets ``sum_shift`` to 0 for intervals up to 7 ms, 1 up to 14 ms
 and 2 up to 20 ms, so a clean full-scale signal fits the accumulators.
 
