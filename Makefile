@@ -17,7 +17,7 @@ MACRO_MODELS = dv/macros/csl_macro_pkg.sv dv/macros/csl_sram_model.sv dv/macros/
 
 include tools/flow.mk
 
-.PHONY: ci mutants header lint lint-rtl lint-sim slang-rtl slang-sim lint-module test clean
+.PHONY: ci mutants header test-long lint lint-rtl lint-sim slang-rtl slang-sim lint-module test clean
 
 # Lint both shipped builds: the synthesizable one and the one with models and checkers
 lint: lint-rtl lint-sim slang-rtl slang-sim header
@@ -60,6 +60,11 @@ MUTANT_UNITS ?= $(shell cat dv/mutants/ci_units.txt)
 mutants:
 	SIM_BUILD="$(SIM_BUILD)" SIM_CPP="$(SIM_CPP)" SIM_SV="$(SIM_SV)" \
 	  python3 scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS)
+
+# Long runs outside CI: 20 ms intervals and soaks, listed in dv/tests/tests_long.txt
+test-long:
+	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --no-units --list dv/tests/tests_long.txt \
+	  --tests "$(TESTS)" --run-timeout 3600 --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)"
 
 # Every step runs, in this order, and the target fails if any of them failed
 ci:

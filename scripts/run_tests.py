@@ -167,7 +167,7 @@ def known_failures(results):
 
 
 def top_tests(args, results):
-    list_path = os.path.join(ROOT, "dv/tests/tests.txt")
+    list_path = os.path.join(ROOT, args.list)
     test_sources = sorted(glob.glob("dv/tests/*.cpp", root_dir=ROOT))
     if not os.path.isfile(list_path) or not test_sources:
         print("SKIPPED top-level tests: dv/tests/tests.txt or dv/tests/*.cpp does not exist yet "
@@ -228,6 +228,8 @@ def main():
     parser.add_argument("--units", default="", help="unit test folders to run (default all)")
     parser.add_argument("--no-top", action="store_true", help="leave out the top-level tests")
     parser.add_argument("--tests", default="", help="top-level tests to run (default all)")
+    parser.add_argument("--list", default="dv/tests/tests.txt", help="list of top-level tests")
+    parser.add_argument("--no-units", action="store_true", help="leave out the unit tests")
     parser.add_argument("--ram-seed", default="", help="seed of the RAM models' start contents")
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--run-timeout", type=int, default=600)
@@ -243,7 +245,7 @@ def main():
         for name in missing:
             results.record("unit/" + name, False, "no such folder", "dv/unit")
         folders = [path for path in folders if os.path.basename(path) in wanted]
-    if args.tests and not wanted:
+    if (args.tests and not wanted) or args.no_units:
         folders = []
     for folder in folders:
         unit_test(os.path.relpath(folder, ROOT), args, results)
