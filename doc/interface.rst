@@ -316,7 +316,9 @@ registers read back as written, and the advance of a periodic compare is kept
 inside. With ``ON_PPS`` set, ``STB_CMP`` and ``PERIODIC`` are ignored.
 
 A strobe whose block starts its sweep while the measurement buffer still holds
-the previous strobe is refused: it takes no index, sets
+the previous strobe is refused. The buffer counts as free for a sweep that
+starts two or more cycles after the write response that resolves the previous
+strobe's last record. A refused strobe takes no index, sets
 ``ERR_STATUS.STROBE_REFUSED`` and counts in ``REFUSE_COUNT``. A periodic
 strobe still moves on by its period. ``IRQ_STATUS.STROBE`` is set at every
 strobe taken.
@@ -1045,7 +1047,7 @@ On the first SLVERR or DECERR response of a ring, the ring's write pointer
 stays at the failed record, ``ERROR`` is set, the failing burst's address is
 latched in ``ERR_ADDR``, and ``ERR_STATUS.DUMP_AXI`` or ``MEAS_AXI`` is set.
 The ring issues no new AW. Its outstanding bursts complete their W beats and
-their responses are absorbed. The failed record, the records in flight after
+their responses are absorbed, including any further error among them. The failed record, the records in flight after
 it, those waiting in its queue and those arriving while ``ERROR`` is set are
 all dropped and counted. Writing ``CTRL`` with ``ENABLE`` set clears
 ``ERROR`` once the outstanding responses have returned, and the ring issues

@@ -59,11 +59,6 @@ Weaknesses
 * The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
   about two standard errors of the mean from zero, so an unbiased design
   still fails a small share of seeds by chance.
-* The testbench tells the model that the measurement buffer is free at the
-  write response of the strobe's last record, while the design frees it a
-  cycle or two later. A strobe whose sweep starts in that window is refused by
-  the design and taken by the model. ``random_soak`` hit this once, at seed
-  10, as a ``REFUSE_COUNT`` one above the model; the CI seed does not.
 * ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
   ``mixed_96`` correlate against noise only, so their sums are checked bit for
   bit but not for a correlation peak.

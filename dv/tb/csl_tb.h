@@ -132,6 +132,8 @@ struct RingWindow {
   bool error_seen = false;
   int64_t error_cycle = -1;
   uint64_t aw_count = 0;
+  // Bursts issued before the last restart belong to the error already seen
+  uint64_t restart_burst = 0;
 };
 
 class AxiMemory {
@@ -146,7 +148,10 @@ class AxiMemory {
   void read_record(uint64_t addr, uint8_t out[64]) const;
 
   void set_window(int ring, uint64_t base, uint64_t bytes);
-  void allow_issue(int ring) { windows_[ring].error_seen = false; }
+  void allow_issue(int ring) {
+    windows_[ring].error_seen = false;
+    windows_[ring].restart_burst = bursts;
+  }
   void inject(int ring, uint64_t ring_burst, BusResp resp) { injections_[{ring, ring_burst}] = resp; }
   uint64_t ring_bursts(int ring) const { return windows_[ring].aw_count; }
 
@@ -348,6 +353,7 @@ class Harness {
   std::unique_ptr<VerilatedContext> context_;
   Vcsl_baseband *dut_ = nullptr;
   uint64_t cycle_ = 0;
+  bool powered_ = false;
   bool in_reset_ = false;
   int errors_ = 0;
 

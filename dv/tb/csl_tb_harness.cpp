@@ -186,6 +186,15 @@ void Harness::release_reset() {
 
 void Harness::reset(int cycles) {
   assert_reset();
+  if (!powered_) {
+    // Flops start from random values, and an internal reset that starts low
+    // sees no falling edge, so it acts only at the first clock edge. The
+    // assertions wait for that edge.
+    context_->assertOn(false);
+    run(2);
+    context_->assertOn(true);
+    powered_ = true;
+  }
   run(static_cast<uint64_t>(cycles));
   release_reset();
 }

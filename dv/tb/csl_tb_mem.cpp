@@ -160,14 +160,17 @@ void AxiMemory::sample() {
       // The last record of a strobe frees the measurement buffer
       const uint8_t channel = static_cast<uint8_t>((burst.data[0] >> 8) & 0x7F);
       if (burst.ring == 1 && (burst.data[0] & 0xFF) == 0x02 && channel == kChannels - 1) {
-        h_.model.meas_done(h_.position_at(static_cast<uint64_t>(now)));
+        // The design frees the buffer for sweeps from two cycles after the response
+        h_.model.meas_done(h_.position_at(static_cast<uint64_t>(now) + 1));
       }
     } else {
       ++errors_answered;
       last_error_cycle = now;
       last_error_addr = burst.addr;
       outstanding_at_last_error = before;
-      if (burst.ring >= 0) {
+      // An error on a burst issued before the restart is absorbed with the
+      // error that stopped the ring
+      if (burst.ring >= 0 && burst.index >= windows_[burst.ring].restart_burst) {
         windows_[burst.ring].error_seen = true;
         windows_[burst.ring].error_cycle = now;
       }
