@@ -1,0 +1,50 @@
+# Synthesis of one top at one corner, started by tools/synth_run.py
+
+# DONT_USE, LEFS and LIBS are Tcl lists, and GOAL is balanced or speed. The
+# standard-cell Liberty files come before the macros' because the first file
+# read sets the time unit (ps for the cells, ns for the macros).
+
+lassign $argv top file_list sdc out threads dont_use lefs libs goal
+
+set_thread_count $threads
+read_liberty -dont_use $dont_use $libs
+read_lef $lefs
+
+# Sources from the file list
+set files {}
+set list_file [open $file_list]
+foreach line [split [read $list_file] "\n"] {
+  regsub {//.*$} $line {} line
+  set line [string trim $line]
+  if {$line ne ""} {
+    lappend files $line
+  }
+}
+close $list_file
+
+read_rtl -top $top $files
+set_reset_inputs rst_n
+
+# Registers keep their polarity so that an equivalence check can pair them
+set_design_rules -same_polarity
+
+read_sdc $sdc
+synthesize -goal $goal
+
+# Reports
+report_results > $out/results.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_cell_usage > $out/cells.txt
+report_memories > $out/memories.txt
+report_checks -path_count 10 > $out/paths.txt
+report_checks -path_count 1000000 -format end > $out/endpoints.txt
+
+set latches [all_registers -level_sensitive]
+set latch_file [open $out/latches.txt w]
+puts $latch_file "latches [llength $latches]"
+foreach latch $latches {
+  puts $latch_file [get_full_name $latch]
+}
+close $latch_file
+
+write_netlist $out/netlist.v
