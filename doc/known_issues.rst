@@ -27,6 +27,12 @@ Targets not measured
   compensation are not printed, for the same reason.
 * Line and branch coverage, formal proofs of the protocols and layout are not
   part of the checks yet.
+* Timing is known only from synthesis (``make synth``). Its estimate of the
+  layout meets 2,604 ps with 40 ps to spare, but static timing of the
+  unbuffered netlist misses by 148 ps, from ``m_axi_bvalid`` into the dump
+  ring's room flag, and by 78 ps in the 40-bit cycle-count add of the NCO
+  stage. Hold is not timed, and the RAM macros have typical-corner timing
+  only.
 * The three top-level tests that integrate 20 ms take about ten minutes each
   in the simulator and run only in ``make test-long``, not in CI. The
   saturation and rounding rules they exercise are also covered in CI by
