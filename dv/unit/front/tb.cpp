@@ -326,6 +326,7 @@ class Bench {
   Model model_;
   Inputs hold_;  // levels the host keeps between cycles
   int64_t cycle_ = 0;
+  static constexpr int64_t kCycleLimit = 8000000;
   int errors_ = 0;
   int y_out_of_range_ = 0;
   std::map<std::string, int> cover_;
@@ -527,6 +528,13 @@ class Bench {
     dut_->clk = 1;
     dut_->eval();
     cycle_++;
+
+    // Cycle watchdog: a run that lost step with the model, or waits on an
+    // output that never comes, ends here rather than at a wall-clock limit
+    if (errors_ >= 1000 || cycle_ > kCycleLimit) {
+      std::printf("watchdog at cycle %lld with %d errors\nFAIL\n", static_cast<long long>(cycle_), errors_);
+      std::exit(1);
+    }
     return e;
   }
 
