@@ -292,12 +292,17 @@ def run(args):
     equivalent = {row["id"]: row for row in read_table(EQUIVALENT)}
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.timeout, equivalent) for row in selected]
+        def timed(row):
+            start = time.time()
+            return run_one(row, args.timeout, equivalent) + (time.time() - start,)
+
+        futures = [pool.submit(timed, row) for row in selected]
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, reason = future.result()
+            row, verdict, reason, seconds = future.result()
             counts[verdict] = counts.get(verdict, 0) + 1
-            print("%s %s (%s, %s): %s -> %s" % (row["id"], verdict.upper(), row["test"], reason,
-                                               row["old"], row["new"]), flush=True)
+            print("%s %s (%s, %s, %.0f s): %s -> %s" % (row["id"], verdict.upper(), row["test"],
+                                                       reason, seconds, row["old"], row["new"]),
+                  flush=True)
     print("mutants: " + ", ".join("%d %s" % (count, verdict)
                                   for verdict, count in sorted(counts.items())))
     return 0 if set(counts) <= {"killed", "equivalent"} else 1
