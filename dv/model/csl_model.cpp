@@ -357,12 +357,15 @@ bool Model::slot_visible(const Channel &ch, Position when, int64_t delay) const 
   return when.sweep_block == ch.slot_block && when.sweep_cycle >= ch.slot_index + delay;
 }
 
+void Model::finish_change(Channel &ch) {
+  if (!ch.change_pending) return;
+  ch.change_pending = false;
+  // Stopping ends an abort that is still pending
+  if (ch.state == ChannelState::Stopped) ch.abort_pending = false;
+}
+
 void Model::settle(Channel &ch, Position when) {
-  if (ch.change_pending && slot_visible(ch, when, kWritebackVisible)) {
-    ch.change_pending = false;
-    // Stopping ends an abort that is still pending
-    if (ch.state == ChannelState::Stopped) ch.abort_pending = false;
-  }
+  if (slot_visible(ch, when, kWritebackVisible)) finish_change(ch);
 }
 
 ChannelState Model::host_state(const Channel &ch, Position when) const {
@@ -374,7 +377,8 @@ void Model::process_slot(int64_t block, int slot) {
   if (slot == 0) sweep_start(block);
   Channel &ch = channels_[slot];
   const bool strobe = strobe_.valid;
-  ch.change_pending = false;
+  // The previous block's writeback has landed by this read
+  finish_change(ch);
   ch.slot_block = block;
   ch.slot_index = slot;
   ch.status_before = status_word(ch);

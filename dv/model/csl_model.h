@@ -467,6 +467,7 @@ class Model {
   void command(uint32_t data, Position when);
   uint32_t status_word(const Channel &ch) const;
   bool slot_visible(const Channel &ch, Position when, int64_t delay) const;
+  void finish_change(Channel &ch);
   void settle(Channel &ch, Position when);
   ChannelState host_state(const Channel &ch, Position when) const;
   void refuse(uint32_t err_bit);
