@@ -110,13 +110,33 @@ Dump path
 
 Dumps leave the pipeline in block order and, within a block, in channel order.
 They enter the dump queue, which holds two blocks' worth (192), because every
-channel can close an interval in the same block. Until the loop units exist,
-the host unit reads the queue directly, builds one 64-byte record per dump and
-writes it to the dump ring, with the loop fields at 0.
+channel can close an interval in the same block. The queue is read by a chain
+of three units, each taking one entry at a time in order with a valid and
+ready handshake:
 
-The loop units will take each dump in order from the same queue, post their
-NCO update for block ``b + 128`` through the pending update file, and add the
-discriminator outputs, C/N0 and lock bits to the record.
+#. The dump side (``csl_sync``) keeps each channel's bit-sync histogram and
+   secondary-code correlation and attaches its sync state and any alignment
+   change (``csl_sync_info_t``) to the dump.
+#. The loop unit (``csl_loop``) runs the discriminators, lock detection and
+   loop filters, posts one update per dump for block ``b + 128`` through the
+   pending update file, carrying the alignment change with it, and attaches
+   its outputs (``csl_loop_res_t``) to the dump.
+#. The host unit builds one 64-byte record per dump and writes it to the dump
+   ring.
+
+The loop unit is the only unit that posts updates, so the dump side's
+alignment and the loop's NCO words and status for one dump reach the channel
+in one entry. A dump marked last, and every marker, posts nothing.
+
+Two kinds of marker travel with the dumps and make no record. A start marker
+is pushed in the slot of a start's block ``B``, and an apply marker in the
+slot where a commit is applied. Each carries, in place of the sums, the
+channel's loop and dump-side setup words as they stand after the start or
+commit, and the field mask that the commit named (``csl_marker_t``). Because
+the marker sits in channel order between the last dump of the old setup and
+the first dump of the new one, the units behind the queue switch setup at
+exactly the right dump. The dump itself carries its setup version, interval
+length and input mode.
 
 Host and rings
 --------------

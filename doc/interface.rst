@@ -202,7 +202,8 @@ Global
      - 0
      - [0] ``DUMP_WATERMARK``, [1] ``DUMP_TIMEOUT``, [2] ``MEAS_DONE``,
        [3] ``PPS``, [4] ``STROBE``, [8] ``ERROR`` (RO, the OR of
-       ``ERR_STATUS``)
+       ``ERR_STATUS``), [16] ``ACQ_DONE``, [17] ``LOOP_EVENT``,
+       [18] ``SYNC_EVENT``
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
@@ -215,15 +216,18 @@ Global
      - [0] ``DUMP_AXI``, [1] ``MEAS_AXI``, [2] ``DUMP_DROP``,
        [3] ``MEAS_DROP``, [4] ``INPUT_PROTOCOL``, [5] ``UPDATE_MISSED``,
        [6] ``START_LATE``, [7] ``START_BUSY``, [8] ``COMPARE_REFUSED``,
-       [9] ``STROBE_REFUSED``, [10] ``CMD_REFUSED``
+       [9] ``STROBE_REFUSED``, [10] ``CMD_REFUSED``, [11] ``LOOP_LATE``
    * - 0x002C
      - ``REFUSE_COUNT``
      - RO
      - 0
      - Refused commands and compares, wrapping
 
-``IRQ_STATUS`` bits 16 (acquisition) and 17 (loops) are reserved for the
-units that will set them.
+``ACQ_DONE`` is set when an acquisition job posts its result,
+``LOOP_EVENT`` when a loop update reports a lock loss or a cycle slip, and
+``SYNC_EVENT`` when the dump side declares bit or secondary-code sync or a
+sync failure. ``LOOP_LATE`` is an internal error: a loop update that could
+not be posted before its target block, which is then not posted at all.
 
 Time base
 ~~~~~~~~~
@@ -518,7 +522,8 @@ channels.
      - RW
      - 0
      - Fields of a commit: [0] carrier frequency, [1] code rate,
-       [2] ``ST_CORR``, [3] ``ST_INTERVAL`` bits 13:0, [4] ``one_bit``
+       [2] ``ST_CORR``, [3] ``ST_INTERVAL`` bits 13:0, [4] ``one_bit``,
+       [12:5] ``ST_LOOP[0]`` to ``ST_LOOP[7]``, [13] ``ST_SYNC``
    * - 0x02B0
      - ``CMD``
      - RW
@@ -526,7 +531,31 @@ channels.
      - Write: [6:0] channel, [10:8] operation (0 commit, 1 start, 2 stop,
        3 abort). Read: [2:0] result of the last command, [14:8] its channel
 
-Offsets 0x02C0 to 0x02FF are reserved for the loop coefficients.
+The loop and dump-side setup words are staged like every other channel
+field and reach the channel through a start or a commit. Their fields are
+defined with the loop unit and the dump side below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x02C0 + 4w
+     - ``ST_LOOP[w]``
+     - RW
+     - 0
+     - Loop setup word ``w`` (0 to 7)
+   * - 0x02E0
+     - ``ST_SYNC``
+     - RW
+     - 0
+     - Dump-side setup of the channel
+
+Offsets 0x02E4 to 0x02FF are reserved.
 
 Channel status and context read-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -685,7 +714,29 @@ those over the host, so a host access can wait behind a fill for up to eight
 blocks and its response waits with it. A word that a running channel reads
 must not be written.
 
-Offsets 0x0800 to 0x08FF are reserved for the acquisition job queue.
+Offsets 0x0800 to 0x08FF hold the acquisition registers, 0x0300 to 0x033F
+the dump side's global settings and 0x0340 to 0x037F the loop unit's global
+settings, each defined with its unit below.
+
+Channel loop status
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0A00 + 4c
+     - ``CH_LOOP[c]``
+     - RO
+     - 0
+     - [15:0] C/N0, [31:16] lock and slip flags, as in the dump record's
+       ``CN0`` and ``LOCK`` fields, in effect from the target block of the
+       loop update that carried them
 
 Channel lifecycle
 -----------------

@@ -146,7 +146,14 @@ package csl_pkg;
   localparam int unsigned CSL_FIELD_CORR = 2;
   localparam int unsigned CSL_FIELD_INTERVAL = 3;
   localparam int unsigned CSL_FIELD_INPUT_MODE = 4;
-  localparam int unsigned CSL_FIELDS = 5;
+  localparam int unsigned CSL_FIELD_LOOP = 5;
+  localparam int unsigned CSL_FIELD_SYNC = 13;
+  localparam int unsigned CSL_FIELDS = 14;
+
+  // Loop and dump-side setup words, staged in ST_LOOP[w] and ST_SYNC
+  localparam int unsigned CSL_LOOP_WORDS = 8;
+  localparam int unsigned CSL_SYNC_CFG_W = 16;
+  typedef logic [CSL_LOOP_WORDS-1:0][31:0] csl_loop_cfg_t;
 
   // One 16-sample block of conditioned samples
   typedef struct packed {
@@ -198,6 +205,8 @@ package csl_pkg;
     csl_align_e                 align;
     logic [CSL_SHIFT_W-1:0]     sum_shift;
     logic                       one_bit;
+    csl_loop_cfg_t              loop_cfg;
+    logic [CSL_SYNC_CFG_W-1:0]  sync_cfg;
   } csl_setup_t;
 
   // Channel context, one word of a bank
@@ -241,6 +250,8 @@ package csl_pkg;
     csl_align_e                align;
     logic [CSL_SHIFT_W-1:0]    sum_shift;
     logic                      one_bit;
+    csl_loop_cfg_t             loop_cfg;
+    logic [CSL_SYNC_CFG_W-1:0] sync_cfg;
   } csl_commit_fields_t;
 
   typedef struct packed {
@@ -266,6 +277,28 @@ package csl_pkg;
     csl_start_t               image;
   } csl_cmd_t;
 
+  // Interval alignment found by the dump side, posted with the loop update
+  typedef struct packed {
+    logic                       valid;
+    logic [CSL_INTERVAL_W-1:0]  interval_count;
+    logic                       sec_valid;
+    logic [CSL_SEC_INDEX_W-1:0] sec_index;
+    logic                       aligned;
+  } csl_align_t;
+
+  // Loop status, in effect from an update's target block
+  typedef struct packed {
+    logic [15:0]            cn0;
+    logic [15:0]            flags;
+    logic [CSL_PHASE_W-1:0] residual_phase;
+    logic [CSL_FREQ_W-1:0]  residual_rate;
+  } csl_loop_status_t;
+
+  // Status flag bits that the dump side owns
+  localparam int unsigned CSL_FLAG_BIT_SYNC = 8;
+  localparam int unsigned CSL_FLAG_SEC_SYNC = 9;
+  localparam int unsigned CSL_FLAG_SYNC_FAIL = 10;
+
   // Loop update, applied at its target block
   typedef struct packed {
     logic [CSL_BLOCK_INDEX_W-1:0] target_block;
@@ -274,15 +307,13 @@ package csl_pkg;
     logic                         carr_freq_valid;
     logic                         code_rate_valid;
     logic                         cycle_step_valid;
-    logic                         align_valid;
     logic                         status_valid;
     logic [CSL_FREQ_W-1:0]        carr_freq;
     logic [CSL_RATE_W-1:0]        code_rate;
     logic signed [15:0]           cycle_step;
     logic [CSL_PHASE_W-1:0]       phase_step;
-    logic [CSL_INTERVAL_W-1:0]    interval_count;
-    logic [CSL_SEC_INDEX_W-1:0]   sec_index;
-    logic [31:0]                  status;
+    csl_align_t                   align;
+    csl_loop_status_t             status;
   } csl_update_t;
 
   // Channel status seen by the host
@@ -348,9 +379,10 @@ package csl_pkg;
     logic                         interval_closed;
   } csl_slot_t;
 
-  // Dump queue entry
+  // Dump queue entry. A start or apply marker carries a csl_marker_t in its sums
   typedef struct packed {
     logic                           start_marker;
+    logic                           apply_marker;
     logic [CSL_CHANNEL_W-1:0]       channel;
     logic [CSL_GENERATION_W-1:0]    generation;
     logic                           setup_version;
@@ -363,7 +395,38 @@ package csl_pkg;
     logic [CSL_PHASE_W-1:0]         start_phase;
     logic [CSL_FREQ_W-1:0]          carr_freq;
     logic [CSL_RATE_W-1:0]          code_rate;
+    logic [CSL_INTERVAL_W-1:0]      interval_epochs;
+    logic                           one_bit;
   } csl_dump_t;
+
+  // Setup carried by a start or apply marker: the channel's loop and sync
+  // setup after the commit, and the fields that the commit named
+  localparam int unsigned CSL_MARKER_PAD_W =
+      $bits(csl_sum_t) * CSL_CORRELATORS - CSL_FIELDS - CSL_SYNC_CFG_W - $bits(csl_loop_cfg_t);
+
+  typedef struct packed {
+    logic [CSL_MARKER_PAD_W-1:0] pad;
+    logic [CSL_FIELDS-1:0]       mask;
+    logic [CSL_SYNC_CFG_W-1:0]   sync_cfg;
+    csl_loop_cfg_t               loop_cfg;
+  } csl_marker_t;
+
+  // Dump-side results that travel with a dump to the loops and the record
+  typedef struct packed {
+    logic       bit_sync;
+    logic       sec_sync;
+    logic       sync_fail;
+    logic       sync_event;
+    csl_align_t align;
+  } csl_sync_info_t;
+
+  // Loop results that fill the last eight bytes of a dump record
+  typedef struct packed {
+    logic [15:0] phase_err;
+    logic [15:0] code_err;
+    logic [15:0] cn0;
+    logic [15:0] flags;
+  } csl_loop_res_t;
 
   // Measurement of one channel at a strobe
   typedef struct packed {
@@ -401,6 +464,27 @@ package csl_pkg;
     logic [CSL_HIST_BINS-1:0][CSL_HIST_W-1:0]           hist_i;
     logic [CSL_HIST_BINS-1:0][CSL_HIST_W-1:0]           hist_q;
   } csl_ic_stat_t;
+
+  // One conditioned sample for acquisition, after notch filters and blanking
+  typedef struct packed {
+    logic [CSL_SAMPLE_COUNT_W-1:0] count;
+    logic signed [CSL_COND_W-1:0]  i;
+    logic signed [CSL_COND_W-1:0]  q;
+    logic                          blank;
+  } csl_cond_sample_t;
+
+  // Register window of a unit behind the host: one request at a time,
+  // answered by a done pulse. The address is the byte offset in the window
+  typedef struct packed {
+    logic        write;
+    logic [9:0]  addr;
+    logic [31:0] wdata;
+  } csl_win_req_t;
+
+  typedef struct packed {
+    logic        error;
+    logic [31:0] rdata;
+  } csl_win_rsp_t;
 
   // Time base setup
   typedef struct packed {

@@ -180,6 +180,9 @@ module csl_ring_writer
   assign dump_pop_ready = writer_ring_issue[DumpRing] || dump_flush_drop;
 
   assign dump_record_fields.start_marker = 1'b0;
+  assign dump_record_fields.apply_marker = 1'b0;
+  assign dump_record_fields.interval_epochs = '0;
+  assign dump_record_fields.one_bit = 1'b0;
   assign dump_record_fields.channel = dump_pop_entry.channel;
   assign dump_record_fields.generation = dump_pop_entry.generation;
   assign dump_record_fields.setup_version = dump_pop_entry.setup_version;

@@ -253,6 +253,8 @@ module csl_corr_integ
     dump_s8.setup_version = slot_held_s8.ctx.setup_version;
     dump_s8.carr_freq = slot_held_s8.ctx.carr_freq;
     dump_s8.code_rate = slot_held_s8.ctx.code_rate;
+    dump_s8.interval_epochs = slot_held_s8.setup.interval_epochs;
+    dump_s8.one_bit = slot_held_s8.setup.one_bit;
 
     // The NCO stage has already moved the phase on to the next block
     if (plan_s8.marker) begin
