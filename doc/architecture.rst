@@ -115,18 +115,20 @@ of three units, each taking one entry at a time in order with a valid and
 ready handshake:
 
 #. The dump side (``csl_sync``) keeps each channel's bit-sync histogram and
-   secondary-code correlation and attaches its sync state and any alignment
-   change (``csl_sync_info_t``) to the dump.
+   secondary-code correlation, posts alignment changes for block ``b + 128``
+   (``csl_align_post_t``) and attaches its sync state (``csl_sync_info_t``)
+   to the dump.
 #. The loop unit (``csl_loop``) runs the discriminators, lock detection and
    loop filters, posts one update per dump for block ``b + 128`` through the
-   pending update file, carrying the alignment change with it, and attaches
-   its outputs (``csl_loop_res_t``) to the dump.
+   pending update file, and attaches its outputs (``csl_loop_res_t``) to the
+   dump.
 #. The host unit builds one 64-byte record per dump and writes it to the dump
    ring.
 
-The loop unit is the only unit that posts updates, so the dump side's
-alignment and the loop's NCO words and status for one dump reach the channel
-in one entry. A dump marked last, and every marker, posts nothing.
+The pending update file keeps an alignment entry beside each channel's loop
+update, so the two units post independently and both posts from one dump
+take effect at the same block. A dump marked last, and every marker, posts
+nothing.
 
 Two kinds of marker travel with the dumps and make no record. A start marker
 is pushed in the slot of a start's block ``B``, and an apply marker in the

@@ -277,7 +277,7 @@ package csl_pkg;
     csl_start_t               image;
   } csl_cmd_t;
 
-  // Interval alignment found by the dump side, posted with the loop update
+  // Interval alignment found by the dump side
   typedef struct packed {
     logic                       valid;
     logic [CSL_INTERVAL_W-1:0]  interval_count;
@@ -312,9 +312,16 @@ package csl_pkg;
     logic [CSL_RATE_W-1:0]        code_rate;
     logic signed [15:0]           cycle_step;
     logic [CSL_PHASE_W-1:0]       phase_step;
-    csl_align_t                   align;
     csl_loop_status_t             status;
   } csl_update_t;
+
+  // Alignment post from the dump side, kept beside the loop update and
+  // applied at its own target block
+  typedef struct packed {
+    logic [CSL_BLOCK_INDEX_W-1:0] target_block;
+    logic [CSL_GENERATION_W-1:0]  generation;
+    csl_align_t                   align;
+  } csl_align_post_t;
 
   // Channel status seen by the host
   typedef struct packed {

@@ -203,8 +203,8 @@ module csl_slot_prep
     update_rate_value_s2 <= update_slot_entry_s1.code_rate;
     update_cycle_step_s2 <= update_slot_entry_s1.cycle_step;
     update_phase_step_s2 <= update_slot_entry_s1.phase_step;
-    update_interval_s2   <= update_slot_entry_s1.align.interval_count;
-    update_align_s2      <= update_slot_entry_s1.align.valid;
+    update_interval_s2   <= '0;
+    update_align_s2      <= 1'b0;
     update_use_s2        <= update_use_s1;
     update_carr_s2       <= update_carr_s1;
     update_rate_s2       <= update_rate_s1;
