@@ -152,7 +152,8 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
-    pool = [item for item in candidates() if (item[0], item[2]) not in taken]
+    pool = [item for item in candidates() if (item[0], item[2]) not in taken
+            and (not args.under or item[0].startswith(tuple(args.under)))]
     control = [item for item in pool if item[5] == "control"]
     data = [item for item in pool if item[5] == "data"]
     half = args.count // 2
@@ -338,6 +339,7 @@ def main():
     drawing = commands.add_parser("draw")
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--seed", type=int, default=1)
+    drawing.add_argument("--under", nargs="*", help="draw only from files under these paths")
     running = commands.add_parser("run")
     running.add_argument("--units", nargs="*")
     running.add_argument("--timeout", type=int, default=900)
