@@ -1,5 +1,7 @@
 // Single-port RAM: flops up to 4,096 bits, platform macros above
-module csl_sram_1p #(
+module csl_sram_1p
+  import csl_ram_pkg::*;
+#(
     parameter int unsigned WORDS = 64,
     parameter int unsigned WIDTH = 32
 ) (
@@ -14,69 +16,7 @@ module csl_sram_1p #(
   // rdata is valid in the cycle after a read and holds until the next
   // access. After a write it is undefined, so never rely on it.
 
-  localparam int unsigned FLOP_BITS_MAX = 4096;
-
-  // Macro candidates
-  localparam int unsigned MACROS = 5;
-  localparam int unsigned MACRO_64X256 = 0;
-  localparam int unsigned MACRO_256X256 = 1;
-  localparam int unsigned MACRO_128X64 = 2;
-  localparam int unsigned MACRO_256X32 = 3;
-  localparam int unsigned MACRO_2048X39 = 4;
-
-  // Each macro is charged its own area plus a fixed share for its halo,
-  // power ring and pin access, so a few large macros win over many small
-  // ones only where they waste little.
-  localparam int unsigned MACRO_OVERHEAD = 600;
-
-  function automatic int unsigned macro_depth(int unsigned macro);
-    case (macro)
-      MACRO_64X256: return 64;
-      MACRO_256X256: return 256;
-      MACRO_128X64: return 128;
-      MACRO_256X32: return 256;
-      MACRO_2048X39: return 2048;
-      default: return 1;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned macro);
-    case (macro)
-      MACRO_64X256: return 256;
-      MACRO_256X256: return 256;
-      MACRO_128X64: return 64;
-      MACRO_256X32: return 32;
-      MACRO_2048X39: return 39;
-      default: return 1;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_area(int unsigned macro);
-    case (macro)
-      MACRO_64X256: return 1517;
-      MACRO_256X256: return 2752;
-      MACRO_128X64: return 344;
-      MACRO_256X32: return 344;
-      MACRO_2048X39: return 3354;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_cost(int unsigned macro);
-    int unsigned rows = (WORDS + macro_depth(macro) - 1) / macro_depth(macro);
-    int unsigned columns = (WIDTH + macro_width(macro) - 1) / macro_width(macro);
-    return rows * columns * (macro_area(macro) + MACRO_OVERHEAD);
-  endfunction
-
-  function automatic int unsigned macro_choice();
-    int unsigned best = 0;
-    for (int unsigned macro = 1; macro < MACROS; macro++) begin
-      if (macro_cost(macro) < macro_cost(best)) best = macro;
-    end
-    return best;
-  endfunction
-
-  if (WORDS * WIDTH <= FLOP_BITS_MAX) begin : g_flops
+  if (WORDS * WIDTH <= CSL_RAM_FLOP_BITS_MAX) begin : g_flops
 
     localparam int unsigned ADDR_W = $clog2(WORDS);
 
@@ -100,9 +40,11 @@ module csl_sram_1p #(
 
   end else begin : g_macros
 
-    localparam int unsigned MACRO = macro_choice();
-    localparam int unsigned MACRO_DEPTH = macro_depth(MACRO);
-    localparam int unsigned MACRO_WIDTH = macro_width(MACRO);
+    localparam int unsigned MACRO = csl_macro_choice(
+        CSL_MACRO_SRAM_64X256, CSL_MACRO_SRAM_2048X39, WORDS, WIDTH
+    );
+    localparam int unsigned MACRO_DEPTH = csl_macro_depth(MACRO);
+    localparam int unsigned MACRO_WIDTH = csl_macro_width(MACRO);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (WORDS + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -153,7 +95,7 @@ module csl_sram_1p #(
     for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         case (MACRO)
-          MACRO_64X256: begin : g_64x256
+          CSL_MACRO_SRAM_64X256: begin : g_64x256
             fakeram7_64x256 u_ram (
                 .clk    (clk),
                 .ce_in  (row_enable[row_index]),
@@ -163,7 +105,7 @@ module csl_sram_1p #(
                 .rd_out (row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
           end
-          MACRO_256X256: begin : g_256x256
+          CSL_MACRO_SRAM_256X256: begin : g_256x256
             fakeram7_256x256 u_ram (
                 .clk    (clk),
                 .ce_in  (row_enable[row_index]),
@@ -173,7 +115,7 @@ module csl_sram_1p #(
                 .rd_out (row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
           end
-          MACRO_128X64: begin : g_128x64
+          CSL_MACRO_SRAM_128X64: begin : g_128x64
             fakeram7_128x64 u_ram (
                 .clk    (clk),
                 .ce_in  (row_enable[row_index]),
@@ -183,7 +125,7 @@ module csl_sram_1p #(
                 .rd_out (row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
           end
-          MACRO_256X32: begin : g_256x32
+          CSL_MACRO_SRAM_256X32: begin : g_256x32
             fakeram7_256x32 u_ram (
                 .clk    (clk),
                 .ce_in  (row_enable[row_index]),
@@ -193,7 +135,7 @@ module csl_sram_1p #(
                 .rd_out (row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH])
             );
           end
-          MACRO_2048X39: begin : g_2048x39
+          CSL_MACRO_SRAM_2048X39: begin : g_2048x39
             fakeram7_2048x39 u_ram (
                 .clk    (clk),
                 .ce_in  (row_enable[row_index]),

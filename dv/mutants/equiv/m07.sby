@@ -14,9 +14,9 @@ smtbmc bitwuzla
 [script]
 # The count logic never reads the data, so 8 bits stand in for the wide queues.
 # Flops without a reset start equal in both copies.
-depth16: read_slang {gold}/rtl/csl_pkg.sv {gold}/rtl/common/csl_rf_1r1w.sv {gold}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=16 -G WIDTH=32
-depth96: read_slang {gold}/rtl/csl_pkg.sv {gold}/rtl/common/csl_rf_1r1w.sv {gold}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=96 -G WIDTH=8
-depth192: read_slang {gold}/rtl/csl_pkg.sv {gold}/rtl/common/csl_rf_1r1w.sv {gold}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=192 -G WIDTH=8
+depth16: read_slang {gold}/rtl/csl_pkg.sv {gold}/rtl/common/csl_ram_pkg.sv {gold}/rtl/common/csl_rf_1r1w_mask.sv {gold}/rtl/common/csl_rf_1r1w.sv {gold}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=16 -G WIDTH=32
+depth96: read_slang {gold}/rtl/csl_pkg.sv {gold}/rtl/common/csl_ram_pkg.sv {gold}/rtl/common/csl_rf_1r1w_mask.sv {gold}/rtl/common/csl_rf_1r1w.sv {gold}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=96 -G WIDTH=8
+depth192: read_slang {gold}/rtl/csl_pkg.sv {gold}/rtl/common/csl_ram_pkg.sv {gold}/rtl/common/csl_rf_1r1w_mask.sv {gold}/rtl/common/csl_rf_1r1w.sv {gold}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=192 -G WIDTH=8
 hierarchy -top csl_fifo
 proc
 flatten
@@ -26,9 +26,9 @@ setundef -zero -init
 rename csl_fifo gold
 design -stash gold
 
-depth16: read_slang {gate}/rtl/csl_pkg.sv {gate}/rtl/common/csl_rf_1r1w.sv {gate}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=16 -G WIDTH=32
-depth96: read_slang {gate}/rtl/csl_pkg.sv {gate}/rtl/common/csl_rf_1r1w.sv {gate}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=96 -G WIDTH=8
-depth192: read_slang {gate}/rtl/csl_pkg.sv {gate}/rtl/common/csl_rf_1r1w.sv {gate}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=192 -G WIDTH=8
+depth16: read_slang {gate}/rtl/csl_pkg.sv {gate}/rtl/common/csl_ram_pkg.sv {gate}/rtl/common/csl_rf_1r1w_mask.sv {gate}/rtl/common/csl_rf_1r1w.sv {gate}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=16 -G WIDTH=32
+depth96: read_slang {gate}/rtl/csl_pkg.sv {gate}/rtl/common/csl_ram_pkg.sv {gate}/rtl/common/csl_rf_1r1w_mask.sv {gate}/rtl/common/csl_rf_1r1w.sv {gate}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=96 -G WIDTH=8
+depth192: read_slang {gate}/rtl/csl_pkg.sv {gate}/rtl/common/csl_ram_pkg.sv {gate}/rtl/common/csl_rf_1r1w_mask.sv {gate}/rtl/common/csl_rf_1r1w.sv {gate}/rtl/common/csl_fifo.sv --top csl_fifo -G DEPTH=192 -G WIDTH=8
 hierarchy -top csl_fifo
 proc
 flatten

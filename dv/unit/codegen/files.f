@@ -1,5 +1,6 @@
 rtl/csl_pkg.sv
 rtl/track/csl_codegen_pkg.sv
+rtl/common/csl_ram_pkg.sv
 rtl/common/csl_sram_1p.sv
 rtl/track/csl_nco_stage.sv
 rtl/track/csl_codegen_step.sv

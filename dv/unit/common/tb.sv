@@ -100,9 +100,10 @@ module csl_sram_1p_test #(
 endmodule
 
 module csl_rf_1r1w_test #(
-    parameter int unsigned WORDS = 64,
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned OPS   = 4000
+    parameter int unsigned WORDS  = 64,
+    parameter int unsigned WIDTH  = 32,
+    parameter int unsigned OPS    = 4000,
+    parameter bit          MASKED = 1'b0
 ) (
     input  logic clk,
     output int   errors,
@@ -115,6 +116,7 @@ module csl_rf_1r1w_test #(
   logic              write;
   logic [ADDR_W-1:0] write_addr;
   logic [ WIDTH-1:0] wdata;
+  logic [ WIDTH-1:0] wmask;
   logic              read;
   logic [ADDR_W-1:0] read_addr;
   logic [ WIDTH-1:0] rdata;
@@ -124,18 +126,34 @@ module csl_rf_1r1w_test #(
   bit                expected_known;
   int                collisions;
 
-  csl_rf_1r1w #(
-      .WORDS(WORDS),
-      .WIDTH(WIDTH)
-  ) u_dut (
-      .clk       (clk),
-      .write     (write),
-      .write_addr(write_addr),
-      .wdata     (wdata),
-      .read      (read),
-      .read_addr (read_addr),
-      .rdata     (rdata)
-  );
+  if (MASKED) begin : g_masked
+    csl_rf_1r1w_mask #(
+        .WORDS(WORDS),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .clk       (clk),
+        .write     (write),
+        .write_addr(write_addr),
+        .wdata     (wdata),
+        .wmask     (wmask),
+        .read      (read),
+        .read_addr (read_addr),
+        .rdata     (rdata)
+    );
+  end else begin : g_plain
+    csl_rf_1r1w #(
+        .WORDS(WORDS),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .clk       (clk),
+        .write     (write),
+        .write_addr(write_addr),
+        .wdata     (wdata),
+        .read      (read),
+        .read_addr (read_addr),
+        .rdata     (rdata)
+    );
+  end
 
   function automatic logic [WIDTH-1:0] random_data();
     logic [CHUNKS*32-1:0] value;
@@ -162,13 +180,16 @@ module csl_rf_1r1w_test #(
       // Same-address read and write in a quarter of the cycles
       read_addr = $urandom_range(0, 3) == 0 ? write_addr : ADDR_W'($urandom_range(0, WORDS - 1));
       wdata = random_data();
+      // A masked write leaves the first write of a word whole, so the
+      // model never holds unknown bits
+      wmask = (MASKED && written[write_addr]) ? random_data() : '1;
       if (read) begin
         expected = model[read_addr];
         expected_known = written[read_addr];
         if (write && read_addr == write_addr && expected_known) collisions++;
       end
       if (write) begin
-        model[write_addr]   = wdata;
+        model[write_addr]   = (model[write_addr] & ~wmask) | (wdata & wmask);
         written[write_addr] = 1'b1;
       end
       @(negedge clk);
@@ -315,7 +336,7 @@ endmodule
 
 module tb;
 
-  localparam int unsigned TESTS = 11;
+  localparam int unsigned TESTS = 13;
 
   logic clk = 1'b0;
   logic async_rst_n = 1'b0;
@@ -403,6 +424,27 @@ module tb;
       .done  (done[6])
   );
 
+  // Masked writes in flops, and over five 128x64 register files
+  csl_rf_1r1w_test #(
+      .WORDS (96),
+      .WIDTH (32),
+      .MASKED(1'b1)
+  ) u_rf_mask_small (
+      .clk   (clk),
+      .errors(errors[11]),
+      .done  (done[11])
+  );
+
+  csl_rf_1r1w_test #(
+      .WORDS (96),
+      .WIDTH (272),
+      .MASKED(1'b1)
+  ) u_rf_mask_wide (
+      .clk   (clk),
+      .errors(errors[12]),
+      .done  (done[12])
+  );
+
   csl_fifo_test #(
       .DEPTH(2),
       .WIDTH(8)
@@ -446,16 +488,18 @@ module tb;
   );
 
   // Expected tiling: the build fails when a wrapper picks other macros
-  wire [8:0] tiles = {
+  wire [10:0] tiles = {
     u_sram_small.u_dut.g_flops.mem[0][0],
     u_sram_context.u_dut.g_macros.g_row[0].g_column[3].g_64x256.u_ram.clk,
     u_sram_code.u_dut.g_macros.g_row[1].g_column[0].g_2048x39.u_ram.clk,
     u_sram_rows.u_dut.g_macros.g_row[2].g_column[0].g_128x64.u_ram.clk,
-    u_rf_small.u_dut.g_flops.mem[0][0],
-    u_rf_queue.u_dut.g_macros.g_row[1].g_column[7].g_128x64.u_rf.rclk,
-    u_rf_narrow.u_dut.g_macros.g_row[0].g_column[1].g_64x64.u_rf.rclk,
-    u_fifo_records.u_dut.u_storage.g_macros.g_row[0].g_column[7].g_128x64.u_rf.rclk,
-    u_fifo_dumps.u_dut.u_storage.g_macros.g_row[1].g_column[1].g_128x64.u_rf.rclk
+    u_rf_small.g_plain.u_dut.u_rf.g_flops.mem[0][0],
+    u_rf_queue.g_plain.u_dut.u_rf.g_macros.g_row[1].g_column[7].g_128x64.u_rf.rclk,
+    u_rf_narrow.g_plain.u_dut.u_rf.g_macros.g_row[0].g_column[1].g_64x64.u_rf.rclk,
+    u_fifo_records.u_dut.u_storage.u_rf.g_macros.g_row[0].g_column[7].g_128x64.u_rf.rclk,
+    u_fifo_dumps.u_dut.u_storage.u_rf.g_macros.g_row[1].g_column[1].g_128x64.u_rf.rclk,
+    u_rf_mask_small.g_masked.u_dut.g_flops.mem[0][0],
+    u_rf_mask_wide.g_masked.u_dut.g_macros.g_row[0].g_column[4].g_128x64.u_rf.rclk
   };
 
   // Reset synchronizer: assert at once, release on the second edge

@@ -3,6 +3,8 @@ dv/macros/csl_macro_pkg.sv
 dv/macros/csl_regfile_model.sv
 dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_64x64.sv
+rtl/common/csl_ram_pkg.sv
+rtl/common/csl_rf_1r1w_mask.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/common/csl_fifo.sv
 rtl/host/csl_axil_slave.sv
