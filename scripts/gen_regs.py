@@ -20,6 +20,7 @@ OTHER_TABLES = [
     ["Port", "Dir", "Width", "Meaning"],
     ["Operation", "Accepted when", "Refusal (result code)"],
     ["Requests", "Outcome"],
+    ["Field", "Value"],
 ]
 
 RECORD_PREFIXES = {"Dump record": "CSL_DUMP", "Measurement record": "CSL_MEAS"}
@@ -92,6 +93,7 @@ def field_name(description):
             continue
         stop = re.search(r"[,;(.]", word)
         core = plain(word[: stop.start()] if stop else word)
+        core = re.sub(r"\[\w+\]", "", core)
         if core.lower() in ENDING_WORDS:
             break
         if core and core.lower() not in SKIPPED_WORDS and re.fullmatch(r"[A-Za-z_][\w]*", core):
@@ -104,7 +106,10 @@ def field_name(description):
 def parse_fields(text, where):
     """Return [(name, msb, lsb)] for every [m:l] or [b] in a Fields or Meaning cell."""
     fields = []
-    marks = list(re.finditer(r"\[(\d+)(?::(\d+))?\]", text))
+    # An index inside a literal, as in ``ST_LOOP[0]``, is no bit range
+    literals = [span.span() for span in re.finditer(r"``.*?``", text)]
+    marks = [mark for mark in re.finditer(r"\[(\d+)(?::(\d+))?\]", text)
+             if not any(start <= mark.start() < end for start, end in literals)]
     for number, mark in enumerate(marks):
         before = text[marks[number - 1].end() if number else 0 : mark.start()]
         after_end = marks[number + 1].start() if number + 1 < len(marks) else len(text)
