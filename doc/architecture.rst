@@ -130,9 +130,18 @@ update, so the two units post independently and both posts from one dump
 take effect at the same block. A dump marked last, and every marker, posts
 nothing.
 
+When stage 1 merges an update that carries a status, the status store keeps
+it with the low bits of the update's target block. Measurement reads it as
+the slot passes on to the measurement buffer and evaluates the PCPC residual
+at the strobe sample in four more stages (one 32-bit subtract, three 16x16
+multiplies side by side, then two rounds of adds). The host reads C/N0 and
+flags from a copy of its own, so the two readers never wait for each other.
+
 Two kinds of marker travel with the dumps and make no record. A start marker
 is pushed in the slot of a start's block ``B``, and an apply marker in the
-slot where a commit is applied. Each carries, in place of the sums, the
+slot where a commit is applied. A marker slot never also closes an interval,
+because a commit applies in the block after a boundary and every code period
+is longer than two blocks, so one slot still pushes at most one entry. Each carries, in place of the sums, the
 channel's loop and dump-side setup words as they stand after the start or
 commit, and the field mask that the commit named (``csl_marker_t``). Because
 the marker sits in channel order between the last dump of the old setup and
@@ -187,9 +196,15 @@ Storage
    * - Context (``csl_ctx_t``)
      - Two banks of 48 words, single-port RAM macros
    * - Setup (``csl_setup_t``)
-     - Two banks of 48 words, single-port RAM macros
+     - Two banks of 48 words of 898 bits, four 64x256 single-port macros per
+       bank (the loop and dump-side words added the fourth)
    * - Pending commit and update files
-     - Per channel, register files behind ``csl_rf_1r1w``
+     - Per channel, register files behind ``csl_rf_1r1w``. The loop and
+       dump-side words of the commit file take five 128x64 register files,
+       written word by word through ``csl_rf_1r1w_mask``
+   * - Channel loop status
+     - 96 words of 124 bits on two 128x64 register files for measurement,
+       a 96 x 32 flop copy for the host, and a reset flop per channel
    * - Lifecycle, generation, pending flags
      - Reset flops
    * - Code memory

@@ -133,6 +133,11 @@ stopping to stopped (at the last dump) are written back in cycle ``r + 31`` and
 show from ``r + 32``, so a command decided before then still sees the old
 state.
 
+``CH_LOOP[c]`` likewise returns the loop status held in cycle ``a + 2``. A
+status carried by a loop update that merges in the channel's slot read in
+cycle ``r`` is held from cycle ``r + 3``, and an accepted start decided in
+cycle ``d`` holds 0 from cycle ``d + 1`` until the next such update.
+
 Register map
 ------------
 
@@ -734,9 +739,9 @@ Channel loop status
      - ``CH_LOOP[c]``
      - RO
      - 0
-     - [15:0] C/N0, [31:16] lock and slip flags, as in the dump record's
-       ``CN0`` and ``LOCK`` fields, in effect from the target block of the
-       loop update that carried them
+     - [15:0] ``CN0`` (C/N0), [31:16] ``LOCK`` (lock and slip flags), as in
+       the dump record, in effect from the target block of the loop update
+       that carried them
 
 Channel lifecycle
 -----------------
@@ -821,7 +826,8 @@ and arms it. The field mask is ignored. In the channel's slot of block ``B``
 the channel enters waiting for epoch with the staged values as its values at
 sample ``16B``, and a start marker enters the dump queue in channel order. The
 start marker carries the generation and the NCO words, so every later stage
-can reset its state for the channel before the first dump.
+can reset its state for the channel before the first dump. Its fields are
+listed with the apply marker under Commit, with a mask of all ones.
 
 The channel then runs its NCOs without correlating. Its arm epoch is the first
 epoch at or after sample ``16B``, where an epoch on sample ``16B`` itself
@@ -855,6 +861,33 @@ setup version under which its interval closed, and the first dump after an
 applied commit that wrote the carrier frequency or the code rate carries the
 ``FREQ_COMMIT`` flag.
 
+Every applied commit also pushes an apply marker into the dump queue in the
+slot of the apply, so it lies between the last dump under the old setup and
+the first dump under the new one. Both kinds of marker carry these fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``generation``
+     - The channel's generation
+   * - ``setup_version``
+     - The version from this block on (the new one for an apply marker)
+   * - ``boundary``
+     - ``16B`` for the block ``B`` of the slot
+   * - ``carr_freq``, ``code_rate``
+     - The words in effect from sample ``16B``, after the commit and any loop
+       update merged in the same slot
+   * - ``start_phase``
+     - The carrier phase at sample ``16B``
+   * - ``sums`` as ``csl_marker_t``
+     - ``loop_cfg`` and ``sync_cfg`` after the start or the commit, and
+       ``mask``: the commit's field mask, all ones for a start
+
+The other fields of a marker are 0.
+
 Stop and abort
 ~~~~~~~~~~~~~~
 
@@ -881,7 +914,9 @@ dump: its carrier frequency and cycle step are dropped if that commit wrote
 the carrier frequency, and its code rate is dropped if that commit wrote the
 code rate, so a host frequency write holds from its own block. An update still
 pending after its target block has passed is discarded and sets
-``ERR_STATUS.UPDATE_MISSED``. Nothing posts updates until the loop units exist.
+``ERR_STATUS.UPDATE_MISSED``. An update whose ``status_valid`` is set also
+replaces the channel's loop status, which ``CH_LOOP`` and the measurement
+record report from the update's target block on.
 
 Meeting points
 --------------
@@ -911,6 +946,14 @@ Meeting points
      - The host write wins
    * - Code SRAM: tracking, acquisition fill, host
      - Fixed priority in that order; the host response waits
+   * - Host command and acquisition handover command
+     - Decided one at a time by the same rules. In a cycle with both, the
+       host's is decided and the acquisition's waits. An acquisition command
+       is also held back while a host start waits for its bank and until the
+       bank of its channel is free, so a handover start answers in the cycle
+       of its decision. A refusal counts in ``REFUSE_COUNT``, sets the same
+       ``ERR_STATUS`` bit as a host refusal, and shows in the channel's
+       ``CH_STATUS`` result
    * - Context snapshot and slots
      - The snapshot uses a free cycle of the channel's bank
    * - ``RD_PTR`` write and a record completing
@@ -980,7 +1023,7 @@ Dump record
      - ``LOCK``
      - Lock and slip flags (0)
 
-Start markers travel with the dumps but make no record.
+Start and apply markers travel with the dumps but make no record.
 
 Measurement record
 ~~~~~~~~~~~~~~~~~~
@@ -1039,13 +1082,13 @@ A stopped or armed channel's record has only its header and strobe fields.
      - reserved
    * - 48 to 49
      - ``CN0``
-     - C/N0 (0 until the loop units exist)
+     - C/N0 of the channel's loop status
    * - 50 to 51
      - ``STATUS``
-     - Lock and slip flags (0)
+     - Lock and slip flags of the loop status
    * - 52 to 55
      - ``RESIDUAL``
-     - PCPC residual phase (0)
+     - PCPC residual phase at the strobe sample (see :doc:`numerics`)
    * - 56 to 59
      - ``STROBE_INDEX``
      - The strobe's index

@@ -383,5 +383,18 @@ its epoch count is the new one. The epoch count is 0 from the start block to
 the arm epoch, stays 0 at the arm epoch, and increases by one at each later
 epoch, modulo 2^32.
 
-The loop fields (C/N0, lock status and PCPC residual) are 0 until the loop
-units exist.
+The loop fields come from the channel's loop status: the status of the last
+loop update that carried one (``status_valid``) and merged at a target block
+``B_u`` at or before the strobe's block. A channel that has not had such an
+update since its start reports 0 in all three fields. ``CN0`` and ``STATUS``
+are the update's ``cn0`` and ``flags``, and the residual is evaluated at the
+strobe sample:
+
+.. code-block:: none
+
+   RESIDUAL = (residual_phase + residual_rate x (n - 16 B_u)) mod 2^32
+
+Only the low 32 bits of ``n - 16 B_u`` matter, so the hardware keeps the low
+28 bits of ``B_u``. For example, an update with ``residual_phase``
+0x40000000 and ``residual_rate`` 0x00100000 merged at block 1,000 gives, for
+a strobe at sample 16,005, ``0x40000000 + 5 x 0x00100000 = 0x40500000``.

@@ -39,6 +39,7 @@ rtl/track/csl_nco_stage.sv
 rtl/track/csl_sched.sv
 rtl/track/csl_slot_delay.sv
 rtl/track/csl_slot_prep.sv
+rtl/track/csl_status_store.sv
 rtl/track/csl_track.sv
 rtl/track/csl_update_file.sv
 

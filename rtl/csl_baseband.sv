@@ -128,6 +128,24 @@ module csl_baseband
   assign loop_track_update_channel = '0;
   assign loop_track_update         = '0;
 
+  // Acquisition stand-in: no handover commands and no code reads
+  logic                          acq_track_cmd_valid;
+  csl_cmd_t                      acq_track_cmd;
+  logic                          acq_track_code_req;
+  logic [   CSL_CODE_ADDR_W-1:0] acq_track_code_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          track_acq_cmd_done;
+  csl_result_e                   track_acq_cmd_result;
+  logic                          track_acq_code_done;
+  logic [   CSL_CODE_DATA_W-1:0] track_acq_code_rdata;
+  logic [                  31:0] track_host_loop_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign acq_track_cmd_valid = 1'b0;
+  assign acq_track_cmd       = '0;
+  assign acq_track_code_req  = 1'b0;
+  assign acq_track_code_addr = '0;
+
   csl_reset_sync u_reset_sync (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -180,8 +198,14 @@ module csl_baseband
       .host_track_cmd               (host_track_cmd),
       .track_host_cmd_done          (track_host_cmd_done),
       .track_host_cmd_result        (track_host_cmd_result),
+      .acq_track_cmd_valid          (acq_track_cmd_valid),
+      .acq_track_cmd                (acq_track_cmd),
+      .track_acq_cmd_done           (track_acq_cmd_done),
+      .track_acq_cmd_result         (track_acq_cmd_result),
       .host_track_status_channel    (host_track_status_channel),
       .track_host_status            (track_host_status),
+      .host_track_loop_channel      ('0),
+      .track_host_loop_status       (track_host_loop_status),
       .host_track_ctx_req           (host_track_ctx_req),
       .host_track_ctx_channel       (host_track_ctx_channel),
       .track_host_ctx_done          (track_host_ctx_done),
@@ -192,6 +216,10 @@ module csl_baseband
       .host_track_code_wdata        (host_track_code_wdata),
       .track_host_code_done         (track_host_code_done),
       .track_host_code_rdata        (track_host_code_rdata),
+      .acq_track_code_req           (acq_track_code_req),
+      .acq_track_code_addr          (acq_track_code_addr),
+      .track_acq_code_done          (track_acq_code_done),
+      .track_acq_code_rdata         (track_acq_code_rdata),
       .loop_track_update_valid      (loop_track_update_valid),
       .loop_track_update_channel    (loop_track_update_channel),
       .loop_track_update            (loop_track_update),

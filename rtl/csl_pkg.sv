@@ -51,6 +51,8 @@ package csl_pkg;
   localparam int unsigned CSL_CARR_VALUE_W = 4;
   localparam int unsigned CSL_REL_CHIP_W = 3;
   localparam int unsigned CSL_FRAC_TOP_W = 5;
+  // Low bits of a status block that the residual needs, since 16 x 2^28 = 2^32
+  localparam int unsigned CSL_STATUS_BLOCK_W = 28;
 
   // Code generator
   localparam int unsigned CSL_LFSR_W = 27;
@@ -376,6 +378,7 @@ package csl_pkg;
     logic [CSL_GENERATION_W-1:0]  generation;
     logic                         start_apply;
     logic                         commit_apply;
+    logic [CSL_FIELDS-1:0]        commit_mask;
     logic                         last_interval;
     csl_block_t                   block;
     csl_strobe_t                  strobe;

@@ -46,16 +46,17 @@ module csl_corr_chk
       slot_in.channel, CSL_CORR_LATENCY
   ));
 
-  // Exactly one entry per dump or start
+  // Exactly one entry per dump, start or applied commit
   one_push_per_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      integ_queue_push == (slot_out.valid && (slot_out.interval_closed || slot_out.start_apply)));
+  assert property (@(posedge clk) disable iff (!rst_n) integ_queue_push == (slot_out.valid &&
+      (slot_out.interval_closed || slot_out.start_apply || slot_out.commit_apply)));
 
   push_matches_slot :
   assert property (@(posedge clk) disable iff (!rst_n) integ_queue_push |->
       integ_queue_dump.channel == slot_out.channel &&
       integ_queue_dump.generation == slot_out.generation &&
-      integ_queue_dump.start_marker == slot_out.start_apply);
+      integ_queue_dump.start_marker == slot_out.start_apply &&
+      integ_queue_dump.apply_marker == (slot_out.commit_apply && !slot_out.start_apply));
 
   push_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -71,9 +72,15 @@ module csl_corr_chk
   assert property (@(posedge clk) disable iff (!rst_n) integ_queue_push && integ_queue_dump.last
       |-> slot_out.state == CSL_CH_STOPPING);
 
+  // An apply follows a boundary block, and every code period is longer than
+  // two blocks, so a marker slot never closes an interval
   marker_not_with_dump :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_out.valid &&
+      (slot_out.start_apply || slot_out.commit_apply) |-> !slot_out.interval_closed);
+
+  start_not_with_apply :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_out.valid && slot_out.start_apply |-> !slot_out.interval_closed);
+      slot_out.valid && slot_out.start_apply |-> !slot_out.commit_apply);
 
   // Inputs
   logic replica_illegal;

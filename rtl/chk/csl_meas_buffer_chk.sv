@@ -6,8 +6,8 @@ module csl_meas_buffer_chk
 ) (
     input logic                               clk,
     input logic                               rst_n,
-    input logic                               write_s1,
-    input logic      [     CSL_CHANNEL_W-1:0] channel_s1,
+    input logic                               write_entry,
+    input logic      [     CSL_CHANNEL_W-1:0] channel_entry,
     input logic      [           COUNT_W-1:0] fill_count,
     input logic      [           COUNT_W-1:0] pop_count,
     input logic                               drained,
@@ -21,11 +21,11 @@ module csl_meas_buffer_chk
   // Writes come in channel order and one strobe at a time
   write_in_channel_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_s1 |-> COUNT_W'(channel_s1) == fill_count);
+      write_entry |-> COUNT_W'(channel_entry) == fill_count);
 
   write_only_while_filling :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_s1 |-> fill_count < COUNT_W'(CSL_CHANNELS) && !drained);
+      write_entry |-> fill_count < COUNT_W'(CSL_CHANNELS) && !drained);
 
   // Reads come out in channel order
   read_in_channel_order :
@@ -35,11 +35,6 @@ module csl_meas_buffer_chk
   read_only_what_was_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       buffer_host_valid |-> pop_count < fill_count);
-
-  loop_fields_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) buffer_host_valid |->
-      buffer_host_meas.cn0 == '0 && buffer_host_meas.status == '0 &&
-      buffer_host_meas.residual == '0);
 
   // Host handshake
   head_held_until_taken :
@@ -63,8 +58,8 @@ bind csl_meas_buffer csl_meas_buffer_chk #(
 ) u_csl_meas_buffer_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .write_s1                 (write_s1),
-    .channel_s1               (channel_s1),
+    .write_entry              (write_s5),
+    .channel_entry            (channel_s5),
     .fill_count               (fill_count),
     .pop_count                (pop_count),
     .drained                  (drained),

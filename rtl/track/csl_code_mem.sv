@@ -1,7 +1,8 @@
-// Code SRAM shared by tracking reads, acquisition fills and host accesses.
-// Requests are registered, then the SRAM cycle goes to tracking first, then
-// acquisition, then the host, so a tracking read returns exactly two cycles
-// after it was asked. Acquisition and host hold their request until done.
+// Code SRAM shared by tracking reads, acquisition code-buffer reads and host
+// accesses. Requests are registered, then the SRAM cycle goes to tracking
+// first, then acquisition, then the host, so a tracking read returns exactly
+// two cycles after it was asked. Acquisition and host hold their request
+// until done.
 module csl_code_mem
   import csl_pkg::*;
 (
@@ -11,9 +12,7 @@ module csl_code_mem
     input  logic [CSL_CODE_ADDR_W-1:0] codegen_mem_addr,
     output logic [CSL_CODE_DATA_W-1:0] mem_codegen_data,
     input  logic                       acq_mem_req,
-    input  logic                       acq_mem_write,
     input  logic [CSL_CODE_ADDR_W-1:0] acq_mem_addr,
-    input  logic [CSL_CODE_DATA_W-1:0] acq_mem_wdata,
     output logic                       mem_acq_done,
     output logic [CSL_CODE_DATA_W-1:0] mem_acq_rdata,
     input  logic                       host_mem_req,
@@ -70,14 +69,12 @@ module csl_code_mem
     sram_en    = track_read_q || acq_grant || host_grant;
     sram_write = 1'b0;
     sram_addr  = track_addr_q;
-    sram_wdata = acq_mem_wdata;
+    sram_wdata = host_mem_wdata;
     if (!track_read_q && acq_grant) begin
-      sram_write = acq_mem_write;
-      sram_addr  = acq_mem_addr;
+      sram_addr = acq_mem_addr;
     end else if (!track_read_q && host_grant) begin
       sram_write = host_mem_write;
       sram_addr  = host_mem_addr;
-      sram_wdata = host_mem_wdata;
     end
   end
 

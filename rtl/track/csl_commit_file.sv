@@ -33,6 +33,8 @@ module csl_commit_file
 
   localparam int unsigned CORR_W = 2 * CSL_OFFSET_W;
   localparam int unsigned INTERVAL_W = CSL_INTERVAL_W + $bits(csl_align_e) + CSL_SHIFT_W;
+  localparam int unsigned LOOP_W = $bits(csl_loop_cfg_t);
+  localparam int unsigned WORDS_W = CSL_SYNC_CFG_W + LOOP_W;
 
   logic [CSL_FIELDS-1:0] mask           [CSL_CHANNELS];
 
@@ -41,6 +43,7 @@ module csl_commit_file
   logic [    CORR_W-1:0] corr_rdata;
   logic [INTERVAL_W-1:0] interval_wdata;
   logic [INTERVAL_W-1:0] interval_rdata;
+  logic [   WORDS_W-1:0] words_wmask;
 
   // Mask flops
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,6 +149,29 @@ module csl_commit_file
       .read      (sched_slot_valid),
       .read_addr (sched_slot_channel),
       .rdata     (commit_slot_fields_s1.one_bit)
+  );
+
+  // Loop and sync words share one register file, written word by word
+  always_comb begin
+    words_wmask = '0;
+    for (int word = 0; word < CSL_LOOP_WORDS; word++) begin
+      words_wmask[32*word+:32] = {32{life_commit_mask[CSL_FIELD_LOOP+word]}};
+    end
+    words_wmask[LOOP_W+:CSL_SYNC_CFG_W] = {CSL_SYNC_CFG_W{life_commit_mask[CSL_FIELD_SYNC]}};
+  end
+
+  csl_rf_1r1w_mask #(
+      .WORDS(CSL_CHANNELS),
+      .WIDTH(WORDS_W)
+  ) u_words (
+      .clk       (clk),
+      .write     (life_commit_write && (words_wmask != '0)),
+      .write_addr(life_commit_channel),
+      .wdata     ({life_commit_fields.sync_cfg, life_commit_fields.loop_cfg}),
+      .wmask     (words_wmask),
+      .read      (sched_slot_valid),
+      .read_addr (sched_slot_channel),
+      .rdata     ({commit_slot_fields_s1.sync_cfg, commit_slot_fields_s1.loop_cfg})
   );
 
   assign {commit_slot_fields_s1.offset_early, commit_slot_fields_s1.offset_very_early} = corr_rdata;

@@ -4,7 +4,7 @@
 // segment that closes the open interval and the one that opens the next. The
 // interval decision is taken from the slot on entry, the segments are rounded
 // and added to the context accumulators, and a closing slot pushes its dump
-// (or a start slot its marker) into the queue as the slot leaves.
+// (or a start or apply slot its marker) into the queue as the slot leaves.
 module csl_corr_integ
   import csl_pkg::*;
   import csl_corr_pkg::*;
@@ -49,7 +49,7 @@ module csl_corr_integ
         (plan_s0.count_next >= slot_in.setup.interval_epochs);
     plan_s0.arm = waiting && slot_in.nco.epoch_valid;
     plan_s0.last = plan_s0.close && (slot_in.state == CSL_CH_STOPPING);
-    plan_s0.marker = slot_in.valid && slot_in.start_apply;
+    plan_s0.marker = slot_in.valid && (slot_in.start_apply || slot_in.commit_apply);
     boundary = plan_s0.close || plan_s0.arm;
 
     for (int k = 0; k < CSL_BLOCK_SAMPLES; k++) begin
@@ -200,6 +200,7 @@ module csl_corr_integ
   csl_sum_t [CSL_CORRELATORS-1:0] acc_sum_s8;
   csl_sum_t [CSL_CORRELATORS-1:0] acc_open_s8;
   logic clipped_s8;
+  csl_marker_t marker_s8;
 
   assign slot_held_s8 = slot_stage[STAGES-2];
   assign plan_s8 = plan_stage[STAGES-2];
@@ -246,6 +247,14 @@ module csl_corr_integ
     slot_update_s8.ctx = ctx;
   end
 
+  // A start names every field
+  always_comb begin
+    marker_s8 = '0;
+    marker_s8.mask = slot_held_s8.start_apply ? '1 : slot_held_s8.commit_mask;
+    marker_s8.sync_cfg = slot_held_s8.setup.sync_cfg;
+    marker_s8.loop_cfg = slot_held_s8.setup.loop_cfg;
+  end
+
   always_comb begin
     dump_s8 = '0;
     dump_s8.channel = slot_held_s8.channel;
@@ -258,10 +267,12 @@ module csl_corr_integ
 
     // The NCO stage has already moved the phase on to the next block
     if (plan_s8.marker) begin
-      dump_s8.start_marker = 1'b1;
+      dump_s8.start_marker = slot_held_s8.start_apply;
+      dump_s8.apply_marker = !slot_held_s8.start_apply;
       dump_s8.boundary = {slot_held_s8.block.index, CSL_SAMPLE_INDEX_W'(0)};
       dump_s8.start_phase = slot_held_s8.ctx.carr_phase -
           (slot_held_s8.ctx.carr_freq << CSL_SAMPLE_INDEX_W);
+      dump_s8.sums = marker_s8;
     end else begin
       dump_s8.last = plan_s8.last;
       dump_s8.first = slot_held_s8.ctx.first_interval;

@@ -29,6 +29,7 @@ module csl_ctx_store
     output logic                           store_start_pending,
     output logic       [CSL_CHANNEL_W-1:0] store_start_channel,
     output logic                           store_start_written,
+    output logic       [    CSL_BANKS-1:0] store_start_ready,
 
     // Context read-back
     input  logic                              host_track_ctx_req,
@@ -104,6 +105,8 @@ module csl_ctx_store
     end
   end
 
+  // A start decided now would be written in this cycle
+  assign store_start_ready   = start_held ? '0 : ~bank_busy;
   assign store_start_pending = start_held;
   assign store_start_channel = start_held_channel;
   assign store_start_written = start_write;

@@ -1,8 +1,10 @@
-// Channel lifecycle flops and the host command decision.
+// Channel lifecycle flops and the command decision.
 // Every command is decided in its arrival cycle against the flops of that
 // cycle. Slot reads, the stage-1 arm and the writeback move the state later
 // in the same cycle order, so none of them undoes a command decided after the
-// slot was read.
+// slot was read. Host and acquisition commands share one decision, the host
+// first, and an acquisition start waits for a cycle in which its image can go
+// straight into the banks.
 module csl_lifecycle
   import csl_pkg::*;
 (
@@ -15,6 +17,12 @@ module csl_lifecycle
     output logic        track_host_cmd_done,
     output csl_result_e track_host_cmd_result,
 
+    // Acquisition handover, held until done
+    input  logic        acq_track_cmd_valid,
+    input  csl_cmd_t    acq_track_cmd,
+    output logic        track_acq_cmd_done,
+    output csl_result_e track_acq_cmd_result,
+
     // Last sweep started, for late starts
     input logic                         sched_swept_valid,
     input logic [CSL_BLOCK_INDEX_W-1:0] sched_swept_index,
@@ -26,6 +34,7 @@ module csl_lifecycle
     input  logic                           store_start_pending,
     input  logic       [CSL_CHANNEL_W-1:0] store_start_channel,
     input  logic                           store_start_written,
+    input  logic       [    CSL_BANKS-1:0] store_start_ready,
 
     // Commit merge
     output logic                                   life_commit_write,
@@ -70,6 +79,9 @@ module csl_lifecycle
   csl_result_e                          last_result         [CSL_CHANNELS];
 
   // Command fields
+  logic                                 cmd_valid;
+  logic                                 acq_select;
+  csl_cmd_t                             cmd;
   csl_op_e                              cmd_op;
   logic          [   CSL_CHANNEL_W-1:0] cmd_channel;
   logic                                 cmd_channel_ok;
@@ -104,11 +116,19 @@ module csl_lifecycle
   logic                                 next_live;
   logic                                 live;
 
-  assign cmd_op         = host_track_cmd.op;
-  assign cmd_channel    = host_track_cmd.channel;
+  // One command a cycle. The acquisition's waits while a host command is
+  // decided or a start image is held, and until the bank of its channel is
+  // free, so its start never needs the hold buffer and answers at once.
+  assign acq_select = !host_track_cmd_valid && acq_track_cmd_valid && !store_start_pending &&
+      store_start_ready[acq_track_cmd.channel[0]];
+  assign cmd_valid = host_track_cmd_valid || acq_select;
+  assign cmd = host_track_cmd_valid ? host_track_cmd : acq_track_cmd;
+
+  assign cmd_op         = cmd.op;
+  assign cmd_channel    = cmd.channel;
   assign cmd_channel_ok = cmd_channel < CSL_CHANNEL_W'(CSL_CHANNELS);
-  assign cmd_image      = host_track_cmd.image;
-  assign cmd_setup      = host_track_cmd.image.setup;
+  assign cmd_image      = cmd.image;
+  assign cmd_setup      = cmd.image.setup;
 
   // Channel selects compare every index, so a channel number past 95 reads
   // as a stopped channel rather than past the end of the flops
@@ -195,9 +215,9 @@ module csl_lifecycle
   // A start checks every field, a commit only the fields it names
   assign start_fields_ok = rate_ok && code_ok && interval_fields_ok && offsets_ok &&
       secondary_fields_ok && lfsr_fields_ok && mux_fields_ok;
-  assign commit_fields_ok = (!host_track_cmd.mask[CSL_FIELD_CODE_RATE] || rate_ok) &&
-      (!host_track_cmd.mask[CSL_FIELD_CORR] || offsets_ok) &&
-      (!host_track_cmd.mask[CSL_FIELD_INTERVAL] || interval_fields_ok);
+  assign commit_fields_ok = (!cmd.mask[CSL_FIELD_CODE_RATE] || rate_ok) &&
+      (!cmd.mask[CSL_FIELD_CORR] || offsets_ok) &&
+      (!cmd.mask[CSL_FIELD_INTERVAL] || interval_fields_ok);
 
   assign start_late = sched_swept_valid && (cmd_image.start_block <= sched_swept_index);
 
@@ -236,19 +256,22 @@ module csl_lifecycle
     end
   end
 
-  assign cmd_accepted = host_track_cmd_valid && (cmd_result == CSL_RESULT_ACCEPTED);
+  assign cmd_accepted = cmd_valid && (cmd_result == CSL_RESULT_ACCEPTED);
 
-  // An accepted start answers once its image is in the banks
+  // An accepted host start answers once its image is in the banks
   assign life_store_start = cmd_accepted && (cmd_op == CSL_OP_START);
   assign life_store_start_channel = cmd_channel;
   assign life_store_start_image = cmd_image;
-  assign track_host_cmd_done = (host_track_cmd_valid && !life_store_start) || store_start_written;
+  assign track_host_cmd_done = (host_track_cmd_valid && !life_store_start) ||
+      (store_start_written && !acq_select);
   assign track_host_cmd_result = host_track_cmd_valid ? cmd_result : CSL_RESULT_ACCEPTED;
+  assign track_acq_cmd_done = acq_select;
+  assign track_acq_cmd_result = acq_select ? cmd_result : CSL_RESULT_ACCEPTED;
 
   // Commit merge
   assign life_commit_write = cmd_accepted && (cmd_op == CSL_OP_COMMIT);
   assign life_commit_channel = cmd_channel;
-  assign life_commit_mask = host_track_cmd.mask;
+  assign life_commit_mask = cmd.mask;
   assign life_commit_fields.carr_freq = cmd_image.carr_freq;
   assign life_commit_fields.code_rate = cmd_image.code_rate;
   assign life_commit_fields.offset_early = cmd_setup.offset_early;
@@ -257,6 +280,8 @@ module csl_lifecycle
   assign life_commit_fields.align = cmd_setup.align;
   assign life_commit_fields.sum_shift = cmd_setup.sum_shift;
   assign life_commit_fields.one_bit = cmd_setup.one_bit;
+  assign life_commit_fields.loop_cfg = cmd_setup.loop_cfg;
+  assign life_commit_fields.sync_cfg = cmd_setup.sync_cfg;
 
   // Whether the next cycle's slot reads the banks is decided a cycle early,
   // so the bank enables leave a flop. A command or a start image written in
@@ -277,7 +302,7 @@ module csl_lifecycle
     if (life_store_start && (cmd_channel == sched_next_channel)) begin
       next_live = store_start_written;
     end
-    if (host_track_cmd_valid && (cmd_op == CSL_OP_ABORT) && (cmd_channel == sched_next_channel)) begin
+    if (cmd_valid && (cmd_op == CSL_OP_ABORT) && (cmd_channel == sched_next_channel)) begin
       next_live = 1'b0;
     end
   end
@@ -310,7 +335,7 @@ module csl_lifecycle
       boundary      <= '0;
     end else begin
       for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-        if (host_track_cmd_valid && cmd_channel_ok && (cmd_channel == CSL_CHANNEL_W'(channel))) begin
+        if (cmd_valid && cmd_channel_ok && (cmd_channel == CSL_CHANNEL_W'(channel))) begin
           last_result[channel] <= cmd_result;
           if (cmd_accepted) begin
             case (cmd_op)

@@ -1,8 +1,10 @@
 // Measurement buffer for one strobe.
 // The sweep that carries a strobe writes one entry per channel, in channel
 // order, and the host side reads them back in the same order while the sweep
-// is still writing. The buffer frees itself when the host has taken the last
-// channel, and the front end holds back the next strobe until then.
+// is still writing. On the way in, the loop status is read and the PCPC
+// residual is evaluated at the strobe sample over four stages. The buffer
+// frees itself when the host has taken the last channel, and the front end
+// holds back the next strobe until then.
 module csl_meas_buffer
   import csl_pkg::*;
 (
@@ -12,6 +14,10 @@ module csl_meas_buffer
     /* verilator lint_off UNUSEDSIGNAL */
     input csl_slot_t slot_in,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic meas_status_read,
+    output logic [CSL_CHANNEL_W-1:0] meas_status_channel,
+    input csl_loop_status_t status_meas,
+    input logic [CSL_STATUS_BLOCK_W-1:0] status_meas_block,
     output logic buffer_host_valid,
     output csl_meas_t buffer_host_meas,
     output logic [CSL_SAMPLE_COUNT_W-1:0] buffer_host_strobe_sample,
@@ -34,6 +40,9 @@ module csl_meas_buffer
     logic [CSL_PHASE_W-1:0]      carr_phase;
     logic [CSL_FREQ_W-1:0]       carr_freq;
     logic [CSL_CYCLES_W-1:0]     carr_cycles;
+    logic [15:0]                 cn0;
+    logic [15:0]                 status;
+    logic [31:0]                 residual;
   } entry_t;
 
   // Entry of the incoming slot
@@ -62,9 +71,13 @@ module csl_meas_buffer
     end
   end
 
-  // Write stage
+  assign meas_status_read    = slot_write_s0;
+  assign meas_status_channel = slot_in.channel;
+
+  // Status and residual stages, the write in s5
   logic                       write_s1;
   entry_t                     entry_s1;
+  logic                       measured_s1;
   logic   [CSL_CHANNEL_W-1:0] channel_s1;
   logic   [      COUNT_W-1:0] fill_count;
   logic   [      COUNT_W-1:0] issue_count;
@@ -82,8 +95,10 @@ module csl_meas_buffer
 
   always_ff @(posedge clk) begin
     if (slot_write_s0) begin
-      entry_s1   <= slot_entry_s0;
-      channel_s1 <= slot_in.channel;
+      entry_s1    <= slot_entry_s0;
+      channel_s1  <= slot_in.channel;
+      measured_s1 <= (slot_in.state == CSL_CH_WAIT_EPOCH) || (slot_in.state == CSL_CH_RUNNING) ||
+          (slot_in.state == CSL_CH_STOPPING);
     end
   end
 
@@ -98,10 +113,100 @@ module csl_meas_buffer
     end
   end
 
+  // Samples since the status block, modulo 2^32
+  logic   [                  4:1] write_stage;
+  entry_t                         entry_s2;
+  entry_t                         entry_s3;
+  entry_t                         entry_s4;
+  entry_t                         entry_s5;
+  logic   [    CSL_CHANNEL_W-1:0] channel_s2;
+  logic   [    CSL_CHANNEL_W-1:0] channel_s3;
+  logic   [    CSL_CHANNEL_W-1:0] channel_s4;
+  logic   [    CSL_CHANNEL_W-1:0] channel_s5;
+  logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s2;
+  logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s3;
+  logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s4;
+  logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s5;
+  logic   [       CSL_SEQ_W-1:0] strobe_index_s2;
+  logic   [       CSL_SEQ_W-1:0] strobe_index_s3;
+  logic   [       CSL_SEQ_W-1:0] strobe_index_s4;
+  logic   [       CSL_SEQ_W-1:0] strobe_index_s5;
+  logic   [                 31:0] elapsed_s2;
+  logic   [                 31:0] phase_s2;
+  logic   [                 31:0] rate_s2;
+  logic   [                 31:0] product_low_s3;
+  logic   [                 15:0] product_cross_a_s3;
+  logic   [                 15:0] product_cross_b_s3;
+  logic   [                 31:0] phase_s3;
+  logic   [                 31:0] partial_s4;
+  logic   [                 15:0] cross_s4;
+  logic                           write_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_stage <= '0;
+    end else begin
+      write_stage <= {write_stage[3:1], write_s1};
+    end
+  end
+
+  assign write_s5 = write_stage[4];
+
   always_ff @(posedge clk) begin
-    if (write_s1 && (fill_count == '0)) begin
-      buffer_host_strobe_sample <= strobe_sample_s1;
-      buffer_host_strobe_index  <= strobe_index_s1;
+    if (write_s1) begin
+      entry_s2         <= entry_s1;
+      channel_s2       <= channel_s1;
+      strobe_sample_s2 <= strobe_sample_s1;
+      strobe_index_s2  <= strobe_index_s1;
+      if (measured_s1) begin
+        entry_s2.cn0    <= status_meas.cn0;
+        entry_s2.status <= status_meas.flags;
+      end
+      elapsed_s2 <= strobe_sample_s1[31:0] - {status_meas_block, 4'd0};
+      phase_s2   <= measured_s1 ? status_meas.residual_phase : '0;
+      rate_s2    <= measured_s1 ? status_meas.residual_rate : '0;
+    end
+  end
+
+  // The 32 x 32 product modulo 2^32 takes three 16 x 16 multiplies
+  always_ff @(posedge clk) begin
+    if (write_stage[1]) begin
+      entry_s3           <= entry_s2;
+      channel_s3         <= channel_s2;
+      strobe_sample_s3   <= strobe_sample_s2;
+      strobe_index_s3    <= strobe_index_s2;
+      product_low_s3     <= elapsed_s2[15:0] * rate_s2[15:0];
+      product_cross_a_s3 <= 16'(elapsed_s2[15:0] * rate_s2[31:16]);
+      product_cross_b_s3 <= 16'(elapsed_s2[31:16] * rate_s2[15:0]);
+      phase_s3           <= phase_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_stage[2]) begin
+      entry_s4         <= entry_s3;
+      channel_s4       <= channel_s3;
+      strobe_sample_s4 <= strobe_sample_s3;
+      strobe_index_s4  <= strobe_index_s3;
+      partial_s4       <= phase_s3 + product_low_s3;
+      cross_s4         <= product_cross_a_s3 + product_cross_b_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_stage[3]) begin
+      entry_s5          <= entry_s4;
+      entry_s5.residual <= partial_s4 + {cross_s4, 16'd0};
+      channel_s5        <= channel_s4;
+      strobe_sample_s5  <= strobe_sample_s4;
+      strobe_index_s5   <= strobe_index_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_s5 && (fill_count == '0)) begin
+      buffer_host_strobe_sample <= strobe_sample_s5;
+      buffer_host_strobe_index  <= strobe_index_s5;
     end
   end
 
@@ -112,7 +217,7 @@ module csl_meas_buffer
       fill_count <= '0;
     end else if (drained) begin
       fill_count <= '0;
-    end else if (write_s1) begin
+    end else if (write_s5) begin
       fill_count <= fill_count + 1'b1;
     end
   end
@@ -135,9 +240,9 @@ module csl_meas_buffer
       .WIDTH($bits(entry_t))
   ) u_storage (
       .clk       (clk),
-      .write     (write_s1),
-      .write_addr(ADDR_W'(channel_s1)),
-      .wdata     (entry_s1),
+      .write     (write_s5),
+      .write_addr(ADDR_W'(channel_s5)),
+      .wdata     (entry_s5),
       .read      (ram_read),
       .read_addr (ADDR_W'(issue_count)),
       .rdata     (read_entry)
@@ -211,6 +316,9 @@ module csl_meas_buffer
     buffer_host_meas.carr_phase = head_entry[0].carr_phase;
     buffer_host_meas.carr_freq = head_entry[0].carr_freq;
     buffer_host_meas.carr_cycles = head_entry[0].carr_cycles;
+    buffer_host_meas.cn0 = head_entry[0].cn0;
+    buffer_host_meas.status = head_entry[0].status;
+    buffer_host_meas.residual = head_entry[0].residual;
   end
 
 endmodule

@@ -26,16 +26,19 @@ module csl_slot_prep
     input csl_ctx_t           store_slot_ctx_s1,
     input csl_setup_t         store_slot_setup_s1,
     input csl_commit_fields_t commit_slot_fields_s1,
-    // The secondary index and status of an update have no context field yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input csl_update_t        update_slot_entry_s1,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Decisions back to the flops
     output logic                     prep_life_arm,
     output logic                     prep_update_clear,
     output logic [CSL_CHANNEL_W-1:0] prep_channel,
     output logic                     track_host_update_missed,
+
+    // Loop status of a merged update
+    output logic                                 prep_status_write,
+    output logic             [CSL_CHANNEL_W-1:0] prep_status_channel,
+    output csl_loop_status_t                     prep_status,
+    output logic         [CSL_STATUS_BLOCK_W-1:0] prep_status_block,
 
     output csl_slot_t prep_pad_slot_s5
 );
@@ -138,6 +141,7 @@ module csl_slot_prep
 
     if (read_apply_s1) begin
       slot_s1.commit_apply = 1'b1;
+      slot_s1.commit_mask  = read_mask_s1;
       if (read_mask_s1[CSL_FIELD_CARR_FREQ]) begin
         slot_s1.ctx.carr_freq = commit_slot_fields_s1.carr_freq;
       end
@@ -155,6 +159,14 @@ module csl_slot_prep
       end
       if (read_mask_s1[CSL_FIELD_INPUT_MODE]) begin
         slot_s1.setup.one_bit = commit_slot_fields_s1.one_bit;
+      end
+      for (int word = 0; word < CSL_LOOP_WORDS; word++) begin
+        if (read_mask_s1[CSL_FIELD_LOOP+word]) begin
+          slot_s1.setup.loop_cfg[word] = commit_slot_fields_s1.loop_cfg[word];
+        end
+      end
+      if (read_mask_s1[CSL_FIELD_SYNC]) begin
+        slot_s1.setup.sync_cfg = commit_slot_fields_s1.sync_cfg;
       end
       slot_s1.ctx.setup_version = !store_slot_ctx_s1.setup_version;
       slot_s1.ctx.commit_wrote_carr = read_mask_s1[CSL_FIELD_CARR_FREQ];
@@ -191,8 +203,19 @@ module csl_slot_prep
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_host_update_missed <= 1'b0;
+      prep_status_write        <= 1'b0;
     end else begin
       track_host_update_missed <= update_missed_s1;
+      prep_status_write        <= update_use_s1 && update_slot_entry_s1.status_valid;
+    end
+  end
+
+  // The status holds from the first sample of the target block
+  always_ff @(posedge clk) begin
+    if (update_use_s1) begin
+      prep_status_channel <= read_channel_s1;
+      prep_status         <= update_slot_entry_s1.status;
+      prep_status_block   <= update_slot_entry_s1.target_block[CSL_STATUS_BLOCK_W-1:0];
     end
   end
 

@@ -2,8 +2,9 @@
 // Each block is swept once through the 96 channels, one slot read per cycle,
 // and every slot writes its context back exactly CSL_SLOT_LATENCY cycles after
 // its read. Stage 1, padding, NCO, code generator and correlator make up the
-// pipeline; dumps leave through the dump queue and strobes through the
-// measurement buffer.
+// pipeline. Dumps and markers leave through the dump queue, strobes through
+// the measurement buffer, and the loop status of merged updates is kept in
+// the status store for measurement and the host.
 module csl_track
   import csl_pkg::*;
 (
@@ -19,8 +20,16 @@ module csl_track
     output logic        track_host_cmd_done,
     output csl_result_e track_host_cmd_result,
 
+    input  logic        acq_track_cmd_valid,
+    input  csl_cmd_t    acq_track_cmd,
+    output logic        track_acq_cmd_done,
+    output csl_result_e track_acq_cmd_result,
+
     input  logic           [CSL_CHANNEL_W-1:0] host_track_status_channel,
     output csl_ch_status_t                     track_host_status,
+
+    input  logic [CSL_CHANNEL_W-1:0] host_track_loop_channel,
+    output logic [             31:0] track_host_loop_status,
 
     input  logic                              host_track_ctx_req,
     input  logic          [CSL_CHANNEL_W-1:0] host_track_ctx_channel,
@@ -33,6 +42,11 @@ module csl_track
     input  logic [               31:0] host_track_code_wdata,
     output logic                       track_host_code_done,
     output logic [               31:0] track_host_code_rdata,
+
+    input  logic                       acq_track_code_req,
+    input  logic [CSL_CODE_ADDR_W-1:0] acq_track_code_addr,
+    output logic                       track_acq_code_done,
+    output logic [               31:0] track_acq_code_rdata,
 
     input  logic                            loop_track_update_valid,
     input  logic        [CSL_CHANNEL_W-1:0] loop_track_update_channel,
@@ -88,6 +102,7 @@ module csl_track
   logic                                       store_start_pending;
   logic               [    CSL_CHANNEL_W-1:0] store_start_channel;
   logic                                       store_start_written;
+  logic               [        CSL_BANKS-1:0] store_start_ready;
   logic               [       CSL_FIELDS-1:0] commit_read_mask;
   csl_commit_fields_t                         commit_slot_fields_s1;
   logic               [     CSL_CHANNELS-1:0] commit_life_pending;
@@ -98,6 +113,16 @@ module csl_track
   logic                                       prep_life_arm;
   logic                                       prep_update_clear;
   logic               [    CSL_CHANNEL_W-1:0] prep_channel;
+  logic                                       prep_status_write;
+  logic               [    CSL_CHANNEL_W-1:0] prep_status_channel;
+  csl_loop_status_t                           prep_status;
+  logic               [CSL_STATUS_BLOCK_W-1:0] prep_status_block;
+
+  // Status store
+  logic                                       meas_status_read;
+  logic               [    CSL_CHANNEL_W-1:0] meas_status_channel;
+  csl_loop_status_t                           status_meas;
+  logic               [CSL_STATUS_BLOCK_W-1:0] status_meas_block;
 
   // Slot pipeline
   csl_slot_t                                  prep_pad_slot_s5;
@@ -114,12 +139,6 @@ module csl_track
   logic                                       integ_queue_push;
   csl_dump_t                                  integ_queue_dump;
   logic                                       wb_write;
-
-  // The acquisition port of the code memory is idle until that unit exists
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                       code_mem_acq_done;
-  logic               [                 31:0] code_mem_acq_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   csl_sched u_sched (
       .clk                    (clk),
@@ -146,6 +165,10 @@ module csl_track
       .host_track_cmd           (host_track_cmd),
       .track_host_cmd_done      (track_host_cmd_done),
       .track_host_cmd_result    (track_host_cmd_result),
+      .acq_track_cmd_valid      (acq_track_cmd_valid),
+      .acq_track_cmd            (acq_track_cmd),
+      .track_acq_cmd_done       (track_acq_cmd_done),
+      .track_acq_cmd_result     (track_acq_cmd_result),
       .sched_swept_valid        (sched_swept_valid),
       .sched_swept_index        (sched_swept_index),
       .life_store_start         (life_store_start),
@@ -154,6 +177,7 @@ module csl_track
       .store_start_pending      (store_start_pending),
       .store_start_channel      (store_start_channel),
       .store_start_written      (store_start_written),
+      .store_start_ready        (store_start_ready),
       .life_commit_write        (life_commit_write),
       .life_commit_channel      (life_commit_channel),
       .life_commit_mask         (life_commit_mask),
@@ -199,6 +223,7 @@ module csl_track
       .store_start_pending     (store_start_pending),
       .store_start_channel     (store_start_channel),
       .store_start_written     (store_start_written),
+      .store_start_ready       (store_start_ready),
       .host_track_ctx_req      (host_track_ctx_req),
       .host_track_ctx_channel  (host_track_ctx_channel),
       .track_host_ctx_done     (track_host_ctx_done),
@@ -262,7 +287,28 @@ module csl_track
       .prep_update_clear       (prep_update_clear),
       .prep_channel            (prep_channel),
       .track_host_update_missed(track_host_update_missed),
+      .prep_status_write       (prep_status_write),
+      .prep_status_channel     (prep_status_channel),
+      .prep_status             (prep_status),
+      .prep_status_block       (prep_status_block),
       .prep_pad_slot_s5        (prep_pad_slot_s5)
+  );
+
+  csl_status_store u_status_store (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .prep_status_write       (prep_status_write),
+      .prep_status_channel     (prep_status_channel),
+      .prep_status             (prep_status),
+      .prep_status_block       (prep_status_block),
+      .life_store_start        (life_store_start),
+      .life_store_start_channel(life_store_start_channel),
+      .meas_status_read        (meas_status_read),
+      .meas_status_channel     (meas_status_channel),
+      .status_meas             (status_meas),
+      .status_meas_block       (status_meas_block),
+      .host_track_loop_channel (host_track_loop_channel),
+      .track_host_loop_status  (track_host_loop_status)
   );
 
   // Padding sits ahead of the NCO, where the NCO and replica fields are still
@@ -311,12 +357,10 @@ module csl_track
       .codegen_mem_read(codegen_mem_read),
       .codegen_mem_addr(codegen_mem_addr),
       .mem_codegen_data(mem_codegen_data),
-      .acq_mem_req     (1'b0),
-      .acq_mem_write   (1'b0),
-      .acq_mem_addr    ('0),
-      .acq_mem_wdata   ('0),
-      .mem_acq_done    (code_mem_acq_done),
-      .mem_acq_rdata   (code_mem_acq_rdata),
+      .acq_mem_req     (acq_track_code_req),
+      .acq_mem_addr    (acq_track_code_addr),
+      .mem_acq_done    (track_acq_code_done),
+      .mem_acq_rdata   (track_acq_code_rdata),
       .host_mem_req    (host_track_code_req),
       .host_mem_write  (host_track_code_write),
       .host_mem_addr   (host_track_code_addr),
@@ -339,6 +383,10 @@ module csl_track
       .clk                      (clk),
       .rst_n                    (rst_n),
       .slot_in                  (nco_codegen_slot),
+      .meas_status_read         (meas_status_read),
+      .meas_status_channel      (meas_status_channel),
+      .status_meas              (status_meas),
+      .status_meas_block        (status_meas_block),
       .buffer_host_valid        (track_host_meas_valid),
       .buffer_host_meas         (track_host_meas),
       .buffer_host_strobe_sample(track_host_meas_strobe_sample),

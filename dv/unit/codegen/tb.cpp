@@ -44,7 +44,7 @@ void error(const char* text) {
   errors++;
 }
 
-// Host and acquisition traffic on the code SRAM
+// Host traffic and acquisition reads on the code SRAM
 struct Requester {
   bool busy = false;
   bool write = false;
@@ -61,9 +61,7 @@ void drive_requests() {
   top->host_mem_addr = host.addr;
   top->host_mem_wdata = host.wdata;
   top->acq_mem_req = acq.busy;
-  top->acq_mem_write = acq.write;
   top->acq_mem_addr = acq.addr;
-  top->acq_mem_wdata = acq.wdata;
 }
 
 // Reads check their data; writes store the word already there, so the codes
@@ -86,7 +84,8 @@ void after_edge(Requester& r, bool done, uint32_t rdata, const char* name) {
   }
   if (!r.busy && traffic && chance(3)) {
     r.busy = true;
-    r.write = chance(2);
+    // Acquisition only reads, to fill its code buffer
+    r.write = &r != &acq && chance(2);
     r.addr = below(4096);
     r.wdata = memory[r.addr];
   }

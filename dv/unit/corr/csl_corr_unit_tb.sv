@@ -119,6 +119,10 @@ module csl_corr_unit_tb
     slot_in.state = csl_ch_state_e'(in_state);
     slot_in.generation = in_generation;
     slot_in.start_apply = in_start_apply;
+    // Apply markers and marker words are left to the tracking test
+    slot_in.commit_apply = 1'b0;
+    slot_in.setup.loop_cfg = '0;
+    slot_in.setup.sync_cfg = '0;
     slot_in.block.index = in_block_index;
     slot_in.block.sign_i = in_sign_i;
     slot_in.block.mag_i = in_mag_i;
@@ -185,6 +189,10 @@ module csl_corr_unit_tb
       .clk(clk),
       .rst_n(rst_n),
       .slot_in(slot_in),
+      .meas_status_read(),
+      .meas_status_channel(),
+      .status_meas('0),
+      .status_meas_block('0),
       .buffer_host_valid(m_valid),
       .buffer_host_meas(buffer_host_meas),
       .buffer_host_strobe_sample(m_strobe_sample),

@@ -8,11 +8,12 @@ module csl_track_tb
     input logic        block_valid,
     input logic [59:0] block_index,
     input logic        strobe_valid,
+    input logic [ 3:0] strobe_sample,
 
     input  logic        cmd_valid,
     input  logic [ 2:0] cmd_op,
     input  logic [ 6:0] cmd_channel,
-    input  logic [ 4:0] cmd_mask,
+    input  logic [13:0] cmd_mask,
     input  logic [59:0] cmd_start_block,
     input  logic [31:0] cmd_carr_phase,
     input  logic [31:0] cmd_carr_freq,
@@ -31,8 +32,18 @@ module csl_track_tb
     input  logic [ 6:0] cmd_sec_init,
     input  logic [26:0] cmd_lfsr_mask,
     input  logic [ 4:0] cmd_lfsr_stages,
+    input  logic [255:0] cmd_loop_cfg,
+    input  logic [15:0] cmd_sync_cfg,
     output logic        cmd_done,
     output logic [ 2:0] cmd_result,
+
+    // Acquisition command, with the image fields of the host command
+    input  logic        acq_cmd_valid,
+    input  logic [ 2:0] acq_cmd_op,
+    input  logic [ 6:0] acq_cmd_channel,
+    input  logic [13:0] acq_cmd_mask,
+    output logic        acq_cmd_done,
+    output logic [ 2:0] acq_cmd_result,
 
     input  logic [6:0] status_channel,
     output logic [2:0] status_state,
@@ -41,6 +52,9 @@ module csl_track_tb
     output logic       status_abort_pending,
     output logic       status_setup_version,
     output logic [2:0] status_last_result,
+
+    input  logic [ 6:0] loop_channel,
+    output logic [31:0] loop_status,
 
     input  logic        ctx_req,
     input  logic [ 6:0] ctx_channel,
@@ -63,17 +77,34 @@ module csl_track_tb
     input  logic [31:0] update_code_rate,
     input  logic [15:0] update_cycle_step,
     input  logic [31:0] update_phase_step,
-    input  logic [ 4:0] update_interval_count,
+    input  logic [15:0] update_cn0,
+    input  logic [15:0] update_status_flags,
+    input  logic [31:0] update_residual_phase,
+    input  logic [31:0] update_residual_rate,
     output logic        update_missed,
 
     output logic       dump_valid,
     output logic [6:0] dump_channel,
     output logic [1:0] dump_generation,
     output logic       dump_start_marker,
+    output logic       dump_apply_marker,
+    output logic [63:0] dump_boundary,
+    output logic [31:0] dump_carr_freq,
+    output logic [31:0] dump_code_rate,
+    output logic [13:0] dump_marker_mask,
+    output logic [15:0] dump_marker_sync,
+    output logic [255:0] dump_marker_loop,
     output logic       dump_last,
     output logic       dump_setup_version,
     output logic       dump_freq_committed,
     input  logic       dump_ready,
+
+    output logic        meas_valid,
+    output logic [ 6:0] meas_channel,
+    output logic [ 2:0] meas_state,
+    output logic [15:0] meas_cn0,
+    output logic [15:0] meas_status,
+    output logic [31:0] meas_residual,
 
     // Bank ports
     output logic [1:0] probe_ctx_en,
@@ -111,8 +142,8 @@ module csl_track_tb
     output logic        probe_slot_one_bit
 );
 
-  // The test reads a few fields of the dump and the slot, and leaves the code
-  // memory and measurement ports idle
+  // The test reads a few fields of the dump, the slot and the measurement,
+  // and leaves the code memory idle
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off PINCONNECTEMPTY */
   csl_block_t     block;
@@ -124,12 +155,17 @@ module csl_track_tb
   csl_dump_t      dump;
   csl_result_e    result;
   csl_slot_t      slot;
+  csl_cmd_t       acq_cmd;
+  csl_result_e    acq_result;
+  csl_marker_t    marker;
+  csl_meas_t      meas;
 
   always_comb begin
     block                              = '0;
     block.index                        = block_index;
     strobe                             = '0;
     strobe.valid                       = strobe_valid;
+    strobe.sample                      = strobe_sample;
 
     cmd                                = '0;
     cmd.op                             = csl_op_e'(cmd_op);
@@ -153,6 +189,13 @@ module csl_track_tb
     cmd.image.setup.sec_pilot_init     = cmd_sec_init;
     cmd.image.setup.lfsr[0].mask_pilot = cmd_lfsr_mask;
     cmd.image.setup.lfsr[0].stages     = cmd_lfsr_stages;
+    cmd.image.setup.loop_cfg           = cmd_loop_cfg;
+    cmd.image.setup.sync_cfg           = cmd_sync_cfg;
+
+    acq_cmd                            = cmd;
+    acq_cmd.op                         = csl_op_e'(acq_cmd_op);
+    acq_cmd.channel                    = acq_cmd_channel;
+    acq_cmd.mask                       = acq_cmd_mask;
 
     update                             = '0;
     update.target_block                = update_target;
@@ -161,13 +204,15 @@ module csl_track_tb
     update.carr_freq_valid             = update_flags[0];
     update.code_rate_valid             = update_flags[1];
     update.cycle_step_valid            = update_flags[2];
-    update.align_valid                 = update_flags[3];
     update.status_valid                = update_flags[4];
     update.carr_freq                   = update_carr_freq;
     update.code_rate                   = update_code_rate;
     update.cycle_step                  = update_cycle_step;
     update.phase_step                  = update_phase_step;
-    update.interval_count              = update_interval_count;
+    update.status.cn0                  = update_cn0;
+    update.status.flags                = update_status_flags;
+    update.status.residual_phase       = update_residual_phase;
+    update.status.residual_rate        = update_residual_rate;
   end
 
   csl_track u_dut (
@@ -180,8 +225,14 @@ module csl_track_tb
       .host_track_cmd               (cmd),
       .track_host_cmd_done          (cmd_done),
       .track_host_cmd_result        (result),
+      .acq_track_cmd_valid          (acq_cmd_valid),
+      .acq_track_cmd                (acq_cmd),
+      .track_acq_cmd_done           (acq_cmd_done),
+      .track_acq_cmd_result         (acq_result),
       .host_track_status_channel    (status_channel),
       .track_host_status            (status),
+      .host_track_loop_channel      (loop_channel),
+      .track_host_loop_status       (loop_status),
       .host_track_ctx_req           (ctx_req),
       .host_track_ctx_channel       (ctx_channel),
       .track_host_ctx_done          (ctx_done),
@@ -192,6 +243,10 @@ module csl_track_tb
       .host_track_code_wdata        ('0),
       .track_host_code_done         (),
       .track_host_code_rdata        (),
+      .acq_track_code_req           (1'b0),
+      .acq_track_code_addr          ('0),
+      .track_acq_code_done          (),
+      .track_acq_code_rdata         (),
       .loop_track_update_valid      (update_valid),
       .loop_track_update_channel    (update_channel),
       .loop_track_update            (update),
@@ -199,8 +254,8 @@ module csl_track_tb
       .track_host_dump_valid        (dump_valid),
       .track_host_dump              (dump),
       .host_track_dump_ready        (dump_ready),
-      .track_host_meas_valid        (),
-      .track_host_meas              (),
+      .track_host_meas_valid        (meas_valid),
+      .track_host_meas              (meas),
       .track_host_meas_strobe_sample(),
       .track_host_meas_strobe_index (),
       .host_track_meas_ready        (1'b1)
@@ -210,6 +265,7 @@ module csl_track_tb
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cmd_result                   = 3'(result);
+  assign acq_cmd_result               = 3'(acq_result);
   assign status_state                 = 3'(status.state);
   assign status_generation            = status.generation;
   assign status_commit_pending        = status.commit_pending;
@@ -228,6 +284,20 @@ module csl_track_tb
   assign dump_channel                 = dump.channel;
   assign dump_generation              = dump.generation;
   assign dump_start_marker            = dump.start_marker;
+  assign dump_apply_marker            = dump.apply_marker;
+  assign dump_boundary                = dump.boundary;
+  assign dump_carr_freq               = dump.carr_freq;
+  assign dump_code_rate               = dump.code_rate;
+  assign marker                       = csl_marker_t'(dump.sums);
+  assign dump_marker_mask             = marker.mask;
+  assign dump_marker_sync             = marker.sync_cfg;
+  assign dump_marker_loop             = marker.loop_cfg;
+
+  assign meas_channel                 = meas.channel;
+  assign meas_state                   = 3'(meas.state);
+  assign meas_cn0                     = meas.cn0;
+  assign meas_status                  = meas.status;
+  assign meas_residual                = meas.residual;
   assign dump_last                    = dump.last;
   assign dump_setup_version           = dump.setup_version;
   assign dump_freq_committed          = dump.freq_committed;

@@ -32,6 +32,7 @@ rtl/track/csl_ctx_store.sv
 rtl/track/csl_commit_file.sv
 rtl/track/csl_update_file.sv
 rtl/track/csl_slot_prep.sv
+rtl/track/csl_status_store.sv
 rtl/track/csl_slot_delay.sv
 rtl/track/csl_track.sv
 rtl/chk/csl_fifo_chk.sv

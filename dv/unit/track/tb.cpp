@@ -34,13 +34,26 @@ enum Result {
   kBadField = 5,
   kResultStopped = 6
 };
-enum Field { kFieldCarr = 1, kFieldRate = 2, kFieldCorr = 4, kFieldInterval = 8, kFieldOneBit = 16 };
-enum UpdateFlag { kUpdCarr = 1, kUpdRate = 2, kUpdStep = 4, kUpdAlign = 8 };
+enum Field {
+  kFieldCarr = 1,
+  kFieldRate = 2,
+  kFieldCorr = 4,
+  kFieldInterval = 8,
+  kFieldOneBit = 16,
+  kFieldLoop = 32,
+  kFieldSync = 1 << 13,
+  kFieldAll = (1 << 14) - 1
+};
+// Bit 3 was the alignment, which no longer travels with the loop update
+enum UpdateFlag { kUpdCarr = 1, kUpdRate = 2, kUpdStep = 4, kUpdStatus = 16 };
+constexpr int kLoopWords = 8;
 
 struct Setup {
   uint32_t code_len = 0;
   int interval_epochs = 0, align = 0, sum_shift = 0, one_bit = 0, offset_early = 0,
       offset_very_early = 0;
+  uint32_t loop[kLoopWords] = {};
+  uint32_t sync = 0;
 };
 
 struct Ctx {
@@ -61,6 +74,8 @@ struct Command {
   int interval_epochs = 1, align = 0, sum_shift = 0, one_bit = 0, offset_early = 8,
       offset_very_early = 8, boc_log2 = 0, sec_len = 0, sec_init = 0, lfsr_stages = 10;
   uint32_t lfsr_mask = 0;
+  uint32_t loop[kLoopWords] = {};
+  uint32_t sync = 0;
 };
 
 struct Update {
@@ -71,13 +86,25 @@ struct Update {
   int flags = 0;
   uint32_t freq = 0, rate = 0, phase_step = 0;
   int16_t cycle_step = 0;
-  int interval_count = 0;
+  uint16_t cn0 = 0, status_flags = 0;
+  uint32_t residual_phase = 0, residual_rate = 0;
 };
 
 struct CommitFields {
   uint32_t freq = 0, rate = 0;
   int offset_early = 0, offset_very_early = 0, interval_epochs = 0, align = 0, sum_shift = 0,
       one_bit = 0;
+  uint32_t loop[kLoopWords] = {};
+  uint32_t sync = 0;
+};
+
+// Loop status in effect, as the measurement and the host see it
+struct LoopStatus {
+  bool known = false;
+  uint16_t cn0 = 0, flags = 0;
+  uint32_t phase = 0, rate = 0;
+  uint64_t block = 0;
+  uint32_t host_word() const { return known ? (uint32_t(flags) << 16) | cn0 : 0; }
 };
 
 struct Channel {
@@ -90,6 +117,7 @@ struct Channel {
   Ctx ctx;
   Setup setup;
   bool ram_known = false;
+  LoopStatus status;
 };
 
 struct SlotExpect {
@@ -114,12 +142,29 @@ struct Dump {
   bool start_marker = false, last = false, setup_version = false, freq_committed = false;
   uint64_t read_cycle = 0;
   bool optional = false;
+  // Markers only
+  bool apply_marker = false;
+  uint64_t boundary = 0;
+  uint32_t carr_freq = 0, code_rate = 0;
+  int mask = 0;
+  uint32_t sync = 0;
+  uint32_t loop[kLoopWords] = {};
+};
+
+struct Meas {
+  int channel = 0, state = 0;
+  uint16_t cn0 = 0, status = 0;
+  uint32_t residual = 0;
 };
 
 struct Inputs {
   bool block_valid = false;
   uint64_t block_index = 0;
+  bool strobe = false;
+  int strobe_sample = 0;
   Command cmd;
+  Command acq;
+  int loop_channel = 0;
   bool update_valid = false;
   Update update;
   bool ctx_req = false;
@@ -135,6 +180,9 @@ struct BankOp {
 struct Expect {
   bool cmd_done = false;
   int cmd_result = 0;
+  bool acq_done = false;
+  int acq_result = 0;
+  uint32_t loop_status = 0;
   Channel status;
   bool status_valid = false;
   BankOp bank[2];
@@ -188,6 +236,7 @@ class Model {
       if (d.read_cycle + kSlotLatency > cycle) d.optional = true;
     }
     for (auto& c : ch) {
+      // The status flops reset, the register file words stay
       Ctx keep_ctx = c.ctx;
       Setup keep_setup = c.setup;
       bool known = c.ram_known;
@@ -208,6 +257,10 @@ class Model {
     missed.clear();
     readback_done.clear();
     posted_prev = -1;
+    meas.clear();
+    host_writes.clear();
+    loop_prev = 0;
+    for (auto& view : host_view) view = LoopStatus();
   }
 
   // One cycle: expected outputs for the inputs of this cycle, then the state
@@ -285,6 +338,10 @@ class Model {
             s.sum_shift = c.commit.sum_shift;
           }
           if (m & kFieldOneBit) s.one_bit = c.commit.one_bit;
+          for (int w = 0; w < kLoopWords; w++) {
+            if (m & (kFieldLoop << w)) s.loop[w] = c.commit.loop[w];
+          }
+          if (m & kFieldSync) s.sync = c.commit.sync;
           x.setup_version = !x.setup_version;
           x.wrote_carr = (m & kFieldCarr) != 0;
           x.wrote_rate = (m & kFieldRate) != 0;
@@ -304,7 +361,16 @@ class Model {
             const bool keep_rate = version_match || !x.wrote_rate;
             if ((u.flags & kUpdCarr) && keep_carr) x.freq = u.freq;
             if ((u.flags & kUpdRate) && keep_rate) x.rate = u.rate;
-            if (u.flags & kUpdAlign) x.interval_count = u.interval_count;
+            if (u.flags & kUpdStatus) {
+              LoopStatus& st = c.status;
+              st.known = true;
+              st.cn0 = u.cn0;
+              st.flags = u.status_flags;
+              st.phase = u.residual_phase;
+              st.rate = u.residual_rate;
+              st.block = block_index;
+              host_writes.push_back({t + 2, {slot_channel, st}});
+            }
             if ((u.flags & kUpdStep) && keep_carr) {
               __int128 phi = ((__int128)x.cycles << 32) | x.phase;
               phi += ((__int128)u.cycle_step << 32) + u.phase_step;
@@ -320,6 +386,24 @@ class Model {
         slot.setup = s;
         slot.last_interval = slot.state == kStopping;
 
+        // Markers carry the words in effect from this block
+        if (slot.start_apply || read_apply) {
+          Dump m;
+          m.channel = slot_channel;
+          m.generation = c.generation;
+          m.start_marker = slot.start_apply;
+          m.apply_marker = !slot.start_apply;
+          m.setup_version = x.setup_version;
+          m.read_cycle = t;
+          m.boundary = block_index << 4;
+          m.carr_freq = x.freq;
+          m.code_rate = x.rate;
+          m.mask = slot.start_apply ? int(kFieldAll) : c.commit_mask;
+          m.sync = s.sync;
+          for (int w = 0; w < kLoopWords; w++) m.loop[w] = s.loop[w];
+          dumps.push_back(m);
+        }
+
         // NCO and interval rules of the later stages
         wb.channel = slot_channel;
         wb.slot_state = slot.state;
@@ -327,9 +411,6 @@ class Model {
         bool epoch = false;
         if (slot.state == kWaitEpoch || slot.state == kRunning || slot.state == kStopping) {
           epoch = advance_block(x, s.code_len, slot.state == kWaitEpoch).epoch;
-        }
-        if (slot.start_apply) {
-          dumps.push_back({slot_channel, c.generation, true, false, x.setup_version, false, t});
         }
         if (epoch) {
           if (slot.state == kWaitEpoch) {
@@ -356,6 +437,21 @@ class Model {
         writebacks.push_back({t + kSlotLatency, wb});
       }
       slots.push_back({t + kPrepLatency, slot});
+      if (sweep_strobe) {
+        Meas m;
+        m.channel = slot_channel;
+        m.state = slot.state;
+        const LoopStatus& st = ch[slot_channel].status;
+        const bool measured = slot.state == kWaitEpoch || slot.state == kRunning ||
+                              slot.state == kStopping;
+        if (measured && st.known) {
+          const uint64_t n = (block_index << 4) + sweep_strobe_sample;
+          m.cn0 = st.cn0;
+          m.status = st.flags;
+          m.residual = st.phase + st.rate * uint32_t(n - (st.block << 4));
+        }
+        meas.push_back(m);
+      }
       if (read_live) {
         if (update_decision) update_clears.push_back({t + 1, slot_channel});
         if (update_missed) missed.push_back(t + 2);
@@ -379,18 +475,34 @@ class Model {
       b.addr = due->channel >> 1;
       busy[due->channel & 1] = true;
     }
+
+    // The acquisition's command is decided in a cycle without a host
+    // command or a held start, once the bank of its channel is free
+    Command eff = cmd;
+    bool acq_now = false;
+    if (!cmd.valid && in.acq.valid && !start_pending && !busy[in.acq.channel & 1]) {
+      acq_now = true;
+      eff = in.acq;
+      result = decide(eff);
+      accepted = result == kAccepted;
+      e.acq_done = true;
+      e.acq_result = result;
+    }
+
     bool start_now = false;
     Command start_image;
-    if (start_pending || (accepted && cmd.op == kStart)) {
-      start_image = start_pending ? pending_image : cmd;
+    if (start_pending || (accepted && eff.op == kStart)) {
+      start_image = start_pending ? pending_image : eff;
       const int bank = start_image.channel & 1;
       if (!busy[bank]) {
         start_now = true;
         BankOp& b = e.bank[bank];
         b.en = b.write = b.setup_en = b.setup_write = true;
         b.addr = start_image.channel >> 1;
-        e.cmd_done = true;
-        e.cmd_result = kAccepted;
+        if (!acq_now) {
+          e.cmd_done = true;
+          e.cmd_result = kAccepted;
+        }
       }
     }
     if (readback_busy && !readback_issued) {
@@ -424,11 +536,11 @@ class Model {
     }
 
     // End of cycle: command, arm, writeback, read, in this order
-    if (cmd.valid && cmd.channel < kChannels) {
-      Channel& c = ch[cmd.channel];
+    if ((cmd.valid || acq_now) && eff.channel < kChannels) {
+      Channel& c = ch[eff.channel];
       c.last_result = result;
       if (accepted) {
-        switch (cmd.op) {
+        switch (eff.op) {
           case kStart:
             c.state = kArmed;
             c.generation = (c.generation + 1) & 3;
@@ -436,9 +548,10 @@ class Model {
             c.boundary = false;
             c.commit_mask = 0;
             c.update_valid = false;
-            start_pending = true;
-            pending_image = cmd;
-            start_channel = cmd.channel;
+            c.status.known = false;
+            start_pending = !acq_now;
+            pending_image = eff;
+            start_channel = eff.channel;
             break;
           case kStop:
             c.state = kStopping;
@@ -487,6 +600,8 @@ class Model {
       s.one_bit = start_image.one_bit;
       s.offset_early = start_image.offset_early;
       s.offset_very_early = start_image.offset_very_early;
+      for (int w = 0; w < kLoopWords; w++) s.loop[w] = start_image.loop[w];
+      s.sync = start_image.sync;
       c.setup = s;
       c.ram_known = true;
       start_pending = false;
@@ -501,21 +616,38 @@ class Model {
       if (read_apply) c.setup_version = !c.setup_version;
       if (read_apply || read_abort) c.commit_mask = 0;
     }
-    if (accepted && cmd.op == kCommit) {
-      Channel& c = ch[cmd.channel];
-      c.commit_mask |= cmd.mask;
-      if (cmd.mask & kFieldCarr) c.commit.freq = cmd.freq;
-      if (cmd.mask & kFieldRate) c.commit.rate = cmd.rate;
-      if (cmd.mask & kFieldCorr) {
-        c.commit.offset_early = cmd.offset_early;
-        c.commit.offset_very_early = cmd.offset_very_early;
+    if (accepted && eff.op == kCommit) {
+      Channel& c = ch[eff.channel];
+      c.commit_mask |= eff.mask;
+      if (eff.mask & kFieldCarr) c.commit.freq = eff.freq;
+      if (eff.mask & kFieldRate) c.commit.rate = eff.rate;
+      if (eff.mask & kFieldCorr) {
+        c.commit.offset_early = eff.offset_early;
+        c.commit.offset_very_early = eff.offset_very_early;
       }
-      if (cmd.mask & kFieldInterval) {
-        c.commit.interval_epochs = cmd.interval_epochs;
-        c.commit.align = cmd.align;
-        c.commit.sum_shift = cmd.sum_shift;
+      if (eff.mask & kFieldInterval) {
+        c.commit.interval_epochs = eff.interval_epochs;
+        c.commit.align = eff.align;
+        c.commit.sum_shift = eff.sum_shift;
       }
-      if (cmd.mask & kFieldOneBit) c.commit.one_bit = cmd.one_bit;
+      if (eff.mask & kFieldOneBit) c.commit.one_bit = eff.one_bit;
+      for (int w = 0; w < kLoopWords; w++) {
+        if (eff.mask & (kFieldLoop << w)) c.commit.loop[w] = eff.loop[w];
+      }
+      if (eff.mask & kFieldSync) c.commit.sync = eff.sync;
+    }
+
+    // Host view of the status: the port shows what the store held at the
+    // start of the previous cycle. A status written by stage 1 lands two
+    // cycles after the read, and a start clears it in its own cycle.
+    e.loop_status = loop_prev;
+    loop_prev = in.loop_channel < kChannels ? host_view[in.loop_channel].host_word() : 0;
+    while (!host_writes.empty() && host_writes.front().first == t) {
+      host_view[host_writes.front().second.first] = host_writes.front().second.second;
+      host_writes.pop_front();
+    }
+    if (accepted && eff.op == kStart && eff.channel < kChannels) {
+      host_view[eff.channel] = LoopStatus();
     }
     // Update entry: a post wins, then start, abort and the stage-1 clear
     {
@@ -547,6 +679,8 @@ class Model {
       sweep_active = true;
       sweep_channel = 0;
       block_index = in.block_index;
+      sweep_strobe = in.strobe;
+      sweep_strobe_sample = in.strobe_sample;
       swept_valid = true;
       swept_index = in.block_index;
     } else if (sweep_active) {
@@ -632,8 +766,14 @@ class Model {
   bool start_pending = false;
   int start_channel = 0;
   bool readback_busy = false;
+  std::deque<Meas> meas;
 
  private:
+  bool sweep_strobe = false;
+  int sweep_strobe_sample = 0;
+  LoopStatus host_view[kChannels];
+  std::deque<std::pair<uint64_t, std::pair<int, LoopStatus>>> host_writes;
+  uint32_t loop_prev = 0;
   Command pending_image;
   bool readback_issued = false;
   int readback_channel = 0;
@@ -685,6 +825,7 @@ class Bench {
   void clear_inputs() {
     dut->block_valid = 0;
     dut->cmd_valid = 0;
+    dut->acq_cmd_valid = 0;
     dut->update_valid = 0;
   }
 
@@ -692,12 +833,22 @@ class Bench {
   void tick(const Inputs& in) {
     dut->block_valid = in.block_valid;
     dut->block_index = in.block_index;
-    dut->strobe_valid = 0;
-    const Command& c = in.cmd;
-    dut->cmd_valid = c.valid;
-    dut->cmd_op = c.op;
-    dut->cmd_channel = c.channel;
-    dut->cmd_mask = c.mask;
+    dut->strobe_valid = in.strobe;
+    dut->strobe_sample = in.strobe_sample;
+    // The acquisition shares the image fields, which carry its image in any
+    // cycle without a host command
+    const Command& c = in.cmd.valid || !in.acq.valid ? in.cmd : in.acq;
+    dut->cmd_valid = in.cmd.valid;
+    dut->cmd_op = in.cmd.op;
+    dut->cmd_channel = in.cmd.channel;
+    dut->cmd_mask = in.cmd.mask;
+    dut->acq_cmd_valid = in.acq.valid;
+    dut->acq_cmd_op = in.acq.op;
+    dut->acq_cmd_channel = in.acq.channel;
+    dut->acq_cmd_mask = in.acq.mask;
+    for (int w = 0; w < kLoopWords; w++) dut->cmd_loop_cfg[w] = c.loop[w];
+    dut->cmd_sync_cfg = c.sync;
+    dut->loop_channel = in.loop_channel;
     dut->cmd_start_block = c.start_block;
     dut->cmd_carr_phase = c.phase;
     dut->cmd_carr_freq = c.freq;
@@ -730,7 +881,10 @@ class Bench {
     dut->update_code_rate = u.rate;
     dut->update_cycle_step = uint16_t(u.cycle_step);
     dut->update_phase_step = u.phase_step;
-    dut->update_interval_count = u.interval_count;
+    dut->update_cn0 = u.cn0;
+    dut->update_status_flags = u.status_flags;
+    dut->update_residual_phase = u.residual_phase;
+    dut->update_residual_rate = u.residual_rate;
     dut->clk = 0;
     dut->eval();
 
@@ -738,12 +892,17 @@ class Bench {
     Expect e = model.step(in);
     check(e, t);
     collect_dump();
+    collect_meas(t);
 
     dut->clk = 1;
     dut->eval();
     dut->clk = 0;
     dut->eval();
     if (in.cmd.valid) commands[in.cmd.op]++;
+    if (e.acq_done) {
+      acq_decided++;
+      acq_hold.valid = false;
+    }
   }
 
   void check(const Expect& e, uint64_t t) {
@@ -753,6 +912,15 @@ class Bench {
       expect_eq(t, "cmd_result", dut->cmd_result, e.cmd_result);
       results[e.cmd_result]++;
     }
+    expect_eq(t, "acq_done", dut->acq_cmd_done, e.acq_done);
+    if (e.acq_done) {
+      expect_eq(t, "acq_result", dut->acq_cmd_result, e.acq_result);
+      acq_results[e.acq_result]++;
+    }
+
+    // Loop status read port
+    expect_eq(t, "loop_status", dut->loop_status, e.loop_status);
+    if (e.loop_status != 0) loop_reads_known++;
 
     // Status
     if (e.status_valid) {
@@ -842,7 +1010,44 @@ class Bench {
     d.last = dut->dump_last;
     d.setup_version = dut->dump_setup_version;
     d.freq_committed = dut->dump_freq_committed;
+    d.apply_marker = dut->dump_apply_marker;
+    if (d.start_marker || d.apply_marker) {
+      d.boundary = dut->dump_boundary;
+      d.carr_freq = dut->dump_carr_freq;
+      d.code_rate = dut->dump_code_rate;
+      d.mask = dut->dump_marker_mask;
+      d.sync = dut->dump_marker_sync;
+      for (int w = 0; w < kLoopWords; w++) d.loop[w] = dut->dump_marker_loop[w];
+      if (d.apply_marker) apply_markers++;
+    }
     seen_dumps.push_back(d);
+  }
+
+  // Measurement records leave in channel order, one strobe at a time
+  void collect_meas(uint64_t t) {
+    if (!dut->meas_valid) return;
+    if (model.meas.empty()) {
+      fail(t, "measurement without a strobe", dut->meas_channel, 0);
+      return;
+    }
+    const Meas m = model.meas.front();
+    model.meas.pop_front();
+    expect_eq(t, "meas.channel", dut->meas_channel, m.channel);
+    expect_eq(t, "meas.state", dut->meas_state, m.state);
+    expect_eq(t, "meas.cn0", dut->meas_cn0, m.cn0);
+    expect_eq(t, "meas.status", dut->meas_status, m.status);
+    expect_eq(t, "meas.residual", dut->meas_residual, m.residual);
+    meas_records++;
+    if (m.cn0 || m.status || m.residual) meas_with_status++;
+  }
+
+  static bool same_marker(const Dump& a, const Dump& b) {
+    if (a.apply_marker != b.apply_marker) return false;
+    if (!a.start_marker && !a.apply_marker) return true;
+    bool same = a.boundary == b.boundary && a.carr_freq == b.carr_freq &&
+                a.code_rate == b.code_rate && a.mask == b.mask && a.sync == b.sync;
+    for (int w = 0; w < kLoopWords; w++) same = same && a.loop[w] == b.loop[w];
+    return same;
   }
 
   void compare_dumps() {
@@ -854,7 +1059,7 @@ class Bench {
       const bool same = a.channel == b.channel && a.generation == b.generation &&
                         a.start_marker == b.start_marker && a.last == b.last &&
                         a.setup_version == b.setup_version &&
-                        a.freq_committed == b.freq_committed;
+                        a.freq_committed == b.freq_committed && same_marker(a, b);
       if (same) {
         i++;
         j++;
@@ -862,11 +1067,11 @@ class Bench {
         j++;
       } else {
         std::printf(
-            "FAIL dump %zu: got ch %d gen %d marker %d last %d sv %d fc %d, want ch %d gen %d "
-            "marker %d last %d sv %d fc %d\n",
-            i, a.channel, a.generation, a.start_marker, a.last, a.setup_version,
-            a.freq_committed, b.channel, b.generation, b.start_marker, b.last, b.setup_version,
-            b.freq_committed);
+            "FAIL dump %zu: got ch %d gen %d marker %d/%d last %d sv %d fc %d mask %x freq %x, "
+            "want ch %d gen %d marker %d/%d last %d sv %d fc %d mask %x freq %x\n",
+            i, a.channel, a.generation, a.start_marker, a.apply_marker, a.last, a.setup_version,
+            a.freq_committed, a.mask, a.carr_freq, b.channel, b.generation, b.start_marker,
+            b.apply_marker, b.last, b.setup_version, b.freq_committed, b.mask, b.carr_freq);
         errors++;
         return;
       }
@@ -901,6 +1106,12 @@ class Bench {
       next_block_cycle = model.cycle + kBlockCycles + (jitter && rng() % 4 == 0 ? rng() % 40 : 0);
     }
     in.status_channel = watch[status_rotation++ % watch.size()];
+    in.loop_channel = loop_focus >= 0 ? loop_focus : watch[(status_rotation * 7) % watch.size()];
+    in.acq = acq_hold;
+    if (in.block_valid && strobe_every && in.block_index % strobe_every == 0) {
+      in.strobe = true;
+      in.strobe_sample = rng() % 16;
+    }
     return in;
   }
 
@@ -937,6 +1148,8 @@ class Bench {
     c.sec_init = c.sec_len ? rng() % c.sec_len : 0;
     c.lfsr_mask = rng() % 2 ? 0 : 1 + rng() % 1000;
     c.lfsr_stages = 1 + rng() % 27;
+    for (int w = 0; w < kLoopWords; w++) c.loop[w] = rng();
+    c.sync = rng() & 0xFFFF;
     return c;
   }
 
@@ -973,6 +1186,8 @@ class Bench {
     c.align = rng() % 3;
     c.sum_shift = rng() % 3;
     c.one_bit = rng() & 1;
+    for (int w = 0; w < kLoopWords; w++) c.loop[w] = rng();
+    c.sync = rng() & 0xFFFF;
     return c;
   }
 
@@ -1035,6 +1250,12 @@ class Bench {
   uint64_t next_block_cycle = 0;
   bool jitter = false;
   bool paused = false;
+  uint64_t strobe_every = 0;
+  int loop_focus = -1;
+  Command acq_hold;
+  std::map<int, int> acq_results;
+  int acq_decided = 0, apply_markers = 0, loop_reads_known = 0;
+  long meas_records = 0, meas_with_status = 0;
   std::string phase;
   int errors = 0;
   int applies = 0, arms_seen = 0, readbacks = 0, missed_count = 0;
@@ -1367,7 +1588,10 @@ void phase_updates(Bench& b) {
     in.update.rate = b.rng() % kRateMax;
     in.update.cycle_step = int16_t(b.rng());
     in.update.phase_step = b.rng();
-    in.update.interval_count = 0;
+    in.update.cn0 = b.rng();
+    in.update.status_flags = b.rng();
+    in.update.residual_phase = b.rng();
+    in.update.residual_rate = b.rng();
     b.tick(in);
   };
   for (int offset = -3; offset <= 3; offset++) {
@@ -1378,7 +1602,7 @@ void phase_updates(Bench& b) {
   }
   // Target two blocks ahead, then already passed, then another generation
   post(b.next_block + 2, b.model.ch[channel].generation, b.model.ch[channel].setup_version,
-       kUpdCarr | kUpdStep | kUpdAlign, -20);
+       kUpdCarr | kUpdStep | kUpdStatus, -20);
   b.run(600);
   post(b.next_block - 1, b.model.ch[channel].generation, b.model.ch[channel].setup_version,
        kUpdCarr, -20);
@@ -1413,29 +1637,116 @@ void phase_random(Bench& b, int cycles) {
       in.cmd = b.legal_start(channel, b.next_block + (b.rng() % 3));
       if (b.rng() % 8 == 0) in.cmd.rate = 0;
     } else if (pick < 6) {
-      in.cmd = b.commit(channel, 1 + b.rng() % 31);
+      in.cmd = b.commit(channel, 1 + b.rng() % kFieldAll);
     } else if (pick < 7) {
       in.cmd = b.simple(kStop, channel);
     } else if (pick < 8 && b.rng() % 3 == 0) {
       in.cmd = b.simple(kAbort, channel);
-    } else if (pick < 10) {
+    } else if (pick < 12 && !b.acq_hold.valid) {
+      b.acq_hold = b.legal_start(channel, b.next_block + (b.rng() % 3));
+      if (b.rng() % 6 == 0) b.acq_hold.op = b.rng() % 4;
+      if (b.rng() % 6 == 0) b.acq_hold.code_len = 15;
+    } else if (pick < 14) {
       const Channel& k = b.model.ch[channel];
       in.update_valid = true;
       in.update.channel = channel;
       in.update.target = b.next_block + (b.rng() % 4) - 2;
       in.update.generation = b.rng() % 4 == 0 ? b.rng() % 4 : k.generation;
       in.update.setup_version = b.rng() % 4 == 0 ? !k.setup_version : k.setup_version;
-      in.update.flags = b.rng() % 16;
+      in.update.flags = b.rng() % 32;
       in.update.freq = b.rng();
       in.update.rate = b.rng() % kRateMax;
       in.update.cycle_step = int16_t(b.rng());
       in.update.phase_step = b.rng();
-      in.update.interval_count = b.rng() % 3;
+      in.update.cn0 = b.rng();
+      in.update.status_flags = b.rng();
+      in.update.residual_phase = b.rng();
+      in.update.residual_rate = b.rng();
     }
     b.tick(in);
     if (b.rng() % 2000 == 0) b.paused_readbacks({pool[b.rng() % 10], pool[b.rng() % 10]});
   }
   b.jitter = false;
+}
+
+// Acquisition starts against host commands and busy banks
+void phase_acq(Bench& b) {
+  b.phase = "acquisition commands";
+  for (int k = 0; k < 48; k++) {
+    const int channel = 50 + k % 6;
+    if (b.model.ch[channel].state != kStopped) {
+      b.issue(b.simple(kAbort, channel));
+      b.wait_state(channel, kStopped, 400);
+    }
+    b.run_to_block_valid();
+    b.tick(b.next_inputs());
+    // Place the request anywhere in the sweep, where the banks are busy
+    b.run((k * 11) % 150);
+    b.acq_hold = b.legal_start(channel, b.next_block + (k % 4 == 3 ? 0 : 1 + k % 3));
+    Inputs in = b.next_inputs();
+    switch (k % 4) {
+      case 0: in.cmd = b.legal_start(channel, b.next_block + 2); break;
+      case 1: in.cmd = b.commit(56 + k % 4, kFieldCarr | kFieldLoop); break;
+      case 2: in.cmd = b.simple(kAbort, 60); break;
+      default: break;
+    }
+    b.tick(in);
+    int guard = 0;
+    while (b.acq_hold.valid && guard++ < 400) b.tick(b.next_inputs());
+    if (b.acq_hold.valid) b.fail(b.model.cycle, "acquisition command never decided", 0, 1);
+    b.run(30);
+  }
+  // Refusals: a bad field, a stop of a stopped channel, a channel past 95
+  const int ops[][2] = {{kStart, 57}, {kStop, 58}, {kStart, 100}, {kAbort, 59}};
+  for (const auto& op : ops) {
+    b.acq_hold = b.legal_start(op[1] % 128, b.next_block + 3);
+    b.acq_hold.op = op[0];
+    if (op[1] == 57) b.acq_hold.offset_early = 0;
+    int guard = 0;
+    while (b.acq_hold.valid && guard++ < 400) b.tick(b.next_inputs());
+  }
+  for (int channel = 50; channel < 56; channel++) {
+    if (b.model.ch[channel].state != kStopped) b.issue(b.simple(kAbort, channel));
+  }
+  b.run(400);
+}
+
+// Status of merged updates, as measurement and the host port see it
+void phase_status(Bench& b) {
+  b.phase = "loop status";
+  const int channel = 12;
+  b.strobe_every = 1;
+  b.loop_focus = channel;
+  for (int round = 0; round < 3; round++) {
+    if (b.model.ch[channel].state != kStopped) {
+      b.issue(b.simple(kAbort, channel));
+      b.wait_state(channel, kStopped, 400);
+    }
+    b.issue(b.fast_start(channel, b.next_block + 1));
+    b.require_state(channel, kRunning, 3000);
+    for (int offset = -3; offset <= 3; offset++) {
+      b.run_to_block_valid();
+      const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
+      while (b.model.cycle < read_cycle + offset) b.tick(b.next_inputs());
+      Inputs in = b.next_inputs();
+      in.update_valid = true;
+      in.update.channel = channel;
+      in.update.target = b.next_block + (offset == 3 ? 1 : 0);
+      in.update.generation = b.model.ch[channel].generation;
+      in.update.setup_version = b.model.ch[channel].setup_version;
+      in.update.flags = kUpdStatus | (offset & 1 ? kUpdCarr : 0);
+      in.update.freq = b.rng();
+      in.update.cn0 = b.rng();
+      in.update.status_flags = b.rng();
+      in.update.residual_phase = b.rng();
+      in.update.residual_rate = b.rng();
+      b.tick(in);
+      b.run(400);
+    }
+  }
+  b.loop_focus = -1;
+  b.strobe_every = 0;
+  b.run(400);
 }
 
 void phase_readback_in_sweep(Bench& b) {
@@ -1494,7 +1805,11 @@ int main(int argc, char** argv) {
   phase_stop_abort(b);
   phase_updates(b);
   phase_readback_in_sweep(b);
+  phase_acq(b);
+  phase_status(b);
+  b.strobe_every = 3;
   phase_random(b, random_cycles);
+  b.strobe_every = 0;
   b.paused_readbacks({0, 1, 2, 3, 46, 47, 48, 93, 94, 95});
   phase_reset_mid_sweep(b);
   b.paused = true;
@@ -1506,7 +1821,17 @@ int main(int argc, char** argv) {
               b.arms_seen, b.readbacks, b.missed_count);
   std::printf("results:");
   for (auto& r : b.results) std::printf(" %d:%d", r.first, r.second);
-  std::printf("\ndumps %zu\n", b.seen_dumps.size());
+  std::printf("\nacquisition results:");
+  for (auto& r : b.acq_results) std::printf(" %d:%d", r.first, r.second);
+  std::printf("\ndumps %zu, apply markers %d, measurement records %ld (%ld with status), "
+              "known status reads %d\n",
+              b.seen_dumps.size(), b.apply_markers, b.meas_records, b.meas_with_status,
+              b.loop_reads_known);
+  if (b.apply_markers == 0 || b.meas_with_status == 0 || b.loop_reads_known == 0 ||
+      b.acq_decided == 0) {
+    std::printf("FAIL: a new feature was never exercised\n");
+    b.errors++;
+  }
   if (b.errors) {
     std::printf("FAIL: %d mismatches\n", b.errors);
     return 1;
