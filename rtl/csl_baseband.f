@@ -47,8 +47,11 @@ rtl/track/csl_update_file.sv
 rtl/host/csl_axi_writer.sv
 rtl/host/csl_axil_slave.sv
 rtl/host/csl_host.sv
+rtl/host/csl_host_chan.sv
+rtl/host/csl_host_global.sv
 rtl/host/csl_host_irq.sv
 rtl/host/csl_host_regs.sv
+rtl/host/csl_host_ring_regs.sv
 rtl/host/csl_host_stage.sv
 rtl/host/csl_record_build.sv
 rtl/host/csl_ring_ctrl.sv

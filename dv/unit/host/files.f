@@ -8,6 +8,9 @@ rtl/common/csl_rf_1r1w_mask.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/common/csl_fifo.sv
 rtl/host/csl_axil_slave.sv
+rtl/host/csl_host_chan.sv
+rtl/host/csl_host_global.sv
+rtl/host/csl_host_ring_regs.sv
 rtl/host/csl_host_stage.sv
 rtl/host/csl_host_regs.sv
 rtl/host/csl_host_irq.sv

@@ -42,6 +42,7 @@ class Layout {
 };
 
 const Layout kDump({{"start_marker", 1},
+                    {"apply_marker", 1},
                     {"channel", 7},
                     {"generation", 2},
                     {"setup_version", 1},
@@ -53,7 +54,9 @@ const Layout kDump({{"start_marker", 1},
                     {"sums", 288},
                     {"start_phase", 32},
                     {"carr_freq", 32},
-                    {"code_rate", 32}});
+                    {"code_rate", 32},
+                    {"interval_epochs", 5},
+                    {"one_bit", 1}});
 
 const Layout kMeas({{"channel", 7},
                     {"generation", 2},
@@ -104,7 +107,7 @@ const Layout kCompare({{"compare", 64}, {"period", 32}, {"periodic", 1}, {"on_pp
 // csl_cmd_t with csl_start_t and csl_setup_t flattened
 const Layout kCmdLayout({{"op", 3},
                    {"channel", 7},
-                   {"mask", 5},
+                   {"mask", 14},
                    {"start_block", 60},
                    {"carr_phase", 32},
                    {"carr_freq", 32},
@@ -145,7 +148,9 @@ const Layout kCmdLayout({{"op", 3},
                    {"interval_epochs", 5},
                    {"align", 2},
                    {"sum_shift", 2},
-                   {"one_bit", 1}});
+                   {"one_bit", 1},
+                   {"loop_cfg", 256},
+                   {"sync_cfg", 16}});
 
 template <typename W>
 void set_bits(W& word, int lsb, int width, uint64_t value) {
@@ -1084,7 +1089,7 @@ std::vector<RegisterSpec> register_table() {
       {0x021C, 0, 'W', 0x0FFFFFFF},          {0x0220, 0, 'W', 0x77},
       {0x0224, 0, 'W', 0x0FFF0FFF},          {0x0270, 0, 'W', 0x7FFF7FFF},
       {0x02A0, 0x808, 'W', 0x1F1F},          {0x02A4, 0x1, 'W', 0x1331F},
-      {0x02A8, 0, 'W', 0x1F},                {0x0600, 0, 'O', 0},
+      {0x02A8, 0, 'W', 0x3FFF},              {0x0600, 0, 'O', 0},
       {0x0604, 0, 'R', 0},                   {0x0608, 0, 'R', 0},
       {0x060C, 0, 'R', 0},                   {0x0610, 0, 'R', 0},
       {0x0614, 0, 'R', 0},                   {0x0618, 0, 'R', 0},
