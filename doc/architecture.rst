@@ -156,7 +156,10 @@ The AXI4-Lite slave holds global setup, the staging registers and commands,
 input-conditioning setup and statistics, the time base, the code-memory
 window and the ring setup. A command takes effect two cycles after its write
 is accepted, which gives the tracking path and the front end one fixed cycle
-in which to decide it.
+in which to decide it. Four address ranges are windows onto the registers
+of the notch filters, the dump side, the loop unit and acquisition. The host
+turns an access there into one request to the unit and answers the bus when
+the unit does, so the other units need no AXI logic of their own.
 
 The AXI4 master writes 64-byte records as single bursts, with up to eight
 bursts outstanding and one ID, so responses return in order. A 96-record FIFO

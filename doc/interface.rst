@@ -149,7 +149,8 @@ byte strobes. The slave answers SLVERR, with no effect and read data 0, for:
 * a write to a read-only register;
 * a write to ``BASE_LO``, ``BASE_HI`` or ``SIZE_LOG2`` of a ring that is
   enabled or still quiescing;
-* a write to ``CTX_SEL`` naming a channel above 95.
+* a write to ``CTX_SEL`` naming a channel above 95;
+* an access to a register window that the unit behind it refuses.
 
 The slave handles one transaction at a time. When a read and a write arrive in
 the same cycle the write is handled first. ``awprot`` and ``arprot`` are
@@ -396,7 +397,8 @@ Input conditioning
      - 0
      - Bin ``b`` of Q
 
-Offsets 0x0120 to 0x013F are reserved for the notch filters and the blanker.
+Offsets 0x0120 to 0x013F are the register window of the notch filters and
+the blanker, described under Register windows.
 
 Channel staging and commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -723,6 +725,34 @@ Offsets 0x0800 to 0x08FF hold the acquisition registers, 0x0300 to 0x033F
 the dump side's global settings and 0x0340 to 0x037F the loop unit's global
 settings, each defined with its unit below.
 
+Register windows
+~~~~~~~~~~~~~~~~
+
+Four ranges are windows onto the registers of other units. The host passes
+each accepted access on as one request (``csl_win_req_t``) carrying the byte
+offset within the window, and the AXI4-Lite response waits until the unit
+answers, so an access to a window takes as long as its unit needs. A unit
+answers SLVERR by setting ``error`` in its response, and a read then returns
+0. The usual checks come first: a partial write strobe or an unaligned
+address is refused without a request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Range
+     - Unit
+   * - 0x0120 to 0x013F
+     - Notch filters and blanker in the front end
+   * - 0x0300 to 0x033F
+     - Dump side (``csl_sync``)
+   * - 0x0340 to 0x037F
+     - Loop unit (``csl_loop``)
+   * - 0x0800 to 0x08FF
+     - Acquisition (``csl_acq``)
+
+Until a unit is built its window answers every access with SLVERR.
+
 Channel loop status
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1012,16 +1042,16 @@ Dump record
      - Carrier phase at the interval's first sample
    * - 56 to 57
      - ``PHASE_ERR``
-     - Carrier discriminator output (0 until the loop units exist)
+     - Carrier discriminator output of the loop unit
    * - 58 to 59
      - ``CODE_ERR``
-     - Code discriminator output (0)
+     - Code discriminator output of the loop unit
    * - 60 to 61
      - ``CN0``
-     - C/N0 (0)
+     - C/N0 from the loop unit
    * - 62 to 63
      - ``LOCK``
-     - Lock and slip flags (0)
+     - Lock and slip flags from the loop unit
 
 Start and apply markers travel with the dumps but make no record.
 

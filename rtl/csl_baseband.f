@@ -53,6 +53,7 @@ rtl/host/csl_host_irq.sv
 rtl/host/csl_host_regs.sv
 rtl/host/csl_host_ring_regs.sv
 rtl/host/csl_host_stage.sv
+rtl/host/csl_host_win.sv
 rtl/host/csl_record_build.sv
 rtl/host/csl_ring_ctrl.sv
 rtl/host/csl_ring_writer.sv

@@ -133,18 +133,51 @@ module csl_baseband
   csl_cmd_t                      acq_track_cmd;
   logic                          acq_track_code_req;
   logic [   CSL_CODE_ADDR_W-1:0] acq_track_code_addr;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                          track_acq_cmd_done;
   csl_result_e                   track_acq_cmd_result;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                          track_acq_code_done;
   logic [   CSL_CODE_DATA_W-1:0] track_acq_code_rdata;
-  logic [                  31:0] track_host_loop_status;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                          acq_host_done;
 
   assign acq_track_cmd_valid = 1'b0;
   assign acq_track_cmd       = '0;
   assign acq_track_code_req  = 1'b0;
   assign acq_track_code_addr = '0;
+  assign acq_host_done       = 1'b0;
+
+  // Dump chain stand-in: the track's dumps go straight to the host, with no
+  // sync state, loop results or events
+  csl_sync_info_t                loop_host_sync;
+  csl_loop_res_t                 loop_host_res;
+  logic                          loop_host_event;
+  logic                          sync_host_event;
+  logic                          loop_host_late;
+
+  assign loop_host_sync  = '0;
+  assign loop_host_res   = '0;
+  assign loop_host_event = 1'b0;
+  assign sync_host_event = 1'b0;
+  assign loop_host_late  = 1'b0;
+
+  // Register windows of units not built yet answer SLVERR at once
+  localparam csl_win_rsp_t WinRefused = '{error: 1'b1, rdata: '0};
+
+  logic                          host_front_win_valid;
+  logic                          host_sync_win_valid;
+  logic                          host_loop_win_valid;
+  logic                          host_acq_win_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  csl_win_req_t                  host_front_win_req;
+  csl_win_req_t                  host_sync_win_req;
+  csl_win_req_t                  host_loop_win_req;
+  csl_win_req_t                  host_acq_win_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Channel loop status
+  logic [     CSL_CHANNEL_W-1:0] host_track_loop_channel;
+  logic [                  31:0] track_host_loop_status;
 
   csl_reset_sync u_reset_sync (
       .clk       (clk),
@@ -204,7 +237,7 @@ module csl_baseband
       .track_acq_cmd_result         (track_acq_cmd_result),
       .host_track_status_channel    (host_track_status_channel),
       .track_host_status            (track_host_status),
-      .host_track_loop_channel      ('0),
+      .host_track_loop_channel      (host_track_loop_channel),
       .track_host_loop_status       (track_host_loop_status),
       .host_track_ctx_req           (host_track_ctx_req),
       .host_track_ctx_channel       (host_track_ctx_channel),
@@ -315,14 +348,40 @@ module csl_baseband
       .track_host_code_done          (track_host_code_done),
       .track_host_code_rdata         (track_host_code_rdata),
       .track_host_update_missed      (track_host_update_missed),
-      .track_host_dump_valid         (track_host_dump_valid),
-      .track_host_dump               (track_host_dump),
-      .host_track_dump_ready         (host_track_dump_ready),
+      .host_track_loop_channel       (host_track_loop_channel),
+      .track_host_loop_status        (track_host_loop_status),
+      .track_host_acq_cmd_done       (track_acq_cmd_done),
+      .track_host_acq_cmd_result     (track_acq_cmd_result),
       .track_host_meas_valid         (track_host_meas_valid),
       .track_host_meas               (track_host_meas),
       .track_host_meas_strobe_sample (track_host_meas_strobe_sample),
       .track_host_meas_strobe_index  (track_host_meas_strobe_index),
-      .host_track_meas_ready         (host_track_meas_ready)
+      .host_track_meas_ready         (host_track_meas_ready),
+      .loop_host_valid               (track_host_dump_valid),
+      .loop_host_dump                (track_host_dump),
+      .loop_host_sync                (loop_host_sync),
+      .loop_host_res                 (loop_host_res),
+      .host_loop_ready               (host_track_dump_ready),
+      .acq_host_done                 (acq_host_done),
+      .loop_host_event               (loop_host_event),
+      .sync_host_event               (sync_host_event),
+      .loop_host_late                (loop_host_late),
+      .host_front_win_valid          (host_front_win_valid),
+      .host_front_win_req            (host_front_win_req),
+      .front_host_win_done           (host_front_win_valid),
+      .front_host_win_rsp            (WinRefused),
+      .host_sync_win_valid           (host_sync_win_valid),
+      .host_sync_win_req             (host_sync_win_req),
+      .sync_host_win_done            (host_sync_win_valid),
+      .sync_host_win_rsp             (WinRefused),
+      .host_loop_win_valid           (host_loop_win_valid),
+      .host_loop_win_req             (host_loop_win_req),
+      .loop_host_win_done            (host_loop_win_valid),
+      .loop_host_win_rsp             (WinRefused),
+      .host_acq_win_valid            (host_acq_win_valid),
+      .host_acq_win_req              (host_acq_win_req),
+      .acq_host_win_done             (host_acq_win_valid),
+      .acq_host_win_rsp              (WinRefused)
   );
 
 endmodule

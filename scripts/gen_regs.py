@@ -21,6 +21,7 @@ OTHER_TABLES = [
     ["Operation", "Accepted when", "Refusal (result code)"],
     ["Requests", "Outcome"],
     ["Field", "Value"],
+    ["Range", "Unit"],
 ]
 
 RECORD_PREFIXES = {"Dump record": "CSL_DUMP", "Measurement record": "CSL_MEAS"}

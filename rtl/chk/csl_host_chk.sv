@@ -3,7 +3,7 @@ module csl_host_chk (
     input logic       clk,
     input logic       rst_n,
     input logic       started,
-    input logic       host_track_dump_ready,
+    input logic       host_loop_ready,
     input logic       track_host_meas_valid,
     input logic       host_track_meas_ready,
     input logic       dump_arrive,
@@ -24,9 +24,9 @@ module csl_host_chk (
 
   default disable iff (!rst_n);
 
-  // The tracking path is never held for dumps
+  // The dump chain is never held
   a_dump_ready :
-  assert property (started |-> host_track_dump_ready);
+  assert property (started |-> host_loop_ready);
 
   // Every dump that makes a record is either queued or dropped, never both
   a_dump_push_or_drop :
@@ -60,7 +60,7 @@ bind csl_ring_writer csl_host_chk u_host_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .started              (started),
-    .host_track_dump_ready(host_track_dump_ready),
+    .host_loop_ready      (host_loop_ready),
     .track_host_meas_valid(track_host_meas_valid),
     .host_track_meas_ready(host_track_meas_ready),
     .dump_arrive          (dump_arrive),

@@ -1,8 +1,9 @@
 // Host interface of the baseband.
-// The AXI4-Lite slave feeds the register block, which stages channel images
-// and drives commands, compares and snapshots. The ring writer turns dumps
-// and measurements into 64-byte records on the AXI4 master, and the
-// interrupt block collects status and error events into irq.
+// The AXI4-Lite slave feeds the register block, which stages channel images,
+// drives commands, compares and snapshots, and forwards the units' register
+// windows. The ring writer turns the loop unit's dumps and the measurements
+// into 64-byte records on the AXI4 master, and the interrupt block collects
+// status and error events into irq.
 module csl_host
   import csl_pkg::*;
 (
@@ -90,14 +91,43 @@ module csl_host
     input  logic                                    track_host_code_done,
     input  logic           [                  31:0] track_host_code_rdata,
     input  logic                                    track_host_update_missed,
-    input  logic                                    track_host_dump_valid,
-    input  csl_dump_t                               track_host_dump,
-    output logic                                    host_track_dump_ready,
+    output logic           [     CSL_CHANNEL_W-1:0] host_track_loop_channel,
+    input  logic           [                  31:0] track_host_loop_status,
+    input  logic                                    track_host_acq_cmd_done,
+    input  csl_result_e                             track_host_acq_cmd_result,
     input  logic                                    track_host_meas_valid,
     input  csl_meas_t                               track_host_meas,
     input  logic           [CSL_SAMPLE_COUNT_W-1:0] track_host_meas_strobe_sample,
     input  logic           [                  31:0] track_host_meas_strobe_index,
-    output logic                                    host_track_meas_ready
+    output logic                                    host_track_meas_ready,
+    // Dumps from the loop unit
+    input  logic                                    loop_host_valid,
+    input  csl_dump_t                               loop_host_dump,
+    input  csl_sync_info_t                          loop_host_sync,
+    input  csl_loop_res_t                           loop_host_res,
+    output logic                                    host_loop_ready,
+    // Events of the units
+    input  logic                                    acq_host_done,
+    input  logic                                    loop_host_event,
+    input  logic                                    sync_host_event,
+    input  logic                                    loop_host_late,
+    // Register windows of the units
+    output logic                                    host_front_win_valid,
+    output csl_win_req_t                            host_front_win_req,
+    input  logic                                    front_host_win_done,
+    input  csl_win_rsp_t                            front_host_win_rsp,
+    output logic                                    host_sync_win_valid,
+    output csl_win_req_t                            host_sync_win_req,
+    input  logic                                    sync_host_win_done,
+    input  csl_win_rsp_t                            sync_host_win_rsp,
+    output logic                                    host_loop_win_valid,
+    output csl_win_req_t                            host_loop_win_req,
+    input  logic                                    loop_host_win_done,
+    input  csl_win_rsp_t                            loop_host_win_rsp,
+    output logic                                    host_acq_win_valid,
+    output csl_win_req_t                            host_acq_win_req,
+    input  logic                                    acq_host_win_done,
+    input  csl_win_rsp_t                            acq_host_win_rsp
 );
 
   // Slave to register block
@@ -111,10 +141,10 @@ module csl_host
   logic [CSL_AXIL_DATA_W-1:0]                      regs_slave_rdata;
 
   // Register block to interrupt block
-  logic [                4:0]                      regs_irq_status_clear;
+  logic [                7:0]                      regs_irq_status_clear;
   logic                                            regs_irq_enable_write;
-  logic [                5:0]                      regs_irq_enable_wdata;
-  logic [               10:0]                      regs_irq_error_clear;
+  logic [                8:0]                      regs_irq_enable_wdata;
+  logic [               11:0]                      regs_irq_error_clear;
   logic                                            regs_irq_cmd_late;
   logic                                            regs_irq_cmd_busy;
   logic                                            regs_irq_cmd_refused;
@@ -227,6 +257,24 @@ module csl_host
       .host_track_code_wdata    (host_track_code_wdata),
       .track_host_code_done     (track_host_code_done),
       .track_host_code_rdata    (track_host_code_rdata),
+      .host_track_loop_channel  (host_track_loop_channel),
+      .track_host_loop_status   (track_host_loop_status),
+      .host_front_win_valid     (host_front_win_valid),
+      .host_front_win_req       (host_front_win_req),
+      .front_host_win_done      (front_host_win_done),
+      .front_host_win_rsp       (front_host_win_rsp),
+      .host_sync_win_valid      (host_sync_win_valid),
+      .host_sync_win_req        (host_sync_win_req),
+      .sync_host_win_done       (sync_host_win_done),
+      .sync_host_win_rsp        (sync_host_win_rsp),
+      .host_loop_win_valid      (host_loop_win_valid),
+      .host_loop_win_req        (host_loop_win_req),
+      .loop_host_win_done       (loop_host_win_done),
+      .loop_host_win_rsp        (loop_host_win_rsp),
+      .host_acq_win_valid       (host_acq_win_valid),
+      .host_acq_win_req         (host_acq_win_req),
+      .acq_host_win_done        (acq_host_win_done),
+      .acq_host_win_rsp         (acq_host_win_rsp),
       .regs_irq_status_clear    (regs_irq_status_clear),
       .regs_irq_enable_write    (regs_irq_enable_write),
       .regs_irq_enable_wdata    (regs_irq_enable_wdata),
@@ -263,6 +311,9 @@ module csl_host
       .ring_irq_meas_done      (ring_irq_meas_done),
       .front_irq_pps_pulse     (front_host_pps_pulse),
       .front_irq_strobe_taken  (front_host_strobe_taken),
+      .acq_irq_done            (acq_host_done),
+      .loop_irq_event          (loop_host_event),
+      .sync_irq_event          (sync_host_event),
       .ring_irq_dump_axi       (ring_irq_dump_axi),
       .ring_irq_meas_axi       (ring_irq_meas_axi),
       .ring_irq_dump_drop      (ring_irq_dump_drop),
@@ -275,6 +326,9 @@ module csl_host
       .front_irq_pps_refused   (front_host_pps_refused),
       .front_irq_stb_refused   (front_host_stb_refused),
       .front_irq_strobe_refused(front_host_strobe_busy_refused),
+      .loop_irq_late           (loop_host_late),
+      .track_irq_acq_cmd_done  (track_host_acq_cmd_done),
+      .track_irq_acq_cmd_result(track_host_acq_cmd_result),
       .regs_irq_status_clear   (regs_irq_status_clear),
       .regs_irq_enable_write   (regs_irq_enable_write),
       .regs_irq_enable_wdata   (regs_irq_enable_wdata),
@@ -313,9 +367,11 @@ module csl_host
       .ring_irq_meas_drop           (ring_irq_meas_drop),
       .front_host_block_pulse       (front_host_block_pulse),
       .host_front_meas_done         (host_front_meas_done),
-      .track_host_dump_valid        (track_host_dump_valid),
-      .track_host_dump              (track_host_dump),
-      .host_track_dump_ready        (host_track_dump_ready),
+      .loop_host_valid              (loop_host_valid),
+      .loop_host_dump               (loop_host_dump),
+      .loop_host_sync               (loop_host_sync),
+      .loop_host_res                (loop_host_res),
+      .host_loop_ready              (host_loop_ready),
       .track_host_meas_valid        (track_host_meas_valid),
       .track_host_meas              (track_host_meas),
       .track_host_meas_strobe_sample(track_host_meas_strobe_sample),

@@ -34,10 +34,10 @@ module csl_host_global
     input  csl_ic_stat_t                         front_host_ic_stat,
 
     // Interrupt and error registers
-    output logic [ 4:0] regs_irq_status_clear,
+    output logic [ 7:0] regs_irq_status_clear,
     output logic        regs_irq_enable_write,
-    output logic [ 5:0] regs_irq_enable_wdata,
-    output logic [10:0] regs_irq_error_clear,
+    output logic [ 8:0] regs_irq_enable_wdata,
+    output logic [11:0] regs_irq_error_clear,
     input  logic [31:0] irq_regs_status,
     input  logic [31:0] irq_regs_enable,
     input  logic [31:0] irq_regs_error,
@@ -332,11 +332,12 @@ module csl_host_global
       regs_irq_enable_wdata <= '0;
       regs_irq_error_clear  <= '0;
     end else begin
-      regs_irq_status_clear <= (write_commit && addr == AddrIrqStatus) ? wdata[4:0] : '0;
+      regs_irq_status_clear <= (write_commit && addr == AddrIrqStatus) ?
+          {wdata[18:16], wdata[4:0]} : '0;
       regs_irq_enable_write <= write_commit && (addr == AddrIrqEnable);
-      regs_irq_error_clear  <= (write_commit && addr == AddrErrStatus) ? wdata[10:0] : '0;
+      regs_irq_error_clear  <= (write_commit && addr == AddrErrStatus) ? wdata[11:0] : '0;
       if (write_commit && addr == AddrIrqEnable) begin
-        regs_irq_enable_wdata <= {wdata[8], wdata[4:0]};
+        regs_irq_enable_wdata <= {wdata[18:16], wdata[8], wdata[4:0]};
       end
     end
   end

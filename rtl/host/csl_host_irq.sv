@@ -1,5 +1,7 @@
 // Interrupt status, enable, error status and refusal count
-module csl_host_irq (
+module csl_host_irq
+  import csl_pkg::*;
+(
     input  logic        clk,
     input  logic        rst_n,
     // Status events
@@ -8,6 +10,9 @@ module csl_host_irq (
     input  logic        ring_irq_meas_done,
     input  logic        front_irq_pps_pulse,
     input  logic        front_irq_strobe_taken,
+    input  logic        acq_irq_done,
+    input  logic        loop_irq_event,
+    input  logic        sync_irq_event,
     // Error events
     input  logic        ring_irq_dump_axi,
     input  logic        ring_irq_meas_axi,
@@ -21,11 +26,15 @@ module csl_host_irq (
     input  logic        front_irq_pps_refused,
     input  logic        front_irq_stb_refused,
     input  logic        front_irq_strobe_refused,
+    input  logic        loop_irq_late,
+    // Answers to acquisition handover commands
+    input  logic        track_irq_acq_cmd_done,
+    input  csl_result_e track_irq_acq_cmd_result,
     // Register access
-    input  logic [ 4:0] regs_irq_status_clear,
+    input  logic [ 7:0] regs_irq_status_clear,
     input  logic        regs_irq_enable_write,
-    input  logic [ 5:0] regs_irq_enable_wdata,
-    input  logic [10:0] regs_irq_error_clear,
+    input  logic [ 8:0] regs_irq_enable_wdata,
+    input  logic [11:0] regs_irq_error_clear,
     output logic [31:0] irq_regs_status,
     output logic [31:0] irq_regs_enable,
     output logic [31:0] irq_regs_error,
@@ -33,8 +42,9 @@ module csl_host_irq (
     output logic        irq
 );
 
-  localparam int unsigned StatusW = 5;
-  localparam int unsigned ErrorW = 11;
+  // Status bits 4:0 and 18:16 are kept as one 8-bit vector
+  localparam int unsigned StatusW = 8;
+  localparam int unsigned ErrorW = 12;
 
   logic [StatusW-1:0] status;
   logic [StatusW-1:0] status_set;
@@ -42,10 +52,23 @@ module csl_host_irq (
   logic [ ErrorW-1:0] error;
   logic [ ErrorW-1:0] error_set;
   logic [       31:0] refuse_count;
-  logic [        2:0] refuse_step;
+  logic [        3:0] refuse_step;
   logic               error_any;
+  logic               acq_late;
+  logic               acq_busy;
+  logic               acq_refused;
+
+  // Acquisition refusals count like the host's
+  assign acq_late = track_irq_acq_cmd_done && (track_irq_acq_cmd_result == CSL_RESULT_LATE);
+  assign acq_busy = track_irq_acq_cmd_done && (track_irq_acq_cmd_result == CSL_RESULT_BUSY);
+  assign acq_refused = track_irq_acq_cmd_done &&
+      (track_irq_acq_cmd_result != CSL_RESULT_ACCEPTED) &&
+      (track_irq_acq_cmd_result != CSL_RESULT_LATE) && (track_irq_acq_cmd_result != CSL_RESULT_BUSY);
 
   assign status_set = {
+    sync_irq_event,
+    loop_irq_event,
+    acq_irq_done,
     front_irq_strobe_taken,
     front_irq_pps_pulse,
     ring_irq_meas_done,
@@ -54,11 +77,12 @@ module csl_host_irq (
   };
 
   assign error_set = {
-    regs_irq_cmd_refused,
+    loop_irq_late,
+    regs_irq_cmd_refused || acq_refused,
     front_irq_strobe_refused,
     front_irq_pps_refused || front_irq_stb_refused,
-    regs_irq_cmd_busy,
-    regs_irq_cmd_late,
+    regs_irq_cmd_busy || acq_busy,
+    regs_irq_cmd_late || acq_late,
     track_irq_update_missed,
     front_irq_proto_error,
     ring_irq_meas_drop,
@@ -67,8 +91,9 @@ module csl_host_irq (
     ring_irq_dump_axi
   };
 
-  assign refuse_step = 3'(regs_irq_cmd_late) + 3'(regs_irq_cmd_busy) + 3'(regs_irq_cmd_refused) +
-      3'(front_irq_pps_refused) + 3'(front_irq_stb_refused) + 3'(front_irq_strobe_refused);
+  assign refuse_step = 4'(regs_irq_cmd_late) + 4'(regs_irq_cmd_busy) +
+      4'(regs_irq_cmd_refused) + 4'(front_irq_pps_refused) + 4'(front_irq_stb_refused) +
+      4'(front_irq_strobe_refused) + 4'(acq_late) + 4'(acq_busy) + 4'(acq_refused);
 
   // A set in the cycle of a clear wins, so no event is lost
   always_ff @(posedge clk or negedge rst_n) begin
@@ -83,6 +108,7 @@ module csl_host_irq (
     end
   end
 
+  // Enable bits: 4:0 and 18:16 of the status, and 8 for ERROR
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable <= '0;
@@ -93,11 +119,11 @@ module csl_host_irq (
 
   assign error_any = |error;
 
-  assign irq_regs_status = {23'd0, error_any, 3'd0, status};
-  assign irq_regs_enable = {23'd0, enable[StatusW], 3'd0, enable[StatusW-1:0]};
-  assign irq_regs_error = {21'd0, error};
+  assign irq_regs_status = {13'd0, status[7:5], 7'd0, error_any, 3'd0, status[4:0]};
+  assign irq_regs_enable = {13'd0, enable[8:6], 7'd0, enable[5], 3'd0, enable[4:0]};
+  assign irq_regs_error = {20'd0, error};
   assign irq_regs_refuse_count = refuse_count;
 
-  assign irq = |(status & enable[StatusW-1:0]) || (error_any && enable[StatusW]);
+  assign irq = |(status & {enable[8:6], enable[4:0]}) || (error_any && enable[5]);
 
 endmodule

@@ -1,8 +1,9 @@
 // Register block of the host: address decode, long operations and responses.
 // A request from the AXI4-Lite slave is decoded in its first cycle (s1) by
 // the register groups, which store their registers and send their pulses so
-// they act in the cycle after (s2). Commands, snapshots, code memory accesses
-// and channel status reads answer only when the far side is done.
+// they act in the cycle after (s2). Commands, snapshots, code memory accesses,
+// channel status reads and the units' register windows answer only when the
+// far side is done.
 module csl_host_regs
   import csl_pkg::*;
 (
@@ -52,11 +53,30 @@ module csl_host_regs
     output logic           [                  31:0]                      host_track_code_wdata,
     input  logic                                                         track_host_code_done,
     input  logic           [                  31:0]                      track_host_code_rdata,
+    output logic           [     CSL_CHANNEL_W-1:0]                      host_track_loop_channel,
+    input  logic           [                  31:0]                      track_host_loop_status,
+    // Register windows of the units
+    output logic                                                         host_front_win_valid,
+    output csl_win_req_t                                                 host_front_win_req,
+    input  logic                                                         front_host_win_done,
+    input  csl_win_rsp_t                                                 front_host_win_rsp,
+    output logic                                                         host_sync_win_valid,
+    output csl_win_req_t                                                 host_sync_win_req,
+    input  logic                                                         sync_host_win_done,
+    input  csl_win_rsp_t                                                 sync_host_win_rsp,
+    output logic                                                         host_loop_win_valid,
+    output csl_win_req_t                                                 host_loop_win_req,
+    input  logic                                                         loop_host_win_done,
+    input  csl_win_rsp_t                                                 loop_host_win_rsp,
+    output logic                                                         host_acq_win_valid,
+    output csl_win_req_t                                                 host_acq_win_req,
+    input  logic                                                         acq_host_win_done,
+    input  csl_win_rsp_t                                                 acq_host_win_rsp,
     // Interrupt and error registers
-    output logic           [                   4:0]                      regs_irq_status_clear,
+    output logic           [                   7:0]                      regs_irq_status_clear,
     output logic                                                         regs_irq_enable_write,
-    output logic           [                   5:0]                      regs_irq_enable_wdata,
-    output logic           [                  10:0]                      regs_irq_error_clear,
+    output logic           [                   8:0]                      regs_irq_enable_wdata,
+    output logic           [                  11:0]                      regs_irq_error_clear,
     output logic                                                         regs_irq_cmd_late,
     output logic                                                         regs_irq_cmd_busy,
     output logic                                                         regs_irq_cmd_refused,
@@ -85,15 +105,22 @@ module csl_host_regs
   localparam logic [15:0] AddrCmd = 16'h02B0;
   localparam logic [15:0] AddrCtxSel = 16'h0600;
 
-  // CH_STATUS is taken in cycle a + 2, the cycle in which commands are decided
+  localparam logic [15:0] AddrChLoop = 16'h0A00;
+
+  // CH_STATUS is taken in cycle a + 2, the cycle in which commands are
+  // decided. CH_LOOP is read from its register file in that cycle and comes
+  // back a cycle later.
   localparam int unsigned StatusWait = 1;
+  localparam int unsigned LoopWait = 2;
 
   typedef enum logic [2:0] {
     PendingNone,
     PendingCmd,
     PendingCtx,
     PendingCode,
-    PendingStatus
+    PendingStatus,
+    PendingLoop,
+    PendingWindow
   } pending_e;
 
   // Request fields
@@ -102,6 +129,12 @@ module csl_host_regs
   logic                            aligned;
   logic                            code_hit;
   logic     [   CSL_CHANNEL_W-1:0] status_channel;
+  logic                            loop_hit;
+  logic                            win_hit;
+  logic                            win_start;
+  logic                            win_done;
+  logic                            win_error;
+  logic     [CSL_AXIL_DATA_W-1:0] win_rdata;
 
   // Group decode
   logic                            global_hit;
@@ -152,6 +185,8 @@ module csl_host_regs
   assign aligned = (addr[1:0] == 2'b00);
   assign code_hit = addr[15:14] == 2'b01;
   assign status_channel = addr[2+:CSL_CHANNEL_W];
+  assign loop_hit = (addr[15:9] == AddrChLoop[15:9]) &&
+      (status_channel < CSL_CHANNEL_W'(CSL_CHANNELS));
 
   // Register groups
   csl_host_global u_global (
@@ -254,6 +289,37 @@ module csl_host_regs
       .ring_regs_seq            (ring_regs_seq)
   );
 
+  csl_host_win u_win (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_win_addr       (addr),
+      .regs_win_wdata      (wdata),
+      .regs_win_write      (slave_regs_write_s1),
+      .win_regs_hit        (win_hit),
+      .regs_win_start      (win_start),
+      .win_regs_done       (win_done),
+      .win_regs_error      (win_error),
+      .win_regs_rdata      (win_rdata),
+      .host_front_win_valid(host_front_win_valid),
+      .host_front_win_req  (host_front_win_req),
+      .front_host_win_done (front_host_win_done),
+      .front_host_win_rsp  (front_host_win_rsp),
+      .host_sync_win_valid (host_sync_win_valid),
+      .host_sync_win_req   (host_sync_win_req),
+      .sync_host_win_done  (sync_host_win_done),
+      .sync_host_win_rsp   (sync_host_win_rsp),
+      .host_loop_win_valid (host_loop_win_valid),
+      .host_loop_win_req   (host_loop_win_req),
+      .loop_host_win_done  (loop_host_win_done),
+      .loop_host_win_rsp   (loop_host_win_rsp),
+      .host_acq_win_valid  (host_acq_win_valid),
+      .host_acq_win_req    (host_acq_win_req),
+      .acq_host_win_done   (acq_host_win_done),
+      .acq_host_win_rsp    (acq_host_win_rsp)
+  );
+
+  assign win_start = pending == PendingNone && (write_commit || read_commit) && win_hit;
+
   // The groups decode disjoint ranges, so their answers are ORed
   always_comb begin
     decode_hit = 1'b0;
@@ -263,9 +329,9 @@ module csl_host_regs
       decode_hit = 1'b1;
       decode_writable = 1'b1;
     end else if (addr[15:14] == 2'b00) begin
-      decode_hit = global_hit || stage_hit || chan_hit || ring_hit;
+      decode_hit = global_hit || stage_hit || chan_hit || ring_hit || loop_hit || win_hit;
       decode_writable = (global_hit && global_writable) || stage_hit ||
-          (chan_hit && chan_writable) || (ring_hit && ring_writable);
+          (chan_hit && chan_writable) || (ring_hit && ring_writable) || win_hit;
       read_value = (global_hit ? global_rdata : '0) | (stage_hit ? stage_rdata : '0) |
           (chan_hit ? chan_rdata : '0) | (ring_hit ? ring_rdata : '0);
     end
@@ -285,6 +351,7 @@ module csl_host_regs
       pending <= PendingNone;
       status_wait <= '0;
       host_track_status_channel <= '0;
+      host_track_loop_channel <= '0;
       ctx_req <= 1'b0;
       ctx_channel <= '0;
       code_req <= 1'b0;
@@ -310,6 +377,12 @@ module csl_host_regs
             pending <= PendingStatus;
             status_wait <= 2'(StatusWait);
             host_track_status_channel <= status_channel;
+          end else if (read_commit && loop_hit) begin
+            pending <= PendingLoop;
+            status_wait <= 2'(LoopWait);
+            host_track_loop_channel <= status_channel;
+          end else if (win_start) begin
+            pending <= PendingWindow;
           end
         end
         PendingCmd: begin
@@ -329,11 +402,16 @@ module csl_host_regs
             code_req <= 1'b0;
           end
         end
-        PendingStatus: begin
+        PendingStatus, PendingLoop: begin
           if (status_wait == 2'd1) begin
             pending <= PendingNone;
           end
           status_wait <= status_wait - 2'd1;
+        end
+        PendingWindow: begin
+          if (win_done) begin
+            pending <= PendingNone;
+          end
         end
         default: begin
           pending <= PendingNone;
@@ -355,11 +433,11 @@ module csl_host_regs
           if (slave_regs_req_s1) begin
             if (slave_regs_write_s1) begin
               done <= write_error || !(addr == AddrCmd && !local_refuse) &&
-                  (addr != AddrCtxSel) && !code_hit;
+                  (addr != AddrCtxSel) && !code_hit && !win_hit;
               error <= write_error;
               rdata <= '0;
             end else begin
-              done  <= !read_commit || (!code_hit && !chan_status);
+              done  <= !read_commit || (!code_hit && !chan_status && !loop_hit && !win_hit);
               error <= !decode_hit;
               rdata <= decode_hit ? read_value : '0;
             end
@@ -393,6 +471,17 @@ module csl_host_regs
               track_host_status.state
             };
           end
+        end
+        PendingLoop: begin
+          if (status_wait == 2'd1) begin
+            done  <= 1'b1;
+            rdata <= track_host_loop_status;
+          end
+        end
+        PendingWindow: begin
+          done  <= win_done;
+          error <= win_error;
+          rdata <= win_rdata;
         end
         default: begin
         end

@@ -31,6 +31,8 @@ module csl_host_stage
   localparam logic [15:0] AddrStCorr = 16'h02A0;
   localparam logic [15:0] AddrStInterval = 16'h02A4;
   localparam logic [15:0] AddrStMask = 16'h02A8;
+  localparam logic [15:0] AddrStLoop = 16'h02C0;
+  localparam logic [15:0] AddrStSync = 16'h02E0;
 
   localparam int unsigned LfsrStride = 32;
 
@@ -42,12 +44,14 @@ module csl_host_stage
   logic [31:0] wdata;
   logic [ 1:0] sec_word;
   logic [ 3:0] lfsr_word;
+  logic [ 2:0] loop_word;
   logic [31:0] read_value;
 
   assign addr = regs_stage_addr;
   assign wdata = regs_stage_wdata;
   assign sec_word = addr[3:2];
   assign lfsr_word = addr[5:2] - AddrStLfsr[5:2];
+  assign loop_word = addr[4:2];
 
   // Decode and read mux
   always_comb begin
@@ -59,6 +63,8 @@ module csl_host_stage
       read_value = stage_image.setup.sec_pilot[32*sec_word+:32];
     end else if (addr[15:4] == AddrStSecData[15:4]) begin
       read_value = stage_image.setup.sec_data[32*sec_word+:32];
+    end else if (addr[15:5] == AddrStLoop[15:5]) begin
+      read_value = stage_image.setup.loop_cfg[loop_word];
     end else begin
       unique case (addr)
         AddrStCarrPhase: begin
@@ -151,6 +157,9 @@ module csl_host_stage
         AddrStMask: begin
           read_value = 32'(stage_mask);
         end
+        AddrStSync: begin
+          read_value = 32'(stage_image.setup.sync_cfg);
+        end
         default: begin
           stage_regs_hit = 1'b0;
         end
@@ -173,6 +182,9 @@ module csl_host_stage
       end
       if (addr[15:4] == AddrStSecData[15:4]) begin
         stage_image.setup.sec_data[32*sec_word+:32] <= wdata;
+      end
+      if (addr[15:5] == AddrStLoop[15:5]) begin
+        stage_image.setup.loop_cfg[loop_word] <= wdata;
       end
       for (int g = 0; g < 2; g++) begin
         if (addr == AddrStLfsr + 16'(LfsrStride * g)) begin
@@ -232,6 +244,7 @@ module csl_host_stage
           stage_image.setup.one_bit <= wdata[16];
         end
         AddrStMask: stage_mask <= wdata[CSL_FIELDS-1:0];
+        AddrStSync: stage_image.setup.sync_cfg <= wdata[CSL_SYNC_CFG_W-1:0];
         default: begin
         end
       endcase

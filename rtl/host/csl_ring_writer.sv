@@ -1,6 +1,7 @@
 // Ring writer for the dump and measurement rings.
-// Dumps are numbered on arrival and wait in a 96-record FIFO, so the tracking
-// path is never held. Measurements are numbered when they are taken from the
+// Dumps come from the loop unit with its results, are numbered on arrival and
+// wait in a 96-record FIFO, so the dump chain is never held. Start and apply
+// markers make no record. Measurements are numbered when they are taken from the
 // tracking path, which holds them while the ring is full. Records that a ring
 // cannot take are dropped and counted, and the measurement buffer is released
 // once all 96 records of a strobe have been answered or dropped.
@@ -36,13 +37,16 @@ module csl_ring_writer
     // Front end
     input  logic                                                    front_host_block_pulse,
     output logic                                                    host_front_meas_done,
-    // Tracking path
-    input  logic                                                    track_host_dump_valid,
-    // Dump NCO words serve the loop units and make no record field
+    // Dumps from the loop unit. Their NCO words, interval length, input mode
+    // and sync state serve the units before the host and make no record field
+    input  logic                                                    loop_host_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  csl_dump_t                                               track_host_dump,
+    input  csl_dump_t                                               loop_host_dump,
+    input  csl_sync_info_t                                          loop_host_sync,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                                    host_track_dump_ready,
+    input  csl_loop_res_t                                           loop_host_res,
+    output logic                                                    host_loop_ready,
+    // Tracking path
     input  logic                                                    track_host_meas_valid,
     input  csl_meas_t                                               track_host_meas,
     input  logic      [CSL_SAMPLE_COUNT_W-1:0]                      track_host_meas_strobe_sample,
@@ -84,6 +88,7 @@ module csl_ring_writer
     logic [CSL_SAMPLE_COUNT_W-1:0]  boundary;
     csl_sum_t [CSL_CORRELATORS-1:0] sums;
     logic [CSL_PHASE_W-1:0]         start_phase;
+    csl_loop_res_t                  loop_res;
   } dump_entry_t;
 
   localparam int unsigned DumpEntryW = $bits(dump_entry_t);
@@ -140,24 +145,25 @@ module csl_ring_writer
     end
   end
 
-  // Dump arrival, start markers make no record
-  assign host_track_dump_ready = started;
-  assign dump_arrive = track_host_dump_valid && host_track_dump_ready &&
-      !track_host_dump.start_marker;
+  // Dump arrival, markers make no record
+  assign host_loop_ready = started;
+  assign dump_arrive = loop_host_valid && host_loop_ready && !loop_host_dump.start_marker &&
+      !loop_host_dump.apply_marker;
   assign dump_push_valid = dump_arrive && ring_open[DumpRing];
   assign dump_arrive_drop = dump_arrive && !(ring_open[DumpRing] && dump_push_ready);
 
   assign dump_push_entry.seq = ring_seq[DumpRing];
-  assign dump_push_entry.channel = track_host_dump.channel;
-  assign dump_push_entry.generation = track_host_dump.generation;
-  assign dump_push_entry.setup_version = track_host_dump.setup_version;
-  assign dump_push_entry.last = track_host_dump.last;
-  assign dump_push_entry.first = track_host_dump.first;
-  assign dump_push_entry.saturated = track_host_dump.saturated;
-  assign dump_push_entry.freq_committed = track_host_dump.freq_committed;
-  assign dump_push_entry.boundary = track_host_dump.boundary;
-  assign dump_push_entry.sums = track_host_dump.sums;
-  assign dump_push_entry.start_phase = track_host_dump.start_phase;
+  assign dump_push_entry.channel = loop_host_dump.channel;
+  assign dump_push_entry.generation = loop_host_dump.generation;
+  assign dump_push_entry.setup_version = loop_host_dump.setup_version;
+  assign dump_push_entry.last = loop_host_dump.last;
+  assign dump_push_entry.first = loop_host_dump.first;
+  assign dump_push_entry.saturated = loop_host_dump.saturated;
+  assign dump_push_entry.freq_committed = loop_host_dump.freq_committed;
+  assign dump_push_entry.boundary = loop_host_dump.boundary;
+  assign dump_push_entry.sums = loop_host_dump.sums;
+  assign dump_push_entry.start_phase = loop_host_dump.start_phase;
+  assign dump_push_entry.loop_res = loop_host_res;
 
   csl_fifo #(
       .DEPTH(CSL_RECORD_FIFO_DEPTH),
@@ -204,6 +210,7 @@ module csl_ring_writer
   csl_record_build u_record_build (
       .ring_dump                    (dump_record_fields),
       .ring_dump_seq                (dump_pop_entry.seq),
+      .ring_dump_loop_res           (dump_pop_entry.loop_res),
       .track_host_meas              (track_host_meas),
       .ring_meas_seq                (ring_seq[MeasRing]),
       .track_host_meas_strobe_sample(track_host_meas_strobe_sample),

@@ -12,6 +12,7 @@ rtl/host/csl_host_chan.sv
 rtl/host/csl_host_global.sv
 rtl/host/csl_host_ring_regs.sv
 rtl/host/csl_host_stage.sv
+rtl/host/csl_host_win.sv
 rtl/host/csl_host_regs.sv
 rtl/host/csl_host_irq.sv
 rtl/host/csl_record_build.sv

@@ -102,6 +102,10 @@ const Layout kIcCfg({{"one_bit", 1},
                      {"target", 12},
                      {"step", 8}});
 
+const Layout kLoopRes({{"phase_err", 16}, {"code_err", 16}, {"cn0", 16}, {"flags", 16}});
+
+const Layout kWinReq({{"write", 1}, {"addr", 10}, {"wdata", 32}});
+
 const Layout kCompare({{"compare", 64}, {"period", 32}, {"periodic", 1}, {"on_pps", 1}});
 
 // csl_cmd_t with csl_start_t and csl_setup_t flattened
@@ -204,6 +208,7 @@ bool chance(double probability) { return std::uniform_real_distribution<double>(
 // Source records
 struct Dump {
   bool marker = false;
+  bool apply = false;
   int channel = 0;
   int generation = 0;
   int setup_version = 0;
@@ -217,6 +222,7 @@ struct Dump {
   uint32_t start_phase = 0;
   uint32_t carr_freq = 0;
   uint32_t code_rate = 0;
+  uint16_t phase_err = 0, code_err = 0, cn0 = 0, lock = 0;
 };
 
 struct Meas {
@@ -259,6 +265,10 @@ Record dump_bytes(const Dump& dump, uint32_t seq) {
     put_le(record, 16 + 3 * k, 3, static_cast<uint32_t>(value) & 0xFFFFFF);
   }
   put_le(record, 52, 4, dump.start_phase);
+  put_le(record, 56, 2, dump.phase_err);
+  put_le(record, 58, 2, dump.code_err);
+  put_le(record, 60, 2, dump.cn0);
+  put_le(record, 62, 2, dump.lock);
   return record;
 }
 
@@ -288,6 +298,11 @@ Record meas_bytes(const Meas& meas, uint32_t seq) {
 Dump random_dump(bool marker = false) {
   Dump dump;
   dump.marker = marker;
+  dump.apply = marker && random_int(0, 1);
+  dump.phase_err = static_cast<uint16_t>(g_random());
+  dump.code_err = static_cast<uint16_t>(g_random());
+  dump.cn0 = static_cast<uint16_t>(g_random());
+  dump.lock = static_cast<uint16_t>(g_random());
   dump.channel = random_int(0, 95);
   dump.generation = random_int(0, 3);
   dump.setup_version = random_int(0, 1);
@@ -493,6 +508,12 @@ struct Front {
   bool pulse_proto = false;
   bool pulse_update_missed = false;
   bool pulse_block = false;
+  bool pulse_acq_done = false;
+  bool pulse_loop_event = false;
+  bool pulse_sync_event = false;
+  bool pulse_loop_late = false;
+  bool pulse_acq_cmd = false;
+  int acq_cmd_result = 0;
   std::vector<std::pair<std::string, long>> pulses;
   long meas_done_count = 0;
   long meas_done_cycle = -1;
@@ -522,7 +543,26 @@ struct Track {
   bool done_now = false;
   long dumps_taken = 0;
   long meas_taken = 0;
+  // Loop status register file: the word read in one cycle shows in the next
+  uint32_t loop_status[96] = {};
+  uint32_t loop_read = 0;
+  std::vector<std::pair<long, int>> loop_channels;
 };
+
+// A unit behind a register window
+struct Window {
+  int delay = 0;
+  bool error = true;
+  uint32_t rdata = 0;
+  int waited = 0;
+  long requests = 0;
+  bool last_write = false;
+  uint32_t last_addr = 0;
+  uint32_t last_wdata = 0;
+  long valid_cycles = 0;
+};
+
+Window g_win[4];
 
 Front g_front;
 Track g_track;
@@ -536,8 +576,11 @@ uint64_t cmd_field(const char* name, int width) {
   return get_bits(g_dut->host_track_cmd, kCmdLayout.lsb(name), width);
 }
 
+std::function<void()> g_cycle_hook;
+
 void drive_models() {
   Vcsl_host& dut = *g_dut;
+  if (g_cycle_hook) g_cycle_hook();
 
   // AXI memory
   if (g_slave.stall > 0) {
@@ -570,31 +613,46 @@ void drive_models() {
   dut.front_host_strobe_busy_refused = g_front.pulse_strobe_refused;
   dut.front_host_proto_error = g_front.pulse_proto;
   dut.track_host_update_missed = g_front.pulse_update_missed;
+  dut.acq_host_done = g_front.pulse_acq_done;
+  dut.loop_host_event = g_front.pulse_loop_event;
+  dut.sync_host_event = g_front.pulse_sync_event;
+  dut.loop_host_late = g_front.pulse_loop_late;
+  dut.track_host_acq_cmd_done = g_front.pulse_acq_cmd;
+  dut.track_host_acq_cmd_result = g_front.pulse_acq_cmd ? g_front.acq_cmd_result : 0;
+  dut.track_host_loop_status = g_track.loop_read;
   dut.front_host_block_pulse =
       g_front.pulse_block || (g_front.block_period > 0 && (g_cycle % g_front.block_period) == 0);
 
   // Tracking path sources
   g_track.dump_valid = !g_track.dumps.empty() && !g_in_reset;
-  dut.track_host_dump_valid = g_track.dump_valid;
+  dut.loop_host_valid = g_track.dump_valid;
   if (g_track.dump_valid) {
     const Dump& dump = g_track.dumps.front();
-    set_bits(dut.track_host_dump, kDump.lsb("start_marker"), 1, dump.marker);
-    set_bits(dut.track_host_dump, kDump.lsb("channel"), 7, dump.channel);
-    set_bits(dut.track_host_dump, kDump.lsb("generation"), 2, dump.generation);
-    set_bits(dut.track_host_dump, kDump.lsb("setup_version"), 1, dump.setup_version);
-    set_bits(dut.track_host_dump, kDump.lsb("last"), 1, dump.last);
-    set_bits(dut.track_host_dump, kDump.lsb("first"), 1, dump.first);
-    set_bits(dut.track_host_dump, kDump.lsb("saturated"), 1, dump.saturated);
-    set_bits(dut.track_host_dump, kDump.lsb("freq_committed"), 1, dump.freq_committed);
-    set_bits(dut.track_host_dump, kDump.lsb("boundary"), 64, dump.boundary);
+    set_bits(dut.loop_host_dump, kDump.lsb("start_marker"), 1, dump.marker && !dump.apply);
+    set_bits(dut.loop_host_dump, kDump.lsb("apply_marker"), 1, dump.marker && dump.apply);
+    uint64_t res = 0;
+    res |= uint64_t(dump.phase_err) << kLoopRes.lsb("phase_err");
+    res |= uint64_t(dump.code_err) << kLoopRes.lsb("code_err");
+    res |= uint64_t(dump.cn0) << kLoopRes.lsb("cn0");
+    res |= uint64_t(dump.lock) << kLoopRes.lsb("flags");
+    dut.loop_host_res = res;
+    dut.loop_host_sync = static_cast<uint32_t>(g_random());
+    set_bits(dut.loop_host_dump, kDump.lsb("channel"), 7, dump.channel);
+    set_bits(dut.loop_host_dump, kDump.lsb("generation"), 2, dump.generation);
+    set_bits(dut.loop_host_dump, kDump.lsb("setup_version"), 1, dump.setup_version);
+    set_bits(dut.loop_host_dump, kDump.lsb("last"), 1, dump.last);
+    set_bits(dut.loop_host_dump, kDump.lsb("first"), 1, dump.first);
+    set_bits(dut.loop_host_dump, kDump.lsb("saturated"), 1, dump.saturated);
+    set_bits(dut.loop_host_dump, kDump.lsb("freq_committed"), 1, dump.freq_committed);
+    set_bits(dut.loop_host_dump, kDump.lsb("boundary"), 64, dump.boundary);
     for (int c = 0; c < 6; c++) {
       const int sum_lsb = kDump.lsb("sums") + 48 * c;
-      set_bits(dut.track_host_dump, sum_lsb + 24, 24, static_cast<uint32_t>(dump.sum_i[c]));
-      set_bits(dut.track_host_dump, sum_lsb, 24, static_cast<uint32_t>(dump.sum_q[c]));
+      set_bits(dut.loop_host_dump, sum_lsb + 24, 24, static_cast<uint32_t>(dump.sum_i[c]));
+      set_bits(dut.loop_host_dump, sum_lsb, 24, static_cast<uint32_t>(dump.sum_q[c]));
     }
-    set_bits(dut.track_host_dump, kDump.lsb("start_phase"), 32, dump.start_phase);
-    set_bits(dut.track_host_dump, kDump.lsb("carr_freq"), 32, dump.carr_freq);
-    set_bits(dut.track_host_dump, kDump.lsb("code_rate"), 32, dump.code_rate);
+    set_bits(dut.loop_host_dump, kDump.lsb("start_phase"), 32, dump.start_phase);
+    set_bits(dut.loop_host_dump, kDump.lsb("carr_freq"), 32, dump.carr_freq);
+    set_bits(dut.loop_host_dump, kDump.lsb("code_rate"), 32, dump.code_rate);
   }
   g_track.meas_valid = !g_track.meas.empty() && !g_in_reset;
   dut.track_host_meas_valid = g_track.meas_valid;
@@ -632,6 +690,23 @@ void drive_models() {
 // Answers that depend on this cycle's outputs
 void respond_combinational() {
   Vcsl_host& dut = *g_dut;
+  const bool valid[4] = {bool(dut.host_front_win_valid), bool(dut.host_sync_win_valid),
+                         bool(dut.host_loop_win_valid), bool(dut.host_acq_win_valid)};
+  bool done[4];
+  uint64_t rsp[4];
+  for (int unit = 0; unit < 4; unit++) {
+    const Window& w = g_win[unit];
+    done[unit] = valid[unit] && w.waited >= w.delay;
+    rsp[unit] = (uint64_t(w.error) << 32) | w.rdata;
+  }
+  dut.front_host_win_done = done[0];
+  dut.front_host_win_rsp = rsp[0];
+  dut.sync_host_win_done = done[1];
+  dut.sync_host_win_rsp = rsp[1];
+  dut.loop_host_win_done = done[2];
+  dut.loop_host_win_rsp = rsp[2];
+  dut.acq_host_win_done = done[3];
+  dut.acq_host_win_rsp = rsp[3];
   const int channel = dut.host_track_status_channel;
   const uint32_t status = channel < 96 ? g_track.status[channel] : 0;
   dut.track_host_status = status;
@@ -651,6 +726,37 @@ void respond_combinational() {
 
 void sample_models() {
   Vcsl_host& dut = *g_dut;
+
+  // Register windows: one request at a time, valid held until done
+  const bool win_valid[4] = {bool(dut.host_front_win_valid), bool(dut.host_sync_win_valid),
+                             bool(dut.host_loop_win_valid), bool(dut.host_acq_win_valid)};
+  const uint64_t win_req[4] = {dut.host_front_win_req, dut.host_sync_win_req,
+                               dut.host_loop_win_req, dut.host_acq_win_req};
+  const bool win_done[4] = {bool(dut.front_host_win_done), bool(dut.sync_host_win_done),
+                            bool(dut.loop_host_win_done), bool(dut.acq_host_win_done)};
+  int active = 0;
+  for (int unit = 0; unit < 4; unit++) {
+    Window& w = g_win[unit];
+    if (!win_valid[unit]) {
+      check(w.waited == 0, "window valid held until done");
+      continue;
+    }
+    active++;
+    w.valid_cycles++;
+    if (w.waited == 0) {
+      w.requests++;
+      w.last_write = (win_req[unit] >> kWinReq.lsb("write")) & 1;
+      w.last_addr = (win_req[unit] >> kWinReq.lsb("addr")) & 0x3FF;
+      w.last_wdata = static_cast<uint32_t>(win_req[unit] >> kWinReq.lsb("wdata"));
+    }
+    w.waited = win_done[unit] ? 0 : w.waited + 1;
+  }
+  check(active <= 1, "one window request at a time");
+
+  // Loop status read port
+  g_track.loop_channels.emplace_back(g_cycle, dut.host_track_loop_channel);
+  if (g_track.loop_channels.size() > 64) g_track.loop_channels.erase(g_track.loop_channels.begin());
+  g_track.loop_read = g_track.loop_status[dut.host_track_loop_channel % 96];
 
   // Pulses to the front end and the tracking path
   auto note = [](bool pulse, const char* name) {
@@ -705,7 +811,7 @@ void sample_models() {
   }
 
   // Dump and measurement handshakes, numbered as the ring numbers them
-  if (g_track.dump_valid && dut.host_track_dump_ready) {
+  if (g_track.dump_valid && dut.host_loop_ready) {
     const Dump dump = g_track.dumps.front();
     g_track.dumps.pop_front();
     g_track.dumps_taken++;
@@ -820,6 +926,11 @@ void clear_pulses() {
   g_front.pulse_proto = false;
   g_front.pulse_update_missed = false;
   g_front.pulse_block = false;
+  g_front.pulse_acq_done = false;
+  g_front.pulse_loop_event = false;
+  g_front.pulse_sync_event = false;
+  g_front.pulse_loop_late = false;
+  g_front.pulse_acq_cmd = false;
 }
 
 void cycle() {
@@ -979,6 +1090,7 @@ void reset_dut(int cycles = 4) {
   g_track.cmd_wait = -1;
   g_track.ctx_wait = -1;
   g_track.code_wait = -1;
+  for (auto& w : g_win) w = Window();
   g_in_reset = false;
   g_dut->rst_n = 1;
   // First cycle after reset: nothing may be accepted or offered
@@ -992,7 +1104,7 @@ void reset_dut(int cycles = 4) {
   g_dut->eval();
   check(!g_dut->s_axil_awready && !g_dut->s_axil_wready && !g_dut->s_axil_arready &&
             !g_dut->s_axil_bvalid && !g_dut->s_axil_rvalid && !g_dut->m_axi_awvalid &&
-            !g_dut->m_axi_wvalid && !g_dut->m_axi_bready && !g_dut->host_track_dump_ready &&
+            !g_dut->m_axi_wvalid && !g_dut->m_axi_bready && !g_dut->host_loop_ready &&
             !g_dut->host_track_meas_ready,
         "quiet in the first cycle after reset");
   axil_idle();
@@ -1071,7 +1183,7 @@ std::vector<RegisterSpec> register_table() {
       {0x0000, 0x43534C42, 'R', 0},          {0x0004, 0x00010000, 'R', 0},
       {0x0008, 0x00000660, 'R', 0},          {0x000C, 0, 'W', 0x1},
       {0x0010, 0, 'R', 0},                   {0x0014, 0, 'R', 0},
-      {0x0020, 0, 'C', 0},                   {0x0024, 0, 'W', 0x11F},
+      {0x0020, 0, 'C', 0},                   {0x0024, 0, 'W', 0x7011F},
       {0x0028, 0, 'C', 0},                   {0x002C, 0, 'R', 0},
       {0x0040, 0, 'W', 0xFFFFFFFF},          {0x0044, 0, 'W', 0xFFFFFFFF},
       {0x0048, 38400000, 'W', 0xFFFFFFFF},   {0x004C, 0, 'W', 0x2},
@@ -1112,6 +1224,9 @@ std::vector<RegisterSpec> register_table() {
     table.push_back({0x0280 + 4 * w, 0, 'W', 0xFFFFFFFF});
     table.push_back({0x0290 + 4 * w, 0, 'W', 0xFFFFFFFF});
   }
+  for (uint32_t w = 0; w < 8; w++) table.push_back({0x02C0 + 4 * w, 0, 'W', 0xFFFFFFFF});
+  table.push_back({0x02E0, 0, 'W', 0xFFFF});
+  for (uint32_t c = 0; c < 96; c += 19) table.push_back({0x0A00 + 4 * c, 0, 'R', 0});
   for (uint32_t c = 0; c < 96; c += 19) table.push_back({0x0400 + 4 * c, 0, 'R', 0});
   table.push_back({0x0400 + 4 * 95, 0, 'R', 0});
   for (uint32_t ring = 0; ring < 2; ring++) {
@@ -1211,9 +1326,10 @@ void test_slverr() {
   reset_dut();
   const uint32_t unlisted[] = {0x0018, 0x001C, 0x0030, 0x0054, 0x007C, 0x0120, 0x013C,
                                0x01C0, 0x01FC, 0x0228, 0x022C, 0x0248, 0x024C, 0x0268,
-                               0x0274, 0x02AC, 0x02B4, 0x02C0, 0x02FC, 0x0300, 0x0580,
+                               0x0274, 0x02AC, 0x02B4, 0x02E4, 0x02FC, 0x0300, 0x0580,
                                0x05FC, 0x0624, 0x06FC, 0x0730, 0x073C, 0x0770, 0x0800,
-                               0x08FC, 0x0900, 0x3FFC, 0x8000, 0xFFFC, 0x0002, 0x4001};
+                               0x08FC, 0x0900, 0x3FFC, 0x8000, 0xFFFC, 0x0002, 0x4001,
+                               0x0340, 0x037C, 0x0B80, 0x0BFC};
   for (uint32_t addr : unlisted) {
     char what[64];
     std::snprintf(what, sizeof what, "read of unlisted 0x%04x", addr);
@@ -1816,6 +1932,139 @@ void test_interrupts() {
   check_eq(g_dut->irq, 0, "ERROR follows ERR_STATUS");
 }
 
+// Loop and sync words staged and carried in the command image
+void test_loop_staging() {
+  g_test = "loop staging";
+  reset_dut();
+  uint32_t words[8];
+  for (int w = 0; w < 8; w++) {
+    words[w] = static_cast<uint32_t>(g_random());
+    write_ok(0x02C0 + 4 * w, words[w]);
+  }
+  write_ok(0x02E0, 0xFFFF1234);
+  write_ok(kStMask, 0x3FE0);
+  g_track.cmd_delay = 0;
+  g_track.cmd_result = 0;
+  write_ok(kCmd, 0x0007);
+  for (int w = 0; w < 8; w++) {
+    check_eq(get_bits(g_dut->host_track_cmd, kCmdLayout.lsb("loop_cfg") + 32 * w, 32), words[w],
+             "loop word in the command image");
+    check_eq(read_ok(0x02C0 + 4 * w), words[w], "ST_LOOP reads back");
+  }
+  check_eq(cmd_field("sync_cfg", 16), 0x1234, "sync word in the command image");
+  check_eq(read_ok(0x02E0), 0x1234, "ST_SYNC keeps 16 bits");
+  check_eq(cmd_field("mask", 14), 0x3FE0, "mask bits 13:5");
+}
+
+// Register windows: request fields, waiting responses, SLVERR from the unit
+void test_windows() {
+  g_test = "windows";
+  reset_dut();
+  const uint32_t bases[4] = {0x0120, 0x0300, 0x0340, 0x0800};
+  const uint32_t spans[4] = {0x20, 0x40, 0x40, 0x100};
+  for (int unit = 0; unit < 4; unit++) {
+    for (int round = 0; round < 6; round++) {
+      Window& w = g_win[unit];
+      w.delay = round * 3;
+      w.error = round == 4;
+      w.rdata = static_cast<uint32_t>(g_random());
+      const uint32_t offset = 4 * random_int(0, spans[unit] / 4 - 1);
+      const uint32_t data = static_cast<uint32_t>(g_random());
+      const long before = w.requests;
+      const AxilResult write = axil_write(bases[unit] + offset, data);
+      check_eq(w.requests, before + 1, "one request per write");
+      check_eq(w.last_write, 1, "write request");
+      check_eq(w.last_addr, offset, "byte offset in the window");
+      check_eq(w.last_wdata, data, "write data");
+      check_eq(write.resp, w.error ? kSlverr : kOkay, "write response from the unit");
+      check(write.response_cycle >= write.accept_cycle + 2 + w.delay, "write waits for done",
+            write.response_cycle - write.accept_cycle, w.delay);
+      const AxilResult read = axil_read(bases[unit] + offset);
+      check_eq(w.requests, before + 2, "one request per read");
+      check_eq(w.last_write, 0, "read request");
+      check_eq(read.resp, w.error ? kSlverr : kOkay, "read response from the unit");
+      check_eq(read.data, w.error ? 0 : w.rdata, "read data from the unit");
+      check(read.response_cycle >= read.accept_cycle + 2 + w.delay, "read waits for done",
+            read.response_cycle - read.accept_cycle, w.delay);
+    }
+    // A partial strobe is refused without a request
+    const long before = g_win[unit].requests;
+    check_eq(axil_write(bases[unit], 1, 0x3).resp, kSlverr, "partial strobe on a window");
+    check_eq(g_win[unit].requests, before, "no request for a partial strobe");
+    g_win[unit] = Window();
+  }
+}
+
+// CH_LOOP returns the status held in cycle a + 2. The stand-in's store takes a
+// new value every cycle, so the read data names the cycle that was read.
+void test_loop_status() {
+  g_test = "loop status";
+  reset_dut();
+  for (int round = 0; round < 40; round++) {
+    const int channel = random_int(0, 95);
+    g_cycle_hook = [channel] {
+      g_track.loop_status[channel] = 0x10000u + static_cast<uint32_t>(g_cycle & 0xFFFF);
+    };
+    const AxilResult read = axil_read(0x0A00 + 4 * channel);
+    g_cycle_hook = nullptr;
+    check_eq(read.resp, kOkay, "CH_LOOP OKAY");
+    check_eq(read.data, 0x10000u + static_cast<uint32_t>((read.accept_cycle + 2) & 0xFFFF),
+             "CH_LOOP holds the status of cycle a + 2");
+    g_track.loop_status[channel] = 0;
+  }
+  check_eq(axil_read(0x0A00 + 4 * 96).resp, kSlverr, "CH_LOOP past channel 95");
+  check_eq(axil_write(0x0A00, 1).resp, kSlverr, "CH_LOOP is read-only");
+}
+
+// Unit events, the late loop error and acquisition refusals
+void test_unit_events() {
+  g_test = "unit events";
+  reset_dut();
+  constexpr uint32_t kIrqAcq = 1u << 16, kIrqLoop = 1u << 17, kIrqSync = 1u << 18;
+  g_front.pulse_acq_done = true;
+  cycle();
+  g_front.pulse_loop_event = true;
+  cycle();
+  g_front.pulse_sync_event = true;
+  cycle();
+  run(2);
+  check_eq(read_ok(kIrqStatus), kIrqAcq | kIrqLoop | kIrqSync, "unit events set their bits");
+  check_eq(g_dut->irq, 0, "irq masked");
+  write_ok(kIrqEnable, kIrqLoop);
+  check_eq(read_ok(kIrqEnable), kIrqLoop, "IRQ_ENABLE bit 17");
+  check_eq(g_dut->irq, 1, "irq from LOOP_EVENT");
+  write_ok(kIrqStatus, kIrqLoop | kIrqAcq);
+  check_eq(g_dut->irq, 0, "LOOP_EVENT cleared");
+  check_eq(read_ok(kIrqStatus), kIrqSync, "SYNC_EVENT still set");
+  write_ok(kIrqEnable, kIrqSync | kIrqAcq);
+  check_eq(g_dut->irq, 1, "irq from SYNC_EVENT");
+  write_ok(kIrqStatus, kIrqSync);
+  check_eq(g_dut->irq, 0, "SYNC_EVENT cleared");
+  write_ok(kIrqEnable, 0);
+
+  g_front.pulse_loop_late = true;
+  cycle();
+  run(2);
+  check_eq(read_ok(kErrStatus), 1u << 11, "LOOP_LATE");
+  check_eq(read_ok(kIrqStatus), kIrqError, "ERROR from LOOP_LATE");
+  write_ok(kErrStatus, 1u << 11);
+  check_eq(read_ok(kErrStatus), 0, "LOOP_LATE cleared");
+
+  // Handover refusals count and set the bits of host refusals
+  const uint32_t before = read_ok(kRefuseCount);
+  const int results[] = {3, 2, 5, 0, 4};
+  for (int result : results) {
+    g_front.pulse_acq_cmd = true;
+    g_front.acq_cmd_result = result;
+    cycle();
+  }
+  run(2);
+  check_eq(read_ok(kRefuseCount), before + 4, "acquisition refusals counted");
+  check_eq(read_ok(kErrStatus), kErrStartLate | kErrStartBusy | kErrCmdRefused,
+           "acquisition refusal bits");
+  write_ok(kErrStatus, 0xFFF);
+}
+
 void test_read_write_same_cycle() {
   g_test = "read and write together";
   reset_dut();
@@ -2064,6 +2313,10 @@ int main(int argc, char** argv) {
   test_commands();
   test_read_write_same_cycle();
   test_interrupts();
+  test_loop_staging();
+  test_windows();
+  test_loop_status();
+  test_unit_events();
   test_dump_burst(false);
   test_dump_burst(true);
   test_outstanding();
