@@ -18,7 +18,7 @@ package csl_pkg;
   localparam int unsigned CSL_SLOT_LATENCY = 31;
 
   // Stage latencies inside the slot pipeline
-  localparam int unsigned CSL_NCO_LATENCY = 4;
+  localparam int unsigned CSL_NCO_LATENCY = 5;
   localparam int unsigned CSL_CODEGEN_LATENCY = 6;
   localparam int unsigned CSL_CORR_LATENCY = 9;
   localparam int unsigned CSL_CODE_MEM_LATENCY = 2;

@@ -1,7 +1,8 @@
 // Carrier and code NCOs of the slot pipeline. From the block's first-sample
 // words we form k * F and k * R by shift-add (stages 1 and 2), add them to the
 // phase and the chip fraction (stage 3), then find the epoch, the strobe
-// values and the next block's words (stage 4).
+// values and the next block's words (stage 4). The 40-bit carrier cycle
+// counts get their low 20 bits in stage 4 and their high 20 bits in stage 5.
 module csl_nco_stage
   import csl_pkg::*;
 (
@@ -12,6 +13,8 @@ module csl_nco_stage
 );
 
   localparam int unsigned POINTS = CSL_BLOCK_SAMPLES + 1;
+  localparam int unsigned CYCLES_SPLIT = 20;
+  localparam int unsigned CYCLES_HIGH_W = CSL_CYCLES_W - CYCLES_SPLIT;
 
   // k * F and k * R both fit 38-bit signed, with F sign-extended and R not
   localparam int unsigned WIDE_W = 38;
@@ -176,6 +179,8 @@ module csl_nco_stage
   csl_nco_res_t                          nco_s3;
   csl_ctx_t                              ctx_next_s3;
   csl_slot_t                             slot_next_s3;
+  logic         [      CYCLES_SPLIT:0]   next_low_s3;
+  logic         [      CYCLES_SPLIT:0]   meas_low_s3;
 
   // A crossing of the epoch shows as rel_k reaching the chips left in it
   always_comb begin
@@ -213,8 +218,8 @@ module csl_nco_stage
 
     if (slot_s3.strobe.valid) begin
       nco_s3.meas_carr_phase = phase_s3[strobe_sample_s3];
-      nco_s3.meas_carr_cycles = slot_s3.ctx.carr_cycles +
-          CSL_CYCLES_W'(signed'(carry_s3[strobe_sample_s3]));
+      nco_s3.meas_carr_cycles = slot_s3.ctx.carr_cycles;
+      nco_s3.meas_carr_cycles[CYCLES_SPLIT-1:0] = meas_low_s3[CYCLES_SPLIT-1:0];
       nco_s3.meas_code_frac = frac_s3[strobe_sample_s3];
       nco_s3.meas_code_chip = hit_s3[{1'b0, strobe_sample_s3}] ?
           CSL_CHIP_W'(strobe_rel_s3 - left_s3) :
@@ -225,11 +230,22 @@ module csl_nco_stage
     end
   end
 
+  // Low halves of the cycle counts, the carry out goes on to stage 5
+  function automatic logic [CYCLES_SPLIT:0] low_sum(logic [CYCLES_SPLIT-1:0] low, carry_t carry);
+    return {1'b0, low} + {1'b0, CYCLES_SPLIT'(signed'(carry))};
+  endfunction
+
+  assign next_low_s3 = low_sum(
+      slot_s3.ctx.carr_cycles[CYCLES_SPLIT-1:0], carry_s3[CSL_BLOCK_SAMPLES]
+  );
+  assign meas_low_s3 = low_sum(
+      slot_s3.ctx.carr_cycles[CYCLES_SPLIT-1:0], carry_s3[strobe_sample_s3]
+  );
+
   always_comb begin
     ctx_next_s3 = slot_s3.ctx;
     ctx_next_s3.carr_phase = phase_s3[CSL_BLOCK_SAMPLES];
-    ctx_next_s3.carr_cycles    = slot_s3.ctx.carr_cycles +
-        CSL_CYCLES_W'(signed'(carry_s3[CSL_BLOCK_SAMPLES]));
+    ctx_next_s3.carr_cycles[CYCLES_SPLIT-1:0] = next_low_s3[CYCLES_SPLIT-1:0];
     ctx_next_s3.code_frac = frac_s3[CSL_BLOCK_SAMPLES];
     ctx_next_s3.code_chip      = hit_s3[CSL_BLOCK_SAMPLES] ?
         CSL_CHIP_W'(rel_s3[CSL_BLOCK_SAMPLES] - left_s3) :
@@ -250,8 +266,16 @@ module csl_nco_stage
     end
   end
 
+  // Stage 5: high halves of the cycle counts. Each takes the sign of the
+  // carry from stage 3 and the carry out of the low half.
   logic      valid_s4;
   csl_slot_t slot_s4;
+  logic      next_adjust_s4;
+  logic      next_sign_s4;
+  logic      next_carry_s4;
+  logic      meas_adjust_s4;
+  logic      meas_sign_s4;
+  logic      meas_carry_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,13 +287,51 @@ module csl_nco_stage
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      slot_s4 <= slot_next_s3;
+      slot_s4        <= slot_next_s3;
+      next_adjust_s4 <= active_s3;
+      next_sign_s4   <= carry_s3[CSL_BLOCK_SAMPLES][CARRY_W-1];
+      next_carry_s4  <= next_low_s3[CYCLES_SPLIT];
+      meas_adjust_s4 <= active_s3 && slot_s3.strobe.valid;
+      meas_sign_s4   <= carry_s3[strobe_sample_s3][CARRY_W-1];
+      meas_carry_s4  <= meas_low_s3[CYCLES_SPLIT];
+    end
+  end
+
+  function automatic logic [CYCLES_HIGH_W-1:0] high_sum(logic [CYCLES_HIGH_W-1:0] high,
+                                                        logic sign, logic carry);
+    return high + {CYCLES_HIGH_W{sign}} + CYCLES_HIGH_W'(carry);
+  endfunction
+
+  logic      valid_s5;
+  csl_slot_t slot_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      slot_s5 <= slot_s4;
+      if (next_adjust_s4) begin
+        slot_s5.ctx.carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT] <=
+            high_sum(slot_s4.ctx.carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT], next_sign_s4,
+                     next_carry_s4);
+      end
+      if (meas_adjust_s4) begin
+        slot_s5.nco.meas_carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT] <=
+            high_sum(slot_s4.nco.meas_carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT], meas_sign_s4,
+                     meas_carry_s4);
+      end
     end
   end
 
   always_comb begin
-    slot_out       = slot_s4;
-    slot_out.valid = valid_s4;
+    slot_out       = slot_s5;
+    slot_out.valid = valid_s5;
   end
 
 endmodule

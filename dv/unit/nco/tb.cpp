@@ -14,7 +14,7 @@
 
 namespace {
 
-constexpr int kLatency = 4;
+constexpr int kLatency = 5;
 constexpr int kChannels = 12;
 constexpr uint32_t kRateMax = 0x60000000u;
 constexpr uint64_t kCycleTop = uint64_t(1) << 40;
