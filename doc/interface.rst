@@ -327,7 +327,7 @@ inside. With ``ON_PPS`` set, ``STB_CMP`` and ``PERIODIC`` are ignored.
 
 A strobe whose block starts its sweep while the measurement buffer still holds
 the previous strobe is refused. The buffer counts as free for a sweep that
-starts two or more cycles after the write response that resolves the previous
+starts three or more cycles after the write response that resolves the previous
 strobe's last record. A refused strobe takes no index, sets
 ``ERR_STATUS.STROBE_REFUSED`` and counts in ``REFUSE_COUNT``. A periodic
 strobe still moves on by its period. ``IRQ_STATUS.STROBE`` is set at every
@@ -1170,7 +1170,10 @@ Bus errors
 On the first SLVERR or DECERR response of a ring, the ring's write pointer
 stays at the failed record, ``ERROR`` is set, the failing burst's address is
 latched in ``ERR_ADDR``, and ``ERR_STATUS.DUMP_AXI`` or ``MEAS_AXI`` is set.
-The ring issues no new AW. Its outstanding bursts complete their W beats and
+Write responses are registered before the rings see them, so the ring issues
+no AW presented later than the cycle after the failing response, and a burst
+loaded in the response's own cycle still goes out as an outstanding burst.
+Its outstanding bursts complete their W beats and
 their responses are absorbed, including any further error among them. The failed record, the records in flight after
 it, those waiting in its queue and those arriving while ``ERROR`` is set are
 all dropped and counted. Writing ``CTRL`` with ``ENABLE`` set clears

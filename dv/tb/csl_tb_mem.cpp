@@ -113,7 +113,7 @@ void AxiMemory::sample() {
     h_.check(burst.ring >= 0, "burst 0x%010" PRIx64 " outside both rings", burst.addr);
     if (burst.ring >= 0) {
       RingWindow &window = windows_[burst.ring];
-      h_.check(!window.error_seen || aw_presented_ <= window.error_cycle,
+      h_.check(!window.error_seen || aw_presented_ <= window.error_cycle + 1,
                "ring %d issued burst 0x%010" PRIx64 " after its error response", burst.ring, burst.addr);
       auto inj = injections_.find({burst.ring, window.aw_count});
       if (inj != injections_.end()) burst.resp = inj->second;
@@ -160,8 +160,8 @@ void AxiMemory::sample() {
       // The last record of a strobe frees the measurement buffer
       const uint8_t channel = static_cast<uint8_t>((burst.data[0] >> 8) & 0x7F);
       if (burst.ring == 1 && (burst.data[0] & 0xFF) == 0x02 && channel == kChannels - 1) {
-        // The design frees the buffer for sweeps from two cycles after the response
-        h_.model.meas_done(h_.position_at(static_cast<uint64_t>(now) + 1));
+        // The design frees the buffer for sweeps from three cycles after the response
+        h_.model.meas_done(h_.position_at(static_cast<uint64_t>(now) + 2));
       }
     } else {
       ++errors_answered;

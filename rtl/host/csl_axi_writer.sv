@@ -3,8 +3,8 @@
 // the output register together with its record into a two-entry W buffer, so
 // the next burst's AW goes out while the current one sends its beats and a
 // burst can start every eight cycles. W beats start only after their own AW
-// handshake, and an eight-entry queue of ring numbers routes the in-order
-// responses back to the rings.
+// handshake. Write responses are registered on arrival, and an eight-entry
+// queue of ring numbers routes them, in order, back to the rings.
 module csl_axi_writer
   import csl_pkg::*;
 (
@@ -49,6 +49,8 @@ module csl_axi_writer
   logic                                                 w_fire;
   logic                                                 w_last_fire;
   logic                                                 b_fire;
+  logic                                                 response_valid;
+  logic                                                 response_okay;
   logic                                                 load;
   logic                                                 load_ring;
   logic                                                 last_ring;
@@ -77,6 +79,18 @@ module csl_axi_writer
   assign w_fire = m_axi_wvalid && m_axi_wready;
   assign w_last_fire = w_fire && m_axi_wlast;
   assign b_fire = m_axi_bvalid && m_axi_bready;
+
+  // The response is registered before the rings see it, to keep bvalid off
+  // the path into the ring pointers and room flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_valid <= 1'b0;
+      response_okay  <= 1'b0;
+    end else begin
+      response_valid <= b_fire;
+      if (b_fire) response_okay <= m_axi_bresp == RespOkay;
+    end
+  end
 
   // Arbitration, alternating when both rings have a record
   always_comb begin
@@ -116,11 +130,11 @@ module csl_axi_writer
     end
   end
 
-  // Bursts loaded and not yet answered
+  // Bursts loaded and whose response has not reached the rings
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
-    end else if (load != b_fire) begin
+    end else if (load != response_valid) begin
       outstanding <= load ? outstanding + OutstandingW'(1) : outstanding - OutstandingW'(1);
     end
   end
@@ -176,7 +190,7 @@ module csl_axi_writer
       if (load) begin
         response_tail <= response_tail + BeatW'(1);
       end
-      if (b_fire) begin
+      if (response_valid) begin
         response_head <= response_head + BeatW'(1);
       end
     end
@@ -189,9 +203,9 @@ module csl_axi_writer
   end
 
   assign head_ring = response_ring[response_head];
-  assign writer_ring_response[0] = b_fire && !head_ring;
-  assign writer_ring_response[1] = b_fire && head_ring;
-  assign writer_ring_response_okay = (m_axi_bresp == RespOkay);
+  assign writer_ring_response[0] = response_valid && !head_ring;
+  assign writer_ring_response[1] = response_valid && head_ring;
+  assign writer_ring_response_okay = response_okay;
 
   // Ports
   assign m_axi_awvalid = aw_valid;

@@ -845,8 +845,9 @@ void sample_models() {
     check(burst.ring >= 0, "burst address inside a ring", burst.addr, 0);
     if (burst.ring >= 0) {
       const RingModel& ring = g_ring[burst.ring];
-      check(!(ring.error && burst.valid_since > ring.error_cycle), "no new AW after a bus error",
-            burst.valid_since, ring.error_cycle);
+      // The registered response lets one more AW out in the next cycle
+      check(!(ring.error && burst.valid_since > ring.error_cycle + 1),
+            "no new AW after a bus error", burst.valid_since, ring.error_cycle);
     }
     check_eq(dut.m_axi_awlen, 7, "awlen");
     check_eq(dut.m_axi_awsize, 3, "awsize");
