@@ -115,7 +115,9 @@ module csl_axi_writer_fv
       // Invariants that tie the bus counts to the writer's own state
       a_owed_matches : assert (w_owed == 5'(u_dut.aw_ahead));
       a_beat_matches : assert (beat == u_dut.beat);
-      a_loaded_matches : assert (outstanding + 5'(u_dut.aw_valid) == 5'(u_dut.outstanding));
+      // A response counts until its registered copy reaches the rings
+      a_loaded_matches : assert (outstanding + 5'(u_dut.aw_valid) + 5'(u_dut.response_valid) ==
+                                 5'(u_dut.outstanding));
       a_written_matches : assert (written + w_owed == outstanding);
       a_written_range : assert (written <= outstanding && w_owed <= 5'd2);
       a_buffer_matches : assert (u_dut.buffer_count == u_dut.aw_ahead + 2'(u_dut.aw_valid));
