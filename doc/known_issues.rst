@@ -8,15 +8,20 @@ Features not built
 ------------------
 
 * Discriminators, lock detection and loop filters, including PCPC and NB-DPD,
-  are not built. Channels run open loop on the frequencies the host commits,
-  and the loop fields of dump and measurement records are 0.
+  are not built. Channels run open loop on the frequencies the host commits.
+  The top level passes the tracking path's dumps straight to the host with
+  the loop results at 0, and nothing posts loop updates, so ``CH_LOOP`` and
+  the loop fields of measurement records stay 0 outside the unit tests.
 * Bit synchronization, secondary-code synchronization and interval alignment
   to bit or secondary epochs are not built. The ``align`` field is stored, and
   intervals count code epochs from the arm epoch.
-* Acquisition, its job queue and handover are not built. Its register range
-  answers SLVERR.
+* Acquisition, its job queue and handover are not built. The tracking path's
+  handover command and code-memory ports are tied off at the top level, and
+  its register window answers SLVERR.
 * The adaptive notch filters and the pulse blanker are not built. Samples
   pass from DC removal to requantization unchanged, and every blank bit is 0.
+  Their register window answers SLVERR, as do the windows of the dump side and
+  the loop unit.
 
 Targets not measured
 --------------------
@@ -28,11 +33,12 @@ Targets not measured
 * Line and branch coverage, formal proofs of the protocols and layout are not
   part of the checks yet.
 * Timing is known only from synthesis (``make synth``). Its estimate of the
-  layout meets 2,604 ps with 40 ps to spare, but static timing of the
-  unbuffered netlist misses by 148 ps, from ``m_axi_bvalid`` into the dump
+  layout met 2,604 ps with 40 ps to spare, but static timing of the
+  unbuffered netlist missed by 148 ps, from ``m_axi_bvalid`` into the dump
   ring's room flag, and by 78 ps in the 40-bit cycle-count add of the NCO
-  stage. Hold is not timed, and the RAM macros have typical-corner timing
-  only.
+  stage. The write response is now registered and the cycle-count add split
+  over two stages; the netlist has not been timed again since. Hold is not
+  timed, and the RAM macros have typical-corner timing only.
 * The three top-level tests that integrate 20 ms take about ten minutes each
   in the simulator and run only in ``make test-long``, not in CI. The
   saturation and rounding rules they exercise are also covered in CI by
@@ -62,6 +68,24 @@ Weaknesses
   keeps ``ERR_STATUS.DUMP_DROP``, and so ``IRQ_STATUS.ERROR``, set.
 * The context word is 869 bits, so each context bank takes four 64x256
   macros rather than three.
+* The loop and dump-side setup words (272 bits) travel with every slot down
+  the whole slot pipeline, because the writeback of an applied commit stores
+  the whole setup word and the marker is pushed at the pipeline's end. That
+  costs about 7,000 flops. A small delay register file beside the pipeline
+  would carry them for less.
+* The pending commit file keeps its loop and sync words in one register file
+  with a write mask, so a commit that names only some words relies on the
+  macro's bit mask. The simulation models implement the mask; the macro views
+  have not been checked for it.
+* An acquisition start waits until the bank of its channel is free, which
+  during the overlap of reads and writebacks in a sweep (cycles 31 to 95) is
+  not before the sweep ends. A handover decided there can turn late when its
+  block ``B`` is the next block.
+* The status store's host copy (96 x 32 flops) duplicates C/N0 and flags so
+  that host reads never wait for measurement. A single register file with
+  arbitration would save the flops at the cost of a variable read latency.
+* The split of the host register block was checked by the host unit test and
+  the top-level tests, not by an equivalence check.
 * The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
   about two standard errors of the mean from zero, so an unbiased design
   still fails a small share of seeds by chance.

@@ -54,7 +54,8 @@ written in the test from the specification.
    * - Test
      - Scope
    * - ``unit/common``
-     - RAM wrappers at sizes that map to flops and to each macro tiling, FIFO
+     - RAM wrappers at sizes that map to flops and to each macro tiling,
+       masked writes, FIFO
    * - ``unit/front``
      - Conditioning bit for bit, servo, statistics, block timing, protocol
        errors, PPS and strobe compares at the sweep boundary
@@ -63,16 +64,23 @@ written in the test from the specification.
        after a rate change, strobe values
    * - ``unit/codegen``
      - NCO, code generator and code SRAM: C/A, L5, L2C with short cycles,
-       memory codes, secondary codes, BOC, every offset
+       memory codes, secondary codes, BOC, every offset, the SRAM priority of
+       tracking, acquisition reads and host accesses
    * - ``unit/corr``
      - Wipe-off, correlation, segment split, rounding ties, saturation,
        intervals, arm and stop, dump queue and measurement buffer
    * - ``unit/track``
      - Schedule and bank parity, lifecycle, commands at the cycle boundaries,
-       commit against apply, update merge rules, context read-back
+       commit against apply, update merge rules, context read-back, loop and
+       sync words through starts and commits, start and apply markers with
+       their contents, the loop status store with its measurement residual
+       and host port timing, acquisition commands against host commands and
+       busy banks
    * - ``unit/host``
-     - Registers, SLVERR cases, command pulses, record bytes, ring writer
-       under backpressure and bus errors, interrupts
+     - Registers, SLVERR cases, command pulses, record bytes with the loop
+       results, markers dropped, ring writer under backpressure and bus
+       errors, interrupts including the unit events and handover refusals,
+       register windows, ``CH_LOOP`` timing
    * - ``unit/model``
      - Self-tests of the model and the code library against published code
        chips and direct evaluation
