@@ -27,8 +27,14 @@ module csl_rf_1r1w_mask
 
     logic [WIDTH-1:0] mem[WORDS];
 
+    // Each word keeps its own bits where the mask is clear, so a write needs
+    // no read of the array and an address past the end writes nothing
     always_ff @(posedge clk) begin
-      if (write) mem[write_addr] <= (mem[write_addr] & ~wmask) | (wdata & wmask);
+      for (int word = 0; word < WORDS; word++) begin
+        if (write && (write_addr == ADDR_W'(word))) begin
+          mem[word] <= (mem[word] & ~wmask) | (wdata & wmask);
+        end
+      end
     end
 
     // A word count short of a power of two gets a guarded read, so an
