@@ -23,8 +23,8 @@ using code_model::Setup;
 using code_model::Stream;
 using i128 = __int128;
 
-constexpr int kLatency = 10;  // NCO stage then code generator
-constexpr int kReadDelay = 5;  // slot in to memory read
+constexpr int kLatency = 11;  // NCO stage then code generator
+constexpr int kReadDelay = 6;  // slot in to memory read
 constexpr uint32_t kRateMax = 0x60000000u;
 constexpr int kWait = 2;
 constexpr int kRunning = 3;
