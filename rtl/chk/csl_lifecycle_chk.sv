@@ -22,7 +22,11 @@ module csl_lifecycle_chk
     input logic                                 read_abort,
     input logic          [   CSL_CHANNEL_W-1:0] store_start_channel,
     input logic                                 host_track_cmd_valid,
-    input logic                                 store_start_pending
+    input logic                                 store_start_pending,
+    input logic                                 store_start_written,
+    input logic                                 acq_track_cmd_valid,
+    input csl_cmd_t                             acq_track_cmd,
+    input logic                                 track_acq_cmd_done
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -104,6 +108,21 @@ module csl_lifecycle_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       host_track_cmd_valid |-> !store_start_pending);
 
+  // Acquisition commands: held until done, decided alone, a start written at once
+  acq_held_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_track_cmd_valid && !track_acq_cmd_done |=> acq_track_cmd_valid && $stable(
+      acq_track_cmd
+  ));
+
+  acq_decided_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_acq_cmd_done |-> acq_track_cmd_valid && !host_track_cmd_valid && !store_start_pending);
+
+  acq_start_written_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_acq_cmd_done && life_store_start |-> store_start_written);
+
 endmodule
 
 bind csl_track csl_lifecycle_chk u_lifecycle_chk (
@@ -124,5 +143,9 @@ bind csl_track csl_lifecycle_chk u_lifecycle_chk (
     .read_abort              (u_lifecycle.read_abort),
     .store_start_channel     (store_start_channel),
     .host_track_cmd_valid    (host_track_cmd_valid),
-    .store_start_pending     (store_start_pending)
+    .store_start_pending     (store_start_pending),
+    .store_start_written     (store_start_written),
+    .acq_track_cmd_valid     (acq_track_cmd_valid),
+    .acq_track_cmd           (acq_track_cmd),
+    .track_acq_cmd_done      (track_acq_cmd_done)
 );

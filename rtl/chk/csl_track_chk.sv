@@ -20,7 +20,10 @@ module csl_track_chk
     input logic       [  CSL_CHANNEL_W-1:0] host_track_ctx_channel,
     input logic                             store_start_pending,
     input logic       [  CSL_CHANNEL_W-1:0] store_start_channel,
-    input csl_start_t                       start_held_image
+    input csl_start_t                       start_held_image,
+    input logic                             acq_track_code_req,
+    input logic       [CSL_CODE_ADDR_W-1:0] acq_track_code_addr,
+    input logic                             track_acq_code_done
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -84,6 +87,17 @@ module csl_track_chk
       store_start_pending
   ) |-> ##[1:CSL_BLOCK_CYCLES] !store_start_pending);
 
+  // Acquisition code reads are held until done
+  acq_code_held_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_track_code_req && !track_acq_code_done |=> acq_track_code_req && $stable(
+      acq_track_code_addr
+  ));
+
+  acq_code_done_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_acq_code_done |-> acq_track_code_req);
+
   // The host refuses a snapshot of a channel past 95
   readback_channel_exists :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,5 +121,8 @@ bind csl_track csl_track_chk u_track_chk (
     .host_track_ctx_channel (host_track_ctx_channel),
     .store_start_pending    (store_start_pending),
     .store_start_channel    (store_start_channel),
-    .start_held_image       (u_ctx_store.start_held_image)
+    .start_held_image       (u_ctx_store.start_held_image),
+    .acq_track_code_req     (acq_track_code_req),
+    .acq_track_code_addr    (acq_track_code_addr),
+    .track_acq_code_done    (track_acq_code_done)
 );

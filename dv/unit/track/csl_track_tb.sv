@@ -37,7 +37,9 @@ module csl_track_tb
     output logic        cmd_done,
     output logic [ 2:0] cmd_result,
 
-    // Acquisition command, with the image fields of the host command
+    // Acquisition command. Its image is loaded from the host command's image
+    // fields beforehand, so it holds while the host issues other commands
+    input  logic        acq_image_load,
     input  logic        acq_cmd_valid,
     input  logic [ 2:0] acq_cmd_op,
     input  logic [ 6:0] acq_cmd_channel,
@@ -156,6 +158,7 @@ module csl_track_tb
   csl_result_e    result;
   csl_slot_t      slot;
   csl_cmd_t       acq_cmd;
+  csl_start_t     acq_image;
   csl_result_e    acq_result;
   csl_marker_t    marker;
   csl_meas_t      meas;
@@ -193,6 +196,7 @@ module csl_track_tb
     cmd.image.setup.sync_cfg           = cmd_sync_cfg;
 
     acq_cmd                            = cmd;
+    acq_cmd.image                      = acq_image;
     acq_cmd.op                         = csl_op_e'(acq_cmd_op);
     acq_cmd.channel                    = acq_cmd_channel;
     acq_cmd.mask                       = acq_cmd_mask;
@@ -213,6 +217,10 @@ module csl_track_tb
     update.status.flags                = update_status_flags;
     update.status.residual_phase       = update_residual_phase;
     update.status.residual_rate        = update_residual_rate;
+  end
+
+  always_ff @(posedge clk) begin
+    if (acq_image_load) acq_image <= cmd.image;
   end
 
   csl_track u_dut (

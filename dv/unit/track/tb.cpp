@@ -164,6 +164,8 @@ struct Inputs {
   int strobe_sample = 0;
   Command cmd;
   Command acq;
+  bool acq_load = false;
+  Command acq_image;
   int loop_channel = 0;
   bool update_valid = false;
   Update update;
@@ -835,9 +837,9 @@ class Bench {
     dut->block_index = in.block_index;
     dut->strobe_valid = in.strobe;
     dut->strobe_sample = in.strobe_sample;
-    // The acquisition shares the image fields, which carry its image in any
-    // cycle without a host command
-    const Command& c = in.cmd.valid || !in.acq.valid ? in.cmd : in.acq;
+    // The image fields carry the acquisition's image in its load cycle
+    const Command& c = in.acq_load ? in.acq_image : in.cmd;
+    dut->acq_image_load = in.acq_load;
     dut->cmd_valid = in.cmd.valid;
     dut->cmd_op = in.cmd.op;
     dut->cmd_channel = in.cmd.channel;
@@ -1189,6 +1191,15 @@ class Bench {
     for (int w = 0; w < kLoopWords; w++) c.loop[w] = rng();
     c.sync = rng() & 0xFFFF;
     return c;
+  }
+
+  // Load an acquisition command's image, then hold the command until done
+  void start_acq(const Command& c) {
+    Inputs in = next_inputs();
+    in.acq_load = true;
+    in.acq_image = c;
+    tick(in);
+    acq_hold = c;
   }
 
   void issue(const Command& c) {
@@ -1643,9 +1654,11 @@ void phase_random(Bench& b, int cycles) {
     } else if (pick < 8 && b.rng() % 3 == 0) {
       in.cmd = b.simple(kAbort, channel);
     } else if (pick < 12 && !b.acq_hold.valid) {
-      b.acq_hold = b.legal_start(channel, b.next_block + (b.rng() % 3));
-      if (b.rng() % 6 == 0) b.acq_hold.op = b.rng() % 4;
-      if (b.rng() % 6 == 0) b.acq_hold.code_len = 15;
+      // This cycle loads the image, the command is held from the next
+      in.acq_image = b.legal_start(channel, b.next_block + (b.rng() % 3));
+      if (b.rng() % 6 == 0) in.acq_image.op = b.rng() % 4;
+      if (b.rng() % 6 == 0) in.acq_image.code_len = 15;
+      in.acq_load = true;
     } else if (pick < 14) {
       const Channel& k = b.model.ch[channel];
       in.update_valid = true;
@@ -1664,6 +1677,7 @@ void phase_random(Bench& b, int cycles) {
       in.update.residual_rate = b.rng();
     }
     b.tick(in);
+    if (in.acq_load) b.acq_hold = in.acq_image;
     if (b.rng() % 2000 == 0) b.paused_readbacks({pool[b.rng() % 10], pool[b.rng() % 10]});
   }
   b.jitter = false;
@@ -1682,7 +1696,7 @@ void phase_acq(Bench& b) {
     b.tick(b.next_inputs());
     // Place the request anywhere in the sweep, where the banks are busy
     b.run((k * 11) % 150);
-    b.acq_hold = b.legal_start(channel, b.next_block + (k % 4 == 3 ? 0 : 1 + k % 3));
+    b.start_acq(b.legal_start(channel, b.next_block + (k % 4 == 3 ? 0 : 1 + k % 3)));
     Inputs in = b.next_inputs();
     switch (k % 4) {
       case 0: in.cmd = b.legal_start(channel, b.next_block + 2); break;
@@ -1699,9 +1713,10 @@ void phase_acq(Bench& b) {
   // Refusals: a bad field, a stop of a stopped channel, a channel past 95
   const int ops[][2] = {{kStart, 57}, {kStop, 58}, {kStart, 100}, {kAbort, 59}};
   for (const auto& op : ops) {
-    b.acq_hold = b.legal_start(op[1] % 128, b.next_block + 3);
-    b.acq_hold.op = op[0];
-    if (op[1] == 57) b.acq_hold.offset_early = 0;
+    Command acq = b.legal_start(op[1] % 128, b.next_block + 3);
+    acq.op = op[0];
+    if (op[1] == 57) acq.offset_early = 0;
+    b.start_acq(acq);
     int guard = 0;
     while (b.acq_hold.valid && guard++ < 400) b.tick(b.next_inputs());
   }
