@@ -133,6 +133,11 @@ stopping to stopped (at the last dump) are written back in cycle ``r + 31`` and
 show from ``r + 32``, so a command decided before then still sees the old
 state.
 
+``CH_LOOP[c]`` likewise returns the loop status held in cycle ``a + 2``. A
+status carried by a loop update that merges in the channel's slot read in
+cycle ``r`` is held from cycle ``r + 3``, and an accepted start decided in
+cycle ``d`` holds 0 from cycle ``d + 1`` until the next such update.
+
 Register map
 ------------
 
@@ -144,7 +149,8 @@ byte strobes. The slave answers SLVERR, with no effect and read data 0, for:
 * a write to a read-only register;
 * a write to ``BASE_LO``, ``BASE_HI`` or ``SIZE_LOG2`` of a ring that is
   enabled or still quiescing;
-* a write to ``CTX_SEL`` naming a channel above 95.
+* a write to ``CTX_SEL`` naming a channel above 95;
+* an access to a register window that the unit behind it refuses.
 
 The slave handles one transaction at a time. When a read and a write arrive in
 the same cycle the write is handled first. ``awprot`` and ``arprot`` are
@@ -321,7 +327,7 @@ inside. With ``ON_PPS`` set, ``STB_CMP`` and ``PERIODIC`` are ignored.
 
 A strobe whose block starts its sweep while the measurement buffer still holds
 the previous strobe is refused. The buffer counts as free for a sweep that
-starts two or more cycles after the write response that resolves the previous
+starts three or more cycles after the write response that resolves the previous
 strobe's last record. A refused strobe takes no index, sets
 ``ERR_STATUS.STROBE_REFUSED`` and counts in ``REFUSE_COUNT``. A periodic
 strobe still moves on by its period. ``IRQ_STATUS.STROBE`` is set at every
@@ -391,7 +397,8 @@ Input conditioning
      - 0
      - Bin ``b`` of Q
 
-Offsets 0x0120 to 0x013F are reserved for the notch filters and the blanker.
+Offsets 0x0120 to 0x013F are the register window of the notch filters and
+the blanker, described under Register windows.
 
 Channel staging and commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -718,6 +725,34 @@ Offsets 0x0800 to 0x08FF hold the acquisition registers, 0x0300 to 0x033F
 the dump side's global settings and 0x0340 to 0x037F the loop unit's global
 settings, each defined with its unit below.
 
+Register windows
+~~~~~~~~~~~~~~~~
+
+Four ranges are windows onto the registers of other units. The host passes
+each accepted access on as one request (``csl_win_req_t``) carrying the byte
+offset within the window, and the AXI4-Lite response waits until the unit
+answers, so an access to a window takes as long as its unit needs. A unit
+answers SLVERR by setting ``error`` in its response, and a read then returns
+0. The usual checks come first: a partial write strobe or an unaligned
+address is refused without a request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Range
+     - Unit
+   * - 0x0120 to 0x013F
+     - Notch filters and blanker in the front end
+   * - 0x0300 to 0x033F
+     - Dump side (``csl_sync``)
+   * - 0x0340 to 0x037F
+     - Loop unit (``csl_loop``)
+   * - 0x0800 to 0x08FF
+     - Acquisition (``csl_acq``)
+
+Until a unit is built its window answers every access with SLVERR.
+
 Channel loop status
 ~~~~~~~~~~~~~~~~~~~
 
@@ -734,9 +769,9 @@ Channel loop status
      - ``CH_LOOP[c]``
      - RO
      - 0
-     - [15:0] C/N0, [31:16] lock and slip flags, as in the dump record's
-       ``CN0`` and ``LOCK`` fields, in effect from the target block of the
-       loop update that carried them
+     - [15:0] ``CN0`` (C/N0), [31:16] ``LOCK`` (lock and slip flags), as in
+       the dump record, in effect from the target block of the loop update
+       that carried them
 
 Channel lifecycle
 -----------------
@@ -821,7 +856,8 @@ and arms it. The field mask is ignored. In the channel's slot of block ``B``
 the channel enters waiting for epoch with the staged values as its values at
 sample ``16B``, and a start marker enters the dump queue in channel order. The
 start marker carries the generation and the NCO words, so every later stage
-can reset its state for the channel before the first dump.
+can reset its state for the channel before the first dump. Its fields are
+listed with the apply marker under Commit, with a mask of all ones.
 
 The channel then runs its NCOs without correlating. Its arm epoch is the first
 epoch at or after sample ``16B``, where an epoch on sample ``16B`` itself
@@ -855,6 +891,33 @@ setup version under which its interval closed, and the first dump after an
 applied commit that wrote the carrier frequency or the code rate carries the
 ``FREQ_COMMIT`` flag.
 
+Every applied commit also pushes an apply marker into the dump queue in the
+slot of the apply, so it lies between the last dump under the old setup and
+the first dump under the new one. Both kinds of marker carry these fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``generation``
+     - The channel's generation
+   * - ``setup_version``
+     - The version from this block on (the new one for an apply marker)
+   * - ``boundary``
+     - ``16B`` for the block ``B`` of the slot
+   * - ``carr_freq``, ``code_rate``
+     - The words in effect from sample ``16B``, after the commit and any loop
+       update merged in the same slot
+   * - ``start_phase``
+     - The carrier phase at sample ``16B``
+   * - ``sums`` as ``csl_marker_t``
+     - ``loop_cfg`` and ``sync_cfg`` after the start or the commit, and
+       ``mask``: the commit's field mask, all ones for a start
+
+The other fields of a marker are 0.
+
 Stop and abort
 ~~~~~~~~~~~~~~
 
@@ -881,7 +944,9 @@ dump: its carrier frequency and cycle step are dropped if that commit wrote
 the carrier frequency, and its code rate is dropped if that commit wrote the
 code rate, so a host frequency write holds from its own block. An update still
 pending after its target block has passed is discarded and sets
-``ERR_STATUS.UPDATE_MISSED``. Nothing posts updates until the loop units exist.
+``ERR_STATUS.UPDATE_MISSED``. An update whose ``status_valid`` is set also
+replaces the channel's loop status, which ``CH_LOOP`` and the measurement
+record report from the update's target block on.
 
 Meeting points
 --------------
@@ -911,6 +976,14 @@ Meeting points
      - The host write wins
    * - Code SRAM: tracking, acquisition fill, host
      - Fixed priority in that order; the host response waits
+   * - Host command and acquisition handover command
+     - Decided one at a time by the same rules. In a cycle with both, the
+       host's is decided and the acquisition's waits. An acquisition command
+       is also held back while a host start waits for its bank and until the
+       bank of its channel is free, so a handover start answers in the cycle
+       of its decision. A refusal counts in ``REFUSE_COUNT``, sets the same
+       ``ERR_STATUS`` bit as a host refusal, and shows in the channel's
+       ``CH_STATUS`` result
    * - Context snapshot and slots
      - The snapshot uses a free cycle of the channel's bank
    * - ``RD_PTR`` write and a record completing
@@ -969,18 +1042,18 @@ Dump record
      - Carrier phase at the interval's first sample
    * - 56 to 57
      - ``PHASE_ERR``
-     - Carrier discriminator output (0 until the loop units exist)
+     - Carrier discriminator output of the loop unit
    * - 58 to 59
      - ``CODE_ERR``
-     - Code discriminator output (0)
+     - Code discriminator output of the loop unit
    * - 60 to 61
      - ``CN0``
-     - C/N0 (0)
+     - C/N0 from the loop unit
    * - 62 to 63
      - ``LOCK``
-     - Lock and slip flags (0)
+     - Lock and slip flags from the loop unit
 
-Start markers travel with the dumps but make no record.
+Start and apply markers travel with the dumps but make no record.
 
 Measurement record
 ~~~~~~~~~~~~~~~~~~
@@ -1039,13 +1112,13 @@ A stopped or armed channel's record has only its header and strobe fields.
      - reserved
    * - 48 to 49
      - ``CN0``
-     - C/N0 (0 until the loop units exist)
+     - C/N0 of the channel's loop status
    * - 50 to 51
      - ``STATUS``
-     - Lock and slip flags (0)
+     - Lock and slip flags of the loop status
    * - 52 to 55
      - ``RESIDUAL``
-     - PCPC residual phase (0)
+     - PCPC residual phase at the strobe sample (see :doc:`numerics`)
    * - 56 to 59
      - ``STROBE_INDEX``
      - The strobe's index
@@ -1097,7 +1170,10 @@ Bus errors
 On the first SLVERR or DECERR response of a ring, the ring's write pointer
 stays at the failed record, ``ERROR`` is set, the failing burst's address is
 latched in ``ERR_ADDR``, and ``ERR_STATUS.DUMP_AXI`` or ``MEAS_AXI`` is set.
-The ring issues no new AW. Its outstanding bursts complete their W beats and
+Write responses are registered before the rings see them, so the ring issues
+no AW presented later than the cycle after the failing response, and a burst
+loaded in the response's own cycle still goes out as an outstanding burst.
+Its outstanding bursts complete their W beats and
 their responses are absorbed, including any further error among them. The failed record, the records in flight after
 it, those waiting in its queue and those arriving while ``ERROR`` is set are
 all dropped and counted. Writing ``CTRL`` with ``ENABLE`` set clears

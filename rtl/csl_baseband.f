@@ -3,7 +3,9 @@
 rtl/csl_pkg.sv
 
 // rtl/common
+rtl/common/csl_ram_pkg.sv
 rtl/common/csl_sram_1p.sv
+rtl/common/csl_rf_1r1w_mask.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/common/csl_reset_sync.sv
 rtl/common/csl_fifo.sv
@@ -37,6 +39,7 @@ rtl/track/csl_nco_stage.sv
 rtl/track/csl_sched.sv
 rtl/track/csl_slot_delay.sv
 rtl/track/csl_slot_prep.sv
+rtl/track/csl_status_store.sv
 rtl/track/csl_track.sv
 rtl/track/csl_update_file.sv
 
@@ -44,9 +47,13 @@ rtl/track/csl_update_file.sv
 rtl/host/csl_axi_writer.sv
 rtl/host/csl_axil_slave.sv
 rtl/host/csl_host.sv
+rtl/host/csl_host_chan.sv
+rtl/host/csl_host_global.sv
 rtl/host/csl_host_irq.sv
 rtl/host/csl_host_regs.sv
+rtl/host/csl_host_ring_regs.sv
 rtl/host/csl_host_stage.sv
+rtl/host/csl_host_win.sv
 rtl/host/csl_record_build.sv
 rtl/host/csl_ring_ctrl.sv
 rtl/host/csl_ring_writer.sv
