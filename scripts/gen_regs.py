@@ -104,7 +104,7 @@ def field_name(description):
 def parse_fields(text, where):
     """Return [(name, msb, lsb)] for every [m:l] or [b] in a Fields or Meaning cell."""
     fields = []
-    marks = list(re.finditer(r"\[(\d+)(?::(\d+))?\]", text))
+    marks = list(re.finditer(r"(?<!\w)\[(\d+)(?::(\d+))?\]", text))
     for number, mark in enumerate(marks):
         before = text[marks[number - 1].end() if number else 0 : mark.start()]
         after_end = marks[number + 1].start() if number + 1 < len(marks) else len(text)
