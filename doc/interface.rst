@@ -553,7 +553,9 @@ defined with the loop unit and the dump side below.
      - ``ST_SYNC``
      - RW
      - 0
-     - Dump-side setup of the channel
+     - [4:0] ``BIT_LEN`` (bit length in epochs, 1 to 20, 0 for 20),
+       [5] ``USE_DATA`` (sync on the data prompt DP instead of the pilot
+       prompt P)
 
 Offsets 0x02E4 to 0x02FF are reserved.
 
@@ -738,6 +740,47 @@ Channel loop status
        ``CN0`` and ``LOCK`` fields, in effect from the target block of the
        loop update that carried them
 
+Dump-side settings
+~~~~~~~~~~~~~~~~~~
+
+These set the bit-sync, secondary-sync and failure rules of every channel,
+which ``doc/sync.rst`` defines. Other offsets from 0x0300 to 0x033F read 0 and
+ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0300
+     - ``SYNC_BIT``
+     - RW
+     - 0x00000A10
+     - [7:0] ``BIT_COUNT`` (count the largest bin must reach),
+       [15:8] ``BIT_MARGIN`` (its lead over the runner-up)
+   * - 0x0304
+     - ``SYNC_SEC``
+     - RW
+     - 0x00000301
+     - [7:0] ``SEC_ERRORS`` (mismatches allowed in a hit),
+       [11:8] ``SEC_HITS`` (confirmed hits that declare sync)
+   * - 0x0308
+     - ``SYNC_TIMEOUT``
+     - RW
+     - 0x000007D0
+     - [15:0] ``EPOCHS`` (sync dumps without sync that declare a failure,
+       0 for never)
+   * - 0x030C
+     - ``SYNC_COUNT``
+     - RO
+     - 0
+     - [7:0] ``BIT`` (bit syncs declared), [15:8] ``SEC`` (secondary syncs),
+       [23:16] ``FAIL`` (failures), each wrapping
+
 Channel lifecycle
 -----------------
 
@@ -882,6 +925,10 @@ the carrier frequency, and its code rate is dropped if that commit wrote the
 code rate, so a host frequency write holds from its own block. An update still
 pending after its target block has passed is discarded and sets
 ``ERR_STATUS.UPDATE_MISSED``. Nothing posts updates until the loop units exist.
+
+The dump side's alignment entries follow the same generation and target-block
+rules and set the same error bit. Their effect on intervals is given in
+``doc/sync.rst``.
 
 Meeting points
 --------------

@@ -367,9 +367,14 @@ The start phase of an interval is ``p_j`` at its first sample ``j``. The
 boundary of a dump is the sample count of its closing epoch, that is, the first
 sample of the next interval.
 
-Alignment to bit or secondary-code epochs shifts the interval count by a loop
-update and is defined with the loop units. Until then ``align`` is stored but
-intervals count code epochs from the arm epoch.
+With ``align`` set to code (0) intervals count code epochs from the arm
+epoch. With bit (1) or secondary (2) alignment the channel closes every
+interval after one epoch until it is aligned. The dump side aligns it once it
+has found the bit or secondary-code edge, through an entry in the pending
+update file that lands two epochs before that edge. The interval that opens
+at the edge, and every later one, counts ``N`` epochs, and with secondary
+alignment both secondary indices restart at that epoch. ``doc/sync.rst``
+gives the rules.
 
 Measurement
 -----------

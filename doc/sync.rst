@@ -1,0 +1,303 @@
+Dump side: bit sync, secondary sync and interval alignment
+==========================================================
+
+``csl_sync`` is the first reader of the dump queue. It takes every entry in
+order (dumps, start markers and apply markers), updates that channel's
+synchronisation state, attaches the result as a ``csl_sync_info_t`` and
+passes the entry on to the loop unit unchanged. When a channel has found its
+bit or secondary-code edge, the unit posts one alignment entry into the
+pending update file, and the tracking path then lines the channel's intervals
+up with that edge. Everything below is defined by the order of the entries
+and the sample counts they carry, so the reference model needs no cycle
+timing.
+
+A channel takes part according to its ``align`` setup field:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``align``
+     - Behaviour
+   * - code (0)
+     - No sync work. Intervals count code epochs from the arm epoch, and the
+       sync fields of every dump are 0
+   * - bit (1)
+     - 1-epoch intervals until bit sync, bit-sync histogram on the prompt
+       signs, then intervals of ``interval_epochs`` starting on bit edges
+   * - secondary (2)
+     - 1-epoch intervals until secondary sync, secondary-code correlation on
+       the prompt signs, then intervals of ``interval_epochs`` starting on
+       secondary-code edges, with the replica's secondary codes restarted at
+       that edge
+
+Per-channel state
+-----------------
+
+Each channel has one word in a single-port SRAM and one valid flop. The valid
+flops are cleared by reset, so nothing in the SRAM is trusted after reset.
+A start marker writes the whole word: the marker's generation and
+``sync_cfg``, and every counter, flag, bin and sign register cleared. It also
+sets the valid flop. An entry of a channel whose valid flop is clear, or whose
+generation differs from the word's, is passed on with an all-zero
+``csl_sync_info_t``, changes nothing and posts nothing.
+
+An apply marker of the stored generation replaces the stored ``sync_cfg`` with
+the marker's. If its field mask names ``ST_INTERVAL`` (bit 3) or ``ST_SYNC``
+(bit 13), the sync state restarts as at a start, keeping the generation. On
+the tracking side such a commit also clears the channel's alignment (see
+below), so the channel returns to 1-epoch intervals and searches again.
+
+Markers always leave with an all-zero ``csl_sync_info_t``.
+
+Sync dumps
+----------
+
+A dump is a sync dump when its generation matches, it is not marked last, its
+``align`` is bit or secondary, and its ``aligned`` flag is clear. Such a
+dump always covers exactly one code epoch. Every other dump of a valid
+channel leaves the state unchanged and carries the current status flags.
+
+The prompt sign of a sync dump is ``s = 1`` when the 24-bit I sum of the
+selected prompt is negative, and ``s = 0`` otherwise (zero counts as
+positive). The selected prompt is the pilot prompt P when ``ST_SYNC.USE_DATA``
+is 0 and the data prompt DP when it is 1. We use the I sum only, so the
+carrier loop must be in phase lock for the signs to mean anything.
+
+Sync dumps of one channel are numbered ``n = 0, 1, 2, ...`` in order from the
+start marker (or restart). Because each covers one epoch and none is skipped,
+``n`` is also the epoch count since the arm epoch, and dump ``n`` closes at
+the boundary that opens epoch ``n + 1``.
+
+Bit sync
+--------
+
+The bit length ``L`` is ``ST_SYNC.BIT_LEN``, with 0 read as 20 (C/A and
+L1 data). The histogram has ``L`` bins of 8 bits, each saturating at 255.
+Dump ``n`` has the bit position ``p(n) = n mod L``, kept as a counter that
+wraps, so no divide is needed.
+
+For every sync dump of a bit-aligned channel, before bit sync and before a
+failure:
+
+#. If ``n > 0`` and ``s(n) != s(n - 1)``, bin ``p(n)`` is incremented. A
+   change in bin ``p`` means a sign change between the epoch before and the
+   epoch at position ``p``, so a bit edge opens the epochs of that position.
+#. The largest bin ``m1`` and the runner-up ``m2`` (the largest of the other
+   bins) are found. On a tie for the largest the lowest position wins, and
+   then ``m2 = m1``.
+#. Bit sync is declared on this dump when ``m1 >= BIT_COUNT`` and
+   ``m1 - m2 >= BIT_MARGIN``. The edge position ``E`` is the winning bin.
+
+For example, C/A with its bit edges at the start of epochs 7, 27, 47 and so
+on: every data bit change adds one to bin 7, while noise spreads a few counts
+over all twenty bins. With the reset values the channel declares bit sync on
+the dump where bin 7 reaches 16 with every other bin at 6 or less.
+
+Secondary-code sync
+-------------------
+
+The dump carries the secondary code of the selected stream (``sec_code``, its
+length ``K = sec_len`` and its start index ``sec_init``, the pilot code for P
+and the data code for DP). The replica already carries that code, starting
+from ``sec_init`` at the arm epoch, so the replica's secondary bit of dump
+``n`` is ``c[(sec_init + n) mod K]``, where ``c[i]`` is bit ``i`` of
+``sec_code``. The unit keeps this index as a counter that wraps at ``K``.
+Removing that bit gives the raw sign ``r(n) = s(n) XOR c[(sec_init + n) mod K]``,
+which is the received secondary bit times the data and carrier sign.
+
+The unit shifts ``r(n)`` into a 128-bit register and counts the sync dumps
+seen, saturating at 255. On every sync dump with at least ``K`` raw signs it
+tests one hypothesis: that epoch ``n`` carried the last chip of the secondary
+code. It compares the last ``K`` raw signs with the code:
+
+.. code-block:: none
+
+   D(n)   = number of k in [0, K) with r(n - k) != c[K - 1 - k]
+   err(n) = min(D(n), K - D(n))
+   hit(n) = err(n) <= SEC_ERRORS
+
+Taking the minimum makes the test blind to the sign of the data bit and of
+the carrier. Over any ``K`` consecutive sync dumps every code phase is tested
+once, so a hardware compare of one ``K``-bit word per dump covers all phases.
+The data bits of a data stream must start on code edges and last at least one
+code period (true for L5 I5 with NH10, Galileo E5a and BeiDou D1 with NH20),
+so the true phase sees one data bit over its window. Pilot streams have no
+data.
+
+A hit is confirmed when the next hit comes exactly ``K`` sync dumps later. The
+unit keeps a hit count (4 bits) and the number of sync dumps since the last
+hit (8 bits, saturating at 255):
+
+* On a hit, the count becomes its value plus one if it was non-zero and the
+  last hit was exactly ``K`` dumps ago, and 1 otherwise.
+* Without a hit, the count becomes 0 once ``K`` or more dumps have passed
+  since the last hit.
+
+Secondary sync is declared on the dump where the hit count reaches
+``SEC_HITS``. That dump's epoch carried code index ``K - 1``, so the epoch
+after it starts the code. Codes shorter than two bits never sync.
+
+Failure
+-------
+
+Both kinds of search count their sync dumps in a 16-bit epoch counter,
+saturating at 65,535. A dump that does not declare sync and brings the count
+to ``SYNC_TIMEOUT`` declares a sync failure. After a failure the channel's
+search stops until a start or a restart, and nothing is posted. A
+``SYNC_TIMEOUT`` of 0 never fails. A dump that declares sync on the dump that
+would time out declares sync.
+
+Alignment post
+--------------
+
+After sync, the unit keeps counting the position of each sync dump: ``p(n)``
+for bit sync, and the code index ``q(n)`` for secondary sync (``q = K - 1``
+on the declaring dump, then plus one modulo ``K``). It posts from the first
+sync dump at or after the declaration whose epoch is two before an edge:
+
+.. code-block:: none
+
+   bit:        (p(n) + 2) mod L == E
+   secondary:  (q(n) + 2) mod K == 0
+
+Epoch ``n + 1`` is then the last epoch before the edge, and epoch ``n + 2``
+starts a bit or the secondary code. The post is made once per run, from a
+sync dump only (never from a dump marked last). It carries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - ``target_block``
+     - ``(boundary >> 4) + 128``, with ``boundary`` the dump's sample count
+   * - ``generation``
+     - the dump's generation
+   * - ``align.valid``
+     - 1
+   * - ``align.sec_valid``
+     - 1 for secondary alignment, 0 for bit alignment
+   * - ``align.sec_index``
+     - 0
+
+The same ``csl_align_t`` goes to the loop unit with that dump in
+``sync_loop_info.align``. It is all zero on every other entry.
+
+Tracking side
+-------------
+
+The pending update file keeps one alignment entry and valid flop per channel
+beside the loop update, with the same rules: a start or an abort clears it, a
+later post replaces an earlier one, an entry whose generation differs from the
+channel's at its slot is discarded, and an entry of the right generation still
+pending after its target block is discarded and sets
+``ERR_STATUS.UPDATE_MISSED``.
+
+In the channel's slot of the target block ``T`` the entry is merged into the
+context. It sets the channel's align-pending flag and, with ``sec_valid``,
+a restart of both secondary codes at ``sec_index``. Nothing changes in the
+samples of block ``T`` itself. The effect comes at the channel's first prompt
+epoch after sample ``16 T``, which is the end of epoch ``n + 1``, because
+``T`` lies 2,048 samples after that epoch began and every code period is at
+least 1 ms:
+
+* The 1-epoch interval closes there as usual, and its dump still has
+  ``aligned`` clear.
+* The channel becomes aligned. The interval that opens at that epoch counts
+  ``interval_epochs`` epochs, and so does every later one, so each starts on
+  a bit or secondary-code edge when ``interval_epochs`` divides the bit or
+  code length or is a multiple of it.
+* With ``sec_valid``, the secondary index of both the pilot and the data code
+  is ``sec_index`` in that epoch, instead of the stepped value, and steps
+  from there. Both codes restart at the same epoch, so they must start
+  together in the signal, as the codes of L5, E5a and B2a do.
+
+The interval rule is therefore: a running channel whose ``align`` is not code
+and which is not aligned closes every interval after one epoch; otherwise an
+interval closes when its epoch count reaches ``interval_epochs``. Every sample
+still enters exactly one integration per channel, since only the closing
+epoch moves.
+
+A start clears the aligned and align-pending flags and the secondary restart.
+A commit that names ``ST_INTERVAL`` clears the aligned and align-pending
+flags when it is applied, so the channel returns to 1-epoch intervals from the
+next epoch.
+
+The dump carries the fields below for the dump side. They are filled from the
+setup and context of the slot that closes the interval:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``align``
+     - 2
+     - The setup's ``align``
+   * - ``aligned``
+     - 1
+     - The interval ran aligned (it holds ``interval_epochs`` epochs)
+   * - ``sec_code``
+     - 128
+     - Secondary code of the selected stream
+   * - ``sec_len``
+     - 8
+     - Its length ``K``
+   * - ``sec_init``
+     - 7
+     - Its start index
+
+Status and events
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``csl_sync_info_t`` field
+     - Meaning
+   * - ``bit_sync``
+     - Bit sync declared in this run, from the declaring dump on (status flag
+       bit 8)
+   * - ``sec_sync``
+     - Secondary sync declared in this run, from the declaring dump on (bit 9)
+   * - ``sync_fail``
+     - Sync failure declared in this run, from the declaring dump on (bit 10)
+   * - ``sync_event``
+     - This dump declared bit sync, secondary sync or a failure
+   * - ``align``
+     - The alignment posted from this dump, or 0
+
+The three flags are given on every dump of a valid channel with a matching
+generation, including dumps that are not sync dumps. ``sync_host_event``
+pulses for one cycle for each dump with ``sync_event`` set, and the host sets
+``IRQ_STATUS.SYNC_EVENT`` from it. The counters of ``SYNC_COUNT`` count the
+same declarations.
+
+Registers
+---------
+
+The global settings (``SYNC_BIT``, ``SYNC_SEC``, ``SYNC_TIMEOUT``,
+``SYNC_COUNT``) and the fields of ``ST_SYNC`` are in the interface
+specification. A change of a global setting acts from the next entry that the
+unit takes from the queue. The reset values suit C/A at 35 to 45 dB-Hz, where
+a 1-ms prompt sign is wrong with a probability of 0.6 % or less, so the 16
+counts take about 32 data bits (0.64 s with random data).
+
+Pipeline and throughput
+-----------------------
+
+An entry is taken from the queue when no entry of the same channel is in the
+pipeline, the SRAM is not being written in that cycle, and the output buffer
+has room. The SRAM read, the bin and register update, the search for the
+largest bins and the count of mismatches, and the decision take six cycles,
+after which the word is written back and the post is made. Entries then wait
+in an eight-entry buffer for the loop unit. A burst of 96 dumps from one
+block passes the dump side at one entry every two cycles, so the unit never
+holds the queue for long, and every post is made well before its target block
+as long as the loop unit takes entries within its own budget of about 200
+cycles each.
