@@ -277,13 +277,13 @@ package csl_pkg;
     csl_start_t               image;
   } csl_cmd_t;
 
-  // Interval alignment found by the dump side
+  // Interval alignment found by the dump side. The channel is aligned from
+  // its first epoch after the target block, where both secondary indices
+  // take sec_index if sec_valid is set
   typedef struct packed {
     logic                       valid;
-    logic [CSL_INTERVAL_W-1:0]  interval_count;
     logic                       sec_valid;
     logic [CSL_SEC_INDEX_W-1:0] sec_index;
-    logic                       aligned;
   } csl_align_t;
 
   // Loop status, in effect from an update's target block
@@ -404,6 +404,11 @@ package csl_pkg;
     logic [CSL_RATE_W-1:0]          code_rate;
     logic [CSL_INTERVAL_W-1:0]      interval_epochs;
     logic                           one_bit;
+    csl_align_e                     align;
+    logic                           aligned;
+    logic [CSL_SEC_MAX-1:0]         sec_code;
+    logic [CSL_SEC_LEN_W-1:0]       sec_len;
+    logic [CSL_SEC_INDEX_W-1:0]     sec_index;
   } csl_dump_t;
 
   // Setup carried by a start or apply marker: the channel's loop and sync

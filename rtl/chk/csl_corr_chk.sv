@@ -9,8 +9,10 @@ module csl_corr_chk
     input csl_slot_t slot_in,
     input csl_slot_t slot_out,
     input logic      integ_queue_push,
-    input csl_dump_t integ_queue_dump
+    input csl_dump_t integ_queue_dump,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [CSL_BLOCK_SAMPLES-1:0] mask_old_s0,
+    input logic [CSL_BLOCK_SAMPLES-1:0] mask_new_s0
 );
 
   localparam int unsigned KEY_W = CSL_BLOCK_INDEX_W + CSL_CHANNEL_W;
@@ -75,6 +77,26 @@ module csl_corr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_out.valid && slot_out.start_apply |-> !slot_out.interval_closed);
 
+  // Each sample of a channel enters exactly one integration: the interval
+  // that closes at the epoch or the one that opens there
+  segments_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_in.valid |-> (mask_old_s0 & mask_new_s0) == '0);
+
+  running_block_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_in.valid && slot_in.state == CSL_CH_RUNNING
+      |-> (mask_old_s0 | mask_new_s0) == ~slot_in.block.blank);
+
+  idle_block_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_in.valid && (slot_in.state == CSL_CH_STOPPED || slot_in.state == CSL_CH_ARMED)
+      |-> mask_old_s0 == '0 && mask_new_s0 == '0);
+
+  waiting_block_opens_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_in.valid && slot_in.state == CSL_CH_WAIT_EPOCH |-> mask_old_s0 == '0);
+
   // Inputs
   logic replica_illegal;
 
@@ -102,5 +124,7 @@ bind csl_corr_integ csl_corr_chk u_csl_corr_chk (
     .slot_in         (slot_in),
     .slot_out        (slot_out),
     .integ_queue_push(integ_queue_push),
-    .integ_queue_dump(integ_queue_dump)
+    .integ_queue_dump(integ_queue_dump),
+    .mask_old_s0     (mask_old_s0),
+    .mask_new_s0     (mask_new_s0)
 );

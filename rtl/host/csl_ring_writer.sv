@@ -183,6 +183,11 @@ module csl_ring_writer
   assign dump_record_fields.apply_marker = 1'b0;
   assign dump_record_fields.interval_epochs = '0;
   assign dump_record_fields.one_bit = 1'b0;
+  assign dump_record_fields.align = CSL_ALIGN_CODE;
+  assign dump_record_fields.aligned = 1'b0;
+  assign dump_record_fields.sec_code = '0;
+  assign dump_record_fields.sec_len = '0;
+  assign dump_record_fields.sec_index = '0;
   assign dump_record_fields.channel = dump_pop_entry.channel;
   assign dump_record_fields.generation = dump_pop_entry.generation;
   assign dump_record_fields.setup_version = dump_pop_entry.setup_version;

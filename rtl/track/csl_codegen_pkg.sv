@@ -15,7 +15,7 @@ package csl_codegen_pkg;
   // A fetch is issued when the next chip is this close to the end of its word
   localparam int unsigned CSL_CODEGEN_FETCH_AHEAD = 8;
 
-  localparam int unsigned CSL_CODEGEN_SPARE_W = 24;
+  localparam int unsigned CSL_CODEGEN_SPARE_W = 14;
 
   typedef enum logic [1:0] {
     CSL_WORD_HELD  = 2'd0,
@@ -30,11 +30,16 @@ package csl_codegen_pkg;
     logic [CSL_CHIP_W-1:0]       chip;
     logic [CSL_SEC_INDEX_W-1:0]  sec_pilot;
     logic [CSL_SEC_INDEX_W-1:0]  sec_data;
+    logic                        sec_load;
+    logic [CSL_SEC_INDEX_W-1:0]  sec_load_index;
   } csl_codegen_gen_t;
 
-  // All zero is a channel that has not reached its arm epoch
+  // All zero is a channel that has not reached its arm epoch. The interval
+  // alignment flags live here because the context has no spare bits
   typedef struct packed {
     logic [CSL_CODEGEN_SPARE_W-1:0]     spare;
+    logic                               aligned;
+    logic                               align_pending;
     logic                               armed;
     logic [CSL_CODEGEN_ADVANCE_W-1:0]   advance;
     csl_codegen_gen_t                   gen;

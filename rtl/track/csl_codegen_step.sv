@@ -92,7 +92,7 @@ module csl_codegen_step
     end
   end
 
-  // Secondary indices move at the epoch
+  // Secondary indices move at the epoch, or restart there after an alignment
   always_comb begin
     sec_pilot_next = '0;
     if ({1'b0, gen_in.sec_pilot} + 8'd1 < setup.sec_pilot_len) begin
@@ -103,11 +103,18 @@ module csl_codegen_step
     if ({1'b0, gen_in.sec_data} + 8'd1 < setup.sec_data_len) begin
       sec_data_next = gen_in.sec_data + CSL_SEC_INDEX_W'(1);
     end
+
+    if (gen_in.sec_load) begin
+      sec_pilot_next = gen_in.sec_load_index;
+      sec_data_next  = gen_in.sec_load_index;
+    end
   end
 
   assign gen_stepped.chip = epoch_end ? '0 : chip_next;
   assign gen_stepped.sec_pilot = epoch_end ? sec_pilot_next : gen_in.sec_pilot;
   assign gen_stepped.sec_data = epoch_end ? sec_data_next : gen_in.sec_data;
+  assign gen_stepped.sec_load = gen_in.sec_load && !epoch_end;
+  assign gen_stepped.sec_load_index = gen_in.sec_load_index;
 
   // Outputs
   assign gen_out = enable ? gen_stepped : gen_in;

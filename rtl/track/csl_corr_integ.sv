@@ -8,6 +8,8 @@
 module csl_corr_integ
   import csl_pkg::*;
   import csl_corr_pkg::*;
+  import csl_codegen_pkg::*;
+  import csl_sync_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -38,15 +40,22 @@ module csl_corr_integ
   always_comb begin
     logic waiting;
     logic boundary;
+    logic one_epoch;
     logic [CSL_BLOCK_SAMPLES-1:0] before_epoch;
+    // Only the alignment flag is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    csl_codegen_state_t codegen;
+    /* verilator lint_on UNUSEDSIGNAL */
 
+    codegen = csl_codegen_state_t'(slot_in.ctx.codegen);
+    one_epoch = (slot_in.setup.align != CSL_ALIGN_CODE) && !codegen.aligned;
     waiting = slot_in.valid && (slot_in.state == CSL_CH_WAIT_EPOCH);
     plan_s0.tracking = slot_in.valid && ((slot_in.state == CSL_CH_RUNNING) ||
                                          (slot_in.state == CSL_CH_STOPPING));
     plan_s0.epoch = (waiting || plan_s0.tracking) && slot_in.nco.epoch_valid;
     plan_s0.count_next = slot_in.ctx.interval_count + 1'b1;
     plan_s0.close = plan_s0.tracking && slot_in.nco.epoch_valid &&
-        (plan_s0.count_next >= slot_in.setup.interval_epochs);
+        (one_epoch || (plan_s0.count_next >= slot_in.setup.interval_epochs));
     plan_s0.arm = waiting && slot_in.nco.epoch_valid;
     plan_s0.last = plan_s0.close && (slot_in.state == CSL_CH_STOPPING);
     plan_s0.marker = slot_in.valid && slot_in.start_apply;
@@ -200,9 +209,28 @@ module csl_corr_integ
   csl_sum_t [CSL_CORRELATORS-1:0] acc_sum_s8;
   csl_sum_t [CSL_CORRELATORS-1:0] acc_open_s8;
   logic clipped_s8;
+  // Views of the generator state and the sync setup, of which one flag each is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  csl_codegen_state_t codegen_held_s8;
+  csl_sync_cfg_t sync_cfg_held_s8;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign slot_held_s8 = slot_stage[STAGES-2];
   assign plan_s8 = plan_stage[STAGES-2];
+  assign codegen_held_s8 = csl_codegen_state_t'(slot_held_s8.ctx.codegen);
+  assign sync_cfg_held_s8 = csl_sync_cfg_t'(slot_held_s8.setup.sync_cfg);
+
+  // An alignment waiting for this boundary takes effect in the interval it opens
+  function automatic logic [CSL_CODEGEN_STATE_W-1:0] align_landed(
+      input logic [CSL_CODEGEN_STATE_W-1:0] codegen);
+    csl_codegen_state_t state;
+    state = csl_codegen_state_t'(codegen);
+    if (state.align_pending) begin
+      state.aligned       = 1'b1;
+      state.align_pending = 1'b0;
+    end
+    return CSL_CODEGEN_STATE_W'(state);
+  endfunction
 
   always_comb begin
     clipped_s8 = 1'b0;
@@ -242,6 +270,7 @@ module csl_corr_integ
       ctx.first_interval = 1'b0;
       ctx.freq_committed = 1'b0;
       ctx.saturated = 1'b0;
+      ctx.codegen = align_landed(ctx.codegen);
     end
     slot_update_s8.ctx = ctx;
   end
@@ -255,6 +284,19 @@ module csl_corr_integ
     dump_s8.code_rate = slot_held_s8.ctx.code_rate;
     dump_s8.interval_epochs = slot_held_s8.setup.interval_epochs;
     dump_s8.one_bit = slot_held_s8.setup.one_bit;
+    dump_s8.align = slot_held_s8.setup.align;
+    dump_s8.aligned = codegen_held_s8.aligned;
+    // The generator runs ahead of the prompt, so it has entered the epoch
+    // that opens at the boundary and holds that epoch's secondary index
+    if (sync_cfg_held_s8.use_data) begin
+      dump_s8.sec_code = slot_held_s8.setup.sec_data;
+      dump_s8.sec_len  = slot_held_s8.setup.sec_data_len;
+      dump_s8.sec_index = codegen_held_s8.gen.sec_data;
+    end else begin
+      dump_s8.sec_code = slot_held_s8.setup.sec_pilot;
+      dump_s8.sec_len  = slot_held_s8.setup.sec_pilot_len;
+      dump_s8.sec_index = codegen_held_s8.gen.sec_pilot;
+    end
 
     // The NCO stage has already moved the phase on to the next block
     if (plan_s8.marker) begin

@@ -5,6 +5,7 @@
 // bits.
 module csl_slot_prep
   import csl_pkg::*;
+  import csl_codegen_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -21,6 +22,7 @@ module csl_slot_prep
     input logic          [CSL_GENERATION_W-1:0] life_read_generation,
     input logic          [      CSL_FIELDS-1:0] commit_read_mask,
     input logic                                 update_read_valid,
+    input logic                                 align_read_valid,
 
     // Read data
     input csl_ctx_t           store_slot_ctx_s1,
@@ -30,10 +32,12 @@ module csl_slot_prep
     /* verilator lint_off UNUSEDSIGNAL */
     input csl_update_t        update_slot_entry_s1,
     /* verilator lint_on UNUSEDSIGNAL */
+    input csl_align_post_t    align_slot_entry_s1,
 
     // Decisions back to the flops
     output logic                     prep_life_arm,
     output logic                     prep_update_clear,
+    output logic                     prep_align_clear,
     output logic [CSL_CHANNEL_W-1:0] prep_channel,
     output logic                     track_host_update_missed,
 
@@ -41,6 +45,29 @@ module csl_slot_prep
 );
 
   localparam int unsigned CYCLES_SPLIT = 20;
+
+  // Alignment fields of the code generator state
+  function automatic logic [CSL_CODEGEN_STATE_W-1:0] align_cleared(
+      input logic [CSL_CODEGEN_STATE_W-1:0] codegen);
+    csl_codegen_state_t state;
+    state               = csl_codegen_state_t'(codegen);
+    state.aligned       = 1'b0;
+    state.align_pending = 1'b0;
+    return CSL_CODEGEN_STATE_W'(state);
+  endfunction
+
+  function automatic logic [CSL_CODEGEN_STATE_W-1:0] align_posted(
+      input logic [CSL_CODEGEN_STATE_W-1:0] codegen, input logic sec_valid,
+      input logic [CSL_SEC_INDEX_W-1:0] sec_index);
+    csl_codegen_state_t state;
+    state               = csl_codegen_state_t'(codegen);
+    state.align_pending = 1'b1;
+    if (sec_valid) begin
+      state.gen.sec_load       = 1'b1;
+      state.gen.sec_load_index = sec_index;
+    end
+    return CSL_CODEGEN_STATE_W'(state);
+  endfunction
 
   // Read cycle snapshot
   logic                                 read_valid_s1;
@@ -52,6 +79,7 @@ module csl_slot_prep
   logic          [CSL_GENERATION_W-1:0] read_generation_s1;
   logic          [      CSL_FIELDS-1:0] read_mask_s1;
   logic                                 read_update_s1;
+  logic                                 read_align_s1;
 
   // Stage 1 result
   csl_slot_t                            slot_s1;
@@ -73,8 +101,6 @@ module csl_slot_prep
   logic          [      CSL_RATE_W-1:0] update_rate_value_s2;
   logic signed   [                15:0] update_cycle_step_s2;
   logic          [     CSL_PHASE_W-1:0] update_phase_step_s2;
-  logic          [  CSL_INTERVAL_W-1:0] update_interval_s2;
-  logic                                 update_align_s2;
   logic                                 update_use_s2;
   logic                                 update_carr_s2;
   logic                                 update_rate_s2;
@@ -107,6 +133,7 @@ module csl_slot_prep
       read_generation_s1 <= life_read_generation;
       read_mask_s1       <= commit_read_mask;
       read_update_s1     <= update_read_valid;
+      read_align_s1      <= align_read_valid;
     end
   end
 
@@ -152,6 +179,7 @@ module csl_slot_prep
         slot_s1.setup.interval_epochs = commit_slot_fields_s1.interval_epochs;
         slot_s1.setup.align           = commit_slot_fields_s1.align;
         slot_s1.setup.sum_shift       = commit_slot_fields_s1.sum_shift;
+        slot_s1.ctx.codegen           = align_cleared(slot_s1.ctx.codegen);
       end
       if (read_mask_s1[CSL_FIELD_INPUT_MODE]) begin
         slot_s1.setup.one_bit = commit_slot_fields_s1.one_bit;
@@ -185,6 +213,28 @@ module csl_slot_prep
     update_use_s1 = update_use_s1 && generation_match && update_due_s1;
   end
 
+  // Alignment entry: same generation and target-block rules
+  logic align_use_s1;
+  logic align_missed_s1;
+  logic align_use_s2;
+  logic align_sec_s2;
+  logic [CSL_SEC_INDEX_W-1:0] align_sec_index_s2;
+
+  always_comb begin
+    logic live;
+    logic generation_match;
+    logic due;
+    live = read_valid_s1 && read_live_s1 && read_align_s1;
+    generation_match = align_slot_entry_s1.generation == read_generation_s1;
+    due = sched_block.index == align_slot_entry_s1.target_block;
+    align_missed_s1 = live && generation_match &&
+        (sched_block.index > align_slot_entry_s1.target_block);
+    // Only a running channel has a generator state to take the entry
+    align_use_s1 = live && generation_match && due && align_slot_entry_s1.align.valid &&
+        ((slot_s1.state == CSL_CH_RUNNING) || (slot_s1.state == CSL_CH_STOPPING));
+    prep_align_clear = live && (!generation_match || due || align_missed_s1);
+  end
+
   assign prep_life_arm = arm_s1;
   assign prep_channel  = read_channel_s1;
 
@@ -192,7 +242,7 @@ module csl_slot_prep
     if (!rst_n) begin
       track_host_update_missed <= 1'b0;
     end else begin
-      track_host_update_missed <= update_missed_s1;
+      track_host_update_missed <= update_missed_s1 || align_missed_s1;
     end
   end
 
@@ -203,12 +253,13 @@ module csl_slot_prep
     update_rate_value_s2 <= update_slot_entry_s1.code_rate;
     update_cycle_step_s2 <= update_slot_entry_s1.cycle_step;
     update_phase_step_s2 <= update_slot_entry_s1.phase_step;
-    update_interval_s2   <= '0;
-    update_align_s2      <= 1'b0;
     update_use_s2        <= update_use_s1;
     update_carr_s2       <= update_carr_s1;
     update_rate_s2       <= update_rate_s1;
     update_step_s2       <= update_step_s1;
+    align_use_s2         <= align_use_s1;
+    align_sec_s2         <= align_slot_entry_s1.align.sec_valid;
+    align_sec_index_s2   <= align_slot_entry_s1.align.sec_index;
   end
 
   always_ff @(posedge clk) begin
@@ -216,10 +267,12 @@ module csl_slot_prep
     step_s3        <= 1'b0;
     cycle_step_s3  <= update_cycle_step_s2;
     phase_carry_s3 <= 1'b0;
+    if (align_use_s2) begin
+      slot_s3.ctx.codegen <= align_posted(slot_s2.ctx.codegen, align_sec_s2, align_sec_index_s2);
+    end
     if (update_use_s2) begin
       if (update_carr_s2) slot_s3.ctx.carr_freq <= update_freq_s2;
       if (update_rate_s2) slot_s3.ctx.code_rate <= update_rate_value_s2;
-      if (update_align_s2) slot_s3.ctx.interval_count <= update_interval_s2;
       if (update_step_s2) begin
         {phase_carry_s3, slot_s3.ctx.carr_phase} <=
             {1'b0, slot_s2.ctx.carr_phase} + {1'b0, update_phase_step_s2};

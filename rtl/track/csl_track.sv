@@ -39,6 +39,10 @@ module csl_track
     input  csl_update_t                     loop_track_update,
     output logic                            track_host_update_missed,
 
+    input logic                                sync_track_align_valid,
+    input logic            [CSL_CHANNEL_W-1:0] sync_track_align_channel,
+    input csl_align_post_t                     sync_track_align,
+
     output logic      track_host_dump_valid,
     output csl_dump_t track_host_dump,
     input  logic      host_track_dump_ready,
@@ -93,10 +97,13 @@ module csl_track
   logic               [     CSL_CHANNELS-1:0] commit_life_pending;
   logic                                       update_read_valid;
   csl_update_t                                update_slot_entry_s1;
+  logic                                       align_read_valid;
+  csl_align_post_t                            align_slot_entry_s1;
 
   // Stage 1
   logic                                       prep_life_arm;
   logic                                       prep_update_clear;
+  logic                                       prep_align_clear;
   logic               [    CSL_CHANNEL_W-1:0] prep_channel;
 
   // Slot pipeline
@@ -229,6 +236,9 @@ module csl_track
       .loop_track_update_valid  (loop_track_update_valid),
       .loop_track_update_channel(loop_track_update_channel),
       .loop_track_update        (loop_track_update),
+      .sync_track_align_valid   (sync_track_align_valid),
+      .sync_track_align_channel (sync_track_align_channel),
+      .sync_track_align         (sync_track_align),
       .life_store_start         (life_store_start),
       .life_store_start_channel (life_store_start_channel),
       .sched_slot_valid         (sched_slot_valid),
@@ -236,7 +246,10 @@ module csl_track
       .life_read_abort          (life_read_abort),
       .update_read_valid        (update_read_valid),
       .update_slot_entry_s1     (update_slot_entry_s1),
+      .align_read_valid         (align_read_valid),
+      .align_slot_entry_s1      (align_slot_entry_s1),
       .prep_update_clear        (prep_update_clear),
+      .prep_align_clear         (prep_align_clear),
       .prep_update_channel      (prep_channel)
   );
 
@@ -254,12 +267,15 @@ module csl_track
       .life_read_generation    (life_read_generation),
       .commit_read_mask        (commit_read_mask),
       .update_read_valid       (update_read_valid),
+      .align_read_valid        (align_read_valid),
       .store_slot_ctx_s1       (store_slot_ctx_s1),
       .store_slot_setup_s1     (store_slot_setup_s1),
       .commit_slot_fields_s1   (commit_slot_fields_s1),
       .update_slot_entry_s1    (update_slot_entry_s1),
+      .align_slot_entry_s1     (align_slot_entry_s1),
       .prep_life_arm           (prep_life_arm),
       .prep_update_clear       (prep_update_clear),
+      .prep_align_clear        (prep_align_clear),
       .prep_channel            (prep_channel),
       .track_host_update_missed(track_host_update_missed),
       .prep_pad_slot_s5        (prep_pad_slot_s5)

@@ -1,5 +1,5 @@
-// Pending loop updates, one per channel.
-// The update word sits in a register file and its valid bit in a reset flop.
+// Pending loop updates and alignment entries, one of each per channel.
+// Each word sits in a register file and its valid bit in a reset flop.
 // Stage 1 consumes the entry in the cycle after the slot read, so an update
 // posted in the read cycle or in that cycle is kept for the next block.
 module csl_update_file
@@ -13,6 +13,11 @@ module csl_update_file
     input logic        [CSL_CHANNEL_W-1:0] loop_track_update_channel,
     input csl_update_t                     loop_track_update,
 
+    // Post from the dump side
+    input logic                                sync_track_align_valid,
+    input logic            [CSL_CHANNEL_W-1:0] sync_track_align_channel,
+    input csl_align_post_t                     sync_track_align,
+
     // Clear by start
     input logic                     life_store_start,
     input logic [CSL_CHANNEL_W-1:0] life_store_start_channel,
@@ -23,9 +28,12 @@ module csl_update_file
     input  logic                            life_read_abort,
     output logic                            update_read_valid,
     output csl_update_t                     update_slot_entry_s1,
+    output logic                            align_read_valid,
+    output csl_align_post_t                 align_slot_entry_s1,
 
     // Consumed by stage 1
     input logic                     prep_update_clear,
+    input logic                     prep_align_clear,
     input logic [CSL_CHANNEL_W-1:0] prep_update_channel
 );
 
@@ -68,6 +76,59 @@ module csl_update_file
       if (sched_slot_channel == CSL_CHANNEL_W'(channel)) update_read_valid = valid[channel];
     end
   end
+
+  // Alignment entries, same rules
+  logic [CSL_CHANNELS-1:0] align_valid;
+  logic                    align_posted_at_read;
+  logic                    align_channel_ok;
+
+  assign align_channel_ok = sync_track_align_channel < CSL_CHANNEL_W'(CSL_CHANNELS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_posted_at_read <= 1'b0;
+    end else begin
+      align_posted_at_read <= sync_track_align_valid && sched_slot_valid &&
+          (sync_track_align_channel == sched_slot_channel);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_valid <= '0;
+    end else begin
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        if (sync_track_align_valid && (sync_track_align_channel == CSL_CHANNEL_W'(channel))) begin
+          align_valid[channel] <= 1'b1;
+        end else if ((life_store_start && (life_store_start_channel == CSL_CHANNEL_W'(channel))) ||
+                     (life_read_abort && (sched_slot_channel == CSL_CHANNEL_W'(channel))) ||
+                     (prep_align_clear && !align_posted_at_read &&
+                      (prep_update_channel == CSL_CHANNEL_W'(channel)))) begin
+          align_valid[channel] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    align_read_valid = 1'b0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      if (sched_slot_channel == CSL_CHANNEL_W'(channel)) align_read_valid = align_valid[channel];
+    end
+  end
+
+  csl_rf_1r1w #(
+      .WORDS(CSL_CHANNELS),
+      .WIDTH($bits(csl_align_post_t))
+  ) u_align (
+      .clk       (clk),
+      .write     (sync_track_align_valid && align_channel_ok),
+      .write_addr(sync_track_align_channel),
+      .wdata     (sync_track_align),
+      .read      (sched_slot_valid),
+      .read_addr (sched_slot_channel),
+      .rdata     (align_slot_entry_s1)
+  );
 
   csl_rf_1r1w #(
       .WORDS(CSL_CHANNELS),

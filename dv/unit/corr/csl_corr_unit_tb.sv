@@ -1,6 +1,7 @@
 // Unit testbench top: flat ports around the correlator slice, dump queue and measurement buffer
 module csl_corr_unit_tb
   import csl_pkg::*;
+  import csl_codegen_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -26,6 +27,9 @@ module csl_corr_unit_tb
     input logic [CSL_SHIFT_W-1:0] in_sum_shift,
     input logic [CSL_INTERVAL_W-1:0] in_interval_epochs,
     input logic in_one_bit,
+    input logic [1:0] in_align,
+    input logic in_aligned,
+    input logic in_align_pending,
     input logic [CSL_CORRELATORS*2*CSL_ACC_W-1:0] in_acc,
     input logic [CSL_INTERVAL_W-1:0] in_interval_count,
     input logic in_first_interval,
@@ -57,6 +61,8 @@ module csl_corr_unit_tb
     output logic out_boundary_seen,
     output logic [CSL_PHASE_W-1:0] out_start_phase,
     output logic out_passthru_ok,
+    output logic out_aligned,
+    output logic out_align_pending,
 
     // Queue push
     output logic push,
@@ -111,6 +117,8 @@ module csl_corr_unit_tb
 
   // Slot assembly
   csl_slot_t slot_in;
+  csl_codegen_state_t codegen_in;
+  csl_codegen_state_t codegen_out;
 
   always_comb begin
     slot_in = csl_slot_t'(in_noise);
@@ -133,6 +141,11 @@ module csl_corr_unit_tb
     slot_in.setup.sum_shift = in_sum_shift;
     slot_in.setup.interval_epochs = in_interval_epochs;
     slot_in.setup.one_bit = in_one_bit;
+    slot_in.setup.align = csl_align_e'(in_align);
+    codegen_in = csl_codegen_state_t'(slot_in.ctx.codegen);
+    codegen_in.aligned = in_aligned;
+    codegen_in.align_pending = in_align_pending;
+    slot_in.ctx.codegen = CSL_CODEGEN_STATE_W'(codegen_in);
     slot_in.ctx.acc = in_acc;
     slot_in.ctx.interval_count = in_interval_count;
     slot_in.ctx.first_interval = in_first_interval;
@@ -204,6 +217,7 @@ module csl_corr_unit_tb
 
   always_comb begin
     csl_slot_t expected;
+    csl_codegen_state_t expected_codegen;
 
     expected = slot_delay[CSL_CORR_LATENCY-1];
     expected.interval_closed = slot_out.interval_closed;
@@ -214,8 +228,16 @@ module csl_corr_unit_tb
     expected.ctx.saturated = slot_out.ctx.saturated;
     expected.ctx.boundary_seen = slot_out.ctx.boundary_seen;
     expected.ctx.start_phase = slot_out.ctx.start_phase;
+    expected_codegen = csl_codegen_state_t'(expected.ctx.codegen);
+    expected_codegen.aligned = codegen_out.aligned;
+    expected_codegen.align_pending = codegen_out.align_pending;
+    expected.ctx.codegen = CSL_CODEGEN_STATE_W'(expected_codegen);
     out_passthru_ok = expected == slot_out;
   end
+
+  assign codegen_out = csl_codegen_state_t'(slot_out.ctx.codegen);
+  assign out_aligned = codegen_out.aligned;
+  assign out_align_pending = codegen_out.align_pending;
 
   // Flat outputs
   assign out_valid = slot_out.valid;

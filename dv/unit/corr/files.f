@@ -2,6 +2,8 @@ rtl/csl_pkg.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/common/csl_fifo.sv
 rtl/chk/csl_fifo_chk.sv
+rtl/track/csl_codegen_pkg.sv
+rtl/sync/csl_sync_pkg.sv
 rtl/track/csl_corr_pkg.sv
 rtl/track/csl_corr_wipe.sv
 rtl/track/csl_corr_sum.sv

@@ -93,6 +93,9 @@ struct Slot {
   int sum_shift = 0;
   int interval_epochs = 1;
   bool one_bit = false;
+  int align = 0;
+  bool aligned = false;
+  bool align_pending = false;
   int32_t acc[kCorrelators][2] = {};
   int interval_count = 0;
   bool first_interval = false;
@@ -134,6 +137,8 @@ struct Dump {
 struct Result {
   bool valid = false;
   bool closed = false;
+  bool aligned = false;
+  bool align_pending = false;
   int32_t acc[kCorrelators][2] = {};
   int interval_count = 0;
   bool first_interval = false;
@@ -207,6 +212,8 @@ Result reference(const Slot& slot) {
   out.saturated = slot.saturated;
   out.boundary_seen = slot.boundary_seen;
   out.start_phase = slot.start_phase;
+  out.aligned = slot.aligned;
+  out.align_pending = slot.align_pending;
   if (!slot.valid) return out;
 
   if (slot.start_apply) {
@@ -243,7 +250,9 @@ Result reference(const Slot& slot) {
     wiped[1][k] = v_q * c - v_i * s;
   }
 
-  bool closing = tracking && slot.epoch_valid && slot.interval_count + 1 == slot.interval_epochs;
+  const bool one_epoch = slot.align != 0 && !slot.aligned;
+  bool closing = tracking && slot.epoch_valid &&
+                 (one_epoch || slot.interval_count + 1 >= slot.interval_epochs);
   bool arming = waiting && slot.epoch_valid;
   bool split = closing || arming;
   bool stopping_close = closing && slot.state == STOPPING;
@@ -312,6 +321,12 @@ Result reference(const Slot& slot) {
     out.freq_committed = false;
     out.saturated = false;
     out.boundary_seen = true;
+    if (slot.align_pending) {
+      out.aligned = true;
+      out.align_pending = false;
+      cover("close_align_lands");
+    }
+    if (one_epoch && slot.interval_epochs > 1) cover("close_unaligned_one_epoch");
     cover("close_epochs_" + std::to_string(slot.interval_epochs));
     if (slot.epoch_sample == 0) cover("close_sample_0");
     if (slot.epoch_sample == 15) cover("close_sample_15");
@@ -473,6 +488,9 @@ Slot Test::probe_slot(int channel, uint64_t block) {
   }
   s.sum_shift = uniform(0, 2);
   s.interval_epochs = uniform(1, 20);
+  s.align = chance(0.5) ? 0 : uniform(1, 2);
+  s.aligned = chance(0.5);
+  s.align_pending = chance(0.3);
   s.one_bit = chance(0.3);
   for (int c = 0; c < kCorrelators; c++) {
     for (int iq = 0; iq < 2; iq++) {
@@ -634,6 +652,9 @@ void Test::apply(const Slot& s) {
   d.in_sum_shift = s.sum_shift;
   d.in_interval_epochs = s.interval_epochs;
   d.in_one_bit = s.one_bit;
+  d.in_align = s.align;
+  d.in_aligned = s.aligned;
+  d.in_align_pending = s.align_pending;
   for (int c = 0; c < kCorrelators; c++) {
     set_bits(d.in_acc, 48 * c + 24, 24, uint32_t(s.acc[c][0]) & 0xFFFFFF);
     set_bits(d.in_acc, 48 * c, 24, uint32_t(s.acc[c][1]) & 0xFFFFFF);
@@ -731,6 +752,8 @@ void Test::check_outputs() {
   if (bool(d.out_freq_committed) != want.freq_committed) fail("freq_committed mismatch");
   if (bool(d.out_saturated) != want.saturated) fail("saturated mismatch");
   if (bool(d.out_boundary_seen) != want.boundary_seen) fail("boundary_seen mismatch");
+  if (bool(d.out_aligned) != want.aligned) fail("aligned mismatch");
+  if (bool(d.out_align_pending) != want.align_pending) fail("align_pending mismatch");
   if (uint32_t(d.out_start_phase) != want.start_phase) fail("start_phase mismatch");
   if (bool(d.push) != want.push) {
     fail("push mismatch");

@@ -63,7 +63,6 @@ module csl_track_tb
     input  logic [31:0] update_code_rate,
     input  logic [15:0] update_cycle_step,
     input  logic [31:0] update_phase_step,
-    input  logic [ 4:0] update_interval_count,
     output logic        update_missed,
 
     output logic       dump_valid,
@@ -121,6 +120,7 @@ module csl_track_tb
   csl_ch_status_t status;
   csl_ctx_view_t  view;
   csl_update_t    update;
+  csl_align_post_t align_post;
   csl_dump_t      dump;
   csl_result_e    result;
   csl_slot_t      slot;
@@ -161,13 +161,16 @@ module csl_track_tb
     update.carr_freq_valid             = update_flags[0];
     update.code_rate_valid             = update_flags[1];
     update.cycle_step_valid            = update_flags[2];
-    update.align_valid                 = update_flags[3];
     update.status_valid                = update_flags[4];
     update.carr_freq                   = update_carr_freq;
     update.code_rate                   = update_code_rate;
     update.cycle_step                  = update_cycle_step;
     update.phase_step                  = update_phase_step;
-    update.interval_count              = update_interval_count;
+
+    align_post                         = '0;
+    align_post.target_block            = update_target;
+    align_post.generation              = update_generation;
+    align_post.align.valid             = 1'b1;
   end
 
   csl_track u_dut (
@@ -196,6 +199,9 @@ module csl_track_tb
       .loop_track_update_channel    (update_channel),
       .loop_track_update            (update),
       .track_host_update_missed     (update_missed),
+      .sync_track_align_valid       (update_valid && update_flags[3]),
+      .sync_track_align_channel     (update_channel),
+      .sync_track_align             (align_post),
       .track_host_dump_valid        (dump_valid),
       .track_host_dump              (dump),
       .host_track_dump_ready        (dump_ready),

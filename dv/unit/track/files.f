@@ -1,5 +1,6 @@
 rtl/csl_pkg.sv
 rtl/track/csl_codegen_pkg.sv
+rtl/sync/csl_sync_pkg.sv
 rtl/track/csl_corr_pkg.sv
 rtl/common/csl_sram_1p.sv
 rtl/common/csl_rf_1r1w.sv

@@ -50,7 +50,7 @@ struct Ctx {
   bool epoch_at_first = false;
   int interval_count = 0;
   bool boundary = false, setup_version = false, wrote_carr = false, wrote_rate = false,
-       freq_committed = false;
+       freq_committed = false, aligned = false, align_pending = false;
 };
 
 struct Command {
@@ -71,7 +71,6 @@ struct Update {
   int flags = 0;
   uint32_t freq = 0, rate = 0, phase_step = 0;
   int16_t cycle_step = 0;
-  int interval_count = 0;
 };
 
 struct CommitFields {
@@ -87,6 +86,9 @@ struct Channel {
   CommitFields commit;
   bool update_valid = false;
   Update update;
+  // Alignment entry, posted with an update that has kUpdAlign
+  bool align_valid = false;
+  Update align;
   Ctx ctx;
   Setup setup;
   bool ram_known = false;
@@ -205,9 +207,11 @@ class Model {
     slots.clear();
     arms.clear();
     update_clears.clear();
+    align_clears.clear();
     missed.clear();
     readback_done.clear();
     posted_prev = -1;
+    align_posted_prev = -1;
   }
 
   // One cycle: expected outputs for the inputs of this cycle, then the state
@@ -250,6 +254,7 @@ class Model {
     bool has_dump = false;
     Dump dump;
     int update_decision = 0;  // 0 keep, 1 clear
+    int align_decision = 0;
     bool update_missed = false;
     if (slot_read) {
       Channel& c = ch[slot_channel];
@@ -283,6 +288,8 @@ class Model {
             s.interval_epochs = c.commit.interval_epochs;
             s.align = c.commit.align;
             s.sum_shift = c.commit.sum_shift;
+            x.aligned = false;
+            x.align_pending = false;
           }
           if (m & kFieldOneBit) s.one_bit = c.commit.one_bit;
           x.setup_version = !x.setup_version;
@@ -304,7 +311,6 @@ class Model {
             const bool keep_rate = version_match || !x.wrote_rate;
             if ((u.flags & kUpdCarr) && keep_carr) x.freq = u.freq;
             if ((u.flags & kUpdRate) && keep_rate) x.rate = u.rate;
-            if (u.flags & kUpdAlign) x.interval_count = u.interval_count;
             if ((u.flags & kUpdStep) && keep_carr) {
               __int128 phi = ((__int128)x.cycles << 32) | x.phase;
               phi += ((__int128)u.cycle_step << 32) + u.phase_step;
@@ -313,6 +319,19 @@ class Model {
             }
           } else if (u.target < block_index) {
             update_decision = 1;
+            update_missed = true;
+          }
+        }
+        // Alignment entry, same rules, merged after the commit
+        if (c.align_valid) {
+          const Update& a = c.align;
+          if (a.generation != c.generation) {
+            align_decision = 1;
+          } else if (a.target == block_index) {
+            align_decision = 1;
+            if (slot.state == kRunning || slot.state == kStopping) x.align_pending = true;
+          } else if (a.target < block_index) {
+            align_decision = 1;
             update_missed = true;
           }
         }
@@ -336,13 +355,17 @@ class Model {
             x.boundary = true;
             x.interval_count = 0;
           } else {
-            if (x.interval_count + 1 >= s.interval_epochs) {
+            if ((s.align != 0 && !x.aligned) || x.interval_count + 1 >= s.interval_epochs) {
               has_dump = true;
               dump = {slot_channel, c.generation, false, slot.state == kStopping, x.setup_version,
                       x.freq_committed, t};
               x.interval_count = 0;
               x.boundary = true;
               x.freq_committed = false;
+              if (x.align_pending) {
+                x.aligned = true;
+                x.align_pending = false;
+              }
               wb.closed = true;
             } else {
               x.interval_count++;
@@ -358,6 +381,7 @@ class Model {
       slots.push_back({t + kPrepLatency, slot});
       if (read_live) {
         if (update_decision) update_clears.push_back({t + 1, slot_channel});
+        if (align_decision) align_clears.push_back({t + 1, slot_channel});
         if (update_missed) missed.push_back(t + 2);
       }
     }
@@ -436,6 +460,7 @@ class Model {
             c.boundary = false;
             c.commit_mask = 0;
             c.update_valid = false;
+            c.align_valid = false;
             start_pending = true;
             pending_image = cmd;
             start_channel = cmd.channel;
@@ -535,6 +560,23 @@ class Model {
                         ? slot_channel
                         : -1;
     }
+    {
+      const bool align_post = in.update_valid && (in.update.flags & kUpdAlign) != 0;
+      int clear_channel = -1;
+      if (!align_clears.empty() && align_clears.front().first == t) {
+        clear_channel = align_clears.front().second;
+        align_clears.pop_front();
+        if (align_posted_prev == clear_channel) clear_channel = -1;
+      }
+      if (clear_channel >= 0) ch[clear_channel].align_valid = false;
+      if (slot_read && read_abort) ch[slot_channel].align_valid = false;
+      if (align_post && in.update.channel < kChannels) {
+        ch[in.update.channel].align_valid = true;
+        ch[in.update.channel].align = in.update;
+      }
+      align_posted_prev =
+          (align_post && slot_read && in.update.channel == slot_channel) ? slot_channel : -1;
+    }
 
     // Read-back request
     if (!readback_busy && in.ctx_req && !e.ctx_done) {
@@ -610,7 +652,8 @@ class Model {
     if (c.state != kRunning && c.state != kStopping) return false;
     Ctx x = c.ctx;
     const bool epoch = advance_block(x, c.setup.code_len, false).epoch;
-    return epoch && c.ctx.interval_count + 1 >= c.setup.interval_epochs;
+    return epoch && ((c.setup.align != 0 && !c.ctx.aligned) ||
+                     c.ctx.interval_count + 1 >= c.setup.interval_epochs);
   }
 
   // Cycle of the pending writeback that stops the channel, or 0
@@ -641,9 +684,11 @@ class Model {
   std::deque<std::pair<uint64_t, SlotExpect>> slots;
   std::deque<std::pair<uint64_t, int>> arms;
   std::deque<std::pair<uint64_t, int>> update_clears;
+  std::deque<std::pair<uint64_t, int>> align_clears;
   std::deque<uint64_t> missed;
   std::deque<std::pair<uint64_t, Ctx>> readback_done;
   int posted_prev = -1;
+  int align_posted_prev = -1;
 };
 
 // Harness
@@ -730,7 +775,6 @@ class Bench {
     dut->update_code_rate = u.rate;
     dut->update_cycle_step = uint16_t(u.cycle_step);
     dut->update_phase_step = u.phase_step;
-    dut->update_interval_count = u.interval_count;
     dut->clk = 0;
     dut->eval();
 
@@ -1367,7 +1411,6 @@ void phase_updates(Bench& b) {
     in.update.rate = b.rng() % kRateMax;
     in.update.cycle_step = int16_t(b.rng());
     in.update.phase_step = b.rng();
-    in.update.interval_count = 0;
     b.tick(in);
   };
   for (int offset = -3; offset <= 3; offset++) {
@@ -1430,7 +1473,6 @@ void phase_random(Bench& b, int cycles) {
       in.update.rate = b.rng() % kRateMax;
       in.update.cycle_step = int16_t(b.rng());
       in.update.phase_step = b.rng();
-      in.update.interval_count = b.rng() % 3;
     }
     b.tick(in);
     if (b.rng() % 2000 == 0) b.paused_readbacks({pool[b.rng() % 10], pool[b.rng() % 10]});
