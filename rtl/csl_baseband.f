@@ -18,6 +18,11 @@ rtl/front/csl_ic_servo.sv
 rtl/front/csl_strobe_gen.sv
 rtl/front/csl_timebase.sv
 
+// rtl/sync
+rtl/sync/csl_sync_pkg.sv
+rtl/sync/csl_sync.sv
+rtl/sync/csl_sync_regs.sv
+
 // rtl/track
 rtl/track/csl_codegen_pkg.sv
 rtl/track/csl_corr_pkg.sv

@@ -128,6 +128,22 @@ module csl_baseband
   assign loop_track_update_channel = '0;
   assign loop_track_update         = '0;
 
+  // Dump side between the dump queue and the host. The loop unit is not
+  // built, so its place is empty and the host has no window for the
+  // dump-side settings or input for the sync event yet.
+  logic                          track_sync_valid;
+  csl_dump_t                     track_sync_dump;
+  logic                          sync_track_ready;
+  logic                          sync_track_align_valid;
+  logic [     CSL_CHANNEL_W-1:0] sync_track_align_channel;
+  csl_align_post_t               sync_track_align;
+  /* verilator lint_off UNUSEDSIGNAL */
+  csl_sync_info_t                sync_loop_info;
+  logic                          sync_host_win_done;
+  csl_win_rsp_t                  sync_host_win_rsp;
+  logic                          sync_host_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   csl_reset_sync u_reset_sync (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -196,14 +212,37 @@ module csl_baseband
       .loop_track_update_channel    (loop_track_update_channel),
       .loop_track_update            (loop_track_update),
       .track_host_update_missed     (track_host_update_missed),
-      .track_host_dump_valid        (track_host_dump_valid),
-      .track_host_dump              (track_host_dump),
-      .host_track_dump_ready        (host_track_dump_ready),
+      .sync_track_align_valid       (sync_track_align_valid),
+      .sync_track_align_channel     (sync_track_align_channel),
+      .sync_track_align             (sync_track_align),
+      .track_host_dump_valid        (track_sync_valid),
+      .track_host_dump              (track_sync_dump),
+      .host_track_dump_ready        (sync_track_ready),
       .track_host_meas_valid        (track_host_meas_valid),
       .track_host_meas              (track_host_meas),
       .track_host_meas_strobe_sample(track_host_meas_strobe_sample),
       .track_host_meas_strobe_index (track_host_meas_strobe_index),
       .host_track_meas_ready        (host_track_meas_ready)
+  );
+
+  csl_sync u_sync (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .track_sync_valid        (track_sync_valid),
+      .track_sync_dump         (track_sync_dump),
+      .sync_track_ready        (sync_track_ready),
+      .sync_loop_valid         (track_host_dump_valid),
+      .sync_loop_dump          (track_host_dump),
+      .sync_loop_info          (sync_loop_info),
+      .loop_sync_ready         (host_track_dump_ready),
+      .sync_track_align_valid  (sync_track_align_valid),
+      .sync_track_align_channel(sync_track_align_channel),
+      .sync_track_align        (sync_track_align),
+      .host_sync_win_valid     (1'b0),
+      .host_sync_win_req       ('0),
+      .sync_host_win_done      (sync_host_win_done),
+      .sync_host_win_rsp       (sync_host_win_rsp),
+      .sync_host_event         (sync_host_event)
   );
 
   csl_host u_host (

@@ -27,5 +27,6 @@ rtl/chk/csl_host_chk.sv
 rtl/chk/csl_lifecycle_chk.sv
 rtl/chk/csl_meas_buffer_chk.sv
 rtl/chk/csl_nco_chk.sv
+rtl/chk/csl_sync_chk.sv
 rtl/chk/csl_top_chk.sv
 rtl/chk/csl_track_chk.sv
