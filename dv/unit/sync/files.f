@@ -1,0 +1,20 @@
+rtl/csl_pkg.sv
+rtl/common/csl_sram_1p.sv
+rtl/common/csl_rf_1r1w.sv
+rtl/common/csl_fifo.sv
+dv/macros/csl_macro_pkg.sv
+dv/macros/csl_sram_model.sv
+dv/macros/csl_regfile_model.sv
+dv/macros/fakeram7_64x256.sv
+dv/macros/fakeram7_256x256.sv
+dv/macros/fakeram7_128x64.sv
+dv/macros/fakeram7_256x32.sv
+dv/macros/fakeram7_2048x39.sv
+dv/macros/fakeregfile_128x64.sv
+dv/macros/fakeregfile_64x64.sv
+rtl/sync/csl_sync_pkg.sv
+rtl/sync/csl_sync_regs.sv
+rtl/sync/csl_sync.sv
+rtl/chk/csl_fifo_chk.sv
+rtl/chk/csl_sync_chk.sv
+dv/unit/sync/csl_sync_unit_tb.sv

@@ -1,0 +1,658 @@
+// Unit test of csl_sync against a reference written from doc/sync.rst
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vcsl_sync_unit_tb.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kChannels = 96;
+constexpr int kBins = 20;
+constexpr int kEpochSamples = 38400;
+constexpr int kFieldInterval = 3;
+constexpr int kFieldLoop0 = 5;
+constexpr int kFieldSync = 13;
+
+enum Align { kCode = 0, kBit = 1, kSecondary = 2 };
+
+struct Code {
+  uint32_t word[4] = {};
+  int len = 0;
+  bool bit(int index) const { return (word[index >> 5] >> (index & 31)) & 1; }
+};
+
+struct Entry {
+  bool start = false, apply = false;
+  int channel = 0, generation = 0;
+  bool last = false, first = false, aligned = false;
+  int align = kCode;
+  uint64_t boundary = 0;
+  bool negative_p = false, negative_dp = false;
+  Code code;
+  int sec_index = 0;
+  int cfg = 0, mask = 0;
+};
+
+struct Info {
+  bool bit = false, sec = false, fail = false, event = false, post = false, post_sec = false;
+  int bits() const {
+    return (bit << 5) | (sec << 4) | (fail << 3) | (event << 2) | (post << 1) | int(post_sec);
+  }
+};
+
+struct Post {
+  int channel = 0, generation = 0;
+  uint64_t target = 0;
+  bool sec = false;
+};
+
+struct Settings {
+  int bit_count = 16, bit_margin = 10, sec_errors = 1, sec_hits = 3, timeout = 2000;
+};
+
+// Dump-side reference, one channel
+struct RefChannel {
+  bool trusted = false;
+  int generation = 0, cfg = 0;
+  bool bit_sync = false, sec_sync = false, fail = false, posted = false;
+  int dumps = 0;
+  bool sign = false;
+  int position = 0, edge = 0;
+  int bins[kBins] = {};
+  std::vector<bool> signs;  // newest first
+  int signs_count = 0, hits = 0, since_hit = 0, code_index = 0;
+
+  void clear_run() {
+    const int keep_generation = generation;
+    *this = RefChannel();
+    trusted = true;
+    generation = keep_generation;
+  }
+};
+
+class Reference {
+ public:
+  Settings settings;
+  RefChannel ch[kChannels];
+
+  Info process(const Entry& e, bool& post, Post& out) {
+    Info info;
+    post = false;
+    RefChannel& c = ch[e.channel];
+    if (e.start) {
+      c = RefChannel();
+      c.trusted = true;
+      c.generation = e.generation;
+      c.cfg = e.cfg;
+      return info;
+    }
+    const bool matched = c.trusted && c.generation == e.generation;
+    if (e.apply) {
+      if (matched) {
+        if ((e.mask >> kFieldInterval & 1) || (e.mask >> kFieldSync & 1)) c.clear_run();
+        c.cfg = e.cfg;
+      }
+      return info;
+    }
+    if (!matched) return info;
+
+    const bool sync_dump = !e.last && e.align != kCode && !e.aligned;
+    bool bit_event = false, sec_event = false, fail_event = false;
+    if (sync_dump) {
+      int len = c.cfg & 31;
+      if (len == 0 || len > kBins) len = kBins;
+      const bool sign = (c.cfg >> 5 & 1) ? e.negative_dp : e.negative_p;
+      const int p = c.position;
+      const bool searching = !c.bit_sync && !c.sec_sync && !c.fail;
+      if (e.align == kBit && searching && c.dumps > 0 && sign != c.sign) {
+        c.bins[p] = std::min(255, c.bins[p] + 1);
+      }
+      c.sign = sign;
+      c.position = (p + 1) % len;
+      c.dumps = std::min(65535, c.dumps + 1);
+
+      const int k = e.code.len;
+      const int rep = (e.sec_index == 0 ? k - 1 : e.sec_index - 1) & 127;
+      const bool raw = sign ^ e.code.bit(rep);
+      c.signs.insert(c.signs.begin(), raw);
+      if (c.signs.size() > 128) c.signs.pop_back();
+      c.signs_count = std::min(255, c.signs_count + 1);
+
+      if (e.align == kBit && searching) {
+        int top = -1, index = 0, second = 0;
+        for (int b = 0; b < kBins; b++) {
+          if (c.bins[b] > top) {
+            if (top >= 0) second = std::max(second, top);
+            top = c.bins[b];
+            index = b;
+          } else {
+            second = std::max(second, c.bins[b]);
+          }
+        }
+        if (top >= settings.bit_count && top - second >= settings.bit_margin) {
+          c.bit_sync = true;
+          c.edge = index;
+          bit_event = true;
+        }
+      }
+
+      if (e.align == kSecondary && searching) {
+        int mismatches = 0;
+        for (int j = 0; j < k && j < int(c.signs.size()); j++) {
+          if (c.signs[j] != e.code.bit(k - 1 - j)) mismatches++;
+        }
+        const int errors = std::min(mismatches, k - mismatches);
+        const bool hit = k >= 2 && c.signs_count >= k && errors <= settings.sec_errors;
+        const int gap = std::min(255, c.since_hit + 1);
+        if (hit) {
+          c.hits = (c.hits != 0 && gap == k) ? std::min(15, c.hits + 1) : 1;
+          c.since_hit = 0;
+          if (c.hits >= settings.sec_hits) {
+            c.sec_sync = true;
+            c.code_index = k - 1;
+            sec_event = true;
+          }
+        } else {
+          c.since_hit = gap;
+          if (gap >= k) c.hits = 0;
+        }
+      }
+
+      if (searching && !bit_event && !sec_event && settings.timeout != 0 &&
+          c.dumps >= settings.timeout) {
+        c.fail = true;
+        fail_event = true;
+      }
+
+      if (e.align == kSecondary && c.sec_sync && !sec_event) {
+        c.code_index = (c.code_index + 1 >= k) ? 0 : c.code_index + 1;
+      }
+
+      bool at_edge;
+      if (e.align == kBit) {
+        at_edge = c.bit_sync && (p + 2) % len == c.edge;
+      } else {
+        at_edge = c.sec_sync && c.code_index + 2 == k;
+      }
+      if (!c.posted && at_edge) {
+        c.posted = true;
+        post = true;
+        out.channel = e.channel;
+        out.generation = e.generation;
+        out.target = (e.boundary >> 4) + 128;
+        out.sec = e.align == kSecondary;
+      }
+    }
+    info.bit = c.bit_sync;
+    info.sec = c.sec_sync;
+    info.fail = c.fail;
+    info.event = bit_event || sec_event || fail_event;
+    info.post = post;
+    info.post_sec = post && e.align == kSecondary;
+    return info;
+  }
+};
+
+// A channel's signal and the tracking side as the dump side sees them
+struct Signal {
+  bool active = false;
+  int generation = 0;
+  int align = kCode;
+  int interval = 1;
+  int cfg = 0;
+  int bit_len = 20;
+  bool use_data = false;
+  bool noise = false;
+  double error_rate = 0.0;
+  int bit_phase = 0;
+  Code code;
+  int code_phase = 0;
+  int sec_init = 0;
+  bool data_symbols = false;
+  uint64_t seed = 0;
+  int epoch = 0;
+  uint64_t base = 0;
+  int aligned_from = -1;
+  int restart_epoch = -1;
+  int next_dump = 0;
+  bool check_edge = true;
+};
+
+// Secondary index of the replica in epoch n, restarted at 0 by an alignment
+int replica_index(const Signal& s, int n) {
+  const int k = s.code.len;
+  if (s.restart_epoch >= 0 && n >= s.restart_epoch) return (n - s.restart_epoch) % k;
+  return (n + s.sec_init) % k;
+}
+
+uint64_t mix(uint64_t x) {
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdULL;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ULL;
+  x ^= x >> 33;
+  return x;
+}
+
+// NH10, NH20 and a 25-chip code, bit i is chip i
+const char* kNh10 = "0000110101";
+const char* kNh20 = "00000100110101001110";
+const char* kCs25 = "0011100000001010110110010";
+
+Code make_code(const char* chips) {
+  Code code;
+  code.len = 0;
+  for (const char* c = chips; *c; c++, code.len++) {
+    if (*c == '1') code.word[code.len >> 5] |= 1u << (code.len & 31);
+  }
+  return code;
+}
+
+class Test {
+ public:
+  explicit Test(uint32_t seed) : rng_(seed) {
+    dut_ = std::make_unique<Vcsl_sync_unit_tb>();
+  }
+
+  int run(int rounds);
+
+ private:
+  std::mt19937 rng_;
+  std::unique_ptr<Vcsl_sync_unit_tb> dut_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  Reference ref_;
+  Signal sig_[kChannels];
+  std::deque<Entry> in_;
+  std::deque<std::pair<Entry, Info>> expect_;
+  std::deque<Post> posts_;
+  long events_expected_ = 0, events_seen_ = 0;
+  long declared_bit_ = 0, declared_sec_ = 0, failed_ = 0, aligned_edges_ = 0;
+  long restarts_ = 0, mismatched_ = 0, applies_ = 0, research_ = 0, noise_declared_ = 0;
+  int longest_burst_ = 0;
+
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+  void fail(const std::string& text) {
+    if (errors_ < 30) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle_, text.c_str());
+    errors_++;
+  }
+
+  void tick();
+  void drive();
+  void window(bool write, int addr, uint32_t wdata, uint32_t& rdata);
+  void start(int channel);
+  void push(const Entry& e);
+  void epoch(int channel);
+};
+
+void Test::tick() {
+  Vcsl_sync_unit_tb& d = *dut_;
+  // Sample outputs before the edge
+  if (d.out_valid && d.out_ready) {
+    if (expect_.empty()) {
+      fail("entry out with none expected");
+    } else {
+      const Entry& e = expect_.front().first;
+      const Info& want = expect_.front().second;
+      if (int(d.out_channel) != e.channel || uint64_t(d.out_boundary) != e.boundary ||
+          bool(d.out_marker) != (e.start || e.apply)) {
+        fail("entry order: channel " + std::to_string(int(d.out_channel)) + " expected " +
+             std::to_string(e.channel));
+      } else if (int(d.out_info) != want.bits()) {
+        char text[160];
+        std::snprintf(text, sizeof(text), "info of channel %d boundary %llu: got %02x want %02x",
+                      e.channel, (unsigned long long)e.boundary, int(d.out_info), want.bits());
+        fail(text);
+      }
+      expect_.pop_front();
+    }
+  }
+  if (d.post_valid) {
+    if (posts_.empty()) {
+      fail("post with none expected");
+    } else {
+      const Post& p = posts_.front();
+      if (int(d.post_channel) != p.channel || uint64_t(d.post_target) != p.target ||
+          int(d.post_generation) != p.generation || bool(d.post_sec_valid) != p.sec ||
+          d.post_sec_index != 0) {
+        fail("post of channel " + std::to_string(int(d.post_channel)) + " differs");
+      }
+      posts_.pop_front();
+    }
+  }
+  if (d.event_pulse) events_seen_++;
+  const bool took = d.in_valid && d.in_ready;
+  d.clk = 1;
+  d.eval();
+  d.clk = 0;
+  d.eval();
+  cycle_++;
+  if (took) in_.pop_front();
+}
+
+void Test::drive() {
+  Vcsl_sync_unit_tb& d = *dut_;
+  d.in_valid = !in_.empty();
+  if (!in_.empty()) {
+    const Entry& e = in_.front();
+    d.in_start_marker = e.start;
+    d.in_apply_marker = e.apply;
+    d.in_channel = e.channel;
+    d.in_generation = e.generation;
+    d.in_last = e.last;
+    d.in_first = e.first;
+    d.in_aligned = e.aligned;
+    d.in_align = e.align;
+    d.in_boundary = e.boundary;
+    d.in_negative_p = e.negative_p;
+    d.in_negative_dp = e.negative_dp;
+    for (int w = 0; w < 4; w++) d.in_sec_code[w] = e.code.word[w];
+    d.in_sec_len = e.code.len;
+    d.in_sec_index = e.sec_index;
+    d.in_marker_cfg = e.cfg;
+    d.in_marker_mask = e.mask;
+  }
+  d.out_ready = chance(0.9);
+  d.eval();
+}
+
+void Test::window(bool write, int addr, uint32_t wdata, uint32_t& rdata) {
+  Vcsl_sync_unit_tb& d = *dut_;
+  d.win_valid = 1;
+  d.win_write = write;
+  d.win_addr = addr;
+  d.win_wdata = wdata;
+  drive();
+  tick();
+  d.win_valid = 0;
+  drive();
+  if (!d.win_done) fail("window request not answered in the next cycle");
+  rdata = d.win_rdata;
+  tick();
+}
+
+void Test::push(const Entry& e) {
+  bool post = false;
+  Post p;
+  const Info info = ref_.process(e, post, p);
+  in_.push_back(e);
+  expect_.push_back({e, info});
+  if (post) posts_.push_back(p);
+  if (info.event) events_expected_++;
+}
+
+void Test::start(int channel) {
+  Signal& s = sig_[channel];
+  const int generation = (s.generation + 1) & 3;
+  const uint64_t base = s.base + uint64_t(s.epoch + 40) * kEpochSamples;
+  s = Signal();
+  s.active = true;
+  s.generation = generation;
+  s.base = base + uint64_t(uniform(0, 2399)) * 16;
+  s.seed = (uint64_t(channel) << 32) ^ rng_();
+  const int kind = channel % 8;
+  if (kind <= 1) {
+    s.align = kBit;
+    s.bit_len = 20;
+    s.interval = 20;
+    s.cfg = chance(0.5) ? 0 : 20;
+    s.error_rate = 0.005;
+  } else if (kind == 2) {
+    s.align = kBit;
+    s.bit_len = 10;
+    s.interval = 5;
+    s.cfg = 10;
+    s.error_rate = 0.005;
+  } else if (kind == 3) {
+    s.align = kSecondary;
+    s.code = make_code(kNh20);
+    s.interval = 20;
+    s.cfg = 0;
+    s.error_rate = 0.005;
+  } else if (kind == 4) {
+    s.align = kSecondary;
+    s.code = make_code(kNh10);
+    s.interval = 10;
+    s.use_data = true;
+    s.cfg = 1 << 5;
+    s.data_symbols = true;
+    s.error_rate = 0.005;
+  } else if (kind == 5) {
+    s.align = chance(0.5) ? kBit : kSecondary;
+    s.code = make_code(kCs25);
+    s.interval = 4;
+    s.noise = true;
+    s.check_edge = false;
+  } else if (kind == 6) {
+    s.align = kSecondary;
+    s.code = make_code(kCs25);
+    s.interval = 5;
+    s.cfg = 0;
+    s.error_rate = 0.0;
+  } else {
+    s.align = kCode;
+    s.interval = 1 + uniform(0, 3);
+  }
+  s.bit_phase = uniform(0, s.bit_len - 1);
+  s.code_phase = s.code.len ? uniform(0, s.code.len - 1) : 0;
+  s.sec_init = s.code.len ? uniform(0, s.code.len - 1) : 0;
+  Entry e;
+  e.start = true;
+  e.channel = channel;
+  e.generation = s.generation;
+  e.boundary = s.base - uint64_t(uniform(1, 100)) * 16;
+  e.cfg = s.cfg;
+  push(e);
+}
+
+void Test::epoch(int channel) {
+  Signal& s = sig_[channel];
+  const int n = s.epoch++;
+  const bool aligned = s.aligned_from >= 0 && n >= s.aligned_from;
+  if (aligned && n < s.next_dump) return;
+  if (aligned) s.next_dump = n + s.interval;
+
+  // Received sign of epoch n: data or secondary bit, the replica's secondary
+  // bit, and a few errors
+  bool value;
+  if (s.noise) {
+    value = mix(s.seed + n) & 1;
+  } else if (s.align == kSecondary) {
+    const int k = s.code.len;
+    const int index = (n + s.code_phase) % k;
+    value = s.code.bit(index);
+    if (s.data_symbols) value ^= mix(s.seed + (n + s.code_phase) / k) & 1;
+    value ^= s.code.bit(replica_index(s, n));
+  } else {
+    value = mix(s.seed + (n + s.bit_phase) / s.bit_len) & 1;
+  }
+  if (chance(s.error_rate)) value = !value;
+
+  Entry e;
+  e.channel = channel;
+  e.generation = s.generation;
+  e.first = n == 0;
+  e.aligned = aligned;
+  e.align = s.align;
+  e.boundary = s.base + uint64_t(n + 1) * kEpochSamples;
+  e.negative_p = s.use_data ? (rng_() & 1) : value;
+  e.negative_dp = s.use_data ? value : (rng_() & 1);
+  e.code = s.code;
+  e.sec_index = s.code.len ? replica_index(s, n + 1) : 0;
+
+  // Now and then a dump of an older run, which must change nothing
+  if (chance(0.002)) {
+    Entry stale = e;
+    stale.generation = (s.generation + 3) & 3;
+    push(stale);
+    mismatched_++;
+  }
+
+  const RefChannel before = ref_.ch[channel];
+  const long posts_before = long(posts_.size());
+  push(e);
+  const RefChannel& after = ref_.ch[channel];
+  if (after.bit_sync && !before.bit_sync) declared_bit_++;
+  if (after.sec_sync && !before.sec_sync) declared_sec_++;
+  if (s.noise && ((after.bit_sync && !before.bit_sync) || (after.sec_sync && !before.sec_sync))) {
+    noise_declared_++;
+  }
+  if (after.fail && !before.fail) failed_++;
+
+  // The tracking side aligns from the epoch after next
+  if (long(posts_.size()) > posts_before) {
+    const int edge = n + 2;
+    s.aligned_from = edge;
+    s.next_dump = edge + s.interval - 1;
+    if (s.align == kSecondary) s.restart_epoch = edge;
+    if (s.check_edge) {
+      const bool on_edge = s.align == kBit ? (edge + s.bit_phase) % s.bit_len == 0
+                                           : (edge + s.code_phase) % s.code.len == 0;
+      if (!on_edge) fail("channel " + std::to_string(channel) + " aligned off its edge");
+      aligned_edges_++;
+    }
+  }
+}
+
+int Test::run(int rounds) {
+  Vcsl_sync_unit_tb& d = *dut_;
+  d.clk = 0;
+  d.rst_n = 0;
+  d.win_valid = 0;
+  drive();
+  for (int i = 0; i < 4; i++) tick();
+  d.rst_n = 1;
+  drive();
+  tick();
+
+  // Reset values, then the test's settings
+  const uint32_t resets[4] = {0x00000A10, 0x00000301, 0x000007D0, 0};
+  for (int r = 0; r < 4; r++) {
+    uint32_t value = 0;
+    window(false, 4 * r, 0, value);
+    if (value != resets[r]) fail("register " + std::to_string(4 * r) + " reset value");
+  }
+  ref_.settings.bit_count = 8;
+  ref_.settings.bit_margin = 5;
+  ref_.settings.sec_errors = 1;
+  ref_.settings.sec_hits = 2;
+  ref_.settings.timeout = 700;
+  uint32_t value = 0;
+  window(true, 0x0, 0x0508, value);
+  window(true, 0x4, 0x0201, value);
+  window(true, 0x8, 700, value);
+  window(false, 0x4, 0, value);
+  if (value != 0x0201) fail("SYNC_SEC read back");
+
+  for (int c = 0; c < 64; c++) start(c);
+  for (int round = 0; round < rounds; round++) {
+    // One epoch of every channel, as a burst from one block
+    for (int c = 0; c < kChannels; c++) {
+      if (!sig_[c].active) continue;
+      epoch(c);
+    }
+    // Restarts on another phase, and commits
+    if (round % 300 == 150) {
+      const int c = uniform(0, 63);
+      start(c);
+      restarts_++;
+    }
+    if (round % 200 == 100) {
+      const int c = uniform(0, 63);
+      Entry e;
+      e.apply = true;
+      e.channel = c;
+      e.generation = sig_[c].generation;
+      e.boundary = sig_[c].base + uint64_t(sig_[c].epoch) * kEpochSamples + 16;
+      e.cfg = sig_[c].cfg;
+      // A new interval setup clears the alignment, so the channel searches again
+      if (chance(0.5)) {
+        e.mask = 1 << kFieldLoop0;
+      } else {
+        e.mask = 1 << kFieldInterval;
+        sig_[c].aligned_from = -1;
+        research_++;
+      }
+      push(e);
+      applies_++;
+    }
+    int cycles = 0;
+    while (!in_.empty()) {
+      drive();
+      tick();
+      cycles++;
+      if (cycles > 20000) {
+        fail("dump side stalled");
+        return 1;
+      }
+    }
+    longest_burst_ = std::max(longest_burst_, cycles);
+    for (int i = 0; i < 8; i++) {
+      drive();
+      tick();
+    }
+  }
+  for (int i = 0; i < 200 && !expect_.empty(); i++) {
+    d.out_ready = 1;
+    drive();
+    d.out_ready = 1;
+    d.eval();
+    tick();
+  }
+  if (!expect_.empty()) fail(std::to_string(expect_.size()) + " entries never came out");
+  if (!posts_.empty()) fail(std::to_string(posts_.size()) + " posts never came");
+  if (events_seen_ != events_expected_) {
+    fail("events " + std::to_string(events_seen_) + " expected " + std::to_string(events_expected_));
+  }
+  uint32_t counts = 0;
+  window(false, 0xC, 0, counts);
+  if (int(counts & 0xFF) != int(declared_bit_ & 0xFF) ||
+      int((counts >> 8) & 0xFF) != int(declared_sec_ & 0xFF) ||
+      int((counts >> 16) & 0xFF) != int(failed_ & 0xFF)) {
+    fail("SYNC_COUNT differs");
+  }
+
+  std::printf("cover\n");
+  std::printf("  bit_sync_declared      %ld\n", declared_bit_);
+  std::printf("  sec_sync_declared      %ld\n", declared_sec_);
+  std::printf("  sync_failed            %ld\n", failed_);
+  std::printf("  aligned_on_edge        %ld\n", aligned_edges_);
+  std::printf("  restarts               %ld\n", restarts_);
+  std::printf("  stale_generation_dumps %ld\n", mismatched_);
+  std::printf("  apply_markers          %ld\n", applies_);
+  std::printf("  interval_commits       %ld\n", research_);
+  std::printf("  declared_on_noise      %ld\n", noise_declared_);
+  std::printf("  longest_burst_cycles   %d\n", longest_burst_);
+  if (declared_bit_ == 0 || declared_sec_ == 0 || failed_ == 0 || aligned_edges_ == 0) {
+    fail("a sync outcome was never reached");
+  }
+  if (errors_) {
+    std::printf("FAILED with %d errors\n", errors_);
+    return 1;
+  }
+  std::printf("PASSED after %llu cycles\n", (unsigned long long)cycle_);
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  int rounds = 1500;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(arg.substr(6)));
+    if (arg.rfind("+rounds=", 0) == 0) rounds = std::stoi(arg.substr(8));
+  }
+  Test test(seed);
+  return test.run(rounds);
+}
