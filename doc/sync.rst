@@ -97,14 +97,15 @@ the dump where bin 7 reaches 16 with every other bin at 6 or less.
 Secondary-code sync
 -------------------
 
-The dump carries the secondary code of the selected stream (``sec_code``, its
-length ``K = sec_len`` and its start index ``sec_init``, the pilot code for P
-and the data code for DP). The replica already carries that code, starting
-from ``sec_init`` at the arm epoch, so the replica's secondary bit of dump
-``n`` is ``c[(sec_init + n) mod K]``, where ``c[i]`` is bit ``i`` of
-``sec_code``. The unit keeps this index as a counter that wraps at ``K``.
-Removing that bit gives the raw sign ``r(n) = s(n) XOR c[(sec_init + n) mod K]``,
-which is the received secondary bit times the data and carrier sign.
+The dump carries the secondary code of the selected stream (``sec_code`` and
+its length ``K = sec_len``, the pilot code for P and the data code for DP) and
+``sec_index``, the replica's secondary index of that stream in the epoch that
+opens at the dump's boundary. The replica's index in the dump's own epoch is
+therefore ``i(n) = sec_index - 1``, or ``K - 1`` when ``sec_index`` is 0.
+With ``c[i]`` bit ``i`` of ``sec_code``, removing the replica's bit gives the
+raw sign ``r(n) = s(n) XOR c[i(n)]``, which is the received secondary bit
+times the data and carrier sign. For example, a channel started with
+``init = 3`` on NH20 has ``sec_index = 4`` on its first dump, and ``i = 3``.
 
 The unit shifts ``r(n)`` into a 128-bit register and counts the sync dumps
 seen, saturating at 255. On every sync dump with at least ``K`` raw signs it
@@ -143,7 +144,7 @@ Failure
 
 Both kinds of search count their sync dumps in a 16-bit epoch counter,
 saturating at 65,535. A dump that does not declare sync and brings the count
-to ``SYNC_TIMEOUT`` declares a sync failure. After a failure the channel's
+to ``SYNC_TIMEOUT`` or above declares a sync failure. After a failure the channel's
 search stops until a start or a restart, and nothing is posted. A
 ``SYNC_TIMEOUT`` of 0 never fails. A dump that declares sync on the dump that
 would time out declares sync.
@@ -196,7 +197,7 @@ pending after its target block is discarded and sets
 ``ERR_STATUS.UPDATE_MISSED``.
 
 In the channel's slot of the target block ``T`` the entry is merged into the
-context. It sets the channel's align-pending flag and, with ``sec_valid``,
+context if the channel is running or stopping (otherwise it is dropped). It sets the channel's align-pending flag and, with ``sec_valid``,
 a restart of both secondary codes at ``sec_index``. Nothing changes in the
 samples of block ``T`` itself. The effect comes at the channel's first prompt
 epoch after sample ``16 T``, which is the end of epoch ``n + 1``, because
@@ -247,9 +248,10 @@ setup and context of the slot that closes the interval:
    * - ``sec_len``
      - 8
      - Its length ``K``
-   * - ``sec_init``
+   * - ``sec_index``
      - 7
-     - Its start index
+     - The replica's secondary index of that stream in the epoch that opens at
+       the boundary
 
 Status and events
 -----------------
