@@ -10,9 +10,13 @@ Features not built
 * Discriminators, lock detection and loop filters, including PCPC and NB-DPD,
   are not built. Channels run open loop on the frequencies the host commits,
   and the loop fields of dump and measurement records are 0.
-* Bit synchronization, secondary-code synchronization and interval alignment
-  to bit or secondary epochs are not built. The ``align`` field is stored, and
-  intervals count code epochs from the arm epoch.
+* The host has no window for the dump-side settings (0x0300 to 0x033F) and
+  no input for the sync event yet, so the dump side runs with the reset
+  values of ``SYNC_BIT``, ``SYNC_SEC`` and ``SYNC_TIMEOUT`` and
+  ``IRQ_STATUS.SYNC_EVENT`` never sets. ``ST_SYNC`` is not staged and
+  markers carry no setup yet, so every channel syncs on the pilot prompt with
+  20-epoch bits. The dump side's sync info reaches neither the loop unit nor
+  the records until the loop unit is built.
 * Acquisition, its job queue and handover are not built. Its register range
   answers SLVERR.
 * The adaptive notch filters and the pulse blanker are not built. Samples
@@ -71,3 +75,25 @@ Weaknesses
 * The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and
   the code memory read two flags today (only with their request or done), and
   the FIFO proof covers depths 16, 96 and 192 at reduced widths.
+* No top-level test exercises bit sync, secondary sync or alignment yet, and
+  the model has no alignment, so those rules are checked only by
+  ``unit/sync`` (dump side alone) and ``unit/track`` and ``unit/corr``
+  (interval rule and alignment entries). No test in this tree checks the
+  restart of the replica's secondary codes at an aligned epoch.
+* The dump's ``sec_index`` is the generator's index at the closing slot. It
+  names the epoch that opens at the boundary only because the generator runs
+  eight chips ahead of the block's first prompt chip, which the code
+  generator's checker does not assert.
+* The bit-sync rule (largest bin against a count and a margin) can declare on
+  noise when ``SYNC_TIMEOUT`` is long, because all bins keep growing. With a
+  count of 8, a margin of 5 and a timeout of 700, ``unit/sync`` saw one false
+  declaration on noise over five seeds.
+* Secondary sync assumes that data symbols start on code edges and last at
+  least one code period, and secondary alignment assumes that the pilot and
+  data codes start at the same epoch.
+* An alignment entry posted before a commit of ``ST_INTERVAL`` can land after
+  it and align the channel on the old edge. The dump side then searches again
+  and posts nothing more for that run unless it declares sync again.
+* Posts keep to their target block only while the loop unit takes entries
+  within its own budget, because the dump side holds at most eight entries
+  ahead of it.

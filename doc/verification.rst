@@ -39,8 +39,10 @@ memory codes, built from the LFSR definitions of :doc:`numerics`.
 
 Assertions sit in bound checker modules (``rtl/chk``) on the top-level ports
 (both AXI interfaces, reset behaviour), the schedule and banks, the lifecycle,
-the NCO and code generator, the correlator and dump queue, the measurement
-buffer, the FIFOs and the front end. They are on in every test.
+the NCO and code generator, the correlator and dump queue, the dump side, the
+measurement buffer, the FIFOs and the front end. They are on in every test.
+The correlator's checker holds the sample invariant: every sample of a
+running channel enters exactly one integration.
 
 Unit tests
 ----------
@@ -69,7 +71,12 @@ written in the test from the specification.
        intervals, arm and stop, dump queue and measurement buffer
    * - ``unit/track``
      - Schedule and bank parity, lifecycle, commands at the cycle boundaries,
-       commit against apply, update merge rules, context read-back
+       commit against apply, update and alignment merge rules, 1-epoch
+       intervals until aligned, context read-back
+   * - ``unit/sync``
+     - Dump side: bit sync, secondary sync on NH10, NH20 and a 25-chip code,
+       failures on noise, restarts and commits, stale generations, alignment
+       posts on the true edge, bursts under loop backpressure, registers
    * - ``unit/host``
      - Registers, SLVERR cases, command pulses, record bytes, ring writer
        under backpressure and bus errors, interrupts
