@@ -87,7 +87,8 @@ Weaknesses
 * The bit-sync rule (largest bin against a count and a margin) can declare on
   noise when ``SYNC_TIMEOUT`` is long, because all bins keep growing. With a
   count of 8, a margin of 5 and a timeout of 700, ``unit/sync`` saw one false
-  declaration on noise over five seeds.
+  declaration on noise in runs of seeds 1 to 6 (seed 1 at 1,500 epochs, the
+  others at 3,000).
 * Secondary sync assumes that data symbols start on code edges and last at
   least one code period, and secondary alignment assumes that the pilot and
   data codes start at the same epoch.
