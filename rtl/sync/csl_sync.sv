@@ -55,7 +55,7 @@ module csl_sync
     logic                         sign_data;
     logic [CSL_BLOCK_INDEX_W-1:0] block;
     logic [CSL_SEC_LEN_W-1:0]     sec_len;
-    logic [CSL_SEC_INDEX_W-1:0]   sec_index;
+    logic                         replica_bit;
     logic [CSL_SYNC_CFG_W-1:0]    marker_cfg;
     logic [CSL_FIELDS-1:0]        marker_mask;
   } job_t;
@@ -123,12 +123,16 @@ module csl_sync
   logic                            write_s6;
   logic                            buffer_full;
   job_t                            job_s0;
+  logic [CSL_SEC_INDEX_W-1:0]      replica_s0;
   // Only the sync setup and the mask of a marker are read
   /* verilator lint_off UNUSEDSIGNAL */
   csl_marker_t                     marker_s0;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CSL_SEC_MAX-1:0]          sec_code_s1;
-  logic [CSL_SEC_MAX-1:0]          sec_code_s2;
+  logic [CSL_SEC_MAX-1:0]          code_next_s1;
+  logic [CSL_SEC_MAX-1:0]          window_next_s1;
+  logic [CSL_SEC_MAX-1:0]          code_s2;
+  logic [CSL_SEC_MAX-1:0]          window_s2;
 
   always_comb begin
     busy_s0 = 1'b0;
@@ -145,6 +149,11 @@ module csl_sync
 
   assign marker_s0 = csl_marker_t'(track_sync_dump.sums);
 
+  // The replica's secondary index in the dump's own epoch, one before the
+  // index that the dump names
+  assign replica_s0 = (track_sync_dump.sec_index == '0) ?
+      CSL_SEC_INDEX_W'(track_sync_dump.sec_len - 1'b1) : track_sync_dump.sec_index - 1'b1;
+
   always_comb begin
     job_s0              = '0;
     job_s0.channel      = track_sync_dump.channel;
@@ -159,7 +168,7 @@ module csl_sync
     job_s0.sign_data    = track_sync_dump.sums[CSL_CORR_DATA].i[CSL_ACC_W-1];
     job_s0.block        = track_sync_dump.boundary[CSL_SAMPLE_COUNT_W-1:CSL_SAMPLE_INDEX_W];
     job_s0.sec_len      = track_sync_dump.sec_len;
-    job_s0.sec_index    = track_sync_dump.sec_index;
+    job_s0.replica_bit  = track_sync_dump.sec_code[replica_s0];
     job_s0.marker_cfg   = marker_s0.sync_cfg;
     job_s0.marker_mask  = marker_s0.mask;
   end
@@ -178,7 +187,8 @@ module csl_sync
       sec_code_s1  <= track_sync_dump.sec_code;
     end
     if (valid_stage[1]) begin
-      sec_code_s2 <= sec_code_s1;
+      code_s2   <= code_next_s1;
+      window_s2 <= window_next_s1;
     end
   end
 
@@ -219,15 +229,33 @@ module csl_sync
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trusted <= '0;
-    end else if (write_s6 && job_stage[STAGES].start_marker) begin
-      trusted[job_stage[STAGES].channel] <= 1'b1;
+    end else begin
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        if (write_s6 && job_stage[STAGES].start_marker &&
+            (job_stage[STAGES].channel == CSL_CHANNEL_W'(channel))) begin
+          trusted[channel] <= 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (take_s0) begin
-      trusted_s1 <= trusted[track_sync_dump.channel];
+      trusted_s1 <= 1'b0;
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        if (track_sync_dump.channel == CSL_CHANNEL_W'(channel)) trusted_s1 <= trusted[channel];
+      end
     end
+  end
+
+  // Stage 1: the code read backwards, so that sign k of the register meets chip K - 1 - k
+  always_comb begin
+    logic [CSL_SEC_MAX-1:0] reversed;
+    for (int chip = 0; chip < CSL_SEC_MAX; chip++) begin
+      reversed[chip] = sec_code_s1[CSL_SEC_MAX-1-chip];
+    end
+    window_next_s1 = ~({CSL_SEC_MAX{1'b1}} << job_stage[1].sec_len);
+    code_next_s1 = reversed >> (CSL_SEC_LEN_W'(CSL_SEC_MAX) - job_stage[1].sec_len);
   end
 
   // Stage 1: markers, the histogram bin, the sign register and the counters
@@ -249,11 +277,9 @@ module csl_sync
     logic raw;
     logic [CSL_BIN_INDEX_W-1:0] position;
     logic [CSL_BIN_INDEX_W-1:0] bit_len;
-    logic [CSL_SEC_INDEX_W-1:0] replica;
 
     state = state_rdata_s1;
     step_next_s1 = '0;
-    replica = '0;
     raw = 1'b0;
     step_next_s1.matched = trusted_s1 && (state.generation == job_s1.generation);
 
@@ -288,19 +314,18 @@ module csl_sync
       step_next_s1.write = 1'b1;
 
       // Histogram
-      if ((job_s1.align == CSL_ALIGN_BIT) && searching && (state.dumps != '0) &&
-          (sign != state.sign)) begin
-        state.histogram[position] = bin_increment(state.histogram[position]);
+      for (int bin = 0; bin < CSL_BINS; bin++) begin
+        if ((job_s1.align == CSL_ALIGN_BIT) && searching && (state.dumps != '0) &&
+            (sign != state.sign) && (position == CSL_BIN_INDEX_W'(bin))) begin
+          state.histogram[bin] = bin_increment(state.histogram[bin]);
+        end
       end
       state.sign = sign;
       state.bit_position = (position + 1'b1 >= bit_len) ? '0 : position + 1'b1;
       if (state.dumps != '1) state.dumps = state.dumps + 1'b1;
 
-      // Replica secondary bit removed, then into the sign register. The
-      // dump names the index of the epoch after its own.
-      replica = (job_s1.sec_index == '0) ? CSL_SEC_INDEX_W'(job_s1.sec_len - 1'b1) :
-          job_s1.sec_index - 1'b1;
-      raw = sign ^ sec_code_s1[replica];
+      // Replica secondary bit removed, then into the sign register
+      raw = sign ^ job_s1.replica_bit;
       state.signs = {state.signs[CSL_SEC_MAX-2:0], raw};
       if (state.signs_count != '1) state.signs_count = state.signs_count + 1'b1;
     end
@@ -342,17 +367,7 @@ module csl_sync
     rank_next_s2[2] = level2[4];
   end
 
-  // The last K signs against the code read backwards, so sign k meets chip K - 1 - k
-  always_comb begin
-    logic [CSL_SEC_MAX-1:0] reversed;
-    logic [CSL_SEC_MAX-1:0] window;
-    for (int chip = 0; chip < CSL_SEC_MAX; chip++) begin
-      reversed[chip] = sec_code_s2[CSL_SEC_MAX-1-chip];
-    end
-    window = ~({CSL_SEC_MAX{1'b1}} << job_stage[2].sec_len);
-    mismatch_next_s2 = (state_s2.signs ^ (reversed >> (CSL_SEC_LEN_W'(CSL_SEC_MAX) -
-                                                       job_stage[2].sec_len))) & window;
-  end
+  assign mismatch_next_s2 = (state_s2.signs ^ code_s2) & window_s2;
 
   always_ff @(posedge clk) begin
     if (valid_stage[2]) begin
