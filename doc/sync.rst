@@ -65,15 +65,15 @@ is 0 and the data prompt DP when it is 1. We use the I sum only, so the
 carrier loop must be in phase lock for the signs to mean anything.
 
 Sync dumps of one channel are numbered ``n = 0, 1, 2, ...`` in order from the
-start marker (or restart). Because each covers one epoch and none is skipped,
-``n`` is also the epoch count since the arm epoch, and dump ``n`` closes at
-the boundary that opens epoch ``n + 1``.
+start marker (or restart). Each covers one epoch and none is skipped, so dump
+``n`` closes at the boundary that opens the epoch of dump ``n + 1``. After a
+start, ``n`` is also the epoch count since the arm epoch.
 
 Bit sync
 --------
 
-The bit length ``L`` is ``ST_SYNC.BIT_LEN``, with 0 read as 20 (C/A and
-L1 data). The histogram has ``L`` bins of 8 bits, each saturating at 255.
+The bit length ``L`` is ``ST_SYNC.BIT_LEN``, with 0 and every value above 20
+read as 20 (C/A and L1 data). The histogram has ``L`` bins of 8 bits, each saturating at 255.
 Dump ``n`` has the bit position ``p(n) = n mod L``, kept as a counter that
 wraps, so no divide is needed.
 
@@ -144,8 +144,8 @@ Failure
 
 Both kinds of search count their sync dumps in a 16-bit epoch counter,
 saturating at 65,535. A dump that does not declare sync and brings the count
-to ``SYNC_TIMEOUT`` or above declares a sync failure. After a failure the channel's
-search stops until a start or a restart, and nothing is posted. A
+to ``SYNC_TIMEOUT`` or above declares a sync failure. After a failure the
+channel's search stops until a start or a restart, and nothing is posted. A
 ``SYNC_TIMEOUT`` of 0 never fails. A dump that declares sync on the dump that
 would time out declares sync.
 
@@ -197,8 +197,9 @@ pending after its target block is discarded and sets
 ``ERR_STATUS.UPDATE_MISSED``.
 
 In the channel's slot of the target block ``T`` the entry is merged into the
-context if the channel is running or stopping (otherwise it is dropped). It sets the channel's align-pending flag and, with ``sec_valid``,
-a restart of both secondary codes at ``sec_index``. Nothing changes in the
+context if the channel is running or stopping (otherwise it is dropped). It
+sets the channel's align-pending flag and, with ``sec_valid``, a restart of
+both secondary codes at ``sec_index``. Nothing changes in the
 samples of block ``T`` itself. The effect comes at the channel's first prompt
 epoch after sample ``16 T``, which is the end of epoch ``n + 1``, because
 ``T`` lies 2,048 samples after that epoch began and every code period is at
@@ -285,8 +286,9 @@ Registers
 
 The global settings (``SYNC_BIT``, ``SYNC_SEC``, ``SYNC_TIMEOUT``,
 ``SYNC_COUNT``) and the fields of ``ST_SYNC`` are in the interface
-specification. A change of a global setting acts from the next entry that the
-unit takes from the queue. The reset values suit C/A at 35 to 45 dB-Hz, where
+specification. The decision stage reads them, so an entry that is inside the
+unit when a write lands may see either value, and the settings are best
+changed while no channel searches. The reset values suit C/A at 35 to 45 dB-Hz, where
 a 1-ms prompt sign is wrong with a probability of 0.6 % or less, so the 16
 counts take about 32 data bits (0.64 s with random data).
 
@@ -296,10 +298,12 @@ Pipeline and throughput
 An entry is taken from the queue when no entry of the same channel is in the
 pipeline, the SRAM is not being written in that cycle, and the output buffer
 has room. The SRAM read, the bin and register update, the search for the
-largest bins and the count of mismatches, and the decision take six cycles,
-after which the word is written back and the post is made. Entries then wait
-in an eight-entry buffer for the loop unit. A burst of 96 dumps from one
-block passes the dump side at one entry every two cycles, so the unit never
-holds the queue for long, and every post is made well before its target block
-as long as the loop unit takes entries within its own budget of about 200
-cycles each.
+largest bins, the count of mismatches and the decision take six cycles, after
+which the word is written back and the post is made. Entries then wait in an
+eight-entry buffer for the loop unit, which holds the dump from the cycle it
+is taken. Because the write-back takes the SRAM's one port, the unit takes at
+most one entry every two cycles. In ``unit/sync`` (``make test UNITS=sync``)
+a burst of up to 72 entries passed in at most 251 cycles with the loop side
+ready in 90 % of the cycles, against a budget of about 213 cycles per dump.
+Every post is therefore made long before its target block as long as the
+loop unit takes entries within its own budget.
