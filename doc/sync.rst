@@ -307,3 +307,7 @@ a burst of up to 72 entries passed in at most 251 cycles with the loop side
 ready in 90 % of the cycles, against a budget of about 213 cycles per dump.
 Every post is therefore made long before its target block as long as the
 loop unit takes entries within its own budget.
+
+Synthesized alone at the slow corner (``make synth SYNTH_TOPS=csl_sync``),
+the unit meets the 2,604 ps clock with 134 ps to spare by the layout estimate.
+Its latest path is the add of the target block into the post.

@@ -48,7 +48,6 @@ module csl_sync
     logic                         start_marker;
     logic                         apply_marker;
     logic                         last;
-    logic                         first;
     logic                         aligned;
     csl_align_e                   align;
     logic                         sign_pilot;
@@ -161,7 +160,6 @@ module csl_sync
     job_s0.start_marker = track_sync_dump.start_marker;
     job_s0.apply_marker = track_sync_dump.apply_marker;
     job_s0.last         = track_sync_dump.last;
-    job_s0.first        = track_sync_dump.first;
     job_s0.aligned      = track_sync_dump.aligned;
     job_s0.align        = track_sync_dump.align;
     job_s0.sign_pilot   = track_sync_dump.sums[CSL_CORR_PROMPT].i[CSL_ACC_W-1];
