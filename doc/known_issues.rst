@@ -78,8 +78,8 @@ Weaknesses
 * No top-level test exercises bit sync, secondary sync or alignment yet, and
   the model has no alignment, so those rules are checked only by
   ``unit/sync`` (dump side alone) and ``unit/track`` and ``unit/corr``
-  (interval rule and alignment entries). No test in this tree checks the
-  restart of the replica's secondary codes at an aligned epoch.
+  (interval rule and alignment entries) and ``unit/codegen`` (restart of the
+  replica's secondary codes).
 * The dump's ``sec_index`` is the generator's index at the closing slot. It
   names the epoch that opens at the boundary only because the generator runs
   eight chips ahead of the block's first prompt chip, which the code

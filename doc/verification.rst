@@ -65,7 +65,8 @@ written in the test from the specification.
        after a rate change, strobe values
    * - ``unit/codegen``
      - NCO, code generator and code SRAM: C/A, L5, L2C with short cycles,
-       memory codes, secondary codes, BOC, every offset
+       memory codes, secondary codes and their restart by an alignment, BOC,
+       every offset
    * - ``unit/corr``
      - Wipe-off, correlation, segment split, rounding ties, saturation,
        intervals, arm and stop, dump queue and measurement buffer

@@ -89,10 +89,22 @@ class Stream {
 
   const Setup& setup() const { return s_; }
 
+  // Both secondary codes take index `index` in epoch `epoch` and step from there
+  void restart_secondary(uint64_t epoch, uint32_t index) { restarts_.push_back({epoch, index}); }
+
+  // Chips generated so far, all of them fixed
+  int64_t generated() const { return int64_t(pilot_.size()); }
+
  private:
-  static int sec_bit(const uint32_t* code, uint32_t len, uint32_t init, uint64_t epoch) {
+  // Restarts in epoch order, each (epoch, index)
+  std::vector<std::pair<uint64_t, uint32_t>> restarts_;
+
+  int sec_bit(const uint32_t* code, uint32_t len, uint32_t init, uint64_t epoch) const {
     if (len == 0) return 0;
     uint32_t index = uint32_t((epoch + init) % len);
+    for (const auto& restart : restarts_) {
+      if (epoch >= restart.first) index = uint32_t((restart.second + (epoch - restart.first)) % len);
+    }
     return (code[index / 32] >> (index % 32)) & 1;
   }
 

@@ -162,6 +162,8 @@ struct Channel {
   int starts = 0;
   long blocks = 0;
   long mismatches = 0;
+  bool sec_load = false;
+  uint32_t sec_load_index = 0;
 };
 
 // Coverage
@@ -171,6 +173,7 @@ long cover_offset_very_early[17];
 long cover_boc[5];
 long cover_epoch_wrap_in_window = 0;
 long cover_dual = 0;
+long cover_sec_restart = 0;
 long cover_mux_mem = 0;
 long cover_short_reload = 0;
 
@@ -419,6 +422,8 @@ void drive(int index, const Channel& ch) {
   top->in_code_chip = ch.chip;
   top->in_code_rate = ch.rate;
   top->in_epoch_at_first = ch.epoch_at_first;
+  top->in_sec_load = ch.sec_load;
+  top->in_sec_load_index = ch.sec_load_index;
   for (int w = 0; w < 8; w++) top->in_codegen[w] = ch.codegen[w];
   top->in_taps0 = s.lfsr[0].taps & 0x7FFFFFF;
   top->in_init0 = s.lfsr[0].init & 0x7FFFFFF;
@@ -690,6 +695,22 @@ int main(int argc, char** argv) {
         idle();
         tick();
       }
+      // Now and then an alignment restarts the secondary codes at the next
+      // epoch, taken while the generator is well inside the current one
+      const uint32_t pilot_len = ch.setup.sec_pilot_len, data_len = ch.setup.sec_data_len;
+      const uint32_t shortest = (pilot_len && data_len) ? std::min(pilot_len, data_len)
+                                                       : std::max(pilot_len, data_len);
+      ch.sec_load = false;
+      if (ch.armed && ch.state == kRunning && shortest > 0 && ch.setup.code_len >= 64 &&
+          ch.chip >= 24 && ch.chip + 24 <= ch.setup.code_len && chance(200)) {
+        const int64_t epoch = int64_t((ch.position >> 32) / i128(ch.setup.code_len));
+        if (ch.stream->generated() <= (epoch + 1) * int64_t(ch.setup.code_len)) {
+          ch.sec_load = true;
+          ch.sec_load_index = below(shortest);
+          ch.stream->restart_secondary(uint64_t(epoch + 1), ch.sec_load_index);
+          cover_sec_restart++;
+        }
+      }
       Expect e = expect_block(c, ch);
       drive(c, ch);
       slot_cycles.push_back(cycle);
@@ -748,6 +769,7 @@ int main(int argc, char** argv) {
     covered = covered && cover_boc[b] > 0;
   }
   std::printf("\ncoverage: dual memory %ld, multiplexed memory %ld\n", cover_dual, cover_mux_mem);
+  std::printf("coverage: secondary restarts %ld\n", cover_sec_restart);
   // The full L2C channel must pass the CL short cycle (767,250 CL chips)
   long long l2c_chips = 0;
   for (auto& ch : channels) {
@@ -756,6 +778,7 @@ int main(int argc, char** argv) {
   std::printf("coverage: full L2C channel reached chip %lld, CL short cycle at %lld\n", l2c_chips,
               2LL * 767250);
   covered = covered && l2c_chips > 2LL * 767250 + 2;
+  covered = covered && cover_sec_restart > 0;
   covered = covered && cover_dual > 0 && cover_mux_mem > 0 && mem_reads > 0 &&
             host.done_count > 4096 && acq.done_count > 0 && priority_conflicts > 0;
   if (!covered) {

@@ -1,6 +1,7 @@
 // NCO stage, code generator stage and code SRAM with flat ports for the C++ testbench
 module tb_codegen
   import csl_pkg::*;
+  import csl_codegen_pkg::*;
 (
     input  logic                                           clk,
     input  logic                                           rst_n,
@@ -10,6 +11,8 @@ module tb_codegen
     input  logic [                         CSL_FRAC_W-1:0] in_code_frac,
     input  logic [                         CSL_CHIP_W-1:0] in_code_chip,
     input  logic [                         CSL_RATE_W-1:0] in_code_rate,
+    input  logic                                           in_sec_load,
+    input  logic [                    CSL_SEC_INDEX_W-1:0] in_sec_load_index,
     input  logic                                           in_epoch_at_first,
     input  logic [                CSL_CODEGEN_STATE_W-1:0] in_codegen,
     input  logic [                         CSL_LFSR_W-1:0] in_taps0,
@@ -70,6 +73,8 @@ module tb_codegen
 );
 
   csl_slot_t                       slot_in;
+
+  csl_codegen_state_t codegen_in;
   csl_slot_t                       slot_nco;
   // The test reads only the fields it drives or checks
   /* verilator lint_off UNUSEDSIGNAL */
@@ -87,6 +92,12 @@ module tb_codegen
     slot_in.ctx.code_rate             = in_code_rate;
     slot_in.ctx.epoch_at_first        = in_epoch_at_first;
     slot_in.ctx.codegen               = in_codegen;
+    if (in_sec_load) begin
+      codegen_in                = csl_codegen_state_t'(in_codegen);
+      codegen_in.gen.sec_load   = 1'b1;
+      codegen_in.gen.sec_load_index = in_sec_load_index;
+      slot_in.ctx.codegen       = CSL_CODEGEN_STATE_W'(codegen_in);
+    end
     slot_in.setup.lfsr[0].taps        = in_taps0;
     slot_in.setup.lfsr[0].init        = in_init0;
     slot_in.setup.lfsr[0].mask_pilot  = in_mask_pilot0;
