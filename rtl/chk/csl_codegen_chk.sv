@@ -96,6 +96,15 @@ module csl_codegen_chk
       valid_s4 && active_s4 && (state_next_s4.armed) |->
           state_next_s4.gen.chip < slot_s4.setup.code_len);
 
+  // The dump side reads the generator's secondary index at a closing slot as
+  // that of the epoch that opens there, so the generator must have passed
+  // the epoch by then
+  generator_past_prompt_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s4 && active_s4 && state_s4.armed && slot_s4.nco.epoch_valid &&
+      (slot_s4.setup.code_len >= CSL_CHIP_W'(32))
+      |-> state_next_s4.gen.chip < CSL_CHIP_W'(16));
+
   unarmed_state_is_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       active_in && !state_in.armed |-> slot_in.ctx.codegen == '0);

@@ -42,6 +42,7 @@ class Layout {
 };
 
 const Layout kDump({{"start_marker", 1},
+                    {"apply_marker", 1},
                     {"channel", 7},
                     {"generation", 2},
                     {"setup_version", 1},
@@ -53,7 +54,14 @@ const Layout kDump({{"start_marker", 1},
                     {"sums", 288},
                     {"start_phase", 32},
                     {"carr_freq", 32},
-                    {"code_rate", 32}});
+                    {"code_rate", 32},
+                    {"interval_epochs", 5},
+                    {"one_bit", 1},
+                    {"align", 2},
+                    {"aligned", 1},
+                    {"sec_code", 128},
+                    {"sec_len", 8},
+                    {"sec_index", 7}});
 
 const Layout kMeas({{"channel", 7},
                     {"generation", 2},
