@@ -75,15 +75,18 @@ Weaknesses
 * The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and
   the code memory read two flags today (only with their request or done), and
   the FIFO proof covers depths 16, 96 and 192 at reduced widths.
+* ``unit/host`` fails its command-image and ``ST_MASK`` checks, because its
+  testbench does not yet follow the command struct and the mask width that
+  the loop and sync setup words brought. Its dump-record checks pass.
 * No top-level test exercises bit sync, secondary sync or alignment yet, and
   the model has no alignment, so those rules are checked only by
   ``unit/sync`` (dump side alone) and ``unit/track`` and ``unit/corr``
   (interval rule and alignment entries) and ``unit/codegen`` (restart of the
   replica's secondary codes).
 * The dump's ``sec_index`` is the generator's index at the closing slot. It
-  names the epoch that opens at the boundary only because the generator runs
-  eight chips ahead of the block's first prompt chip, which the code
-  generator's checker does not assert.
+  names the epoch that opens at the boundary because the generator runs eight
+  chips ahead of the block's first prompt chip. The code generator's checker
+  asserts this for codes of 32 chips or more only.
 * The bit-sync rule (largest bin against a count and a margin) can declare on
   noise when ``SYNC_TIMEOUT`` is long, because all bins keep growing. With a
   count of 8, a margin of 5 and a timeout of 700, ``unit/sync`` saw one false
