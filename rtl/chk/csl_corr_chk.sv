@@ -2,17 +2,17 @@
 module csl_corr_chk
   import csl_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
+    input logic                              clk,
+    input logic                              rst_n,
     // The checks read a few fields of the slot and the entry
     /* verilator lint_off UNUSEDSIGNAL */
-    input csl_slot_t slot_in,
-    input csl_slot_t slot_out,
-    input logic      integ_queue_push,
-    input csl_dump_t integ_queue_dump,
+    input csl_slot_t                         slot_in,
+    input csl_slot_t                         slot_out,
+    input logic                              integ_queue_push,
+    input csl_dump_t                         integ_queue_dump,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [CSL_BLOCK_SAMPLES-1:0] mask_old_s0,
-    input logic [CSL_BLOCK_SAMPLES-1:0] mask_new_s0
+    input logic      [CSL_BLOCK_SAMPLES-1:0] mask_old_s0,
+    input logic      [CSL_BLOCK_SAMPLES-1:0] mask_new_s0
 );
 
   localparam int unsigned KEY_W = CSL_BLOCK_INDEX_W + CSL_CHANNEL_W;

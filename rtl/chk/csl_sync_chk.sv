@@ -5,31 +5,31 @@ module csl_sync_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                          track_sync_valid,
-    input logic                          sync_track_ready,
-    input logic                          take_s0,
-    input logic                          write_s6,
-    input logic                          busy_s0,
+    input logic                                track_sync_valid,
+    input logic                                sync_track_ready,
+    input logic                                take_s0,
+    input logic                                write_s6,
+    input logic                                busy_s0,
     // The checks read a few fields of each entry
     /* verilator lint_off UNUSEDSIGNAL */
-    input csl_dump_t                     track_sync_dump,
-    input csl_dump_t                     sync_loop_dump,
-    input csl_sync_info_t                sync_loop_info,
-    input csl_align_post_t               sync_track_align,
+    input csl_dump_t                           track_sync_dump,
+    input csl_dump_t                           sync_loop_dump,
+    input csl_sync_info_t                      sync_loop_info,
+    input csl_align_post_t                     sync_track_align,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                          sync_loop_valid,
-    input logic                          loop_sync_ready,
-    input logic                          dump_pop_valid,
-    input logic                          dump_push_ready,
-    input logic                          info_push_ready,
-    input logic                          info_push,
-    input logic [                   3:0] buffer_count,
-    input logic [                   3:0] info_count,
-    input logic                          sync_track_align_valid,
-    input logic [     CSL_CHANNEL_W-1:0] sync_track_align_channel,
-    input logic                          sync_host_event,
-    input logic                          host_sync_win_valid,
-    input logic                          sync_host_win_done
+    input logic                                sync_loop_valid,
+    input logic                                loop_sync_ready,
+    input logic                                dump_pop_valid,
+    input logic                                dump_push_ready,
+    input logic                                info_push_ready,
+    input logic                                info_push,
+    input logic            [              3:0] buffer_count,
+    input logic            [              3:0] info_count,
+    input logic                                sync_track_align_valid,
+    input logic            [CSL_CHANNEL_W-1:0] sync_track_align_channel,
+    input logic                                sync_host_event,
+    input logic                                host_sync_win_valid,
+    input logic                                sync_host_win_done
 );
 
   // Queue side
@@ -59,8 +59,11 @@ module csl_sync_chk
   // Loop side
   entry_held_until_taken :
   assert property (@(posedge clk) disable iff (!rst_n) sync_loop_valid && !loop_sync_ready
-      |=> sync_loop_valid && sync_loop_dump == $past(sync_loop_dump) &&
-      sync_loop_info == $past(sync_loop_info));
+      |=> sync_loop_valid && sync_loop_dump == $past(
+      sync_loop_dump
+  ) && sync_loop_info == $past(
+      sync_loop_info
+  ));
 
   markers_carry_no_sync :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,8 +110,9 @@ module csl_sync_chk
   assert property (@(posedge clk) disable iff (!rst_n) host_sync_win_valid |=> sync_host_win_done);
 
   window_done_only_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sync_host_win_done |-> $past(host_sync_win_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) sync_host_win_done |-> $past(
+      host_sync_win_valid
+  ));
 
   // Events leave with the entry that declared them
   event_with_entry :

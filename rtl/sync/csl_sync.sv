@@ -20,9 +20,9 @@ module csl_sync
     output csl_sync_info_t sync_loop_info,
     input  logic           loop_sync_ready,
 
-    output logic                     sync_track_align_valid,
-    output logic [CSL_CHANNEL_W-1:0] sync_track_align_channel,
-    output csl_align_post_t          sync_track_align,
+    output logic                                sync_track_align_valid,
+    output logic            [CSL_CHANNEL_W-1:0] sync_track_align_channel,
+    output csl_align_post_t                     sync_track_align,
 
     input  logic         host_sync_win_valid,
     input  csl_win_req_t host_sync_win_req,
@@ -38,7 +38,7 @@ module csl_sync
   localparam int unsigned GROUPS = 8;
   localparam int unsigned GROUP_BITS = CSL_SEC_MAX / GROUPS;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_BITS + 1);
-  localparam int unsigned RANK_LEVEL3 = 3;
+  localparam int unsigned RANK_GROUPS = 3;
   localparam logic [CSL_BLOCK_INDEX_W-1:0] POST_DELAY = CSL_BLOCK_INDEX_W'(128);
 
   // What each entry carries down the pipeline
@@ -113,25 +113,25 @@ module csl_sync
   );
 
   // Pipeline occupancy, in reset flops
-  logic [STAGES:1] valid_stage;
-  job_t            job_stage  [STAGES:1];
+  logic        [           STAGES:1] valid_stage;
+  job_t                              job_stage      [STAGES:1];
 
   // Stage 0: take the head of the queue
-  logic                            take_s0;
-  logic                            busy_s0;
-  logic                            write_s6;
-  logic                            buffer_full;
-  job_t                            job_s0;
-  logic [CSL_SEC_INDEX_W-1:0]      replica_s0;
+  logic                              take_s0;
+  logic                              busy_s0;
+  logic                              write_s6;
+  logic                              buffer_full;
+  job_t                              job_s0;
+  logic        [CSL_SEC_INDEX_W-1:0] replica_s0;
   // Only the sync setup and the mask of a marker are read
   /* verilator lint_off UNUSEDSIGNAL */
-  csl_marker_t                     marker_s0;
+  csl_marker_t                       marker_s0;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CSL_SEC_MAX-1:0]          sec_code_s1;
-  logic [CSL_SEC_MAX-1:0]          code_next_s1;
-  logic [CSL_SEC_MAX-1:0]          window_next_s1;
-  logic [CSL_SEC_MAX-1:0]          code_s2;
-  logic [CSL_SEC_MAX-1:0]          window_s2;
+  logic        [    CSL_SEC_MAX-1:0] sec_code_s1;
+  logic        [    CSL_SEC_MAX-1:0] code_next_s1;
+  logic        [    CSL_SEC_MAX-1:0] window_next_s1;
+  logic        [    CSL_SEC_MAX-1:0] code_s2;
+  logic        [    CSL_SEC_MAX-1:0] window_s2;
 
   always_comb begin
     busy_s0 = 1'b0;
@@ -199,16 +199,16 @@ module csl_sync
   end
 
   // State SRAM and the trusted flags
-  csl_sync_state_t         state_rdata_s1;
-  csl_sync_state_t         state_s6;
+  csl_sync_state_t                    state_rdata_s1;
+  csl_sync_state_t                    state_s6;
   // Each stage reads only the fields of the entry and the step that it needs
   /* verilator lint_off UNUSEDSIGNAL */
-  step_t                   step_s6;
-  job_t                    job_s1;
-  job_t                    job_s5;
+  step_t                              step_s6;
+  job_t                               job_s1;
+  job_t                               job_s5;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CSL_CHANNELS-1:0] trusted;
-  logic                    trusted_s1;
+  logic            [CSL_CHANNELS-1:0] trusted;
+  logic                               trusted_s1;
 
   assign write_s6 = valid_stage[STAGES] && step_s6.write;
 
@@ -253,7 +253,7 @@ module csl_sync
       reversed[chip] = sec_code_s1[CSL_SEC_MAX-1-chip];
     end
     window_next_s1 = ~({CSL_SEC_MAX{1'b1}} << job_stage[1].sec_len);
-    code_next_s1 = reversed >> (CSL_SEC_LEN_W'(CSL_SEC_MAX) - job_stage[1].sec_len);
+    code_next_s1   = reversed >> (CSL_SEC_LEN_W'(CSL_SEC_MAX) - job_stage[1].sec_len);
   end
 
   // Stage 1: markers, the histogram bin, the sign register and the counters
@@ -283,10 +283,7 @@ module csl_sync
 
     restart = job_s1.apply_marker && step_next_s1.matched &&
         (job_s1.marker_mask[CSL_FIELD_INTERVAL] || job_s1.marker_mask[CSL_FIELD_SYNC]);
-    if (job_s1.start_marker) begin
-      state = '0;
-      state.generation = job_s1.generation;
-    end else if (restart) begin
+    if (job_s1.start_marker || restart) begin
       state = '0;
       state.generation = job_s1.generation;
     end
@@ -339,15 +336,15 @@ module csl_sync
   end
 
   // Stage 2: three levels of the bin ranking, and the code mismatches
-  rank_t [RANK_LEVEL3-1:0] rank_next_s2;
-  rank_t [RANK_LEVEL3-1:0] rank_s3;
+  rank_t [RANK_GROUPS-1:0] rank_next_s2;
+  rank_t [RANK_GROUPS-1:0] rank_s3;
   logic [CSL_SEC_MAX-1:0] mismatch_next_s2;
   logic [CSL_SEC_MAX-1:0] mismatch_s3;
   csl_sync_state_t state_s3;
   step_t step_s3;
 
   always_comb begin
-    rank_t [CSL_BINS-1:0] leaf;
+    rank_t [  CSL_BINS-1:0] leaf;
     rank_t [CSL_BINS/2-1:0] level1;
     rank_t [CSL_BINS/4-1:0] level2;
 
@@ -470,7 +467,7 @@ module csl_sync
         (rank_s5.top - rank_s5.second >= settings.bit_margin)) begin
       state.bit_sync = 1'b1;
       state.bit_edge = rank_s5.index;
-      bit_event_s5 = 1'b1;
+      bit_event_s5   = 1'b1;
     end
 
     // Secondary sync: one hypothesis per dump, confirmed one code period later
@@ -502,7 +499,7 @@ module csl_sync
     if (step_s5.sync_dump && searching && !bit_event_s5 && !sec_event_s5 &&
         (settings.timeout != '0) && (state.dumps >= settings.timeout)) begin
       state.sync_fail = 1'b1;
-      fail_event_s5 = 1'b1;
+      fail_event_s5   = 1'b1;
     end
 
     // Code index of this dump's epoch after secondary sync
@@ -528,7 +525,7 @@ module csl_sync
 
     state_next_s5 = state;
 
-    info_next_s5 = '0;
+    info_next_s5  = '0;
     if (step_s5.matched && !job_s5.start_marker && !job_s5.apply_marker) begin
       info_next_s5.bit_sync = state.bit_sync;
       info_next_s5.sec_sync = state.sec_sync;
@@ -569,10 +566,10 @@ module csl_sync
   end
 
   always_comb begin
-    sync_track_align                         = '0;
-    sync_track_align.target_block            = job_stage[STAGES].block + POST_DELAY;
-    sync_track_align.generation              = job_stage[STAGES].generation;
-    sync_track_align.align                   = info_s6.align;
+    sync_track_align              = '0;
+    sync_track_align.target_block = job_stage[STAGES].block + POST_DELAY;
+    sync_track_align.generation   = job_stage[STAGES].generation;
+    sync_track_align.align        = info_s6.align;
   end
 
   assign sync_track_align_valid   = post_s6;

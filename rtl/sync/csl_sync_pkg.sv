@@ -28,11 +28,11 @@ package csl_sync_pkg;
   localparam logic [9:0] CSL_SYNC_REG_COUNT = 10'h00C;
 
   typedef struct packed {
-    logic [CSL_BIN_W-1:0]        bit_count;
-    logic [CSL_BIN_W-1:0]        bit_margin;
+    logic [CSL_BIN_W-1:0]         bit_count;
+    logic [CSL_BIN_W-1:0]         bit_margin;
     logic [CSL_SIGNS_COUNT_W-1:0] sec_errors;
-    logic [CSL_HITS_W-1:0]       sec_hits;
-    logic [CSL_SYNC_EPOCH_W-1:0] timeout;
+    logic [CSL_HITS_W-1:0]        sec_hits;
+    logic [CSL_SYNC_EPOCH_W-1:0]  timeout;
   } csl_sync_settings_t;
 
   localparam csl_sync_settings_t CSL_SYNC_SETTINGS_RESET = '{
@@ -45,22 +45,22 @@ package csl_sync_pkg;
 
   // Channel state word in the SRAM
   typedef struct packed {
-    logic [CSL_GENERATION_W-1:0]           generation;
-    csl_sync_cfg_t                         cfg;
-    logic                                  bit_sync;
-    logic                                  sec_sync;
-    logic                                  sync_fail;
-    logic                                  posted;
-    logic [CSL_SYNC_EPOCH_W-1:0]           dumps;
-    logic                                  sign;
-    logic [CSL_BIN_INDEX_W-1:0]            bit_position;
-    logic [CSL_BIN_INDEX_W-1:0]            bit_edge;
-    csl_bin_t [CSL_BINS-1:0]               histogram;
-    logic [CSL_SEC_MAX-1:0]                signs;
-    logic [CSL_SIGNS_COUNT_W-1:0]          signs_count;
-    logic [CSL_HITS_W-1:0]                 hits;
-    logic [CSL_SIGNS_COUNT_W-1:0]          since_hit;
-    logic [CSL_SEC_INDEX_W-1:0]            code_index;
+    logic [CSL_GENERATION_W-1:0]  generation;
+    csl_sync_cfg_t                cfg;
+    logic                         bit_sync;
+    logic                         sec_sync;
+    logic                         sync_fail;
+    logic                         posted;
+    logic [CSL_SYNC_EPOCH_W-1:0]  dumps;
+    logic                         sign;
+    logic [CSL_BIN_INDEX_W-1:0]   bit_position;
+    logic [CSL_BIN_INDEX_W-1:0]   bit_edge;
+    csl_bin_t [CSL_BINS-1:0]      histogram;
+    logic [CSL_SEC_MAX-1:0]       signs;
+    logic [CSL_SIGNS_COUNT_W-1:0] signs_count;
+    logic [CSL_HITS_W-1:0]        hits;
+    logic [CSL_SIGNS_COUNT_W-1:0] since_hit;
+    logic [CSL_SEC_INDEX_W-1:0]   code_index;
   } csl_sync_state_t;
 
 endpackage

@@ -289,12 +289,12 @@ module csl_corr_integ
     // The generator runs ahead of the prompt, so it has entered the epoch
     // that opens at the boundary and holds that epoch's secondary index
     if (sync_cfg_held_s8.use_data) begin
-      dump_s8.sec_code = slot_held_s8.setup.sec_data;
-      dump_s8.sec_len  = slot_held_s8.setup.sec_data_len;
+      dump_s8.sec_code  = slot_held_s8.setup.sec_data;
+      dump_s8.sec_len   = slot_held_s8.setup.sec_data_len;
       dump_s8.sec_index = codegen_held_s8.gen.sec_data;
     end else begin
-      dump_s8.sec_code = slot_held_s8.setup.sec_pilot;
-      dump_s8.sec_len  = slot_held_s8.setup.sec_pilot_len;
+      dump_s8.sec_code  = slot_held_s8.setup.sec_pilot;
+      dump_s8.sec_len   = slot_held_s8.setup.sec_pilot_len;
       dump_s8.sec_index = codegen_held_s8.gen.sec_pilot;
     end
 

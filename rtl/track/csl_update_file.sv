@@ -23,13 +23,13 @@ module csl_update_file
     input logic [CSL_CHANNEL_W-1:0] life_store_start_channel,
 
     // Slot read
-    input  logic                            sched_slot_valid,
-    input  logic        [CSL_CHANNEL_W-1:0] sched_slot_channel,
-    input  logic                            life_read_abort,
-    output logic                            update_read_valid,
-    output csl_update_t                     update_slot_entry_s1,
-    output logic                            align_read_valid,
-    output csl_align_post_t                 align_slot_entry_s1,
+    input  logic                                sched_slot_valid,
+    input  logic            [CSL_CHANNEL_W-1:0] sched_slot_channel,
+    input  logic                                life_read_abort,
+    output logic                                update_read_valid,
+    output csl_update_t                         update_slot_entry_s1,
+    output logic                                align_read_valid,
+    output csl_align_post_t                     align_slot_entry_s1,
 
     // Consumed by stage 1
     input logic                     prep_update_clear,

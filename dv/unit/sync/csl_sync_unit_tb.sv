@@ -24,12 +24,12 @@ module csl_sync_unit_tb
     input  logic [        CSL_FIELDS-1:0] in_marker_mask,
     output logic                          in_ready,
 
-    output logic                         out_valid,
-    output logic [    CSL_CHANNEL_W-1:0] out_channel,
+    output logic                          out_valid,
+    output logic [     CSL_CHANNEL_W-1:0] out_channel,
     output logic [CSL_SAMPLE_COUNT_W-1:0] out_boundary,
-    output logic                         out_marker,
-    output logic [                  5:0] out_info,
-    input  logic                         out_ready,
+    output logic                          out_marker,
+    output logic [                   5:0] out_info,
+    input  logic                          out_ready,
 
     output logic                         post_valid,
     output logic [    CSL_CHANNEL_W-1:0] post_channel,
@@ -56,9 +56,9 @@ module csl_sync_unit_tb
   csl_win_rsp_t    win_rsp;
 
   always_comb begin
-    marker          = '0;
-    marker.sync_cfg = in_marker_cfg;
-    marker.mask     = in_marker_mask;
+    marker            = '0;
+    marker.sync_cfg   = in_marker_cfg;
+    marker.mask       = in_marker_mask;
 
     dump              = '0;
     dump.start_marker = in_start_marker;
@@ -106,15 +106,21 @@ module csl_sync_unit_tb
       .sync_host_event         (event_pulse)
   );
 
-  assign out_channel     = loop_dump.channel;
-  assign out_boundary    = loop_dump.boundary;
-  assign out_marker      = loop_dump.start_marker || loop_dump.apply_marker;
-  assign out_info        = {loop_info.bit_sync, loop_info.sec_sync, loop_info.sync_fail,
-                            loop_info.sync_event, loop_info.align.valid, loop_info.align.sec_valid};
-  assign post_target     = post.target_block;
+  assign out_channel = loop_dump.channel;
+  assign out_boundary = loop_dump.boundary;
+  assign out_marker = loop_dump.start_marker || loop_dump.apply_marker;
+  assign out_info = {
+    loop_info.bit_sync,
+    loop_info.sec_sync,
+    loop_info.sync_fail,
+    loop_info.sync_event,
+    loop_info.align.valid,
+    loop_info.align.sec_valid
+  };
+  assign post_target = post.target_block;
   assign post_generation = post.generation;
-  assign post_sec_valid  = post.align.sec_valid;
-  assign post_sec_index  = post.align.sec_index;
-  assign win_rdata       = win_rsp.rdata;
+  assign post_sec_valid = post.align.sec_valid;
+  assign post_sec_index = post.align.sec_index;
+  assign win_rdata = win_rsp.rdata;
 
 endmodule
