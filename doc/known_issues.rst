@@ -89,9 +89,9 @@ Weaknesses
   asserts this for codes of 32 chips or more only.
 * The bit-sync rule (largest bin against a count and a margin) can declare on
   noise when ``SYNC_TIMEOUT`` is long, because all bins keep growing. With a
-  count of 8, a margin of 5 and a timeout of 700, ``unit/sync`` saw one false
-  declaration on noise in runs of seeds 1 to 6 (seed 1 at 1,500 epochs, the
-  others at 3,000).
+  timeout of 700 and a count and margin of 8 and 5, then 4 and 6,
+  ``unit/sync`` declared on noise twice in its runs of seeds 1 to 6 (seed 1 at
+  1,500 epochs, the others at 3,000), out of about 16 noise channels a run.
 * Secondary sync assumes that data symbols start on code edges and last at
   least one code period, and secondary alignment assumes that the pilot and
   data codes start at the same epoch.

@@ -410,7 +410,7 @@ void Test::start(int channel) {
     s.bit_len = 10;
     s.interval = 5;
     s.cfg = 10;
-    s.error_rate = 0.005;
+    s.error_rate = 0.03;
   } else if (kind == 3) {
     s.align = kSecondary;
     s.code = make_code(kNh20);
@@ -554,6 +554,14 @@ int Test::run(int rounds) {
 
   for (int c = 0; c < 64; c++) start(c);
   for (int round = 0; round < rounds; round++) {
+    // Second half: the margin binds instead of the count. The pipeline is
+    // empty between rounds, so the write reaches no entry in flight.
+    if (round == rounds / 2) {
+      ref_.settings.bit_count = 4;
+      ref_.settings.bit_margin = 6;
+      window(true, 0x0, 0x0604, value);
+      for (int c = 0; c < 64; c++) start(c);
+    }
     // One epoch of every channel, as a burst from one block
     for (int c = 0; c < kChannels; c++) {
       if (!sig_[c].active) continue;
