@@ -310,7 +310,9 @@ Secondary codes
 
 Each stream has a secondary code of ``len`` bits (0 to 128, 0 for none) and a
 start index ``init`` below ``len``. In epoch ``e`` the secondary bit is bit
-``(e + init) mod len`` of the code, or 0 without a secondary code.
+``(e + init) mod len`` of the code, or 0 without a secondary code. A secondary
+alignment restarts both indices at a later epoch (``doc/sync.rst``), and they
+step on from there.
 
 Chip values
 ~~~~~~~~~~~
@@ -371,7 +373,7 @@ With ``align`` set to code (0) intervals count code epochs from the arm
 epoch. With bit (1) or secondary (2) alignment the channel closes every
 interval after one epoch until it is aligned. The dump side aligns it once it
 has found the bit or secondary-code edge, through an entry in the pending
-update file that lands two epochs before that edge. The interval that opens
+update file that lands in the last epoch before that edge. The interval that opens
 at the edge, and every later one, counts ``N`` epochs, and with secondary
 alignment both secondary indices restart at that epoch. ``doc/sync.rst``
 gives the rules.
