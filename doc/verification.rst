@@ -39,8 +39,10 @@ memory codes, built from the LFSR definitions of :doc:`numerics`.
 
 Assertions sit in bound checker modules (``rtl/chk``) on the top-level ports
 (both AXI interfaces, reset behaviour), the schedule and banks, the lifecycle,
-the NCO and code generator, the correlator and dump queue, the measurement
-buffer, the FIFOs and the front end. They are on in every test.
+the NCO and code generator, the correlator and dump queue, the dump side, the
+measurement buffer, the FIFOs and the front end. They are on in every test.
+The correlator's checker holds the sample invariant: every sample of a
+running channel enters exactly one integration.
 
 Unit tests
 ----------
@@ -66,6 +68,8 @@ written in the test from the specification.
      - NCO, code generator and code SRAM: C/A, L5, L2C with short cycles,
        memory codes, secondary codes, BOC, every offset, the SRAM priority of
        tracking, acquisition reads and host accesses
+       memory codes, secondary codes and their restart by an alignment, BOC,
+       every offset
    * - ``unit/corr``
      - Wipe-off, correlation, segment split, rounding ties, saturation,
        intervals, arm and stop, dump queue and measurement buffer
@@ -76,6 +80,12 @@ written in the test from the specification.
        their contents, the loop status store with its measurement residual
        and host port timing, acquisition commands against host commands and
        busy banks
+       commit against apply, update and alignment merge rules, 1-epoch
+       intervals until aligned, context read-back
+   * - ``unit/sync``
+     - Dump side: bit sync, secondary sync on NH10, NH20 and a 25-chip code,
+       failures on noise, restarts and commits, stale generations, alignment
+       posts on the true edge, bursts under loop backpressure, registers
    * - ``unit/host``
      - Registers, SLVERR cases, command pulses, record bytes with the loop
        results, markers dropped, ring writer under backpressure and bus

@@ -4,6 +4,8 @@ rtl/common/csl_rf_1r1w_mask.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/common/csl_fifo.sv
 rtl/chk/csl_fifo_chk.sv
+rtl/track/csl_codegen_pkg.sv
+rtl/sync/csl_sync_pkg.sv
 rtl/track/csl_corr_pkg.sv
 rtl/track/csl_corr_wipe.sv
 rtl/track/csl_corr_sum.sv

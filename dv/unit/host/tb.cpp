@@ -56,7 +56,12 @@ const Layout kDump({{"start_marker", 1},
                     {"carr_freq", 32},
                     {"code_rate", 32},
                     {"interval_epochs", 5},
-                    {"one_bit", 1}});
+                    {"one_bit", 1},
+                    {"align", 2},
+                    {"aligned", 1},
+                    {"sec_code", 128},
+                    {"sec_len", 8},
+                    {"sec_index", 7}});
 
 const Layout kMeas({{"channel", 7},
                     {"generation", 2},

@@ -154,6 +154,7 @@ module csl_track_tb
   csl_ch_status_t status;
   csl_ctx_view_t  view;
   csl_update_t    update;
+  csl_align_post_t align_post;
   csl_dump_t      dump;
   csl_result_e    result;
   csl_slot_t      slot;
@@ -217,6 +218,11 @@ module csl_track_tb
     update.status.flags                = update_status_flags;
     update.status.residual_phase       = update_residual_phase;
     update.status.residual_rate        = update_residual_rate;
+
+    align_post                         = '0;
+    align_post.target_block            = update_target;
+    align_post.generation              = update_generation;
+    align_post.align.valid             = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -259,6 +265,9 @@ module csl_track_tb
       .loop_track_update_channel    (update_channel),
       .loop_track_update            (update),
       .track_host_update_missed     (update_missed),
+      .sync_track_align_valid       (update_valid && update_flags[3]),
+      .sync_track_align_channel     (update_channel),
+      .sync_track_align             (align_post),
       .track_host_dump_valid        (dump_valid),
       .track_host_dump              (dump),
       .host_track_dump_ready        (dump_ready),

@@ -63,7 +63,7 @@ struct Ctx {
   bool epoch_at_first = false;
   int interval_count = 0;
   bool boundary = false, setup_version = false, wrote_carr = false, wrote_rate = false,
-       freq_committed = false;
+       freq_committed = false, aligned = false, align_pending = false;
 };
 
 struct Command {
@@ -114,6 +114,9 @@ struct Channel {
   CommitFields commit;
   bool update_valid = false;
   Update update;
+  // Alignment entry, posted with an update that has kUpdAlign
+  bool align_valid = false;
+  Update align;
   Ctx ctx;
   Setup setup;
   bool ram_known = false;
@@ -256,6 +259,7 @@ class Model {
     slots.clear();
     arms.clear();
     update_clears.clear();
+    align_clears.clear();
     missed.clear();
     readback_done.clear();
     posted_prev = -1;
@@ -263,6 +267,7 @@ class Model {
     host_writes.clear();
     loop_prev = 0;
     for (auto& view : host_view) view = LoopStatus();
+    align_posted_prev = -1;
   }
 
   // One cycle: expected outputs for the inputs of this cycle, then the state
@@ -305,6 +310,7 @@ class Model {
     bool has_dump = false;
     Dump dump;
     int update_decision = 0;  // 0 keep, 1 clear
+    int align_decision = 0;
     bool update_missed = false;
     if (slot_read) {
       Channel& c = ch[slot_channel];
@@ -338,6 +344,8 @@ class Model {
             s.interval_epochs = c.commit.interval_epochs;
             s.align = c.commit.align;
             s.sum_shift = c.commit.sum_shift;
+            x.aligned = false;
+            x.align_pending = false;
           }
           if (m & kFieldOneBit) s.one_bit = c.commit.one_bit;
           for (int w = 0; w < kLoopWords; w++) {
@@ -384,6 +392,19 @@ class Model {
             update_missed = true;
           }
         }
+        // Alignment entry, same rules, merged after the commit
+        if (c.align_valid) {
+          const Update& a = c.align;
+          if (a.generation != c.generation) {
+            align_decision = 1;
+          } else if (a.target == block_index) {
+            align_decision = 1;
+            if (slot.state == kRunning || slot.state == kStopping) x.align_pending = true;
+          } else if (a.target < block_index) {
+            align_decision = 1;
+            update_missed = true;
+          }
+        }
         slot.ctx = x;
         slot.setup = s;
         slot.last_interval = slot.state == kStopping;
@@ -419,13 +440,17 @@ class Model {
             x.boundary = true;
             x.interval_count = 0;
           } else {
-            if (x.interval_count + 1 >= s.interval_epochs) {
+            if ((s.align != 0 && !x.aligned) || x.interval_count + 1 >= s.interval_epochs) {
               has_dump = true;
               dump = {slot_channel, c.generation, false, slot.state == kStopping, x.setup_version,
                       x.freq_committed, t};
               x.interval_count = 0;
               x.boundary = true;
               x.freq_committed = false;
+              if (x.align_pending) {
+                x.aligned = true;
+                x.align_pending = false;
+              }
               wb.closed = true;
             } else {
               x.interval_count++;
@@ -456,6 +481,7 @@ class Model {
       }
       if (read_live) {
         if (update_decision) update_clears.push_back({t + 1, slot_channel});
+        if (align_decision) align_clears.push_back({t + 1, slot_channel});
         if (update_missed) missed.push_back(t + 2);
       }
     }
@@ -551,6 +577,7 @@ class Model {
             c.commit_mask = 0;
             c.update_valid = false;
             c.status.known = false;
+            c.align_valid = false;
             start_pending = !acq_now;
             pending_image = eff;
             start_channel = eff.channel;
@@ -669,6 +696,23 @@ class Model {
                         ? slot_channel
                         : -1;
     }
+    {
+      const bool align_post = in.update_valid && (in.update.flags & kUpdAlign) != 0;
+      int clear_channel = -1;
+      if (!align_clears.empty() && align_clears.front().first == t) {
+        clear_channel = align_clears.front().second;
+        align_clears.pop_front();
+        if (align_posted_prev == clear_channel) clear_channel = -1;
+      }
+      if (clear_channel >= 0) ch[clear_channel].align_valid = false;
+      if (slot_read && read_abort) ch[slot_channel].align_valid = false;
+      if (align_post && in.update.channel < kChannels) {
+        ch[in.update.channel].align_valid = true;
+        ch[in.update.channel].align = in.update;
+      }
+      align_posted_prev =
+          (align_post && slot_read && in.update.channel == slot_channel) ? slot_channel : -1;
+    }
 
     // Read-back request
     if (!readback_busy && in.ctx_req && !e.ctx_done) {
@@ -746,7 +790,8 @@ class Model {
     if (c.state != kRunning && c.state != kStopping) return false;
     Ctx x = c.ctx;
     const bool epoch = advance_block(x, c.setup.code_len, false).epoch;
-    return epoch && c.ctx.interval_count + 1 >= c.setup.interval_epochs;
+    return epoch && ((c.setup.align != 0 && !c.ctx.aligned) ||
+                     c.ctx.interval_count + 1 >= c.setup.interval_epochs);
   }
 
   // Cycle of the pending writeback that stops the channel, or 0
@@ -783,9 +828,11 @@ class Model {
   std::deque<std::pair<uint64_t, SlotExpect>> slots;
   std::deque<std::pair<uint64_t, int>> arms;
   std::deque<std::pair<uint64_t, int>> update_clears;
+  std::deque<std::pair<uint64_t, int>> align_clears;
   std::deque<uint64_t> missed;
   std::deque<std::pair<uint64_t, Ctx>> readback_done;
   int posted_prev = -1;
+  int align_posted_prev = -1;
 };
 
 // Harness
