@@ -40,6 +40,13 @@ rtl/track/csl_slot_prep.sv
 rtl/track/csl_track.sv
 rtl/track/csl_update_file.sv
 
+// rtl/loop
+rtl/loop/csl_loop_disc_pkg.sv
+rtl/loop/csl_loop_cordic.sv
+rtl/loop/csl_loop_disc.sv
+rtl/loop/csl_loop_disc_power.sv
+rtl/loop/csl_loop_div.sv
+
 // rtl/host
 rtl/host/csl_axi_writer.sv
 rtl/host/csl_axil_slave.sv
