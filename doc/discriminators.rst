@@ -52,7 +52,7 @@ Interface
      - At most one per 32 cycles. ``disc_core_ready`` is 1 from reset and
        again 32 cycles after each accepted request
    * - Latency
-     - ``disc_core_valid`` pulses exactly 50 cycles after the cycle in which a
+     - ``disc_core_valid`` pulses exactly 49 cycles after the cycle in which a
        request is accepted
    * - Reset
      - Drops every request in flight. No result comes out for it
