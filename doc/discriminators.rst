@@ -427,9 +427,10 @@ The step list is fixed. Step 0 is the cycle after a request is accepted.
 The rotation reaches the divider 27 cycles after it was issued (24 in the
 CORDIC and 3 to form ``n`` and ``d``), and the DLL division follows one cycle
 later, so the divider takes two operations per request in consecutive cycles.
-Every result of a request is written into the output assembly within a window
-of 24 cycles before the output pulse, which is shorter than the 32-cycle
-request spacing, so the results of two requests never mix.
+Every result of a request is written into its hold register between step 25
+(the prompt power) and step 47 (the DLL quotient, which also triggers the
+output). That window is shorter than the 32-cycle request spacing, so the
+results of two requests never mix.
 
 Tests
 -----

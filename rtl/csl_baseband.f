@@ -45,6 +45,7 @@ rtl/loop/csl_loop_disc_pkg.sv
 rtl/loop/csl_loop_cordic.sv
 rtl/loop/csl_loop_disc.sv
 rtl/loop/csl_loop_disc_power.sv
+rtl/loop/csl_loop_disc_rotated.sv
 rtl/loop/csl_loop_div.sv
 
 // rtl/host

@@ -4,18 +4,18 @@ module csl_loop_disc_chk
 #(
     parameter int unsigned TAG_W = 16
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             core_disc_valid,
-    input logic             disc_core_ready,
-    input csl_disc_in_t     core_disc_in,
-    input logic [TAG_W-1:0] core_disc_tag,
-    input logic             disc_core_valid,
-    input logic             emit,
-    input logic             pending_head_valid,
-    input logic             nb_valid_p3,
-    input logic             dll_valid_l4,
-    input logic [      2:0] pending_count
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     core_disc_valid,
+    input logic                     disc_core_ready,
+    input csl_disc_in_t             core_disc_in,
+    input logic         [TAG_W-1:0] core_disc_tag,
+    input logic                     disc_core_valid,
+    input logic                     emit,
+    input logic                     pending_head_valid,
+    input logic                     nb_valid_p3,
+    input logic                     dll_valid_l4,
+    input logic         [      2:0] pending_count
 );
 
   localparam int unsigned LATENCY = 49;
@@ -38,7 +38,11 @@ module csl_loop_disc_chk
   request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       core_disc_valid && !disc_core_ready |=> core_disc_valid
-      && core_disc_in == $past(core_disc_in) && core_disc_tag == $past(core_disc_tag));
+      && core_disc_in == $past(
+      core_disc_in
+  ) && core_disc_tag == $past(
+      core_disc_tag
+  ));
 
   // Request and response counts
   no_result_without_request :
@@ -53,8 +57,9 @@ module csl_loop_disc_chk
   // The deep $past is a checker-only cost
   /* verilator lint_off TICKCOUNT */
   result_only_after_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##LATENCY disc_core_valid |-> $past(accept, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY disc_core_valid |-> $past(
+      accept, LATENCY
+  ));
   /* verilator lint_on TICKCOUNT */
 
   // Internal sequencing

@@ -1,7 +1,7 @@
 // Pipelined CORDIC of the discriminator datapath, one operation per cycle.
 // Four front stages normalise the input pair so that its larger component
 // fills 28 bits, set the start angle and turn the vector into the
-// convergence range; twenty stages then run one iteration each, in vectoring
+// convergence range. Twenty stages then run one iteration each, in vectoring
 // or rotation mode as each operation asks.
 module csl_loop_cordic #(
     parameter int unsigned TAG_W = 2
@@ -71,12 +71,12 @@ module csl_loop_cordic #(
   endfunction
 
   // Stage 1: magnitudes
-  logic                   valid_s1;
-  cordic_ctl_t            ctl_s1;
+  logic                    valid_s1;
+  cordic_ctl_t             ctl_s1;
   logic signed [WIDTH-1:0] u_s1;
   logic signed [WIDTH-1:0] v_s1;
-  logic [WIDTH-1:0]       magnitude_or_s1;
-  logic [WIDTH-1:0]       angle_s1;
+  logic        [WIDTH-1:0] magnitude_or_s1;
+  logic        [WIDTH-1:0] angle_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,12 +101,12 @@ module csl_loop_cordic #(
   end
 
   // Stage 2: leading one
-  logic                    valid_s2;
-  cordic_ctl_t             ctl_s2;
-  logic signed [WIDTH-1:0] u_s2;
-  logic signed [WIDTH-1:0] v_s2;
-  logic [BITLEN_W-1:0]     length_s2;
-  logic [WIDTH-1:0]        angle_s2;
+  logic                       valid_s2;
+  cordic_ctl_t                ctl_s2;
+  logic signed [   WIDTH-1:0] u_s2;
+  logic signed [   WIDTH-1:0] v_s2;
+  logic        [BITLEN_W-1:0] length_s2;
+  logic        [   WIDTH-1:0] angle_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,13 +131,13 @@ module csl_loop_cordic #(
   cordic_ctl_t             ctl_s3;
   logic signed [WIDTH-1:0] u_s3;
   logic signed [WIDTH-1:0] v_s3;
-  logic signed [5:0]       shift_s3;
+  logic signed [      5:0] shift_s3;
   logic                    zero_s3;
-  logic [1:0]              quadrant_s3;
-  logic [WIDTH-1:0]        angle_s3;
+  logic        [      1:0] quadrant_s3;
+  logic        [WIDTH-1:0] angle_s3;
   logic                    left_s2;
-  logic [4:0]              left_amount_s2;
-  logic [2:0]              right_amount_s2;
+  logic        [      4:0] left_amount_s2;
+  logic        [      2:0] right_amount_s2;
 
   assign left_s2 = length_s2 <= BITLEN_W'(NORM_BITS);
   assign left_amount_s2 = 5'(BITLEN_W'(NORM_BITS) - length_s2);
@@ -166,12 +166,12 @@ module csl_loop_cordic #(
   end
 
   // Stage 4: turn into the convergence range
-  logic                    valid_s4;
-  cordic_ctl_t             ctl_s4;
-  logic signed [      5:0] shift_s4;
-  logic                    zero_s4;
-  cordic_vec_t             vec_s4;
-  cordic_vec_t             turned_s3;
+  logic              valid_s4;
+  cordic_ctl_t       ctl_s4;
+  logic signed [5:0] shift_s4;
+  logic              zero_s4;
+  cordic_vec_t       vec_s4;
+  cordic_vec_t       turned_s3;
 
   always_comb begin
     turned_s3.x = u_s3;
@@ -210,25 +210,25 @@ module csl_loop_cordic #(
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      ctl_s4 <= ctl_s3;
+      ctl_s4   <= ctl_s3;
       shift_s4 <= shift_s3;
-      zero_s4 <= zero_s3;
-      vec_s4 <= turned_s3;
+      zero_s4  <= zero_s3;
+      vec_s4   <= turned_s3;
     end
   end
 
   // Iterations
-  logic                       valid_it[ITERATIONS+1];
-  cordic_ctl_t                ctl_it  [ITERATIONS+1];
-  logic signed [         5:0] shift_it[ITERATIONS+1];
-  logic                       zero_it [ITERATIONS+1];
-  cordic_vec_t                vec_it  [ITERATIONS+1];
+  logic              valid_it[ITERATIONS+1];
+  cordic_ctl_t       ctl_it  [ITERATIONS+1];
+  logic signed [5:0] shift_it[ITERATIONS+1];
+  logic              zero_it [ITERATIONS+1];
+  cordic_vec_t       vec_it  [ITERATIONS+1];
 
   assign valid_it[0] = valid_s4;
-  assign ctl_it[0] = ctl_s4;
+  assign ctl_it[0]   = ctl_s4;
   assign shift_it[0] = shift_s4;
-  assign zero_it[0] = zero_s4;
-  assign vec_it[0] = vec_s4;
+  assign zero_it[0]  = zero_s4;
+  assign vec_it[0]   = vec_s4;
 
   for (genvar i = 0; i < ITERATIONS; i++) begin : g_iteration
     logic                    clockwise;
@@ -249,9 +249,9 @@ module csl_loop_cordic #(
 
     always_ff @(posedge clk) begin
       if (valid_it[i]) begin
-        ctl_it[i+1] <= ctl_it[i];
+        ctl_it[i+1]   <= ctl_it[i];
         shift_it[i+1] <= shift_it[i];
-        zero_it[i+1] <= zero_it[i];
+        zero_it[i+1]  <= zero_it[i];
         vec_it[i+1].x <= clockwise ? vec_it[i].x + y_step : vec_it[i].x - y_step;
         vec_it[i+1].y <= clockwise ? vec_it[i].y - x_step : vec_it[i].y + x_step;
         vec_it[i+1].z <= clockwise ? vec_it[i].z + ANGLE[i] : vec_it[i].z - ANGLE[i];

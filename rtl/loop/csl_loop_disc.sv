@@ -1,24 +1,24 @@
 // Discriminator datapath of the loop unit. A request is held for 32 cycles
-// while a fixed step list issues its three CORDIC operations and six power
-// operations into the shared pipelines; the rotated prompt and the DLL powers
-// then each take one divider slot. Every result lands in its own hold
-// register within the last 24 cycles before the output pulse, so a new
-// request can start while the previous one is still in the pipelines.
+// while a fixed step list issues its three CORDIC and six power operations
+// into the shared pipelines, and the rotated prompt and the DLL powers then
+// take one divider slot each. Every result lands in a hold register within a
+// window shorter than 32 cycles before the output pulse, so a new request can
+// start while the previous one is still in flight.
 module csl_loop_disc
   import csl_pkg::*;
   import csl_loop_disc_pkg::*;
 #(
     parameter int unsigned TAG_W = 16
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             core_disc_valid,
-    output logic             disc_core_ready,
-    input  csl_disc_in_t     core_disc_in,
-    input  logic [TAG_W-1:0] core_disc_tag,
-    output logic             disc_core_valid,
-    output csl_disc_out_t    disc_core_out,
-    output logic [TAG_W-1:0] disc_core_tag
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      core_disc_valid,
+    output logic                      disc_core_ready,
+    input  csl_disc_in_t              core_disc_in,
+    input  logic          [TAG_W-1:0] core_disc_tag,
+    output logic                      disc_core_valid,
+    output csl_disc_out_t             disc_core_out,
+    output logic          [TAG_W-1:0] disc_core_tag
 );
 
   // Schedule
@@ -50,8 +50,6 @@ module csl_loop_disc
   localparam logic [2:0] POWER_PROMPT = 3'd4;
   localparam logic [2:0] POWER_VERY_LATE = 3'd5;
 
-  // round(2^16 / K) for the CORDIC gain K after 20 iterations
-  localparam logic [15:0] GAIN_INVERSE = 16'd39797;
   localparam int unsigned POWER_W = 48;
   localparam int unsigned DLL_W = 23;
   localparam int unsigned BITLEN_W = 6;
@@ -89,24 +87,23 @@ module csl_loop_disc
     fold = {angle_low[14], angle_low};
   endfunction
 
-  // ----------------------------------------------------------------------
   // Request and step list
 
-  logic                    accept;
-  logic                    issue_active;
-  logic [      STEP_W-1:0] issue_step;
-  logic                    issue_last;
-  request_t                request_q;
-  logic                    pending_push_ready;
+  logic                  accept;
+  logic                  issue_active;
+  logic     [STEP_W-1:0] issue_step;
+  logic                  issue_last;
+  request_t              request_q;
+  logic                  pending_push_ready;
   // The queue's fill level is read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [      2:0] pending_count;
-  logic                    pending_full;
+  logic     [       2:0] pending_count;
+  logic                  pending_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  pending_t                pending_push;
-  pending_t                pending_head;
-  logic                    pending_head_valid;
-  logic                    emit;
+  pending_t              pending_push;
+  pending_t              pending_head;
+  logic                  pending_head_valid;
+  logic                  emit;
 
   assign issue_last = issue_step == STEP_W'(ISSUE_STEPS - 1);
   assign disc_core_ready = (!issue_active || issue_last) && pending_push_ready;
@@ -158,23 +155,22 @@ module csl_loop_disc
       .full      (pending_full)
   );
 
-  // ----------------------------------------------------------------------
   // CORDIC issue and results
 
-  csl_sum_t                selected;
-  logic                    cordic_issue;
-  logic                    cordic_issue_rotate;
-  logic signed [     31:0] cordic_issue_u;
-  logic signed [     31:0] cordic_issue_v;
-  logic        [     31:0] cordic_issue_angle;
-  logic        [      1:0] cordic_issue_tag;
-  logic                    cordic_valid;
-  logic signed [     31:0] cordic_x;
-  logic signed [     31:0] cordic_y;
-  logic        [     31:0] cordic_z;
-  logic signed [      5:0] cordic_shift;
-  logic                    cordic_zero;
-  logic        [      1:0] cordic_tag;
+  csl_sum_t           selected;
+  logic               cordic_issue;
+  logic               cordic_issue_rotate;
+  logic signed [31:0] cordic_issue_u;
+  logic signed [31:0] cordic_issue_v;
+  logic        [31:0] cordic_issue_angle;
+  logic        [ 1:0] cordic_issue_tag;
+  logic               cordic_valid;
+  logic signed [31:0] cordic_x;
+  logic signed [31:0] cordic_y;
+  logic        [31:0] cordic_z;
+  logic signed [ 5:0] cordic_shift;
+  logic               cordic_zero;
+  logic        [ 1:0] cordic_tag;
 
   assign selected = request_q.carr_data ? request_q.sums[CSL_CORR_DATA]
                                         : request_q.sums[CSL_CORR_PROMPT];
@@ -236,7 +232,6 @@ module csl_loop_disc
   assign vec_cur_done = cordic_valid && cordic_tag == OP_VEC_CUR;
   assign vec_prev_done = cordic_valid && cordic_tag == OP_VEC_PREV;
 
-  // ----------------------------------------------------------------------
   // Angles: phase and FLL
 
   logic        [31:0] angle_cur_q;
@@ -265,8 +260,8 @@ module csl_loop_disc
   always_ff @(posedge clk) begin
     if (vec_prev_done) begin
       angle_diff_a1 <= 17'((angle_cur_q - cordic_z) >> 15);
-      phase_atan_q <= round16(angle_cur_q[31:15]);
-      zero_prev_q <= cordic_zero;
+      phase_atan_q  <= round16(angle_cur_q[31:15]);
+      zero_prev_q   <= cordic_zero;
     end
   end
 
@@ -276,137 +271,38 @@ module csl_loop_disc
     end
   end
 
-  // ----------------------------------------------------------------------
-  // NB-DPD ratio terms
+  // NB-DPD terms and gain compensation of the rotated prompt
 
-  logic        nb_valid_p1;
-  logic [31:0] nb_abs_i_p1;
-  logic [31:0] nb_abs_q_p1;
-  logic        nb_neg_i_p1;
-  logic        nb_neg_q_p1;
-  logic        nb_valid_p2;
-  logic [31:0] nb_abs_i_p2;
-  logic [31:0] nb_sum_p2;
-  logic        nb_neg_i_p2;
-  logic        nb_neg_q_p2;
-  logic        nb_valid_p3;
-  logic [31:0] nb_num_p3;
-  logic [31:0] nb_den_p3;
-  logic        nb_neg_q_p3;
+  logic               nb_valid_p3;
+  logic        [31:0] nb_num_p3;
+  logic        [31:0] nb_den_p3;
+  logic               nb_neg_q_p3;
+  logic signed [31:0] prompt_i_q;
+  logic signed [31:0] prompt_q_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nb_valid_p1 <= 1'b0;
-      nb_valid_p2 <= 1'b0;
-      nb_valid_p3 <= 1'b0;
-    end else begin
-      nb_valid_p1 <= rot_done;
-      nb_valid_p2 <= nb_valid_p1;
-      nb_valid_p3 <= nb_valid_p2;
-    end
-  end
+  csl_loop_disc_rotated u_rotated (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rotated_valid      (rot_done),
+      .rotated_x          (cordic_x),
+      .rotated_y          (cordic_y),
+      .rotated_shift      (cordic_shift),
+      .rotated_nb_valid   (nb_valid_p3),
+      .rotated_nb_num     (nb_num_p3),
+      .rotated_nb_den     (nb_den_p3),
+      .rotated_nb_negative(nb_neg_q_p3),
+      .rotated_prompt_i   (prompt_i_q),
+      .rotated_prompt_q   (prompt_q_q)
+  );
 
-  always_ff @(posedge clk) begin
-    if (rot_done) begin
-      nb_abs_i_p1 <= cordic_x[31] ? -cordic_x : cordic_x;
-      nb_abs_q_p1 <= cordic_y[31] ? -cordic_y : cordic_y;
-      nb_neg_i_p1 <= cordic_x[31];
-      nb_neg_q_p1 <= cordic_y[31];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (nb_valid_p1) begin
-      nb_abs_i_p2 <= nb_abs_i_p1;
-      nb_sum_p2 <= nb_abs_i_p1 + nb_abs_q_p1;
-      nb_neg_i_p2 <= nb_neg_i_p1;
-      nb_neg_q_p2 <= nb_neg_q_p1;
-    end
-  end
-
-  // n = |Q| for I >= 0 and 2|I| + |Q| for I < 0, over d = 2(|I| + |Q|)
-  always_ff @(posedge clk) begin
-    if (nb_valid_p2) begin
-      nb_num_p3 <= nb_neg_i_p2 ? nb_abs_i_p2 + nb_sum_p2 : nb_sum_p2 - nb_abs_i_p2;
-      nb_den_p3 <= nb_sum_p2 << 1;
-      nb_neg_q_p3 <= nb_neg_q_p2;
-    end
-  end
-
-  // ----------------------------------------------------------------------
-  // Gain compensation of the rotated prompt
-
-  logic                    gain_valid_g1;
-  logic signed [     32:0] gain_high_i_g1;
-  logic        [     31:0] gain_low_i_g1;
-  logic signed [     32:0] gain_high_q_g1;
-  logic        [     31:0] gain_low_q_g1;
-  logic        [      5:0] gain_shift_g1;
-  logic                    gain_valid_g2;
-  logic signed [     48:0] gain_product_i_g2;
-  logic signed [     48:0] gain_product_q_g2;
-  logic        [      5:0] gain_shift_g2;
-  logic                    gain_valid_g3;
-  logic signed [     34:0] gain_half_i_g3;
-  logic signed [     34:0] gain_half_q_g3;
-  logic signed [     31:0] prompt_i_q;
-  logic signed [     31:0] prompt_q_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gain_valid_g1 <= 1'b0;
-      gain_valid_g2 <= 1'b0;
-      gain_valid_g3 <= 1'b0;
-    end else begin
-      gain_valid_g1 <= rot_done;
-      gain_valid_g2 <= gain_valid_g1;
-      gain_valid_g3 <= gain_valid_g2;
-    end
-  end
-
-  // Each 32x16 product is two 16x16 products here and one add below
-  always_ff @(posedge clk) begin
-    if (rot_done) begin
-      gain_high_i_g1 <= 33'($signed(cordic_x[31:16])) * $signed({1'b0, GAIN_INVERSE});
-      gain_low_i_g1 <= 32'(cordic_x[15:0]) * 32'(GAIN_INVERSE);
-      gain_high_q_g1 <= 33'($signed(cordic_y[31:16])) * $signed({1'b0, GAIN_INVERSE});
-      gain_low_q_g1 <= 32'(cordic_y[15:0]) * 32'(GAIN_INVERSE);
-      gain_shift_g1 <= 6'd8 + cordic_shift;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (gain_valid_g1) begin
-      gain_product_i_g2 <= {gain_high_i_g1 + 33'(gain_low_i_g1[31:16]), gain_low_i_g1[15:0]};
-      gain_product_q_g2 <= {gain_high_q_g1 + 33'(gain_low_q_g1[31:16]), gain_low_q_g1[15:0]};
-      gain_shift_g2 <= gain_shift_g1;
-    end
-  end
-
-  // Shift to one bit above the output LSB, then round half up
-  always_ff @(posedge clk) begin
-    if (gain_valid_g2) begin
-      gain_half_i_g3 <= 35'(gain_product_i_g2 >>> gain_shift_g2);
-      gain_half_q_g3 <= 35'(gain_product_q_g2 >>> gain_shift_g2);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (gain_valid_g3) begin
-      prompt_i_q <= 32'((gain_half_i_g3 + 35'sd1) >>> 1);
-      prompt_q_q <= 32'((gain_half_q_g3 + 35'sd1) >>> 1);
-    end
-  end
-
-  // ----------------------------------------------------------------------
   // Power issue and results
 
-  logic                     power_issue;
-  csl_sum_t                 power_issue_sum;
-  logic [              2:0] power_issue_tag;
-  logic                     power_valid;
-  logic [      POWER_W-1:0] power_value;
-  logic [              2:0] power_tag;
+  logic                   power_issue;
+  csl_sum_t               power_issue_sum;
+  logic     [        2:0] power_issue_tag;
+  logic                   power_valid;
+  logic     [POWER_W-1:0] power_value;
+  logic     [        2:0] power_tag;
 
   always_comb begin
     power_issue = issue_active;
@@ -414,11 +310,11 @@ module csl_loop_disc
     power_issue_tag = POWER_SELECT;
     unique case (issue_step)
       STEP_W'(STEP_DLL_EARLY): begin
-        power_issue_sum = request_q.sums[request_q.dll_wide ? CSL_CORR_VERY_EARLY : CSL_CORR_EARLY];
+        power_issue_sum = request_q.sums[request_q.dll_wide?CSL_CORR_VERY_EARLY : CSL_CORR_EARLY];
         power_issue_tag = POWER_EARLY;
       end
       STEP_W'(STEP_DLL_LATE): begin
-        power_issue_sum = request_q.sums[request_q.dll_wide ? CSL_CORR_VERY_LATE : CSL_CORR_LATE];
+        power_issue_sum = request_q.sums[request_q.dll_wide?CSL_CORR_VERY_LATE : CSL_CORR_LATE];
         power_issue_tag = POWER_LATE;
       end
       STEP_W'(STEP_SELECT): ;
@@ -480,7 +376,6 @@ module csl_loop_disc
     end
   end
 
-  // ----------------------------------------------------------------------
   // BOC check, each 48-bit compare split into two halves
 
   logic boc_valid_b1;
@@ -521,25 +416,24 @@ module csl_loop_disc
     end
   end
 
-  // ----------------------------------------------------------------------
   // DLL normalised powers
 
-  logic                dll_done;
-  logic                dll_valid_l1;
-  logic [ POWER_W-1:0] dll_early_l1;
-  logic [ POWER_W-1:0] dll_late_l1;
-  logic [BITLEN_W-1:0] dll_length_l1;
-  logic [         4:0] dll_shift_l1;
-  logic                dll_valid_l2;
-  logic [   DLL_W-1:0] dll_early_l2;
-  logic [   DLL_W-1:0] dll_late_l2;
-  logic                dll_valid_l3;
-  logic signed [DLL_W:0] dll_diff_l3;
-  logic [     DLL_W:0] dll_sum_l3;
-  logic                dll_valid_l4;
-  logic [     DLL_W:0] dll_num_l4;
-  logic [     DLL_W:0] dll_den_l4;
-  logic                dll_neg_l4;
+  logic                       dll_done;
+  logic                       dll_valid_l1;
+  logic        [ POWER_W-1:0] dll_early_l1;
+  logic        [ POWER_W-1:0] dll_late_l1;
+  logic        [BITLEN_W-1:0] dll_length_l1;
+  logic        [         4:0] dll_shift_l1;
+  logic                       dll_valid_l2;
+  logic        [   DLL_W-1:0] dll_early_l2;
+  logic        [   DLL_W-1:0] dll_late_l2;
+  logic                       dll_valid_l3;
+  logic signed [     DLL_W:0] dll_diff_l3;
+  logic        [     DLL_W:0] dll_sum_l3;
+  logic                       dll_valid_l4;
+  logic        [     DLL_W:0] dll_num_l4;
+  logic        [     DLL_W:0] dll_den_l4;
+  logic                       dll_neg_l4;
 
   assign dll_done = power_valid && power_tag == POWER_LATE;
   assign dll_shift_l1 = dll_length_l1 > BITLEN_W'(DLL_W) ? 5'(dll_length_l1 - BITLEN_W'(DLL_W)) : 5'd0;
@@ -588,7 +482,6 @@ module csl_loop_disc
     end
   end
 
-  // ----------------------------------------------------------------------
   // Divider, shared by NB-DPD and the DLL in consecutive cycles
 
   logic        div_issue;
@@ -622,7 +515,7 @@ module csl_loop_disc
   // complement ~q = -q - 1 gives floor(-q / 2) = -((q + 1) >> 1).
   logic signed [17:0] div_signed;
   logic signed [15:0] div_rounded;
-  logic [16:0]        div_saturated;
+  logic        [16:0] div_saturated;
   logic signed [15:0] phase_nbdpd_q;
 
   assign div_saturated = div_tag[1] && (div_quotient[16] || &div_quotient[15:0])
@@ -636,7 +529,6 @@ module csl_loop_disc
     end
   end
 
-  // ----------------------------------------------------------------------
   // Output assembly when the DLL division lands
 
   logic signed [15:0] phase_err;

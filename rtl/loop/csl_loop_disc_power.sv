@@ -4,21 +4,21 @@ module csl_loop_disc_power
 #(
     parameter int unsigned TAG_W = 3
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             disc_power_valid,
-    input  csl_sum_t         disc_power_sum,
-    input  logic [TAG_W-1:0] disc_power_tag,
-    output logic             power_disc_valid,
-    output logic [     47:0] power_disc_power,
-    output logic [TAG_W-1:0] power_disc_tag
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 disc_power_valid,
+    input  csl_sum_t             disc_power_sum,
+    input  logic     [TAG_W-1:0] disc_power_tag,
+    output logic                 power_disc_valid,
+    output logic     [     47:0] power_disc_power,
+    output logic     [TAG_W-1:0] power_disc_tag
 );
 
   localparam int unsigned HIGH_W = CSL_ACC_W - 16;
 
   // Stage 1: magnitudes
-  logic               valid_s1;
-  logic [TAG_W-1:0]   tag_s1;
+  logic                 valid_s1;
+  logic [    TAG_W-1:0] tag_s1;
   logic [CSL_ACC_W-1:0] magnitude_i_s1;
   logic [CSL_ACC_W-1:0] magnitude_q_s1;
 
@@ -40,14 +40,14 @@ module csl_loop_disc_power
   end
 
   // Stage 2: partial products
-  logic              valid_s2;
-  logic [TAG_W-1:0]  tag_s2;
+  logic                valid_s2;
+  logic [   TAG_W-1:0] tag_s2;
   logic [2*HIGH_W-1:0] high_i_s2;
   logic [2*HIGH_W-1:0] high_q_s2;
-  logic [HIGH_W+15:0]  cross_i_s2;
-  logic [HIGH_W+15:0]  cross_q_s2;
-  logic [31:0]         low_i_s2;
-  logic [31:0]         low_q_s2;
+  logic [ HIGH_W+15:0] cross_i_s2;
+  logic [ HIGH_W+15:0] cross_q_s2;
+  logic [        31:0] low_i_s2;
+  logic [        31:0] low_q_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,11 +70,11 @@ module csl_loop_disc_power
   end
 
   // Stage 3: sums of I and Q terms
-  logic             valid_s3;
-  logic [TAG_W-1:0] tag_s3;
-  logic [2*HIGH_W:0]  high_s3;
+  logic               valid_s3;
+  logic [  TAG_W-1:0] tag_s3;
+  logic [ 2*HIGH_W:0] high_s3;
   logic [HIGH_W+16:0] cross_s3;
-  logic [32:0]        low_s3;
+  logic [       32:0] low_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,18 +86,18 @@ module csl_loop_disc_power
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      tag_s3 <= tag_s2;
-      high_s3 <= (2 * HIGH_W + 1)'(high_i_s2) + (2 * HIGH_W + 1)'(high_q_s2);
+      tag_s3   <= tag_s2;
+      high_s3  <= (2 * HIGH_W + 1)'(high_i_s2) + (2 * HIGH_W + 1)'(high_q_s2);
       cross_s3 <= (HIGH_W + 17)'(cross_i_s2) + (HIGH_W + 17)'(cross_q_s2);
-      low_s3 <= 33'(low_i_s2) + 33'(low_q_s2);
+      low_s3   <= 33'(low_i_s2) + 33'(low_q_s2);
     end
   end
 
   // Stage 4: upper terms, power = upper * 2^17 + low
   logic             valid_s4;
   logic [TAG_W-1:0] tag_s4;
-  logic [30:0]      upper_s4;
-  logic [32:0]      low_s4;
+  logic [     30:0] upper_s4;
+  logic [     32:0] low_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,9 +109,9 @@ module csl_loop_disc_power
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      tag_s4 <= tag_s3;
+      tag_s4   <= tag_s3;
       upper_s4 <= (31'(high_s3) << 15) + 31'(cross_s3);
-      low_s4 <= low_s3;
+      low_s4   <= low_s3;
     end
   end
 
@@ -137,6 +137,6 @@ module csl_loop_disc_power
   end
 
   assign power_disc_power = {power_upper_s5, power_low_s5};
-  assign power_disc_tag = tag_s5;
+  assign power_disc_tag   = tag_s5;
 
 endmodule

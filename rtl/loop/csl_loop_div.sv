@@ -29,10 +29,10 @@ module csl_loop_div #(
   endfunction
 
   // Stage 1: length of the divisor
-  logic             valid_s1;
-  logic [TAG_W-1:0] tag_s1;
-  logic [WIDTH-1:0] num_s1;
-  logic [WIDTH-1:0] den_s1;
+  logic                valid_s1;
+  logic [   TAG_W-1:0] tag_s1;
+  logic [   WIDTH-1:0] num_s1;
+  logic [   WIDTH-1:0] den_s1;
   logic [BITLEN_W-1:0] length_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -72,9 +72,9 @@ module csl_loop_div #(
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      tag_s2 <= tag_s1;
-      num_s2 <= DEN_BITS'(num_s1 >> shift_s1);
-      den_s2 <= DEN_BITS'(den_s1 >> shift_s1);
+      tag_s2  <= tag_s1;
+      num_s2  <= DEN_BITS'(num_s1 >> shift_s1);
+      den_s2  <= DEN_BITS'(den_s1 >> shift_s1);
       zero_s2 <= length_s1 == '0;
     end
   end
@@ -95,7 +95,7 @@ module csl_loop_div #(
   assign quotient_q[0] = '0;
 
   for (genvar j = 0; j < QUOTIENT_BITS; j++) begin : g_quotient
-    logic [DEN_BITS:0]   partial;
+    logic [  DEN_BITS:0] partial;
     logic [DEN_BITS+1:0] difference;
     logic                bit_set;
 

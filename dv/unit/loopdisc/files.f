@@ -6,5 +6,6 @@ rtl/loop/csl_loop_disc_pkg.sv
 rtl/loop/csl_loop_cordic.sv
 rtl/loop/csl_loop_div.sv
 rtl/loop/csl_loop_disc_power.sv
+rtl/loop/csl_loop_disc_rotated.sv
 rtl/loop/csl_loop_disc.sv
 rtl/chk/csl_loop_disc_chk.sv
