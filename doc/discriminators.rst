@@ -215,6 +215,8 @@ is zero (``I = Q = 0``) it is 0 in every mode.
    * - ``CSL_DISC_NBDPD``
      - Noise-balanced DPD of ``(xr, yr)``, below
 
+The unused code 3 of ``carr_disc`` gives the ATAN2 result.
+
 Costas at ``I = 0`` (after rotation) gives ``-0.25`` (``0xC000``) for either
 sign of ``Q``, because the true angle is a quarter cycle and the range is
 half-open. A point exactly on a quarter can come out of the CORDIC a few
@@ -402,7 +404,10 @@ and ``freq_err`` are within 1 LSB (2^-16 cycle). The rounding gives up to half
 an LSB, the CORDIC's last angle step ``A[19]`` is 0.02 LSB, and the
 truncations in the iterations move the angle by less than 2^-22 rad. The
 NB-DPD ratio is exact to about 2^-22 after the divider's normalisation.
-``code_err`` is within 1 LSB of ``2^15 (e - l)/(e + l)``. The rotated prompt
+``code_err`` is within 1 LSB of ``2^15 (e - l)/(e + l)``. The largest
+distances that ``make test UNITS=loopdisc`` measured over its corner sweep and
+random vectors are 0.52 LSB for ATAN2, Costas and NB-DPD, 0.54 LSB for the FLL
+and 0.51 LSB for the DLL. The rotated prompt
 is within about 2^-18 of its magnitude plus 1 LSB, because the rotation's
 residual angle is at most ``A[19]`` and ``C`` differs from ``2^16/K`` by
 2 parts per million.
@@ -442,3 +447,39 @@ random rotations, and compares every field with a double-precision
 computation in the test. It also prints the NB-DPD experiment of the thesis
 (1-bit input, SNR -20 dB, 4332 x 16 samples a sum, phases of 17, 73 and 90
 degrees) without a pass mark. Run it with ``make test UNITS=loopdisc``.
+
+In the experiment each 1-bit sample is ``sgn(sin(w n + theta) + u)`` with
+Gaussian ``u`` at -20 dB SNR, correlated with square-wave local carriers, and
+both discriminators run through the RTL on the same sums. With 400 trials for
+each phase the test printed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - theta (degrees)
+     - NB-DPD mean
+     - NB-DPD RMS error
+     - atan2 mean
+     - atan2 RMS error
+   * - 17
+     - 21.02
+     - 5.04
+     - 17.03
+     - 3.00
+   * - 73
+     - 68.96
+     - 5.09
+     - 72.95
+     - 3.03
+   * - 90
+     - 89.97
+     - 4.23
+     - 89.98
+     - 2.90
+
+Note that at this SNR the noise smooths the sign function, so the sums
+follow ``cos(theta)`` and ``sin(theta)`` rather than the triangle shapes of
+the noiseless case. NB-DPD then reads about
+``90 (1 - cos(theta) / (cos(theta) + sin(theta)))`` degrees on average, which
+is 21.1 at 17 degrees. The bias vanishes at 0, 45 and 90 degrees, so it
+bends the discriminator curve but leaves the lock point where it is.

@@ -18,13 +18,20 @@ Features not built
 * The adaptive notch filters and the pulse blanker are not built. Samples
   pass from DC removal to requantization unchanged, and every blank bit is 0.
 
+* The discriminator datapath (``csl_loop_disc``) is built and passes its
+  unit test, but nothing instantiates it until the loop unit lands, so it is
+  not part of the top-level build, the top-level tests or synthesis yet.
+
 Targets not measured
 --------------------
 
 * Phase jitter, dynamics, acquisition and discriminator targets need the
   loop and acquisition units.
-* The NB-DPD experiment and the comparison of pre- and post-correlator
-  compensation are not printed, for the same reason.
+* The comparison of pre- and post-correlator compensation is not printed,
+  for the same reason. The NB-DPD experiment is printed by ``unit/loopdisc``
+  only.
+* The discriminator target is measured in ``unit/loopdisc`` only. The
+  datapath has not been synthesized, so its 384 MHz timing is not known.
 * Line and branch coverage, formal proofs of the protocols and layout are not
   part of the checks yet.
 * Timing is known only from synthesis (``make synth``). Its estimate of the
@@ -68,6 +75,18 @@ Weaknesses
 * ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
   ``mixed_96`` correlate against noise only, so their sums are checked bit for
   bit but not for a correlation peak.
+* The rotated prompt (``prompt_i``, ``prompt_q``) is exact only to about
+  5 parts per million of its magnitude, because the rotation can leave up to
+  0.02 LSB of angle and the gain constant has 16 bits. The angle outputs do
+  not depend on it.
+* At -20 dB SNR on 1-bit input, NB-DPD reads about 21 degrees for a true
+  17 degrees (the printed experiment), because noise turns the 1-bit
+  correlation shapes into sines. It is unbiased only at multiples of 45
+  degrees.
+* The discriminator datapath has no output backpressure. The loop unit must
+  take every result in the cycle that ``disc_core_valid`` is asserted.
+* No mutant rows are drawn from ``rtl/loop`` yet, because
+  ``scripts/mutants.py`` maps no unit test to that folder.
 * The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and
   the code memory read two flags today (only with their request or done), and
   the FIFO proof covers depths 16, 96 and 192 at reduced widths.

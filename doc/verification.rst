@@ -73,6 +73,11 @@ written in the test from the specification.
    * - ``unit/host``
      - Registers, SLVERR cases, command pulses, record bytes, ring writer
        under backpressure and bus errors, interrupts
+   * - ``unit/loopdisc``
+     - Discriminator datapath: every field bit for bit against the integer
+       definition and within 1 LSB of double precision over sign and ratio
+       corners and random vectors, the defined corner outputs, fixed latency
+       and order, reset with requests in flight. Prints the NB-DPD experiment
    * - ``unit/model``
      - Self-tests of the model and the code library against published code
        chips and direct evaluation
