@@ -391,7 +391,66 @@ Input conditioning
      - 0
      - Bin ``b`` of Q
 
-Offsets 0x0120 to 0x013F are reserved for the notch filters and the blanker.
+Notch filters and blanker
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers sit behind the front end's register window. A write to a
+control register takes effect in the cycle after the window request, and a
+sample uses the values in force in its accept cycle. The arithmetic is in
+the input conditioning section of :doc:`numerics`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0120
+     - ``IC_NOTCH1_CTRL``
+     - RW
+     - 0x00000840
+     - [0] ``ENABLE``, [1] ``FREEZE``, [6:4] ``POLE`` (``k = 1 - 2^-POLE``),
+       [11:8] ``STEP`` (adaptation shift)
+   * - 0x0124
+     - ``IC_NOTCH1_EST``
+     - RO
+     - 0
+     - [15:0] ``Z_R``, [31:16] ``Z_I``. Estimate ``z`` of notch 1, signed
+       in 2^-14 units. It may lag a sample accepted in the eight cycles
+       before the read
+   * - 0x0128
+     - ``IC_NOTCH2_CTRL``
+     - RW
+     - 0x00000840
+     - [0] ``ENABLE``, [1] ``FREEZE``, [6:4] ``POLE``, [11:8] ``STEP`` of
+       notch 2
+   * - 0x012C
+     - ``IC_NOTCH2_EST``
+     - RO
+     - 0
+     - [15:0] ``Z_R``, [31:16] ``Z_I``. Estimate of notch 2
+   * - 0x0130
+     - ``IC_BLANK_CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [15:8] ``HOLDOFF`` (samples blanked after the last one
+       above the threshold)
+   * - 0x0134
+     - ``IC_BLANK_THRESH``
+     - RW
+     - 0x00007FFF
+     - [14:0] ``THRESH``. Threshold on ``|I| + |Q|`` in 2^-8 LSB
+   * - 0x0138
+     - ``IC_BLANK_COUNT``
+     - RO
+     - 0
+     - Blanked samples, wrapping. It may lag a sample accepted in the eight
+       cycles before the read
+
+Offset 0x013C is reserved.
 
 Channel staging and commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

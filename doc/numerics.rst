@@ -34,8 +34,79 @@ With ``DC_EN`` clear, ``acc`` is held at 0 and ``y = 256*x``. Clearing
 (its magnitude never exceeds 3,840).
 
 The two notch filters and the pulse blanker sit between DC removal and
-requantization. They are not built yet: ``y`` passes through unchanged and
-every blank bit is 0.
+requantization, as described below.
+
+Notch filters
+~~~~~~~~~~~~~
+
+Each notch is a first-order complex adaptive notch with its zero at the
+estimate ``z`` and its pole at ``k z``, where ``k = 1 - 2^-POLE``. The two
+notches run in series on the complex value ``x = y_i + j y_q``, and notch 2
+takes notch 1's output of the same sample. Each has its own state and
+settings (``IC_NOTCH1_CTRL``, ``IC_NOTCH2_CTRL``) and keeps:
+
+* ``z = z_r + j z_i``, two signed 16-bit values in units of 2^-14, so 16,384
+  is 1.0;
+* ``a = a_i + j a_q``, the AR state, two signed 20-bit values in units of
+  2^-8 LSB.
+
+Both reset to 0. For every accepted sample, with the settings latched at its
+accept like ``IC_CTRL``:
+
+.. code-block:: none
+
+   ENABLE clear:
+     out = x,   z <= 0,   a <= 0
+
+   ENABLE set:
+     w_i = (z_r*a_i - z_i*a_q) >>> 14
+     w_q = (z_r*a_q + z_i*a_i) >>> 14
+     out = sat14(x - (w >>> POLE))                  (I and Q alike)
+     a  <= sat20(x + w - (w >>> POLE))
+     FREEZE clear:
+       s_i = (a_i >= 0) ? 1 : -1,   s_q = (a_q >= 0) ? 1 : -1
+       t_r = out_i*s_i + out_q*s_q
+       t_i = out_q*s_i - out_i*s_q
+       z  <= sat16(z + (t >>> STEP))                (r and i alike)
+
+``sat_n`` clamps to ``[-2^(n-1), 2^(n-1) - 1]``. ``w``, ``s`` and the old
+``z`` all come from the state that the previous sample left. Because
+``x + k w`` is the AR output and ``w`` the zero's prediction, ``out`` is
+``(x + k w) - w``, which is the notch output. The update is the sign-data
+form of LMS on ``|out|^2``: it steps ``z`` along ``out`` times the conjugate
+of the sign of ``a``, so each notch needs only the four real products of
+``w`` per sample and one multiplier.
+
+For a single tone of ``f`` cycles per sample, ``z`` settles near
+``16384 e^(j 2 pi f)``. For example, a CW interferer 2 MHz above the band
+centre (``f = 2/38.4``) drives ``z`` toward about ``(15515, 5266)``, and
+firmware reads the frequency as ``atan2(z_i, z_r) / (2 pi)``. With ``FREEZE``
+set the filter keeps running on the held ``z``.
+
+Pulse blanker
+~~~~~~~~~~~~~
+
+The blanker sees notch 2's output ``v`` and keeps a hold-off count ``h``,
+reset to 0. For every accepted sample, with ``IC_BLANK_CTRL`` and
+``IC_BLANK_THRESH`` latched at its accept:
+
+.. code-block:: none
+
+   m = |v_i| + |v_q|
+   ENABLE clear:              pass,    h <= 0
+   ENABLE set, m >= THRESH:   blank,   h <= HOLDOFF
+   ENABLE set, h > 0:         blank,   h <= h - 1
+   otherwise:                 pass
+
+A blanked sample goes on as ``(0, 0)`` with its blank bit set, and
+``IC_BLANK_COUNT`` counts it (wrapping at 2^32). Every other sample goes on
+as ``v`` with its blank bit clear. So ``HOLDOFF = 3`` blanks the samples
+above the threshold and the three after the last of them. The blank bit goes
+into the block's ``blank`` mask, which the correlator honours.
+
+Requantization below takes the blanker's output in place of ``y``, and the
+acquisition tap (``csl_cond_sample_t``) gets the same value, its blank bit
+and its sample number for every accepted sample.
 
 Requantization
 ~~~~~~~~~~~~~~
