@@ -10,8 +10,10 @@ rtl/common/csl_fifo.sv
 
 // rtl/front
 rtl/front/csl_front.sv
+rtl/front/csl_ic_blank.sv
 rtl/front/csl_ic_dc.sv
 rtl/front/csl_ic_hist.sv
+rtl/front/csl_ic_notch.sv
 rtl/front/csl_ic_packer.sv
 rtl/front/csl_ic_requant.sv
 rtl/front/csl_ic_servo.sv

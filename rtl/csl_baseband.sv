@@ -87,6 +87,21 @@ module csl_baseband
   logic [CSL_SAMPLE_COUNT_W-1:0] front_host_strobe_last;
   csl_ic_stat_t                  front_host_ic_stat;
 
+  // Notch and blanker register window and acquisition tap of the front end.
+  // The host does not route 0x0120 to 0x013F to the window yet, and
+  // acquisition is not built, so the window is idle and the tap is unread.
+  logic                          host_front_win_valid;
+  csl_win_req_t                  host_front_win_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          front_host_win_done;
+  csl_win_rsp_t                  front_host_win_rsp;
+  logic                          front_acq_valid;
+  csl_cond_sample_t              front_acq_sample;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign host_front_win_valid = 1'b0;
+  assign host_front_win_req   = '0;
+
   // Front end to tracking
   logic                          front_track_block_valid;
   csl_block_t                    front_track_block;
@@ -164,6 +179,12 @@ module csl_baseband
       .front_host_strobe_count       (front_host_strobe_count),
       .front_host_strobe_last        (front_host_strobe_last),
       .front_host_ic_stat            (front_host_ic_stat),
+      .host_front_win_valid          (host_front_win_valid),
+      .host_front_win_req            (host_front_win_req),
+      .front_host_win_done           (front_host_win_done),
+      .front_host_win_rsp            (front_host_win_rsp),
+      .front_acq_valid               (front_acq_valid),
+      .front_acq_sample              (front_acq_sample),
       .front_track_block_valid       (front_track_block_valid),
       .front_track_block             (front_track_block),
       .front_track_strobe            (front_track_strobe),
