@@ -24,6 +24,7 @@ rtl/chk/csl_dump_queue_chk.sv
 rtl/chk/csl_fifo_chk.sv
 rtl/chk/csl_front_chk.sv
 rtl/chk/csl_host_chk.sv
+rtl/chk/csl_ic_notch_chk.sv
 rtl/chk/csl_lifecycle_chk.sv
 rtl/chk/csl_loop_disc_chk.sv
 rtl/chk/csl_meas_buffer_chk.sv

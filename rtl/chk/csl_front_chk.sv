@@ -2,24 +2,31 @@
 module csl_front_chk
   import csl_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         fe_valid,
-    input logic                         host_front_input_enable,
-    input logic                         timebase_sample_accept,
-    input logic                         block_end,
-    input logic                         front_host_proto_error,
-    input logic                         front_track_block_valid,
-    input logic [CSL_BLOCK_INDEX_W-1:0] front_track_block_index,
-    input logic                         front_track_strobe_valid,
-    input logic                         front_host_strobe_busy_refused,
-    input logic [     CSL_THRESH_W-1:0] servo_front_thresh,
-    input logic                         host_front_thresh_write,
-    input logic [     CSL_THRESH_W-1:0] host_front_thresh_value,
-    input logic [                  7:0] sample_step_s1,
-    input logic                         timebase_pps_fire,
-    input logic [                 23:0] host_front_pps_width,
-    input logic                         pps_out
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     fe_valid,
+    input logic                                     host_front_input_enable,
+    input logic                                     timebase_sample_accept,
+    input logic                                     block_end,
+    input logic                                     front_host_proto_error,
+    input logic                                     front_track_block_valid,
+    input logic             [CSL_BLOCK_INDEX_W-1:0] front_track_block_index,
+    input logic                                     front_track_strobe_valid,
+    input logic                                     front_host_strobe_busy_refused,
+    input logic             [     CSL_THRESH_W-1:0] servo_front_thresh,
+    input logic                                     host_front_thresh_write,
+    input logic             [     CSL_THRESH_W-1:0] host_front_thresh_value,
+    input logic             [                  7:0] sample_step_s1,
+    input logic                                     timebase_pps_fire,
+    input logic             [                 23:0] host_front_pps_width,
+    input logic                                     pps_out,
+    input logic                                     host_front_win_valid,
+    input logic                                     front_host_win_done,
+    input logic                                     front_acq_valid,
+    // The checks read the blank bit and values, not the count
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csl_cond_sample_t                         front_acq_sample
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned SPACING_W = $clog2(CSL_BLOCK_CYCLES) + 1;
@@ -151,6 +158,34 @@ module csl_front_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       pps_out && !timebase_pps_fire |=> pps_out == (pps_high < pps_expected));
 
+  // Register window, one request at a time, done in the next cycle
+  win_done_next :
+  assert property (@(posedge clk) disable iff (!rst_n) host_front_win_valid |=> front_host_win_done);
+
+  win_done_only_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) front_host_win_done |-> $past(
+      host_front_win_valid
+  ));
+
+  win_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_front_win_valid |=> !host_front_win_valid);
+
+  // Acquisition tap, once per accepted sample, blanked samples zero
+  acq_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timebase_sample_accept |-> ##5 front_acq_valid);
+
+  acq_only_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) ##5 front_acq_valid |-> $past(
+      timebase_sample_accept, 5
+  ));
+
+  acq_blank_is_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      front_acq_valid && front_acq_sample.blank |-> front_acq_sample.i == '0
+      && front_acq_sample.q == '0);
+
 endmodule
 
 bind csl_front csl_front_chk u_front_chk (
@@ -171,5 +206,9 @@ bind csl_front csl_front_chk u_front_chk (
     .sample_step_s1                (sample_cfg_s1.step),
     .timebase_pps_fire             (timebase_pps_fire),
     .host_front_pps_width          (host_front_pps_width),
-    .pps_out                       (pps_out)
+    .pps_out                       (pps_out),
+    .host_front_win_valid          (host_front_win_valid),
+    .front_host_win_done           (front_host_win_done),
+    .front_acq_valid               (front_acq_valid),
+    .front_acq_sample              (front_acq_sample)
 );

@@ -1,0 +1,25 @@
+// Assertions on one notch filter's product sequence
+module csl_ic_notch_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       front_notch_valid,
+    input logic [2:0] phase
+);
+
+  // A sample never arrives while the products of the last one are formed
+  no_sample_in_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n) front_notch_valid |-> phase == '0);
+
+  sequence_runs_through :
+  assert property (@(posedge clk) disable iff (!rst_n) phase != '0 |=> phase == $past(
+      phase
+  ) + 3'd1);
+
+endmodule
+
+bind csl_ic_notch csl_ic_notch_chk u_notch_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .front_notch_valid(front_notch_valid),
+    .phase            (phase)
+);
