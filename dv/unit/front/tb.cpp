@@ -52,6 +52,16 @@ constexpr int kHistW = 11;
 
 constexpr int kSweepDelay = 40;
 constexpr int kSampleCycles = 10;
+constexpr int kAcqDelay = 5;
+
+// Window offsets of the notch and blanker registers
+constexpr int kWinNotch1Ctrl = 0x00;
+constexpr int kWinNotch1Est = 0x04;
+constexpr int kWinNotch2Ctrl = 0x08;
+constexpr int kWinNotch2Est = 0x0C;
+constexpr int kWinBlankCtrl = 0x10;
+constexpr int kWinBlankThresh = 0x14;
+constexpr int kWinBlankCount = 0x18;
 
 template <typename W>
 uint64_t get_bits(const W& word, int lsb, int width) {
@@ -91,6 +101,20 @@ struct Compare {
   bool on_pps = false;
 };
 
+// Notch and blanker settings as the registers hold them
+struct NotchCfg {
+  bool enable = false;
+  bool freeze = false;
+  int pole = 4;
+  int step = 8;
+};
+
+struct BlankCfg {
+  bool enable = false;
+  int holdoff = 0;
+  int thresh = 0x7FFF;
+};
+
 // Inputs of one cycle
 struct Inputs {
   bool fe_valid = false;
@@ -108,13 +132,30 @@ struct Inputs {
   bool stb_arm = false;
   bool stb_disarm = false;
   bool meas_done = false;
+  bool win_valid = false;
+  bool win_write = false;
+  int win_addr = 0;
+  uint32_t win_wdata = 0;
 };
 
 struct Block {
   uint64_t index = 0;
-  uint32_t sign_i = 0, mag_i = 0, sign_q = 0, mag_q = 0;
+  uint32_t sign_i = 0, mag_i = 0, sign_q = 0, mag_q = 0, blank = 0;
   bool pps_valid = false;
   int pps_sample = 0;
+};
+
+struct AcqSample {
+  uint64_t count = 0;
+  int i = 0;
+  int q = 0;
+  bool blank = false;
+};
+
+struct WinResponse {
+  bool error = false;
+  uint32_t rdata = 0;
+  bool check_rdata = true;
 };
 
 struct Expected {
@@ -133,6 +174,44 @@ struct Expected {
 };
 
 int64_t floor_shift(int64_t value, int shift) { return value >> shift; }
+
+int64_t clamp_bits(int64_t value, int bits) {
+  const int64_t hi = (int64_t{1} << (bits - 1)) - 1;
+  return std::max(-hi - 1, std::min(hi, value));
+}
+
+// One adaptive notch, written from the fixed-point definitions
+struct Notch {
+  int64_t z_r = 0, z_i = 0;
+  int64_t a_i = 0, a_q = 0;
+
+  void run(const NotchCfg& cfg, int64_t x_i, int64_t x_q, int64_t* out_i, int64_t* out_q) {
+    if (!cfg.enable) {
+      *out_i = x_i;
+      *out_q = x_q;
+      z_r = z_i = a_i = a_q = 0;
+      return;
+    }
+    const int64_t w_i = floor_shift(z_r * a_i - z_i * a_q, 14);
+    const int64_t w_q = floor_shift(z_r * a_q + z_i * a_i, 14);
+    *out_i = clamp_bits(x_i - floor_shift(w_i, cfg.pole), 14);
+    *out_q = clamp_bits(x_q - floor_shift(w_q, cfg.pole), 14);
+    const int64_t s_i = a_i >= 0 ? 1 : -1;
+    const int64_t s_q = a_q >= 0 ? 1 : -1;
+    a_i = clamp_bits(x_i + w_i - floor_shift(w_i, cfg.pole), 20);
+    a_q = clamp_bits(x_q + w_q - floor_shift(w_q, cfg.pole), 20);
+    if (!cfg.freeze) {
+      const int64_t t_r = *out_i * s_i + *out_q * s_q;
+      const int64_t t_i = *out_q * s_i - *out_i * s_q;
+      z_r = clamp_bits(z_r + floor_shift(t_r, cfg.step), 16);
+      z_i = clamp_bits(z_i + floor_shift(t_i, cfg.step), 16);
+    }
+  }
+
+  uint32_t estimate() const {
+    return (static_cast<uint32_t>(z_i & 0xFFFF) << 16) | static_cast<uint32_t>(z_r & 0xFFFF);
+  }
+};
 
 // Reference model. Numerics follow the fixed-point definitions sample by
 // sample, and the cycle rules follow the interface timing.
@@ -167,6 +246,14 @@ class Model {
   std::map<int64_t, Block> due;
   int y_out_of_range = 0;
   std::vector<std::pair<int, int>> windows;  // occupancy and threshold at each window end
+  NotchCfg notch_cfg[2];
+  BlankCfg blank_cfg;
+  Notch notch[2];
+  int holdoff = 0;
+  uint32_t blank_count = 0;
+  int blanked = 0;
+  std::map<int64_t, AcqSample> acq_due;
+  std::map<int64_t, WinResponse> win_due;
 
   Expected step(const Inputs& in, int64_t cycle) {
     Expected e;
@@ -202,21 +289,47 @@ class Model {
       const int sample = static_cast<int>(n % 16);
       const int codes[2] = {in.fe_i & 15, in.fe_q & 15};
       bool sign[2], mag[2];
+      int64_t y[2];
       for (int path = 0; path < 2; path++) {
         const int64_t x = codes[path] >= 8 ? codes[path] - 16 : codes[path];
-        int64_t y;
         if (in.cfg.dc_enable) {
           const int64_t d = floor_shift(acc[path], 8);
-          y = 256 * x - d;
+          y[path] = 256 * x - d;
           acc[path] = acc[path] + floor_shift(65536 * x - acc[path], in.cfg.dc_shift);
         } else {
-          y = 256 * x;
+          y[path] = 256 * x;
           acc[path] = 0;
         }
-        if (y > 3840 || y < -3840) y_out_of_range++;
-        sign[path] = y < 0;
-        mag[path] = !in.cfg.one_bit && std::llabs(y) >= sample_thresh;
+        if (y[path] > 3840 || y[path] < -3840) y_out_of_range++;
         hist[path][codes[path]]++;
+      }
+
+      // Notches and blanker
+      int64_t n1[2], n2[2];
+      notch[0].run(notch_cfg[0], y[0], y[1], &n1[0], &n1[1]);
+      notch[1].run(notch_cfg[1], n1[0], n1[1], &n2[0], &n2[1]);
+      const int64_t magnitude = std::llabs(n2[0]) + std::llabs(n2[1]);
+      bool blank = false;
+      if (!blank_cfg.enable) {
+        holdoff = 0;
+      } else if (magnitude >= blank_cfg.thresh) {
+        blank = true;
+        holdoff = blank_cfg.holdoff;
+      } else if (holdoff > 0) {
+        blank = true;
+        holdoff--;
+      }
+      int64_t v[2] = {n2[0], n2[1]};
+      if (blank) {
+        v[0] = v[1] = 0;
+        blank_count++;
+        blanked++;
+      }
+      acq_due[cycle + kAcqDelay] = AcqSample{n, static_cast<int>(v[0]), static_cast<int>(v[1]), blank};
+
+      for (int path = 0; path < 2; path++) {
+        sign[path] = v[path] < 0;
+        mag[path] = !in.cfg.one_bit && std::llabs(v[path]) >= sample_thresh;
         if (mag[path]) occ++;
       }
       if (sample == 0) fill = Block();
@@ -225,6 +338,7 @@ class Model {
       fill.mag_i |= uint32_t{mag[0]} << sample;
       fill.sign_q |= uint32_t{sign[1]} << sample;
       fill.mag_q |= uint32_t{mag[1]} << sample;
+      fill.blank |= uint32_t{blank} << sample;
       if (e.pps_fire && !fill.pps_valid) {
         fill.pps_valid = true;
         fill.pps_sample = sample;
@@ -250,6 +364,44 @@ class Model {
       last_accept = cycle;
     }
     if (in.thresh_write) thresh = in.thresh_value;
+
+    // Register window: answered in the next cycle, writes count from then on
+    if (in.win_valid) {
+      WinResponse r;
+      const bool settled = cycle - last_accept > 8;
+      auto ctrl = [](const NotchCfg& c) {
+        return uint32_t{c.enable} | uint32_t{c.freeze} << 1 | uint32_t(c.pole) << 4 |
+               uint32_t(c.step) << 8;
+      };
+      switch (in.win_addr) {
+        case kWinNotch1Ctrl: r.rdata = ctrl(notch_cfg[0]); break;
+        case kWinNotch2Ctrl: r.rdata = ctrl(notch_cfg[1]); break;
+        case kWinNotch1Est: r.rdata = notch[0].estimate(); r.check_rdata = settled; r.error = in.win_write; break;
+        case kWinNotch2Est: r.rdata = notch[1].estimate(); r.check_rdata = settled; r.error = in.win_write; break;
+        case kWinBlankCtrl: r.rdata = uint32_t{blank_cfg.enable} | uint32_t(blank_cfg.holdoff) << 8; break;
+        case kWinBlankThresh: r.rdata = uint32_t(blank_cfg.thresh); break;
+        case kWinBlankCount: r.rdata = blank_count; r.check_rdata = settled; r.error = in.win_write; break;
+        default: r.error = true; break;
+      }
+      if (r.error || in.win_write) r.rdata = 0;
+      if (in.win_write && !r.error) {
+        const uint32_t wd = in.win_wdata;
+        NotchCfg c;
+        c.enable = wd & 1;
+        c.freeze = (wd >> 1) & 1;
+        c.pole = (wd >> 4) & 7;
+        c.step = (wd >> 8) & 15;
+        if (in.win_addr == kWinNotch1Ctrl) notch_cfg[0] = c;
+        if (in.win_addr == kWinNotch2Ctrl) notch_cfg[1] = c;
+        if (in.win_addr == kWinBlankCtrl) {
+          blank_cfg.enable = wd & 1;
+          blank_cfg.holdoff = (wd >> 8) & 0xFF;
+        }
+        if (in.win_addr == kWinBlankThresh) blank_cfg.thresh = wd & 0x7FFF;
+      }
+      win_due[cycle + 1] = r;
+    }
+
     if (e.pps_fire) {
       last_fire = cycle;
       pps_high_until = cycle + std::max<uint32_t>(in.pps_width, 1);
@@ -341,12 +493,33 @@ class Bench {
   double dc_i_ = 1.3;
   double dc_q_ = -0.7;
   double sigma_ = 2.5;
+  double tone_amp_[2] = {0, 0};
+  double tone_freq_[2] = {0, 0};
+  double pulse_rate_ = 0;
 
   // One-cycle pulses, by cycle
   std::multimap<int64_t, Inputs> pulses_;
 
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  // Two tones, noise and occasional full-scale pulses, as 4-bit codes
+  void draw_tones(int* code_i, int* code_q) {
+    const double n = static_cast<double>(model_.count);
+    double i = dc_i_ + std::normal_distribution<double>(0, sigma_)(rng_);
+    double q = dc_q_ + std::normal_distribution<double>(0, sigma_)(rng_);
+    for (int t = 0; t < 2; t++) {
+      const double phase = 2 * M_PI * tone_freq_[t] * n;
+      i += tone_amp_[t] * std::cos(phase);
+      q += tone_amp_[t] * std::sin(phase);
+    }
+    if (chance(pulse_rate_)) {
+      i = chance(0.5) ? 7 : -8;
+      q = chance(0.5) ? 7 : -8;
+    }
+    *code_i = static_cast<int>(std::max(-8.0, std::min(7.0, std::round(i)))) & 15;
+    *code_q = static_cast<int>(std::max(-8.0, std::min(7.0, std::round(q)))) & 15;
+  }
+
   int draw(double mean) {
     double value = std::round(std::normal_distribution<double>(mean, sigma_)(rng_));
     value = std::max(-8.0, std::min(7.0, value));
@@ -386,6 +559,9 @@ class Bench {
     dut_->host_front_stb_arm = in.stb_arm;
     dut_->host_front_stb_disarm = in.stb_disarm;
     dut_->host_front_meas_done = in.meas_done;
+    dut_->host_front_win_valid = in.win_valid;
+    dut_->host_front_win_req = (uint64_t{in.win_write} << 42) |
+                               (uint64_t(in.win_addr & 0x3FF) << 32) | in.win_wdata;
   }
 
   template <typename W>
@@ -451,8 +627,12 @@ class Bench {
     Inputs in = hold_;
     if (traffic_ && cycle_ == next_valid_) {
       in.fe_valid = true;
-      in.fe_i = draw(dc_i_);
-      in.fe_q = draw(dc_q_);
+      if (tone_amp_[0] != 0 || tone_amp_[1] != 0 || pulse_rate_ != 0) {
+        draw_tones(&in.fe_i, &in.fe_q);
+      } else {
+        in.fe_i = draw(dc_i_);
+        in.fe_q = draw(dc_q_);
+      }
     } else if (traffic_ && cycle_ == bad_valid_) {
       in.fe_valid = true;
       in.fe_i = uniform(0, 15);
@@ -474,6 +654,12 @@ class Bench {
       }
       in.stb_disarm |= p.stb_disarm;
       in.meas_done |= p.meas_done;
+      if (p.win_valid) {
+        in.win_valid = true;
+        in.win_write = p.win_write;
+        in.win_addr = p.win_addr;
+        in.win_wdata = p.win_wdata;
+      }
     }
     pulses_.erase(range.first, range.second);
 
@@ -481,7 +667,7 @@ class Bench {
     dut_->clk = 0;
     dut_->eval();
 
-    const bool settled = cycle_ - model_.last_accept > 7;
+    const bool settled = cycle_ - model_.last_accept > 8;
     const bool busy_before = model_.busy;
     check_registers(settled);
     const Expected e = model_.step(in, cycle_);
@@ -501,7 +687,8 @@ class Bench {
       check("block.mag_i", get_bits(blk, kBlockMagI, 16), e.block.mag_i);
       check("block.sign_q", get_bits(blk, kBlockSignQ, 16), e.block.sign_q);
       check("block.mag_q", get_bits(blk, kBlockMagQ, 16), e.block.mag_q);
-      check("block.blank", get_bits(blk, kBlockBlank, 16), 0);
+      check("block.blank", get_bits(blk, kBlockBlank, 16), e.block.blank);
+      if (e.block.blank) cover_["blocks with blanked samples"]++;
       cover_["blocks"]++;
     }
     if (e.strobe_valid) {
@@ -515,6 +702,34 @@ class Bench {
     if (e.strobe_taken && busy_before) cover_["meas_done with strobe"]++;
     if (e.pps_fire) cover_["pps"]++;
     if (e.accept && in.thresh_write) cover_["thresh write at accept"]++;
+    if (e.accept && in.win_valid && in.win_write) cover_["window write at accept"]++;
+
+    // Acquisition tap and window answers of this cycle
+    {
+      auto acq = model_.acq_due.find(cycle_);
+      check("acq_valid", dut_->front_acq_valid, acq != model_.acq_due.end());
+      if (acq != model_.acq_due.end()) {
+        const auto& tap = dut_->front_acq_sample;
+        check("acq.count", get_bits(tap, 29, 64), acq->second.count);
+        check("acq.i", get_bits(tap, 15, 14), static_cast<uint64_t>(acq->second.i) & 0x3FFF);
+        check("acq.q", get_bits(tap, 1, 14), static_cast<uint64_t>(acq->second.q) & 0x3FFF);
+        check("acq.blank", get_bits(tap, 0, 1), acq->second.blank);
+        model_.acq_due.erase(acq);
+      }
+      auto win = model_.win_due.find(cycle_);
+      check("win_done", dut_->front_host_win_done, win != model_.win_due.end());
+      if (win != model_.win_due.end()) {
+        const uint64_t rsp = dut_->front_host_win_rsp;
+        check("win.error", (rsp >> 32) & 1, win->second.error);
+        if (win->second.check_rdata) {
+          check("win.rdata", rsp & 0xFFFFFFFFu, win->second.rdata);
+        } else {
+          cover_["window reads skipped as unsettled"]++;
+        }
+        if (win->second.error) cover_["window errors"]++;
+        model_.win_due.erase(win);
+      }
+    }
 
     // Traffic plan
     if (e.accept) {
@@ -835,6 +1050,112 @@ int main(int argc, char** argv) {
     }
   }
 
+  // Notch filters and the blanker on two tones, noise and pulses
+  {
+    auto access = [&](bool write, int addr, uint32_t data, int64_t at) {
+      Inputs p;
+      p.win_valid = true;
+      p.win_write = write;
+      p.win_addr = addr;
+      p.win_wdata = data;
+      bench.pulse(at, p);
+    };
+    auto write = [&](int addr, uint32_t data) {
+      access(true, addr, data, bench.cycle_);
+      bench.run(2);
+    };
+    // Reads nine cycles after an accept, when every count has settled
+    auto settled_read = [&](int addr) {
+      while (bench.cycle_ != bench.model_.last_accept + 9) bench.tick();
+      access(false, addr, 0, bench.cycle_);
+      bench.run(2);
+      bench.cover_["settled window reads"]++;
+    };
+    auto report_estimate = [&](int notch, double freq) {
+      const Notch& n = bench.model_.notch[notch];
+      const double angle = std::atan2(double(n.z_i), double(n.z_r)) / (2 * M_PI);
+      double error = angle - freq;
+      error -= std::round(error);
+      std::printf("notch %d: z = (%lld, %lld), %.4f cycle per sample for a tone at %.4f\n",
+                  notch + 1, static_cast<long long>(n.z_r), static_cast<long long>(n.z_i), angle,
+                  freq);
+      if (std::fabs(error) > 0.01) {
+        std::printf("notch %d did not converge on its tone\n", notch + 1);
+        bench.errors_++;
+      }
+    };
+    const uint32_t notch_on = 1u | 4u << 4 | 8u << 8;
+    bench.sigma_ = 0.8;
+    bench.dc_i_ = 0.3;
+    bench.dc_q_ = -0.2;
+    bench.tone_amp_[0] = 4.0;
+    bench.tone_freq_[0] = 2.0 / 38.4;
+    write(kWinNotch1Ctrl, notch_on);
+    bench.run(100000);
+    settled_read(kWinNotch1Est);
+    report_estimate(0, bench.tone_freq_[0]);
+
+    bench.tone_amp_[1] = 2.5;
+    bench.tone_freq_[1] = -5.0 / 38.4;
+    write(kWinNotch2Ctrl, 1u | 5u << 4 | 9u << 8);
+    bench.run(150000);
+    settled_read(kWinNotch2Est);
+    report_estimate(1, bench.tone_freq_[1]);
+
+    // Freeze, pole and step changes, bypass and restart
+    write(kWinNotch1Ctrl, notch_on | 2u);
+    bench.run(20000);
+    write(kWinNotch1Ctrl, 1u | 0u << 4 | 3u << 8);
+    bench.run(20000);
+    write(kWinNotch1Ctrl, 1u | 7u << 4 | 12u << 8);
+    bench.run(20000);
+    write(kWinNotch1Ctrl, 0);
+    bench.run(5000);
+    settled_read(kWinNotch1Est);
+    write(kWinNotch1Ctrl, notch_on);
+    bench.run(30000);
+
+    // Blanker on pulses, with hold-off 0, 3 and 255
+    bench.pulse_rate_ = 0.003;
+    write(kWinBlankThresh, 2800);
+    write(kWinBlankCtrl, 1u | 3u << 8);
+    bench.run(100000);
+    write(kWinBlankCtrl, 1u);
+    bench.run(50000);
+    write(kWinBlankCtrl, 1u | 255u << 8);
+    bench.run(50000);
+    settled_read(kWinBlankCount);
+    std::printf("blanker: %d samples blanked\n", bench.model_.blanked);
+
+    // Random accesses at every offset around the accepts, with bad offsets
+    const int addresses[] = {kWinNotch1Ctrl, kWinNotch1Est, kWinNotch2Ctrl, kWinNotch2Est,
+                             kWinBlankCtrl,  kWinBlankThresh, kWinBlankCount, 0x1C,
+                             0x20,           0x02,           0x3FC};
+    for (int k = 0; k < 600; k++) {
+      const int addr = addresses[bench.uniform(0, 10)];
+      const bool is_write = bench.chance(0.5);
+      uint32_t data = static_cast<uint32_t>(bench.rng_());
+      if (addr == kWinBlankCtrl && bench.chance(0.3)) data &= ~1u;
+      if (addr == kWinBlankThresh) data = bench.uniform(1500, 9000);
+      const int64_t at = std::max(bench.cycle_, bench.next_valid_ + bench.uniform(-3, 3));
+      access(is_write, addr, data, at);
+      while (bench.cycle_ <= at + 1) bench.tick();
+      bench.run(bench.uniform(0, 400));
+    }
+
+    // Everything off again
+    write(kWinNotch1Ctrl, 0);
+    write(kWinNotch2Ctrl, 0);
+    write(kWinBlankCtrl, 0);
+    write(kWinBlankThresh, 0x7FFF);
+    bench.tone_amp_[0] = bench.tone_amp_[1] = 0;
+    bench.pulse_rate_ = 0;
+    bench.sigma_ = 2.5;
+    bench.dc_i_ = 1.3;
+    bench.dc_q_ = -0.7;
+    bench.run(20000);
+  }
+
   // Input disabled for a while, then random traffic with a short gap range
   hold.input_enable = false;
   bench.run(5000);
@@ -883,7 +1204,12 @@ int main(int argc, char** argv) {
                           "strobe disarmed in block_valid cycle",
                           "accept in first cycle after reset",
                           "reset in mid-traffic",
-                          "reset with pps_out high"};
+                          "reset with pps_out high",
+                          "blocks with blanked samples",
+                          "window write at accept",
+                          "window errors",
+                          "settled window reads",
+                          "window reads skipped as unsettled"};
   for (const char* name : needed) {
     std::printf("cover %-40s %d\n", name, bench.cover_[name]);
     if (bench.cover_[name] == 0) bench.errors_++;
