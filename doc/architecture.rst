@@ -172,9 +172,14 @@ Each sample gets ten cycles. DC removal is a first-order tracker with a
 programmable shift, and requantization gives a sign and a magnitude bit, with
 the magnitude threshold servoed once per 1,024 samples toward a target
 occupancy. A channel in 1-bit mode uses the signs alone, with a sign-only
-carrier replica. The two adaptive notch filters and the pulse blanker will sit
-between DC removal and requantization, each notch with its own multiplier
-time-multiplexed over the ten cycles of a sample.
+carrier replica. Two adaptive complex notch filters and a pulse blanker sit
+between DC removal and requantization. Each notch filters a sample in one
+cycle with a prediction prepared during the previous sample, and its own
+multiplier forms the next prediction over four of the ten cycles. Notch 2
+works on notch 1's output of the same sample. The blanker zeroes a sample
+whose ``|I| + |Q|`` reaches a threshold, and a programmed number of samples
+after it, and marks them in the block's blank mask. Every conditioned sample
+also goes to the acquisition tap with its sample number.
 
 Storage
 -------

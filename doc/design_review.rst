@@ -73,7 +73,7 @@ First review
      - Two adaptive notches need 16 multiplies per sample against 10 cycles
      - high
      - One multiplier per notch
-     - not built (notch filters)
+     - ``unit/front`` (notch outputs bit for bit, product sequence assertion)
    * - DR-8
      - 24-bit accumulators overflow after about 8 ms of a clean full-scale
        signal

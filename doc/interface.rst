@@ -394,9 +394,12 @@ Input conditioning
 Notch filters and blanker
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These registers sit behind the front end's register window. A write to a
-control register takes effect in the cycle after the window request, and a
-sample uses the values in force in its accept cycle. The arithmetic is in
+These registers sit behind the front end's register window, which answers
+every request in the next cycle. A write to a control register takes effect
+in the cycle after the request, and a sample uses the values in force in its
+accept cycle. The window answers with an error, and no effect, for offset
+0x013C, an offset that is not a multiple of four and a write to a read-only
+register. Read data is 0 for a write and for an error. The arithmetic is in
 the input conditioning section of :doc:`numerics`.
 
 .. list-table::

@@ -15,8 +15,10 @@ Features not built
   intervals count code epochs from the arm epoch.
 * Acquisition, its job queue and handover are not built. Its register range
   answers SLVERR.
-* The adaptive notch filters and the pulse blanker are not built. Samples
-  pass from DC removal to requantization unchanged, and every blank bit is 0.
+* The host does not route 0x0120 to 0x013F to the front end's register
+  window yet, so the notch and blanker registers answer SLVERR at the bus and
+  both notches and the blanker stay in bypass. The acquisition tap is not
+  read until acquisition is built. Their top-level tests are not written.
 
 * The discriminator datapath (``csl_loop_disc``) is built and passes its
   unit test, but nothing instantiates it until the loop unit lands, so it is
@@ -85,6 +87,17 @@ Weaknesses
   degrees.
 * The discriminator datapath has no output backpressure. The loop unit must
   take every result in the cycle that ``disc_core_valid`` is asserted.
+* The notches and the blanker are checked in ``unit/front`` only, against
+  a model in that test. With two tones in 4-bit input, notch 2 settled about
+  0.005 cycle per sample from its tone there, so the unit test only bounds the
+  estimate at 0.01 cycle per sample as a sanity check.
+* The blanker forms ``|I| + |Q|``, compares and selects in one cycle, and
+  the notch filter stage adds and saturates 24-bit values in one cycle.
+  Neither has been through synthesis.
+* The front end now needs seven cycles per sample, so the threshold servo's
+  step lands nine cycles after the accept of a window's last sample. With
+  the ten-cycle sample spacing this leaves no spare cycle, and a longer
+  pipeline would need the servo step moved.
 * No mutant rows are drawn from ``rtl/loop`` yet, because
   ``scripts/mutants.py`` maps no unit test to that folder.
 * The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and

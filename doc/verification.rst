@@ -57,7 +57,9 @@ written in the test from the specification.
      - RAM wrappers at sizes that map to flops and to each macro tiling, FIFO
    * - ``unit/front``
      - Conditioning bit for bit, servo, statistics, block timing, protocol
-       errors, PPS and strobe compares at the sweep boundary
+       errors, PPS and strobe compares at the sweep boundary. Notches and
+       blanker on two tones, noise and pulses against a model in the test,
+       the blank mask, the acquisition tap and the register window
    * - ``unit/nco``
      - Carrier and code NCOs, epochs on every sample and on the block boundary
        after a rate change, strobe values
