@@ -159,8 +159,8 @@ module csl_ic_notch
   assign notch_host_estimate = {z_i, z_r};
 
   // Product sequence
-  // Phase 1 follows the filter cycle; phases 3 to 6 issue z_r a_i, z_i a_q,
-  // z_r a_q and z_i a_i, after the estimate update of phase 2.
+  // Phase 1 follows the filter cycle and phase 2 updates the estimate. Phases
+  // 3 to 6 then issue z_r a_i, z_i a_q, z_r a_q and z_i a_i.
   logic        [  PHASE_W-1:0] phase;
   logic signed [      Z_W-1:0] factor_z;
   logic signed [  STATE_W-1:0] factor_state;
