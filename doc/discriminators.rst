@@ -406,7 +406,7 @@ truncations in the iterations move the angle by less than 2^-22 rad. The
 NB-DPD ratio is exact to about 2^-22 after the divider's normalisation.
 ``code_err`` is within 1 LSB of ``2^15 (e - l)/(e + l)``. The largest
 distances that ``make test UNITS=loopdisc`` measured over its corner sweep and
-random vectors are 0.52 LSB for ATAN2, Costas and NB-DPD, 0.54 LSB for the FLL
+random vectors are 0.52 LSB for ATAN2, Costas and NB-DPD, 0.53 LSB for the FLL
 and 0.51 LSB for the DLL. The rotated prompt
 is within about 2^-18 of its magnitude plus 1 LSB, because the rotation's
 residual angle is at most ``A[19]`` and ``C`` differs from ``2^16/K`` by

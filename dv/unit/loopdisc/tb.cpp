@@ -394,7 +394,8 @@ void check(const Request& r, const Result& got) {
     if (got.phase_err != 0) report(r, "phase_err at I = Q = 0", got.phase_err, 0);
   } else {
     double d = ideal::circle_distance(got.phase_err, v.phase_cycles, v.phase_period);
-    worst_phase[r.carr_disc] = std::max(worst_phase[r.carr_disc], d);
+    const int mode = r.carr_disc == 3 ? ATAN2 : r.carr_disc;
+    worst_phase[mode] = std::max(worst_phase[mode], d);
     if (d > 1.0) report(r, "phase_err LSB from double", long(d * 1000), 1000);
   }
   if (v.freq_zero) {
@@ -533,7 +534,8 @@ Request random_request() {
   r.prev_q = random_prev();
   r.prev_valid = !chance(8);
   r.rotate = chance(4) ? 0 : uint32_t(rng());
-  r.carr_disc = int(rng() % 3);
+  // Code 3 is unused and reads as ATAN2
+  r.carr_disc = chance(50) ? 3 : int(rng() % 3);
   r.carr_data = chance(2);
   r.fll_data = chance(2);
   r.dll_wide = chance(2);
