@@ -60,7 +60,9 @@ written in the test from the specification.
        masked writes, FIFO
    * - ``unit/front``
      - Conditioning bit for bit, servo, statistics, block timing, protocol
-       errors, PPS and strobe compares at the sweep boundary
+       errors, PPS and strobe compares at the sweep boundary. Notches and
+       blanker on two tones, noise and pulses against a model in the test,
+       the blank mask, the acquisition tap and the register window
    * - ``unit/nco``
      - Carrier and code NCOs, epochs on every sample and on the block boundary
        after a rate change, strobe values
@@ -91,6 +93,13 @@ written in the test from the specification.
        results, markers dropped, ring writer under backpressure and bus
        errors, interrupts including the unit events and handover refusals,
        register windows, ``CH_LOOP`` timing
+     - Registers, SLVERR cases, command pulses, record bytes, ring writer
+       under backpressure and bus errors, interrupts
+   * - ``unit/loopdisc``
+     - Discriminator datapath: every field bit for bit against the integer
+       definition and within 1 LSB of double precision over sign and ratio
+       corners and random vectors, the defined corner outputs, fixed latency
+       and order, reset with requests in flight. Prints the NB-DPD experiment
    * - ``unit/model``
      - Self-tests of the model and the code library against published code
        chips and direct evaluation

@@ -12,8 +12,10 @@ rtl/common/csl_fifo.sv
 
 // rtl/front
 rtl/front/csl_front.sv
+rtl/front/csl_ic_blank.sv
 rtl/front/csl_ic_dc.sv
 rtl/front/csl_ic_hist.sv
+rtl/front/csl_ic_notch.sv
 rtl/front/csl_ic_packer.sv
 rtl/front/csl_ic_requant.sv
 rtl/front/csl_ic_servo.sv
@@ -47,6 +49,14 @@ rtl/track/csl_slot_prep.sv
 rtl/track/csl_status_store.sv
 rtl/track/csl_track.sv
 rtl/track/csl_update_file.sv
+
+// rtl/loop
+rtl/loop/csl_loop_disc_pkg.sv
+rtl/loop/csl_loop_cordic.sv
+rtl/loop/csl_loop_disc.sv
+rtl/loop/csl_loop_disc_power.sv
+rtl/loop/csl_loop_disc_rotated.sv
+rtl/loop/csl_loop_div.sv
 
 // rtl/host
 rtl/host/csl_axi_writer.sv
