@@ -1,0 +1,583 @@
+Loop unit
+=========
+
+The loop unit (``csl_loop``) closes the carrier and code loops of every
+channel in hardware. It sits in the dump chain after the dump side and takes
+every dump and marker exactly once, in queue order. For each dump it asks the
+discriminators for the phase, frequency and code errors, runs the channel's
+loop filters and lock detectors, posts one update into the pending update
+file and fills the loop fields of the dump record. Everything below is
+defined against dumps and sample counts, never against clock cycles, so the
+reference model can match the unit bit for bit.
+
+We process one dump at a time. A dump takes at most 200 cycles from intake to
+hand-over, which meets the budget of 96 dumps in 128 blocks (213 cycles per
+dump, markers included).
+
+Notation
+--------
+
+The rules of :doc:`numerics` hold here too. ``>>>`` is an arithmetic shift
+right (floor), ``s32(x)`` is ``x mod 2^32`` read as two's complement, and
+``sat(x, lo, hi)`` clamps ``x`` to ``[lo, hi]``. Intermediate values are exact
+integers unless a width is named, in which case the value wraps modulo that
+width. A coefficient word ``c`` of 16 bits has a mantissa ``m = c[9:0]``
+(unsigned) and a shift ``s = c[15:10]``. Applied to a 16-bit signed error
+``e`` it gives the 64-bit term
+
+.. code-block:: none
+
+   T(e, c) = (e * m) << s          (64-bit two's complement, wraps)
+
+Firmware keeps ``s`` at 47 or below, so the term does not wrap for any ``e``.
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Unit
+   * - Phase error ``e_p`` (``phase_err``)
+     - 16, signed
+     - 2^-16 cycle
+   * - Frequency error ``e_f`` (``freq_err``)
+     - 16, signed
+     - 2^-16 cycle per interval
+   * - Code error ``e_c`` (``code_err``)
+     - 16, signed
+     - 2^-15 of the normalized early-minus-late power
+   * - Carrier NCO word ``F``
+     - 32, signed
+     - 2^-32 cycle per sample
+   * - Code NCO word ``R``
+     - 32, unsigned
+     - 2^-32 chip per sample
+   * - Filter integrators ``V``, ``A``, ``VC``
+     - 64, signed
+     - 2^-64 cycle (or chip) per sample
+   * - C/N0
+     - 16, unsigned
+     - 2^-8 dB-Hz (8.8)
+
+Channel state
+-------------
+
+Each channel has a valid bit and a 2-bit generation in reset flops, and the
+rest of its state in one word of a single-port SRAM. Nothing in the SRAM is
+trusted after reset. A start marker sets the valid bit, takes the marker's
+generation and writes the whole word. A dump is processed only when the
+channel is valid and the dump's generation equals the stored one. Any other
+dump posts nothing, leaves the state alone and reports zeros in its record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``V``
+     - 64
+     - Carrier frequency integrator
+   * - ``A``
+     - 64
+     - Carrier rate integrator (third order only)
+   * - ``VC``
+     - 64
+     - Code rate integrator
+   * - ``F_REF``
+     - 32
+     - Carrier word at the last code reload, for aiding
+   * - ``PREV_I``, ``PREV_Q``, ``PREV_VALID``
+     - 32, 32, 1
+     - Previous selected prompt after rotation, for the FLL
+   * - ``E_PREV``
+     - 16
+     - Previous phase error
+   * - ``PLI``, ``LOCKED``
+     - 16, 1
+     - Phase lock indicator and lock state
+   * - ``SLIPS``
+     - 4
+     - Slip count, wraps
+   * - ``CN0``, ``CN0_VALID``
+     - 16, 1
+     - Last C/N0 estimate and whether a window has completed
+   * - ``WIN_COUNT``
+     - 9
+     - Dumps in the open C/N0 window
+   * - ``SUM_I``, ``SUM_Q``
+     - 32, 32
+     - Narrowband amplitude sums
+   * - ``SUM_P``
+     - 40
+     - Wideband power sum
+   * - ``EPOCHS``, ``ONE_BIT``
+     - 5, 1
+     - ``interval_epochs`` and ``one_bit`` of the last dump
+   * - ``PCPC_ON``
+     - 1
+     - The last dump ran in PCPC mode
+   * - ``THETA``, ``OMEGA``, ``G``
+     - 32 each
+     - PCPC residual phase, residual phase per interval, H2 output
+   * - ``RAW_PREV``, ``RAW_VALID``
+     - 32, 1
+     - PCPC raw phase of the previous dump
+   * - ``STEP``, ``STEP_VALID``
+     - 32, 1
+     - Carrier step posted by the previous dump
+   * - ``BOUND_PREV``, ``BOUND_VALID``
+     - 64, 1
+     - Boundary of the previous dump
+   * - ``RES_PHASE``, ``RES_RATE``, ``RES_TARGET``, ``RES_VALID``
+     - 32, 32, 60, 1
+     - Residual published by the previous update and its target block
+
+Loop setup
+----------
+
+The eight loop setup words (``ST_LOOP[0]`` to ``ST_LOOP[7]``, fields in
+:doc:`interface`) are kept per channel in two buffers, one for each setup
+version. A dump is processed with the buffer named by its own setup version,
+so the dump that closed the old interval still uses the old setup and the
+first dump of the new interval the new one.
+
+A start marker writes the marker's loop setup into buffer 0. An apply marker
+writes its loop setup into the buffer of its own setup version, which is the
+new version. The marker carries the full setup after the commit, so that
+buffer becomes a complete copy of the active setup with the written words
+replaced. Markers are processed in queue order, so every later dump finds its
+buffer filled.
+
+A channel whose eight words are all 0 runs with its loops open, because
+``CARR_EN`` and ``CODE_EN`` are then clear. Its updates carry status only, so
+the frequencies that the host commits stay in effect.
+
+Markers
+-------
+
+A start marker resets the channel's state as follows and passes on to the
+host with a zero loop result. It posts nothing.
+
+.. code-block:: none
+
+   V = F << 32,  A = 0,  VC = R << 32,  F_REF = F      (F, R: the marker's carr_freq, code_rate)
+   PREV_VALID = 0,  E_PREV = 0,  PLI = 0x7FFF,  LOCKED = 0,  SLIPS = 0
+   CN0 = 0,  CN0_VALID = 0,  WIN_COUNT = 0,  SUM_I = SUM_Q = SUM_P = 0
+   EPOCHS = interval_epochs,  ONE_BIT = one_bit        (the marker's)
+   PCPC_ON = PCPC of buffer 0,  THETA = OMEGA = G = 0
+   RAW_VALID = STEP_VALID = BOUND_VALID = RES_VALID = 0
+
+An apply marker fills its buffer. When its mask has bit 3 (interval) or bit 4
+(input mode) set, it also restarts the lock windows (below). An apply marker
+whose generation does not match the channel changes nothing. Markers go to
+the host with a zero loop result.
+
+Window restart
+~~~~~~~~~~~~~~
+
+A restart sets ``CN0 = 0``, ``CN0_VALID = 0``, ``WIN_COUNT = 0``, the three
+sums to 0, ``PLI = 0x7FFF``, ``LOCKED = 0`` and ``PREV_VALID = 0`` (the FLL
+history belongs to the old interval length). It happens at an apply marker
+with mask bit 3 or 4, and at a dump whose ``interval_epochs`` or ``one_bit``
+differs from ``EPOCHS`` or ``ONE_BIT``. The dump case restarts before the dump
+is used and then stores the dump's values.
+
+Per-dump steps
+--------------
+
+For a dump whose generation matches, with ``e = setup buffer[setup_version]``:
+
+1. Restart the windows if the interval length or input mode changed.
+2. Decide the carrier mode. ``pcpc = e.PCPC``. The dump is a PCPC entry when
+   ``pcpc`` is set and ``PCPC_ON`` is clear, and a PCPC exit when ``pcpc`` is
+   clear and ``PCPC_ON`` is set.
+3. Ask the discriminators. The request carries the six sums, ``PREV_I``,
+   ``PREV_Q``, ``PREV_VALID``, ``rotate``, and ``CARR_DISC``, ``CARR_DATA``,
+   ``FLL_DATA`` and ``DLL_WIDE`` from the setup. ``rotate`` is ``THETA`` for a
+   PCPC dump that is not an entry and for a PCPC exit, and 0 otherwise.
+4. Run the carrier loop (normal or PCPC) and the code loop.
+5. Update C/N0, the lock indicator and the slip flags.
+6. Post the update (not for a dump marked last) and hand the dump with its
+   loop result to the host.
+7. Store ``PREV_I = prompt_i``, ``PREV_Q = prompt_q``, ``PREV_VALID = 1``,
+   ``E_PREV = e_p``, ``BOUND_PREV = boundary``, ``BOUND_VALID = 1``,
+   ``PCPC_ON = pcpc``, ``STEP = s32(F_new - F)`` with ``STEP_VALID`` set when
+   a carrier frequency was posted, and the values that the steps changed.
+
+A last dump runs every step and stores its state, but posts nothing.
+
+Carrier loop
+------------
+
+The carrier loop is an FLL-assisted PLL. ``e_p`` is the discriminator's
+``phase_err``. ``e_f`` is its ``freq_err`` when ``FLL_EN`` is set, and 0
+otherwise (the discriminator gives 0 without a previous prompt). The gains
+``KP``, ``KF``, ``KA``, ``KFF`` and ``KFA`` are coefficient words.
+
+.. code-block:: none
+
+   third order (THIRD = 1):
+     A = A + T(e_p, KA) + T(e_f, KFA)
+     V = V + A + T(e_p, KF) + T(e_f, KFF)
+   second order (THIRD = 0):
+     A = 0
+     V = V + T(e_p, KF) + T(e_f, KFF)
+   F_new = (V + T(e_p, KP) + 2^31) >> 32          (bits 63:32 of the 64-bit sum)
+
+All sums wrap at 64 bits. ``F_new`` is posted when ``CARR_EN`` is set.
+
+With ``CARR_EN`` clear, or for a dump with ``freq_committed`` set, the filter
+is not run: ``V = F << 32`` and ``A = 0`` with ``F`` the dump's ``carr_freq``,
+no carrier frequency is posted, and ``F_new = F`` for aiding. A
+``freq_committed`` dump also sets ``F_REF = F`` and ``VC = R << 32``, so a
+host write of either word restarts both loops from the committed words.
+
+Code loop
+~~~~~~~~~
+
+The code loop is a carrier-aided DLL. With ``KDP`` and ``KDI`` coefficient
+words and ``RATIO`` the 24-bit aiding ratio (2^-28 chip per cycle):
+
+.. code-block:: none
+
+   VC    = VC + T(e_c, KDI)
+   aid   = AID_EN ? (RATIO * s32(F_new - F_REF)) >>> 28 : 0
+   R_new = sat(((VC + T(e_c, KDP) + 2^31) >>> 32) + aid, 0, 0x60000000)
+
+``VC`` wraps at 64 bits, and the shift of ``VC + T`` keeps its sign, so
+``R_new`` is clamped as a signed value. ``R_new`` is posted when ``CODE_EN``
+is set. With ``CODE_EN`` clear, or for a ``freq_committed`` dump, the filter
+is not run: ``VC = R << 32`` and ``F_REF = F_new`` with ``R`` the dump's
+``code_rate``, and no code rate is posted.
+
+``F_REF`` holds the carrier word at the last reload of the code loop, so the
+aiding adds the code Doppler that matches the carrier's change since then.
+For GPS L1 C/A, ``RATIO = round(2^28 / 1540) = 174,308``.
+
+Transfer function
+~~~~~~~~~~~~~~~~~
+
+For loop analysis the carrier phase error is ``e = theta - phi`` in cycles,
+with ``phi`` the replica phase averaged over the interval. Each gain ``c``
+becomes ``K_c = m * 2^(s - 48)`` cycles per sample per cycle. The
+discriminators are taken as linear (``e_p = e``, ``e_f = e(1 - z^-1)``) and
+the rounding of ``F_new`` is ignored. Then
+
+.. code-block:: none
+
+   C(z) = (K_KP + K_KFF) + (K_KF + K_KFA) / (1 - z^-1) + K_KA / (1 - z^-1)^2
+
+with the ``K_KA`` and ``K_KFA`` terms only in third order.
+
+The update from a dump lands ``D = 2048 - (boundary mod 16)`` samples into
+the next interval of ``N`` samples. Averaging the replica phase over each
+interval gives the NCO model
+
+.. code-block:: none
+
+   P(z) = N z^-1 (alpha + beta z^-1 + gamma z^-2) / (1 - z^-1)
+   alpha = (N - D)^2 / (2 N^2),  gamma = D^2 / (2 N^2),  beta = 1 - alpha - gamma
+
+and the closed loop is ``H(z) = C(z) P(z) / (1 + C(z) P(z))``. The loop poles
+are the roots of ``1 + C(z) P(z) = 0``. The noise bandwidth is
+
+.. code-block:: none
+
+   B_n = (1 / T) * integral over f in [0, 1/2] of |H(exp(j 2 pi f))|^2 df
+
+with ``T`` the interval in seconds.
+
+To set up a third-order loop of noise bandwidth ``B`` at interval ``T`` and
+sample rate ``fs = 38.4e6``, we use the usual continuous design
+``w0 = B / 0.7845``, ``a3 = 1.1``, ``b3 = 2.4``:
+
+.. code-block:: none
+
+   K_KP = b3 w0 / fs,   K_KF = a3 w0^2 T / fs,   K_KA = w0^3 T^2 / fs
+
+Each gain becomes the word with the smallest ``s`` that keeps
+``m = round(K * 2^(48 - s))`` below 1,024. For ``B = 10`` Hz and
+``T = 1`` ms:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gain
+     - Value
+     - ``m``
+     - ``s``
+     - Word
+   * - ``KP``
+     - 7.967e-7
+     - 855
+     - 18
+     - 0x4B57
+   * - ``KF``
+     - 4.655e-9
+     - 640
+     - 11
+     - 0x2E80
+   * - ``KA``
+     - 5.394e-11
+     - 949
+     - 4
+     - 0x13B5
+
+The delay ``D`` moves the poles noticeably only for short intervals (``D / N``
+is 5% at 1 ms), so the verifier should use the exact ``P(z)``. A
+second-order loop uses ``w0 = B / 0.53``, ``K_KP = 1.414 w0 / fs`` and
+``K_KF = w0^2 T / fs``.
+
+PCPC mode
+---------
+
+In PCPC mode the carrier NCO runs on frequency only, from the H1/H2 estimate,
+and the residual phase from H3/H4 is handed to the discriminator as
+``rotate``, so the prompt is rotated before the carrier and FLL
+discriminators (post-correlator phase compensation, as in *Digital Carrier
+and Code Tracking for Global Navigation Satellite System*, section 3.2.2).
+The thesis's beginning-phase term is zero for our NCO, because its phase runs
+on across intervals. The one correction left is for the loop's own frequency
+step, which lands inside the next interval.
+
+Per PCPC dump (``e_p`` is the error after rotation, ``N`` and ``M`` below):
+
+.. code-block:: none
+
+   raw   = (THETA + (e_p << 16)) mod 2^32                  (H1 input, 2^-32 cycle)
+   corr  = (STEP * q) >>> 12, low 32 bits                  (0 unless STEP_VALID and 0 < M <= N)
+   d     = RAW_VALID ? s32(raw - RAW_PREV + corr) : 0      (H1)
+   G     = G + ((d - G) >>> H2_SHIFT)                      (H2, 33-bit difference)
+   OMEGA = s32(OMEGA + (T(e_p, K2) >>> 32))                (H3 integral)
+   THETA = (THETA + OMEGA + (T(e_p, K1) >>> 32)) mod 2^32  (H3 and H4)
+   V     = V + T(G >>> 16, KFF)                            (FLL on the H2 estimate)
+   F_new = (V + 2^31) >> 32
+   RAW_PREV = raw,  RAW_VALID = 1
+
+``N = boundary - BOUND_PREV`` is the interval's length in samples and ``M``
+the number of its samples after the previous update's carrier step,
+``M = boundary - 16 * ((BOUND_PREV >> 4) + 128)``. When
+``BOUND_VALID`` is clear or ``N`` is 2^20 or more, ``corr = 0``. Otherwise
+
+.. code-block:: none
+
+   q = floor(M^2 * 2^11 / N)           (mean extra replica phase per unit step, 2^-12 sample)
+
+so ``corr`` is the step's mean extra phase ``STEP * M^2 / (2N)``, added back
+so the H2 estimate stays unbiased. ``STEP`` and ``STEP_VALID`` were stored
+by the previous dump. The same step also leaves an error of
+``STEP * (N - M)^2 / (2N)`` in the following interval's difference, which is
+not corrected. For 1 ms intervals this is 0.3% of the corrected term.
+
+``CARR_EN`` clear in PCPC mode runs H1 to H4 but posts no frequency and sets
+``V = F << 32``. A ``freq_committed`` dump reloads ``V`` as in normal mode and
+still runs H1 to H4.
+
+Published residual
+~~~~~~~~~~~~~~~~~~
+
+The update of a PCPC dump publishes the residual at its target block
+``t = (boundary >> 4) + 128``. ``THETA`` now predicts the mean of the next
+interval, assumed ``N`` samples long. With ``L = (N >> 1) - (16 t - boundary)``
+(signed) and the rate from a restoring division of ``|OMEGA|`` by ``N``:
+
+.. code-block:: none
+
+   rate  = OMEGA >= 0 ? floor(OMEGA / N) : -floor(-OMEGA / N)     (2^-32 cycle per sample)
+   phase = (THETA - rate * L) mod 2^32                            (at sample 16 t)
+
+Whole cycles of the residual are folded into the NCO cycle count by the
+update's ``cycle_step``. With the previous publication (``RES_*``) and
+``n = 16 (t - RES_TARGET)``:
+
+.. code-block:: none
+
+   x          = RES_PHASE + RES_RATE * n                  (signed 64-bit)
+   delta      = s32(phase - x)
+   cycle_step = (x + delta) >>> 32                        (16 bits, 0 when RES_VALID is clear)
+
+so ``cycle_step * 2^32 + phase`` continues the residual path of the previous
+publication. ``cycle_step_valid`` is set when ``cycle_step`` is not 0, with
+``phase_step = 0``. The update's status carries ``residual_phase = phase``
+and ``residual_rate = rate``, and ``RES_*`` take the new values. Measurement
+evaluates the residual at strobe sample ``n`` as
+``residual_phase + residual_rate * (n - 16 t) mod 2^32``.
+
+Entering and leaving
+~~~~~~~~~~~~~~~~~~~~
+
+A PCPC entry dump first sets ``THETA = OMEGA = G = 0``, ``RAW_VALID = 0``,
+``STEP_VALID = 0``, ``RES_VALID = 0`` and ``V = F << 32`` (``F`` the dump's
+``carr_freq``), then runs as a PCPC dump with ``rotate = 0``.
+
+A PCPC exit dump is rotated by ``THETA`` one last time. It does not run the
+carrier filter: ``V = F << 32``, ``A = 0``, and ``F`` is posted when
+``CARR_EN`` is set. Its update carries the residual at its target block as a
+carrier step, with ``x = RES_PHASE + RES_RATE * 16 (t - RES_TARGET)``:
+``phase_step = x mod 2^32``, ``cycle_step = x >>> 32`` and
+``cycle_step_valid = 1``, so the PLL starts aligned with the measured phase.
+The status residual is 0. With ``RES_VALID`` clear the exit posts no step.
+
+Outside PCPC every update has ``residual_phase = residual_rate = 0``.
+
+Lock detection
+--------------
+
+C/N0
+~~~~
+
+C/N0 comes from the ratio of narrowband to wideband power over a window of
+``K = 2^CN0_LOG2`` dumps (``CN0_LOG2`` limited to 1 to 8). The prompt is
+data-wiped by the sign of its own I. With ``prompt_i``, ``prompt_q`` and
+``prompt_power`` from the discriminator:
+
+.. code-block:: none
+
+   u = min(|prompt_i|, 2^23 - 1)
+   v = sat(prompt_i < 0 ? -prompt_q : prompt_q, -(2^23 - 1), 2^23 - 1)
+   SUM_I = SUM_I + u,  SUM_Q = SUM_Q + v,  SUM_P = SUM_P + prompt_power
+   WIN_COUNT = WIN_COUNT + 1
+
+When ``WIN_COUNT`` reaches ``K``:
+
+.. code-block:: none
+
+   NB = (SUM_I^2 + SUM_Q^2) >> 16
+   WB = SUM_P
+   x  = NB - WB,   y = (WB << CN0_LOG2) - NB          (signed 64-bit)
+   CN0 = 0                                           if x <= 0
+       = 0xFFFF                                      if x > 0 and y <= 0
+       = sat(((LG(x) - LG(y)) * 12330 >>> 12) + CN0_OFFSET, 0, 0xFFFF)   otherwise
+   CN0_VALID = 1,  WIN_COUNT = 0,  sums = 0
+
+``CN0_OFFSET`` is a signed 8.8 dB value from the setup, ``-10 log10(T)`` plus
+any calibration (0x1E00 for 1 ms). ``LG(z)`` is ``log2(z)`` in 2^-8 units for
+``z >= 1``: with ``k`` the index of the leading one and ``j`` the six bits
+below it (zero-filled when ``k < 6``), ``LG(z) = 256 k + LOG[j]`` and
+``LOG[j] = round(256 * log2(1 + j / 64))``. ``12330 / 4096`` is
+``10 log10(2)`` to 2^-12. Between window ends the stored ``CN0`` is reported.
+
+Phase lock indicator
+~~~~~~~~~~~~~~~~~~~~
+
+The indicator is the filtered magnitude of the phase error, with
+``a = min(|e_p|, 0x7FFF)``:
+
+.. code-block:: none
+
+   PLI    = PLI + ((a - PLI) >>> PLI_SHIFT)      (17-bit signed difference)
+   LOCKED = PLI < (LOCK_THR << 7)
+
+Slip flags
+~~~~~~~~~~
+
+The flags compare against the lock state before this dump (``was``):
+
+.. code-block:: none
+
+   jump      = was and JUMP_THR != 0 and |s16(e_p - E_PREV)| > (JUMP_THR << 9)
+   half      = was and CARR_DISC = atan2 and |e_p| >= 0x4000
+   lock_loss = was and not LOCKED
+   SLIPS     = SLIPS + (jump or half)                (4 bits, wraps)
+
+In PCPC mode the same rules use ``e_p`` after rotation.
+
+Status flags
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 0
+     - ``LOCK``
+     - ``LOCKED`` after this dump
+   * - 1
+     - ``CN0_VALID``
+     - A C/N0 window has completed since the last restart
+   * - 2
+     - ``LOCK_LOSS``
+     - Lock lost at this dump
+   * - 3
+     - ``PHASE_JUMP``
+     - Phase jump at this dump
+   * - 4
+     - ``HALF_CYCLE``
+     - Half-cycle error at this dump
+   * - 5
+     - ``BOC_FALSE_LOCK``
+     - The discriminator's BOC false-lock check
+   * - 6
+     - ``PCPC``
+     - The dump ran in PCPC mode
+   * - 7
+     - ``CLOSED``
+     - ``CARR_EN`` or ``CODE_EN`` set
+   * - 8 to 10
+     - ``BIT_SYNC``, ``SEC_SYNC``, ``SYNC_FAIL``
+     - Copied from the dump side's ``sync_loop_info``
+   * - 11
+     - 
+     - 0
+   * - 12 to 15
+     - ``SLIPS``
+     - Slip count after this dump
+
+Updates
+-------
+
+Every dump that is not a marker, not last and whose generation matches
+posts one update to the channel in its pending update file:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``target_block``
+     - ``(boundary >> 4) + 128``
+   * - ``generation``, ``setup_version``
+     - The dump's
+   * - ``carr_freq``, ``carr_freq_valid``
+     - ``F_new``, valid when the carrier loop ran with ``CARR_EN`` set (also
+       for a PCPC exit)
+   * - ``code_rate``, ``code_rate_valid``
+     - ``R_new``, valid when the code loop ran with ``CODE_EN`` set
+   * - ``cycle_step``, ``phase_step``, ``cycle_step_valid``
+     - From PCPC (above), otherwise 0
+   * - ``status_valid``
+     - 1
+   * - ``status.cn0``, ``status.flags``
+     - ``CN0`` and the flags above
+   * - ``status.residual_phase``, ``status.residual_rate``
+     - From PCPC, otherwise 0
+
+An invalid field carries 0.
+
+The update is posted only if its target block is above the last block handed
+to tracking (``front_loop_block_index`` at the latest ``front_loop_block_valid``,
+0 after reset). Otherwise it is dropped and ``loop_host_late`` pulses, which
+sets ``ERR_STATUS.LOOP_LATE``. ``loop_host_event`` pulses for a posted update
+whose flags have ``LOCK_LOSS``, ``PHASE_JUMP`` or ``HALF_CYCLE`` set.
+
+Record fields
+-------------
+
+A processed dump goes to the host with ``phase_err = e_p``,
+``code_err = e_c``, ``cn0 = CN0`` and ``flags`` as in its update. A dump that
+is not processed (generation mismatch or channel never started) and every
+marker go with a zero loop result. The loop unit holds a dump until the host
+takes it, but the host's ready is high in practice because the host drops
+records when its FIFO is full.
+
+Global registers
+----------------
+
+The loop unit has no global registers. Every access to 0x0340 to 0x037F is
+answered with an error (SLVERR).
