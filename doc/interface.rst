@@ -557,6 +557,82 @@ defined with the loop unit and the dump side below.
 
 Offsets 0x02E4 to 0x02FF are reserved.
 
+Loop setup words
+^^^^^^^^^^^^^^^^
+
+The loop unit reads the eight ``ST_LOOP`` words of a channel as below. Every
+word at 0 leaves the loops open, so the channel keeps the frequencies that the
+host commits. A gain is a 16-bit word with a mantissa in bits 9:0 and a left
+shift in bits 15:10. Gains, units, roundings and examples are defined in
+:doc:`loop`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x02C0
+     - ``ST_LOOP0``
+     - RW
+     - 0
+     - [0] ``carr_en``, carrier loop closed, [1] ``code_en``, code loop
+       closed, [2] ``third``, third-order PLL, [3] ``fll_en``, FLL assist,
+       [5:4] ``carr_disc`` (0 atan2, 1 Costas, 2 NB-DPD), [6] ``carr_data``,
+       carrier loop on the data prompt, [7] ``fll_data``, data-tolerant FLL,
+       [8] ``dll_wide``, DLL on very early and very late, [9] ``pcpc``,
+       PCPC mode, [10] ``aid_en``, carrier aiding of the DLL,
+       [15:12] ``cn0_log2`` (C/N0 window of 2^n dumps, 1 to 8),
+       [19:16] ``pli_shift`` (lock indicator filter shift),
+       [25:20] ``lock_thr`` (2^-9 cycle), [31:26] ``jump_thr`` (2^-7 cycle,
+       0 disables the phase-jump flag)
+   * - 0x02C4
+     - ``ST_LOOP1``
+     - RW
+     - 0
+     - [15:0] ``kp`` (PLL proportional gain), [31:16] ``kf`` (PLL frequency
+       gain)
+   * - 0x02C8
+     - ``ST_LOOP2``
+     - RW
+     - 0
+     - [15:0] ``ka`` (PLL rate gain), [31:16] ``kff`` (FLL frequency gain)
+   * - 0x02CC
+     - ``ST_LOOP3``
+     - RW
+     - 0
+     - [15:0] ``kfa`` (FLL rate gain), [31:16] ``kdp`` (DLL proportional
+       gain)
+   * - 0x02D0
+     - ``ST_LOOP4``
+     - RW
+     - 0
+     - [15:0] ``kdi`` (DLL integral gain), [31:16] ``cn0_offset`` (signed,
+       2^-8 dB)
+   * - 0x02D4
+     - ``ST_LOOP5``
+     - RW
+     - 0
+     - [23:0] ``aid_ratio`` (code to carrier ratio, 2^-28 chip per cycle),
+       [27:24] ``h2_shift`` (PCPC H2 filter shift)
+   * - 0x02D8
+     - ``ST_LOOP6``
+     - RW
+     - 0
+     - [15:0] ``k1`` (PCPC H3 proportional gain), [31:16] ``k2`` (PCPC H3
+       integral gain)
+   * - 0x02DC
+     - ``ST_LOOP7``
+     - RW
+     - 0
+     - Reserved, write 0
+
+The loop unit has no global registers. Every access to offsets 0x0340 to
+0x037F is answered with SLVERR.
+
 Channel status and context read-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -969,16 +1045,19 @@ Dump record
      - Carrier phase at the interval's first sample
    * - 56 to 57
      - ``PHASE_ERR``
-     - Carrier discriminator output (0 until the loop units exist)
+     - Carrier phase error after any PCPC rotation, signed, 2^-16 cycle
    * - 58 to 59
      - ``CODE_ERR``
-     - Code discriminator output (0)
+     - Normalized early-minus-late power, signed, 2^-15
    * - 60 to 61
      - ``CN0``
-     - C/N0 (0)
+     - C/N0 of the last completed window, unsigned, 2^-8 dB-Hz
    * - 62 to 63
      - ``LOCK``
-     - Lock and slip flags (0)
+     - Lock and slip flags: [0] phase lock, [1] C/N0 valid, [2] lock loss,
+       [3] phase jump, [4] half cycle, [5] BOC false lock, [6] PCPC,
+       [7] loop closed, [8] bit sync, [9] secondary sync, [10] sync failure,
+       [15:12] slip count
 
 Start markers travel with the dumps but make no record.
 
@@ -1039,13 +1118,15 @@ A stopped or armed channel's record has only its header and strobe fields.
      - reserved
    * - 48 to 49
      - ``CN0``
-     - C/N0 (0 until the loop units exist)
+     - C/N0 as in the dump record, from the latest loop update in effect
    * - 50 to 51
      - ``STATUS``
-     - Lock and slip flags (0)
+     - Lock and slip flags as in the dump record's ``LOCK``
    * - 52 to 55
      - ``RESIDUAL``
-     - PCPC residual phase (0)
+     - PCPC residual phase at the strobe sample ``n``, 2^-32 cycle:
+       ``residual_phase + residual_rate * (n - 16 t) mod 2^32`` for the
+       update in effect with target block ``t``, 0 outside PCPC
    * - 56 to 59
      - ``STROBE_INDEX``
      - The strobe's index
