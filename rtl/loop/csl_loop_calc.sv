@@ -239,7 +239,7 @@ module csl_loop_calc
             mul_b = $signed({1'b0, setup.aid_ratio[15:0]});
           end
           3'd1: begin
-            mul_a     = 17'(carr_delta[31:16]);
+            mul_a     = 17'($signed(carr_delta[31:16]));
             mul_b     = $signed({1'b0, setup.aid_ratio[15:0]});
             mul_shift = 6'd16;
           end
@@ -249,7 +249,7 @@ module csl_loop_calc
             mul_shift = 6'd16;
           end
           default: begin
-            mul_a     = 17'(carr_delta[31:16]);
+            mul_a     = 17'($signed(carr_delta[31:16]));
             mul_b     = $signed({9'b0, setup.aid_ratio[23:16]});
             mul_shift = 6'd32;
           end
