@@ -432,13 +432,15 @@ C/N0
 
 C/N0 comes from the ratio of narrowband to wideband power over a window of
 ``K = 2^CN0_LOG2`` dumps (``CN0_LOG2`` limited to 1 to 8). The prompt is
-data-wiped by the sign of its own I. With ``prompt_i``, ``prompt_q`` and
-``prompt_power`` from the discriminator:
+data-wiped by the sign of its own I. The discriminator gives ``prompt_i`` and
+``prompt_q`` in units of 2^-7 of a sum LSB and ``prompt_power`` in units of
+2^16 squared sum LSBs, so the amplitudes are brought back to sum LSBs first:
 
 .. code-block:: none
 
-   u = min(|prompt_i|, 2^23 - 1)
-   v = sat(prompt_i < 0 ? -prompt_q : prompt_q, -(2^23 - 1), 2^23 - 1)
+   w = prompt_i < 0 ? -prompt_q : prompt_q
+   u = min(|prompt_i| >> 7, 2^23 - 1)
+   v = sat(w >>> 7, -(2^23 - 1), 2^23 - 1)
    SUM_I = SUM_I + u,  SUM_Q = SUM_Q + v,  SUM_P = SUM_P + prompt_power
    WIN_COUNT = WIN_COUNT + 1
 
