@@ -167,8 +167,8 @@ module csl_loop_calc
   logic                                           lock_loss;
 
   always_comb begin
-    magnitude_i = prompt_i[31] ? -33'(prompt_i) : 33'(prompt_i);
-    wiped_q = prompt_i[31] ? -33'(prompt_q) : 33'(prompt_q);
+    magnitude_i = (prompt_i[31] ? -33'(prompt_i) : 33'(prompt_i)) >>> CSL_LOOP_PROMPT_SHIFT;
+    wiped_q = (prompt_i[31] ? -33'(prompt_q) : 33'(prompt_q)) >>> CSL_LOOP_PROMPT_SHIFT;
     cn0_value = 32'($signed(term[0]) >>> CSL_LOOP_DB_SHIFT) + 32'($signed(setup.cn0_offset));
     error_magnitude = e_p[15] ? -17'(e_p) : 17'(e_p);
     error_clamped = (error_magnitude > 17'h7FFF) ? 16'h7FFF : error_magnitude[15:0];

@@ -11,6 +11,7 @@ package csl_loop_pkg;
   localparam logic [15:0] CSL_LOOP_DB_PER_LOG2 = 16'd12330;
   localparam int unsigned CSL_LOOP_DB_SHIFT = 12;
   localparam logic signed [31:0] CSL_LOOP_AMPLITUDE_MAX = 32'sh007F_FFFF;
+  localparam int unsigned CSL_LOOP_PROMPT_SHIFT = 7;
 
   // Status flag bits of the loop unit
   localparam int unsigned CSL_FLAG_LOCK = 0;
