@@ -344,67 +344,82 @@ The thesis's beginning-phase term is zero for our NCO, because its phase runs
 on across intervals. The one correction left is for the loop's own frequency
 step, which lands inside the next interval.
 
-Per PCPC dump (``e_p`` is the error after rotation, ``N`` and ``M`` below):
+Per PCPC dump (``e_p`` is the error after rotation, ``corr`` below):
 
 .. code-block:: none
 
    raw   = (THETA + (e_p << 16)) mod 2^32                  (H1 input, 2^-32 cycle)
-   corr  = (STEP * q) >>> 12, low 32 bits                  (0 unless STEP_VALID and 0 < M <= N)
    d     = RAW_VALID ? s32(raw - RAW_PREV + corr) : 0      (H1)
    G     = G + ((d - G) >>> H2_SHIFT)                      (H2, 33-bit difference)
    OMEGA = s32(OMEGA + (T(e_p, K2) >>> 32))                (H3 integral)
    THETA = (THETA + OMEGA + (T(e_p, K1) >>> 32)) mod 2^32  (H3 and H4)
    V     = V + T(G >>> 16, KFF)                            (FLL on the H2 estimate)
    F_new = (V + 2^31) >> 32
-   RAW_PREV = raw,  RAW_VALID = 1
+   A     = 0,  RAW_PREV = raw,  RAW_VALID = 1
 
-``N = boundary - BOUND_PREV`` is the interval's length in samples and ``M``
-the number of its samples after the previous update's carrier step,
-``M = boundary - 16 * ((BOUND_PREV >> 4) + 128)``. When
-``BOUND_VALID`` is clear or ``N`` is 2^20 or more, ``corr = 0``. Otherwise
+``OMEGA`` uses its new value in the ``THETA`` line. ``KP``, ``KF``, ``KA``
+and ``KFA`` are not used in PCPC mode. ``CARR_EN`` clear runs H1 to H4 but
+posts no frequency and sets ``V = F << 32``. A ``freq_committed`` dump
+reloads ``V`` as in normal mode and still runs H1 to H4.
+
+Step correction
+~~~~~~~~~~~~~~~
+
+The update of the previous dump changed the carrier word by ``STEP`` from the
+first sample of its target block, which lies inside this interval. The
+replica's mean phase over the interval rose by ``STEP * M^2 / (2N)``, where
+``N = boundary - BOUND_PREV`` is the interval's length in samples and
+``M = N - D`` the number of its samples from the step on, with
+``D = 2048 - (BOUND_PREV mod 16)``. H1 adds that phase back, so the H2
+estimate stays unbiased.
+
+We avoid a divide by ``N`` with a 16-bit reciprocal, from a restoring
+division:
 
 .. code-block:: none
 
-   q = floor(M^2 * 2^11 / N)           (mean extra replica phase per unit step, 2^-12 sample)
+   RECIP = floor(2^31 / N)                              (valid when 2^15 < N < 2^20)
+   q     = (N << 11) - (D << 12) + ((D^2 * RECIP) >> 20)  (about M^2 * 2^11 / N, 2^-12 sample)
+   corr  = (STEP * q) >>> 12, low 32 bits               (2^-32 cycle)
 
-so ``corr`` is the step's mean extra phase ``STEP * M^2 / (2N)``, added back
-so the H2 estimate stays unbiased. ``STEP`` and ``STEP_VALID`` were stored
-by the previous dump. The same step also leaves an error of
-``STEP * (N - M)^2 / (2N)`` in the following interval's difference, which is
-not corrected. For 1 ms intervals this is 0.3% of the corrected term.
-
-``CARR_EN`` clear in PCPC mode runs H1 to H4 but posts no frequency and sets
-``V = F << 32``. A ``freq_committed`` dump reloads ``V`` as in normal mode and
-still runs H1 to H4.
+``q`` expands ``(N - D)^2 / (2N)`` as ``N/2 - D + D^2 / (2N)``, so only the
+last, small term carries the reciprocal's rounding. ``corr = 0`` unless
+``STEP_VALID`` and ``BOUND_VALID`` are set and ``N`` is in range. The same
+step also leaves ``STEP * D^2 / (2N)`` in the following interval's
+difference, which is not corrected. For 1 ms intervals this is 0.3% of the
+corrected term.
 
 Published residual
 ~~~~~~~~~~~~~~~~~~
 
 The update of a PCPC dump publishes the residual at its target block
 ``t = (boundary >> 4) + 128``. ``THETA`` now predicts the mean of the next
-interval, assumed ``N`` samples long. With ``L = (N >> 1) - (16 t - boundary)``
-(signed) and the rate from a restoring division of ``|OMEGA|`` by ``N``:
+interval, taken as ``N`` samples long. With
+``L = (N >> 1) - (16 t - boundary)`` (signed):
 
 .. code-block:: none
 
-   rate  = OMEGA >= 0 ? floor(OMEGA / N) : -floor(-OMEGA / N)     (2^-32 cycle per sample)
-   phase = (THETA - rate * L) mod 2^32                            (at sample 16 t)
+   rate  = (OMEGA * RECIP) >>> 31                       (2^-32 cycle per sample, 0 if N is out of range)
+   phase = (THETA - rate * L) mod 2^32                  (at sample 16 t)
 
-Whole cycles of the residual are folded into the NCO cycle count by the
-update's ``cycle_step``. With the previous publication (``RES_*``) and
-``n = 16 (t - RES_TARGET)``:
+``|rate|`` is below 2^16. Whole cycles of the residual are folded into the
+NCO cycle count by the update's ``cycle_step``. With the previous
+publication (``RES_*``) and ``n = 16 (t - RES_TARGET)``:
 
 .. code-block:: none
 
-   x          = RES_PHASE + RES_RATE * n                  (signed 64-bit)
+   x          = RES_PHASE + RES_RATE * n                (signed 64-bit, RES_PHASE unsigned)
    delta      = s32(phase - x)
-   cycle_step = (x + delta) >>> 32                        (16 bits, 0 when RES_VALID is clear)
+   cycle_step = (x + delta) >>> 32                      (low 16 bits)
 
 so ``cycle_step * 2^32 + phase`` continues the residual path of the previous
-publication. ``cycle_step_valid`` is set when ``cycle_step`` is not 0, with
+publication. ``x`` is valid when ``RES_VALID`` is set and
+``t - RES_TARGET < 2^16``, and ``cycle_step = 0`` otherwise.
+``cycle_step_valid`` is set when ``cycle_step`` is not 0, with
 ``phase_step = 0``. The update's status carries ``residual_phase = phase``
-and ``residual_rate = rate``, and ``RES_*`` take the new values. Measurement
-evaluates the residual at strobe sample ``n`` as
+and ``residual_rate = rate``, and ``RES_PHASE``, ``RES_RATE`` and
+``RES_TARGET`` take ``phase``, ``rate`` and ``t`` with ``RES_VALID = 1``.
+Measurement evaluates the residual at strobe sample ``n`` as
 ``residual_phase + residual_rate * (n - 16 t) mod 2^32``.
 
 Entering and leaving
@@ -417,10 +432,10 @@ A PCPC entry dump first sets ``THETA = OMEGA = G = 0``, ``RAW_VALID = 0``,
 A PCPC exit dump is rotated by ``THETA`` one last time. It does not run the
 carrier filter: ``V = F << 32``, ``A = 0``, and ``F`` is posted when
 ``CARR_EN`` is set. Its update carries the residual at its target block as a
-carrier step, with ``x = RES_PHASE + RES_RATE * 16 (t - RES_TARGET)``:
-``phase_step = x mod 2^32``, ``cycle_step = x >>> 32`` and
-``cycle_step_valid = 1``, so the PLL starts aligned with the measured phase.
-The status residual is 0. With ``RES_VALID`` clear the exit posts no step.
+carrier step, with ``x`` as above: ``phase_step = x mod 2^32``,
+``cycle_step = x >>> 32`` (low 16 bits) and ``cycle_step_valid = 1``, so the
+PLL starts aligned with the measured phase. The status residual is 0. When
+``x`` is not valid the exit posts no step. The code loop runs as usual.
 
 Outside PCPC every update has ``residual_phase = residual_rate = 0``.
 
