@@ -1,8 +1,9 @@
 // Loop unit: closes every channel's carrier and code loops from its dumps.
 // Dumps and markers are taken one at a time in queue order. Markers fill the
-// channel's setup buffers and reset its state; a dump reads its state and the
-// setup buffer named by its setup version, goes through the discriminators and
-// the filter steps, posts one update and is handed to the record builder.
+// channel's setup buffers and reset its state. A dump reads its state and the
+// setup buffer named by its setup version, goes through the discriminators
+// while the PCPC step terms are worked out, then through the loop filters and
+// the lock detector side by side, posts one update and goes to the host.
 module csl_loop
   import csl_pkg::*;
   import csl_loop_pkg::*;
@@ -55,60 +56,90 @@ module csl_loop
     LOOP_OUT
   } loop_state_e;
 
-  loop_state_e                                                   state;
+  loop_state_e                                                          state;
 
   // Channel validity in reset flops; nothing in the RAMs is trusted after reset
-  logic            [     CSL_CHANNELS-1:0]                       channel_valid;
-  logic            [     CSL_CHANNELS-1:0][CSL_GENERATION_W-1:0] channel_generation;
+  logic            [            CSL_CHANNELS-1:0]                       channel_valid;
+  logic            [            CSL_CHANNELS-1:0][CSL_GENERATION_W-1:0] channel_generation;
 
   // Dump in process
-  csl_dump_t                                                     dump_q;
-  csl_sync_info_t                                                info_q;
-  csl_marker_t                                                   marker;
-  csl_loop_state_t                                               state_q;
-  csl_loop_setup_t                                               setup_q;
-  csl_disc_out_t                                                 disc_q;
-  logic                                                          generation_match;
-  logic            [       TARGET_LOW_W:0]                       target_low;
-  logic            [CSL_BLOCK_INDEX_W-1:0]                       target_block;
-  logic            [CSL_BLOCK_INDEX_W-1:0]                       last_block;
-  logic                                                          late;
+  csl_dump_t                                                            dump_q;
+  csl_sync_info_t                                                       info_q;
+  csl_marker_t                                                          marker;
+  csl_loop_state_t                                                      state_q;
+  csl_loop_setup_t                                                      setup_q;
+  csl_disc_out_t                                                        disc_q;
+  logic                                                                 generation_match;
+  logic            [              TARGET_LOW_W:0]                       target_low;
+  logic            [       CSL_BLOCK_INDEX_W-1:0]                       target_block;
+  logic            [       CSL_BLOCK_INDEX_W-1:0]                       last_block;
+  logic                                                                 late;
+
+  // PCPC mode changes at this dump
+  logic                                                                 pcpc_entry;
+  logic                                                                 pcpc_exit;
+  logic                                                                 disc_first;
+  logic                                                                 disc_have;
+  logic                                                                 step_have;
+  logic                                                                 calc_have;
+  logic                                                                 lock_have;
+
+  // Step terms worked out beside the discriminators
+  logic                                                                 step_start;
+  logic                                                                 step_done;
+  logic                                                                 step_length_valid;
+  logic            [CSL_LOOP_RECIP_DIVISOR_W-1:0]                       step_length;
+  logic            [        CSL_LOOP_RECIP_W-1:0]                       step_recip;
+  logic            [                        31:0]                       step_corr;
+  logic                                                                 step_carry_valid;
+  logic            [                        63:0]                       step_carry;
+
+  // Lock detector
+  logic                                                                 lock_start;
+  logic                                                                 lock_done;
+  csl_loop_state_t                                                      lock_state;
+  logic            [                        15:0]                       lock_flags;
 
   // Results of the filter steps
-  logic                                                          calc_start;
-  logic                                                          calc_done;
-  csl_loop_state_t                                               calc_state;
-  logic            [       CSL_FREQ_W-1:0]                       calc_carr_freq;
-  logic                                                          calc_carr_valid;
-  logic            [       CSL_RATE_W-1:0]                       calc_code_rate;
-  logic                                                          calc_code_valid;
-  logic            [                 15:0]                       calc_flags;
-  logic            [                 15:0]                       flags;
+  logic                                                                 calc_start;
+  logic                                                                 calc_done;
+  csl_loop_state_t                                                      calc_state;
+  logic            [              CSL_FREQ_W-1:0]                       calc_carr_freq;
+  logic                                                                 calc_carr_valid;
+  logic            [              CSL_RATE_W-1:0]                       calc_code_rate;
+  logic                                                                 calc_code_valid;
+  logic            [                        15:0]                       calc_flags;
+  logic                                                                 calc_step_valid;
+  logic            [   CSL_LOOP_CYCLE_STEP_W-1:0]                       calc_cycle_step;
+  logic            [             CSL_PHASE_W-1:0]                       calc_phase_step;
+  logic            [             CSL_PHASE_W-1:0]                       calc_residual_phase;
+  logic            [              CSL_FREQ_W-1:0]                       calc_residual_rate;
+  logic            [                        15:0]                       flags;
 
   // RAM ports
-  logic                                                          state_ram_en;
-  logic                                                          state_ram_write;
-  logic            [    CSL_CHANNEL_W-1:0]                       state_ram_addr;
-  csl_loop_state_t                                               state_ram_wdata;
-  csl_loop_state_t                                               state_ram_rdata;
-  logic                                                          setup_ram_en;
-  logic                                                          setup_ram_write;
-  logic            [     SETUP_ADDR_W-1:0]                       setup_ram_addr;
-  csl_loop_cfg_t                                                 setup_ram_wdata;
-  csl_loop_cfg_t                                                 setup_ram_rdata;
+  logic                                                                 state_ram_en;
+  logic                                                                 state_ram_write;
+  logic            [           CSL_CHANNEL_W-1:0]                       state_ram_addr;
+  csl_loop_state_t                                                      state_ram_wdata;
+  csl_loop_state_t                                                      state_ram_rdata;
+  logic                                                                 setup_ram_en;
+  logic                                                                 setup_ram_write;
+  logic            [            SETUP_ADDR_W-1:0]                       setup_ram_addr;
+  csl_loop_cfg_t                                                        setup_ram_wdata;
+  csl_loop_cfg_t                                                        setup_ram_rdata;
 
   // Discriminator port
-  logic                                                          core_disc_valid;
-  logic                                                          disc_core_ready;
-  csl_disc_in_t                                                  core_disc_in;
-  logic                                                          disc_core_valid;
-  csl_disc_out_t                                                 disc_core_out;
-  logic            [    CSL_CHANNEL_W-1:0]                       disc_core_tag;
+  logic                                                                 core_disc_valid;
+  logic                                                                 disc_core_ready;
+  csl_disc_in_t                                                         core_disc_in;
+  logic                                                                 disc_core_valid;
+  csl_disc_out_t                                                        disc_core_out;
+  logic            [           CSL_CHANNEL_W-1:0]                       disc_core_tag;
 
-  logic                                                          intake;
-  logic                                                          record_next;
-  logic            [                 15:0]                       sync_flags;
-  logic                                                          unused_bits;
+  logic                                                                 intake;
+  logic                                                                 record_next;
+  logic            [                        15:0]                       sync_flags;
+  logic                                                                 unused_bits;
 
   // Flag bits that the dump side owns
   always_comb begin
@@ -147,12 +178,36 @@ module csl_loop
         LOOP_START, LOOP_APPLY: state <= LOOP_OUT;
         LOOP_PREP: state <= LOOP_DISC;
         LOOP_DISC: if (disc_core_ready) state <= LOOP_WAIT;
-        LOOP_WAIT: if (disc_core_valid) state <= LOOP_CALC;
-        LOOP_CALC: if (calc_done) state <= LOOP_POST;
+        LOOP_WAIT: if (disc_have && step_have) state <= LOOP_CALC;
+        LOOP_CALC: if (calc_have && lock_have) state <= LOOP_POST;
         LOOP_POST: state <= LOOP_OUT;
         LOOP_OUT: if (host_loop_ready) state <= LOOP_IDLE;
         default: state <= LOOP_IDLE;
       endcase
+    end
+  end
+
+  // Results that arrive in any order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disc_first <= 1'b0;
+      disc_have  <= 1'b0;
+      step_have  <= 1'b0;
+      calc_have  <= 1'b0;
+      lock_have  <= 1'b0;
+    end else begin
+      disc_first <= (state == LOOP_PREP);
+      if (state == LOOP_PREP) begin
+        disc_have <= 1'b0;
+        step_have <= !(setup_q.pcpc || pcpc_exit);
+        calc_have <= 1'b0;
+        lock_have <= 1'b0;
+      end else begin
+        if (disc_core_valid) disc_have <= 1'b1;
+        if (step_done) step_have <= 1'b1;
+        if (calc_done) calc_have <= 1'b1;
+        if (lock_done) lock_have <= 1'b1;
+      end
     end
   end
 
@@ -185,24 +240,52 @@ module csl_loop
           (CSL_BLOCK_INDEX_W - TARGET_LOW_W)'(target_low[TARGET_LOW_W]);
     end
 
-    // A change of interval length or input mode restarts the windows
+    // A change of interval length or input mode restarts the windows, and
+    // entering PCPC starts H1 to H4 from zero residual and the current word
     if (state == LOOP_PREP) begin
       if ((state_q.epochs != dump_q.interval_epochs) || (state_q.one_bit != dump_q.one_bit)) begin
         state_q <= csl_loop_restart(state_q);
       end
       state_q.epochs  <= dump_q.interval_epochs;
       state_q.one_bit <= dump_q.one_bit;
+      if (pcpc_entry) begin
+        state_q.theta      <= '0;
+        state_q.omega      <= '0;
+        state_q.g          <= '0;
+        state_q.raw_valid  <= 1'b0;
+        state_q.step_valid <= 1'b0;
+        state_q.res_valid  <= 1'b0;
+        state_q.v          <= {dump_q.carr_freq, 32'h0};
+      end
     end
 
-    if (state == LOOP_WAIT && disc_core_valid) disc_q <= disc_core_out;
+    if (disc_core_valid) disc_q <= disc_core_out;
 
-    if (state == LOOP_CALC && calc_done) begin
-      state_q <= calc_state;
-      flags   <= calc_flags;
+    // Lock fields come from the lock detector, the rest from the filters
+    if (state == LOOP_CALC && calc_have && lock_have) begin
+      state_q            <= calc_state;
+      state_q.prev_i     <= lock_state.prev_i;
+      state_q.prev_q     <= lock_state.prev_q;
+      state_q.prev_valid <= lock_state.prev_valid;
+      state_q.e_prev     <= lock_state.e_prev;
+      state_q.pli        <= lock_state.pli;
+      state_q.locked     <= lock_state.locked;
+      state_q.slips      <= lock_state.slips;
+      state_q.cn0        <= lock_state.cn0;
+      state_q.cn0_valid  <= lock_state.cn0_valid;
+      state_q.win_count  <= lock_state.win_count;
+      state_q.sum_i      <= lock_state.sum_i;
+      state_q.sum_q      <= lock_state.sum_q;
+      state_q.sum_p      <= lock_state.sum_p;
+      flags              <= calc_flags | lock_flags;
     end
   end
 
-  assign calc_start = (state == LOOP_WAIT) && disc_core_valid;
+  assign pcpc_entry = setup_q.pcpc && !state_q.pcpc_on;
+  assign pcpc_exit  = !setup_q.pcpc && state_q.pcpc_on;
+  assign step_start = disc_first && (setup_q.pcpc || pcpc_exit);
+  assign lock_start = disc_core_valid && (state == LOOP_WAIT);
+  assign calc_start = (state == LOOP_WAIT) && disc_have && step_have;
 
   // State RAM: read at intake, written by a start, a restarting apply or a dump
   always_comb begin
@@ -287,7 +370,7 @@ module csl_loop
     core_disc_in.prev_i     = state_q.prev_i;
     core_disc_in.prev_q     = state_q.prev_q;
     core_disc_in.prev_valid = state_q.prev_valid;
-    core_disc_in.rotate     = '0;
+    core_disc_in.rotate     = (setup_q.pcpc || state_q.pcpc_on) ? state_q.theta : '0;
     core_disc_in.carr_disc  = csl_carr_disc_e'(setup_q.carr_disc);
     core_disc_in.carr_data  = setup_q.carr_data;
     core_disc_in.fll_data   = setup_q.fll_data;
@@ -308,23 +391,64 @@ module csl_loop
       .disc_core_tag  (disc_core_tag)
   );
 
+  csl_loop_step u_step (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_step_start       (step_start),
+      .seq_step_state       (state_q),
+      .seq_step_boundary    (dump_q.boundary),
+      .seq_step_target      (target_block),
+      .step_seq_done        (step_done),
+      .step_seq_length_valid(step_length_valid),
+      .step_seq_length      (step_length),
+      .step_seq_recip       (step_recip),
+      .step_seq_corr        (step_corr),
+      .step_seq_carry_valid (step_carry_valid),
+      .step_seq_carry       (step_carry)
+  );
+
+  csl_loop_lock u_lock (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_lock_start(lock_start),
+      .seq_lock_state(state_q),
+      .seq_lock_setup(setup_q),
+      .seq_lock_disc (disc_core_out),
+      .lock_seq_done (lock_done),
+      .lock_seq_state(lock_state),
+      .lock_seq_flags(lock_flags)
+  );
+
   csl_loop_calc u_calc (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .seq_calc_start         (calc_start),
       .seq_calc_state         (state_q),
       .seq_calc_setup         (setup_q),
-      .seq_calc_disc          (disc_core_out),
+      .seq_calc_disc          (disc_q),
       .seq_calc_carr_freq     (dump_q.carr_freq),
       .seq_calc_code_rate     (dump_q.code_rate),
       .seq_calc_freq_committed(dump_q.freq_committed),
       .seq_calc_boundary      (dump_q.boundary),
+      .seq_calc_target        (target_block),
+      .seq_calc_exit          (pcpc_exit),
+      .seq_calc_length_valid  (step_length_valid),
+      .seq_calc_length        (step_length),
+      .seq_calc_recip         (step_recip),
+      .seq_calc_corr          (step_corr),
+      .seq_calc_carry_valid   (step_carry_valid),
+      .seq_calc_carry         (step_carry),
       .calc_seq_done          (calc_done),
       .calc_seq_state         (calc_state),
       .calc_seq_carr_freq     (calc_carr_freq),
       .calc_seq_carr_valid    (calc_carr_valid),
       .calc_seq_code_rate     (calc_code_rate),
       .calc_seq_code_valid    (calc_code_valid),
+      .calc_seq_step_valid    (calc_step_valid),
+      .calc_seq_cycle_step    (calc_cycle_step),
+      .calc_seq_phase_step    (calc_phase_step),
+      .calc_seq_residual_phase(calc_residual_phase),
+      .calc_seq_residual_rate (calc_residual_rate),
       .calc_seq_flags         (calc_flags)
   );
 
@@ -357,18 +481,23 @@ module csl_loop
 
   always_ff @(posedge clk) begin
     if (state == LOOP_POST) begin
-      loop_track_update_channel         <= dump_q.channel;
-      loop_track_update                 <= '0;
-      loop_track_update.target_block    <= target_block;
-      loop_track_update.generation      <= dump_q.generation;
-      loop_track_update.setup_version   <= dump_q.setup_version;
-      loop_track_update.carr_freq_valid <= calc_carr_valid;
-      loop_track_update.code_rate_valid <= calc_code_valid;
-      loop_track_update.status_valid    <= 1'b1;
-      loop_track_update.carr_freq       <= calc_carr_valid ? calc_carr_freq : '0;
-      loop_track_update.code_rate       <= calc_code_valid ? calc_code_rate : '0;
-      loop_track_update.status.cn0      <= state_q.cn0;
-      loop_track_update.status.flags    <= flags | sync_flags;
+      loop_track_update_channel               <= dump_q.channel;
+      loop_track_update                       <= '0;
+      loop_track_update.target_block          <= target_block;
+      loop_track_update.generation            <= dump_q.generation;
+      loop_track_update.setup_version         <= dump_q.setup_version;
+      loop_track_update.carr_freq_valid       <= calc_carr_valid;
+      loop_track_update.code_rate_valid       <= calc_code_valid;
+      loop_track_update.status_valid          <= 1'b1;
+      loop_track_update.carr_freq             <= calc_carr_valid ? calc_carr_freq : '0;
+      loop_track_update.code_rate             <= calc_code_valid ? calc_code_rate : '0;
+      loop_track_update.cycle_step_valid      <= calc_step_valid;
+      loop_track_update.cycle_step            <= calc_cycle_step;
+      loop_track_update.phase_step            <= calc_phase_step;
+      loop_track_update.status.residual_phase <= calc_residual_phase;
+      loop_track_update.status.residual_rate  <= calc_residual_rate;
+      loop_track_update.status.cn0            <= state_q.cn0;
+      loop_track_update.status.flags          <= flags | sync_flags;
     end
   end
 
@@ -417,7 +546,7 @@ module csl_loop
   end
 
   assign loop_host_win_rsp = '{error: 1'b1, rdata: '0};
-  assign unused_bits       = ^{host_loop_win_req, disc_core_tag, marker.pad, marker.sync_cfg,
+  assign unused_bits       = ^{host_loop_win_req, disc_core_tag, lock_state, marker.pad, marker.sync_cfg,
                                disc_q.freq_err, disc_q.boc_false_lock, disc_q.prompt_i,
                                disc_q.prompt_q, disc_q.prompt_power};
 

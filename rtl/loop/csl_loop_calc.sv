@@ -1,8 +1,8 @@
-// Loop filters and lock detection for one dump at a time.
-// A start pulse brings the channel's state, its setup and the discriminator
-// outputs; a fixed list of steps then runs the carrier and code filters, the
-// aiding, the C/N0 window, the lock indicator and the slip flags, and a done
-// pulse returns the new state with the words to post.
+// Carrier and code loop filters for one dump at a time.
+// A start pulse brings the channel's state, its setup, the discriminator
+// outputs and the PCPC terms worked out beforehand. The steps run either the
+// FLL-assisted PLL or the PCPC filters H1 to H4, then the carrier-aided DLL,
+// and for PCPC the residual to publish. A done pulse returns the new state.
 module csl_loop_calc
   import csl_pkg::*;
   import csl_loop_pkg::*;
@@ -11,22 +11,35 @@ module csl_loop_calc
     input logic clk,
     input logic rst_n,
 
-    input logic                                     seq_calc_start,
-    input csl_loop_state_t                          seq_calc_state,
-    input csl_loop_setup_t                          seq_calc_setup,
-    input csl_disc_out_t                            seq_calc_disc,
-    input logic            [        CSL_FREQ_W-1:0] seq_calc_carr_freq,
-    input logic            [        CSL_RATE_W-1:0] seq_calc_code_rate,
-    input logic                                     seq_calc_freq_committed,
-    input logic            [CSL_SAMPLE_COUNT_W-1:0] seq_calc_boundary,
+    input logic                                           seq_calc_start,
+    input csl_loop_state_t                                seq_calc_state,
+    input csl_loop_setup_t                                seq_calc_setup,
+    input csl_disc_out_t                                  seq_calc_disc,
+    input logic            [              CSL_FREQ_W-1:0] seq_calc_carr_freq,
+    input logic            [              CSL_RATE_W-1:0] seq_calc_code_rate,
+    input logic                                           seq_calc_freq_committed,
+    input logic            [      CSL_SAMPLE_COUNT_W-1:0] seq_calc_boundary,
+    input logic            [       CSL_BLOCK_INDEX_W-1:0] seq_calc_target,
+    input logic                                           seq_calc_exit,
+    input logic                                           seq_calc_length_valid,
+    input logic            [CSL_LOOP_RECIP_DIVISOR_W-1:0] seq_calc_length,
+    input logic            [        CSL_LOOP_RECIP_W-1:0] seq_calc_recip,
+    input logic            [                        31:0] seq_calc_corr,
+    input logic                                           seq_calc_carry_valid,
+    input logic            [                        63:0] seq_calc_carry,
 
-    output logic                             calc_seq_done,
-    output csl_loop_state_t                  calc_seq_state,
-    output logic            [CSL_FREQ_W-1:0] calc_seq_carr_freq,
-    output logic                             calc_seq_carr_valid,
-    output logic            [CSL_RATE_W-1:0] calc_seq_code_rate,
-    output logic                             calc_seq_code_valid,
-    output logic            [          15:0] calc_seq_flags
+    output logic                                        calc_seq_done,
+    output csl_loop_state_t                             calc_seq_state,
+    output logic            [           CSL_FREQ_W-1:0] calc_seq_carr_freq,
+    output logic                                        calc_seq_carr_valid,
+    output logic            [           CSL_RATE_W-1:0] calc_seq_code_rate,
+    output logic                                        calc_seq_code_valid,
+    output logic                                        calc_seq_step_valid,
+    output logic            [CSL_LOOP_CYCLE_STEP_W-1:0] calc_seq_cycle_step,
+    output logic            [          CSL_PHASE_W-1:0] calc_seq_phase_step,
+    output logic            [          CSL_PHASE_W-1:0] calc_seq_residual_phase,
+    output logic            [           CSL_FREQ_W-1:0] calc_seq_residual_rate,
+    output logic            [                     15:0] calc_seq_flags
 );
 
   localparam int unsigned TERMS = 7;
@@ -35,25 +48,26 @@ module csl_loop_calc
 
   typedef enum logic [4:0] {
     CALC_IDLE,
-    CALC_MUL_LOOP,
+    CALC_MUL,
     CALC_CARR,
     CALC_ADD,
+    CALC_RAW,
+    CALC_H1_DIFF,
+    CALC_H1,
+    CALC_H2_DIFF,
+    CALC_H2,
+    CALC_H3_OMEGA,
+    CALC_H4_OMEGA,
+    CALC_H4_THETA,
+    CALC_PCPC_CARR,
     CALC_CODE,
     CALC_AID_DIFF,
-    CALC_MUL_AID,
     CALC_RATE_SUM,
     CALC_RATE_SAT,
-    CALC_AMPLITUDE,
-    CALC_ACCUMULATE,
-    CALC_ACCUMULATE_HIGH,
-    CALC_MUL_NARROW,
-    CALC_LOG,
-    CALC_LOG_DIFF,
-    CALC_MUL_DB,
-    CALC_CN0,
-    CALC_PLI,
-    CALC_PLI_UPDATE,
-    CALC_FLAGS,
+    CALC_RESIDUAL_RATE,
+    CALC_RESIDUAL_PHASE,
+    CALC_CYCLE_DELTA,
+    CALC_FINISH,
     CALC_DONE
   } calc_state_e;
 
@@ -65,119 +79,95 @@ module csl_loop_calc
     ADD_V_KFF,
     ADD_FS_KP,
     ADD_FS_ROUND,
+    ADD_V_G,
+    ADD_FS_PCPC,
     ADD_VC_KDI,
     ADD_RS_KDP,
     ADD_RS_ROUND,
     ADD_AID_1,
     ADD_AID_2,
     ADD_AID_3,
-    ADD_NB_1,
-    ADD_NB_2,
-    ADD_NB_3,
-    ADD_NB_4,
-    ADD_NB_5,
-    ADD_X,
-    ADD_Y
+    ADD_RATE,
+    ADD_RATE_SPAN,
+    ADD_CYCLES
   } add_op_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     BATCH_LOOP,
+    BATCH_PCPC,
     BATCH_AID,
-    BATCH_NARROW,
-    BATCH_DB
+    BATCH_RATE,
+    BATCH_SPAN
   } batch_e;
 
-  calc_state_e                                    state;
-  calc_state_e                                    after_mul;
-  add_op_e                                        add_op;
-  logic                                           add_high;
-  logic                                           add_carry;
-  logic            [                  31:0]       add_low;
-  batch_e                                         batch;
-  logic            [             TAG_W-1:0]       mul_issue;
-  logic            [             TAG_W-1:0]       mul_count;
-  logic            [               TAG_W:0]       mul_pending;
+  calc_state_e                                          state;
+  add_op_e                                              add_op;
+  logic                                                 add_high;
+  logic                                                 add_carry;
+  logic            [                        31:0]       add_low;
+  batch_e                                               batch;
+  logic            [                   TAG_W-1:0]       mul_issue;
+  logic            [                   TAG_W-1:0]       mul_count;
+  logic            [                     TAG_W:0]       mul_pending;
 
   // Working values
-  csl_loop_state_t                                st;
-  csl_loop_setup_t                                setup;
-  logic signed     [                  15:0]       e_p;
-  logic signed     [                  15:0]       e_f;
-  logic signed     [                  15:0]       e_c;
-  logic signed     [                  31:0]       prompt_i;
-  logic signed     [                  31:0]       prompt_q;
-  logic            [                  31:0]       prompt_power;
-  logic                                           boc_false_lock;
-  logic            [        CSL_FREQ_W-1:0]       carr_freq;
-  logic            [        CSL_RATE_W-1:0]       code_rate;
-  logic            [CSL_SAMPLE_COUNT_W-1:0]       boundary;
-  logic                                           filter_carr;
-  logic                                           filter_code;
-  logic                                           was_locked;
-  logic            [                   3:0]       cn0_log2;
-  logic            [             TERMS-1:0][63:0] term;
-  logic            [                  63:0]       fs;
-  logic            [                  63:0]       rs;
-  logic            [                  63:0]       aid_sum;
-  logic            [                  63:0]       nb_sum;
-  logic            [                  63:0]       x;
-  logic            [                  63:0]       y;
-  logic            [        CSL_FREQ_W-1:0]       f_new;
-  logic signed     [                  31:0]       carr_delta;
-  logic signed     [                  33:0]       rate_sum;
-  logic            [        CSL_RATE_W-1:0]       r_new;
-  logic            [                  22:0]       amplitude_i;
-  logic signed     [                  23:0]       amplitude_q;
-  logic                                           power_carry;
-  logic            [                  15:0]       log_x;
-  logic            [                  15:0]       log_y;
-  logic signed     [                  15:0]       log_diff;
-  logic            [                  15:0]       abs_error;
-  logic signed     [                  16:0]       pli_diff;
-  logic            [                  15:0]       error_delta;
-  logic            [                  15:0]       delta_abs;
+  csl_loop_state_t                                      st;
+  csl_loop_setup_t                                      setup;
+  logic signed     [                        15:0]       e_p;
+  logic signed     [                        15:0]       e_f;
+  logic signed     [                        15:0]       e_c;
+  logic            [              CSL_FREQ_W-1:0]       carr_freq;
+  logic            [              CSL_RATE_W-1:0]       code_rate;
+  logic            [      CSL_SAMPLE_COUNT_W-1:0]       boundary;
+  logic            [       CSL_BLOCK_INDEX_W-1:0]       target;
+  logic                                                 pcpc;
+  logic                                                 pcpc_exit;
+  logic                                                 filter_carr;
+  logic                                                 filter_code;
+  logic                                                 post_carr;
+  logic                                                 length_valid;
+  logic            [CSL_LOOP_RECIP_DIVISOR_W-1:0]       length;
+  logic            [        CSL_LOOP_RECIP_W-1:0]       recip;
+  logic            [                        31:0]       corr;
+  logic                                                 carry_valid;
+  logic            [                        63:0]       carry;
+  logic            [                   TERMS-1:0][63:0] term;
+  logic            [                        63:0]       fs;
+  logic            [                        63:0]       rs;
+  logic            [                        63:0]       aid_sum;
+  logic            [                        63:0]       rate_sum;
+  logic            [                        63:0]       span_sum;
+  logic            [                        63:0]       cycles_sum;
+  logic            [              CSL_FREQ_W-1:0]       f_new;
+  logic signed     [                        31:0]       carr_delta;
+  logic signed     [                        33:0]       code_sum;
+  logic            [              CSL_RATE_W-1:0]       r_new;
+  logic            [                        31:0]       raw;
+  logic            [                        31:0]       raw_diff;
+  logic            [                        31:0]       h1;
+  logic signed     [                        32:0]       h2_diff;
+  logic            [                        31:0]       theta_sum;
+  logic            [                        31:0]       residual_rate;
+  logic signed     [                        31:0]       residual_span;
+  logic            [                        31:0]       residual_phase;
+  logic            [                        31:0]       cycle_delta;
 
   // Multiplier
-  logic                                           mul_valid;
-  logic signed     [                  16:0]       mul_a;
-  logic signed     [                  16:0]       mul_b;
-  logic            [                   5:0]       mul_shift;
-  logic                                           mul_result_valid;
-  logic            [                  63:0]       mul_result;
-  logic            [             TAG_W-1:0]       mul_result_tag;
+  logic                                                 mul_valid;
+  logic signed     [                        16:0]       mul_a;
+  logic signed     [                        16:0]       mul_b;
+  logic            [                         5:0]       mul_shift;
+  logic                                                 mul_result_valid;
+  logic            [                        63:0]       mul_result;
+  logic            [                   TAG_W-1:0]       mul_result_tag;
 
-  // Adder operands
-  logic            [                  63:0]       add_a;
-  logic            [                  63:0]       add_b;
-  logic                                           add_cin;
-  logic            [                  32:0]       add_low_sum;
-  logic            [                  31:0]       add_high_sum;
-  logic            [                  63:0]       add_sum;
-
-  // Values that the steps below register
-  logic signed     [                  32:0]       magnitude_i;
-  logic signed     [                  32:0]       wiped_q;
-  logic signed     [                  31:0]       cn0_value;
-  logic            [                  16:0]       error_magnitude;
-  logic            [                  15:0]       error_clamped;
-  logic signed     [                  16:0]       pli_step;
-  logic                                           locked;
-  logic                                           jump;
-  logic                                           half;
-  logic                                           lock_loss;
-
-  always_comb begin
-    magnitude_i = (prompt_i[31] ? -33'(prompt_i) : 33'(prompt_i)) >>> CSL_LOOP_PROMPT_SHIFT;
-    wiped_q = (prompt_i[31] ? -33'(prompt_q) : 33'(prompt_q)) >>> CSL_LOOP_PROMPT_SHIFT;
-    cn0_value = 32'($signed(term[0]) >>> CSL_LOOP_DB_SHIFT) + 32'($signed(setup.cn0_offset));
-    error_magnitude = e_p[15] ? -17'(e_p) : 17'(e_p);
-    error_clamped = (error_magnitude > 17'h7FFF) ? 16'h7FFF : error_magnitude[15:0];
-    pli_step = pli_diff >>> setup.pli_shift;
-    locked = st.pli < {3'b000, setup.lock_thr, 7'h00};
-    jump = was_locked && (setup.jump_thr != '0) && (delta_abs > {1'b0, setup.jump_thr, 9'h000});
-    half = was_locked && (setup.carr_disc == 2'(CSL_DISC_ATAN2)) && (abs_error >= 16'h4000);
-    lock_loss = was_locked && !locked;
-  end
+  // Adder
+  logic            [                        63:0]       add_a;
+  logic            [                        63:0]       add_b;
+  logic                                                 add_cin;
+  logic            [                        32:0]       add_low_sum;
+  logic            [                        31:0]       add_high_sum;
+  logic            [                        63:0]       add_sum;
 
   function automatic logic signed [16:0] gain_operand(input logic [9:0] mantissa);
     return $signed({7'b0, mantissa});
@@ -193,22 +183,42 @@ module csl_loop_calc
     mul_b     = '0;
     mul_shift = '0;
     unique case (batch)
-      BATCH_LOOP: begin
+      BATCH_LOOP, BATCH_PCPC: begin
         unique case (mul_issue)
           3'd0: begin
-            mul_a     = setup.third ? error_operand(e_p) : '0;
-            mul_b     = gain_operand(setup.ka.mantissa);
-            mul_shift = setup.ka.shift;
+            if (batch == BATCH_PCPC) begin
+              mul_a     = error_operand(e_p);
+              mul_b     = gain_operand(setup.k2.mantissa);
+              mul_shift = setup.k2.shift;
+            end else begin
+              mul_a     = setup.third ? error_operand(e_p) : '0;
+              mul_b     = gain_operand(setup.ka.mantissa);
+              mul_shift = setup.ka.shift;
+            end
           end
           3'd1: begin
-            mul_a     = setup.third ? error_operand(e_f) : '0;
-            mul_b     = gain_operand(setup.kfa.mantissa);
-            mul_shift = setup.kfa.shift;
+            if (batch == BATCH_PCPC) begin
+              mul_a     = error_operand(e_p);
+              mul_b     = gain_operand(setup.k1.mantissa);
+              mul_shift = setup.k1.shift;
+            end else begin
+              mul_a     = setup.third ? error_operand(e_f) : '0;
+              mul_b     = gain_operand(setup.kfa.mantissa);
+              mul_shift = setup.kfa.shift;
+            end
           end
           3'd2: begin
-            mul_a     = error_operand(e_p);
+            if (batch == BATCH_PCPC) begin
+              mul_a = 17'($signed(st.g[31:16]));
+            end else begin
+              mul_a = error_operand(e_p);
+            end
             mul_b     = gain_operand(setup.kf.mantissa);
             mul_shift = setup.kf.shift;
+            if (batch == BATCH_PCPC) begin
+              mul_b     = gain_operand(setup.kff.mantissa);
+              mul_shift = setup.kff.shift;
+            end
           end
           3'd3: begin
             mul_a     = error_operand(e_f);
@@ -255,42 +265,23 @@ module csl_loop_calc
           end
         endcase
       end
-      BATCH_NARROW: begin
-        // Squares of SUM_I and |SUM_Q| from their 16-bit halves
-        unique case (mul_issue)
-          3'd0: begin
-            mul_a = $signed({1'b0, st.sum_i[15:0]});
-            mul_b = $signed({1'b0, st.sum_i[15:0]});
-          end
-          3'd1: begin
-            mul_a     = $signed({1'b0, st.sum_i[31:16]});
-            mul_b     = $signed({1'b0, st.sum_i[15:0]});
-            mul_shift = 6'd17;
-          end
-          3'd2: begin
-            mul_a     = $signed({1'b0, st.sum_i[31:16]});
-            mul_b     = $signed({1'b0, st.sum_i[31:16]});
-            mul_shift = 6'd32;
-          end
-          3'd3: begin
-            mul_a = $signed({1'b0, x[15:0]});
-            mul_b = $signed({1'b0, x[15:0]});
-          end
-          3'd4: begin
-            mul_a     = $signed({1'b0, x[31:16]});
-            mul_b     = $signed({1'b0, x[15:0]});
-            mul_shift = 6'd17;
-          end
-          default: begin
-            mul_a     = $signed({1'b0, x[31:16]});
-            mul_b     = $signed({1'b0, x[31:16]});
-            mul_shift = 6'd32;
-          end
-        endcase
+      BATCH_RATE: begin
+        mul_b = $signed({1'b0, recip});
+        if (mul_issue == 3'd0) begin
+          mul_a = $signed({1'b0, st.omega[15:0]});
+        end else begin
+          mul_a     = 17'($signed(st.omega[31:16]));
+          mul_shift = 6'd16;
+        end
       end
       default: begin
-        mul_a = 17'(log_diff);
-        mul_b = $signed({1'b0, CSL_LOOP_DB_PER_LOG2});
+        mul_a = $signed(residual_rate[16:0]);
+        if (mul_issue == 3'd0) begin
+          mul_b = $signed({1'b0, residual_span[15:0]});
+        end else begin
+          mul_b     = 17'($signed(residual_span[31:16]));
+          mul_shift = 6'd16;
+        end
       end
     endcase
   end
@@ -310,8 +301,7 @@ module csl_loop_calc
       .mul_seq_tag  (mul_result_tag)
   );
 
-  assign mul_valid = (state == CALC_MUL_LOOP || state == CALC_MUL_AID ||
-                      state == CALC_MUL_NARROW || state == CALC_MUL_DB) && (mul_issue < mul_count);
+  assign mul_valid = (state == CALC_MUL) && (mul_issue < mul_count);
 
   // Adder operands, one 64-bit sum in two 32-bit halves
   always_comb begin
@@ -331,7 +321,7 @@ module csl_loop_calc
         add_a = st.v;
         add_b = st.a;
       end
-      ADD_V_KF: begin
+      ADD_V_KF, ADD_V_G: begin
         add_a = st.v;
         add_b = term[2];
       end
@@ -347,6 +337,10 @@ module csl_loop_calc
         add_a = fs;
         add_b = ROUND_HALF;
       end
+      ADD_FS_PCPC: begin
+        add_a = st.v;
+        add_b = ROUND_HALF;
+      end
       ADD_VC_KDI: begin
         add_a = st.vc;
         add_b = term[5];
@@ -359,7 +353,7 @@ module csl_loop_calc
         add_a = rs;
         add_b = ROUND_HALF;
       end
-      ADD_AID_1: begin
+      ADD_AID_1, ADD_RATE, ADD_RATE_SPAN: begin
         add_a = term[0];
         add_b = term[1];
       end
@@ -371,35 +365,9 @@ module csl_loop_calc
         add_a = aid_sum;
         add_b = term[3];
       end
-      ADD_NB_1: begin
-        add_a = term[0];
-        add_b = term[1];
-      end
-      ADD_NB_2: begin
-        add_a = nb_sum;
-        add_b = term[2];
-      end
-      ADD_NB_3: begin
-        add_a = nb_sum;
-        add_b = term[3];
-      end
-      ADD_NB_4: begin
-        add_a = nb_sum;
-        add_b = term[4];
-      end
-      ADD_NB_5: begin
-        add_a = nb_sum;
-        add_b = term[5];
-      end
-      ADD_X: begin
-        add_a   = {16'h0000, nb_sum[63:16]};
-        add_b   = ~{24'h0, st.sum_p};
-        add_cin = 1'b1;
-      end
       default: begin
-        add_a   = {24'h0, st.sum_p} << cn0_log2;
-        add_b   = ~{16'h0000, nb_sum[63:16]};
-        add_cin = 1'b1;
+        add_a = carry;
+        add_b = 64'($signed(cycle_delta));
       end
     endcase
   end
@@ -408,10 +376,10 @@ module csl_loop_calc
   assign add_high_sum = add_a[63:32] + add_b[63:32] + 32'(add_carry);
   assign add_sum      = {add_high_sum, add_low};
 
+  // Sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= CALC_IDLE;
-      after_mul     <= CALC_IDLE;
       add_op        <= ADD_A_KA;
       add_high      <= 1'b0;
       batch         <= BATCH_LOOP;
@@ -422,7 +390,6 @@ module csl_loop_calc
     end else begin
       calc_seq_done <= 1'b0;
 
-      // Multiplies in flight
       if (mul_valid && !mul_result_valid) begin
         mul_pending <= mul_pending + 1'b1;
       end else if (!mul_valid && mul_result_valid) begin
@@ -433,17 +400,36 @@ module csl_loop_calc
       unique case (state)
         CALC_IDLE: begin
           if (seq_calc_start) begin
-            batch     <= BATCH_LOOP;
-            mul_issue <= '0;
-            mul_count <= 3'd7;
-            after_mul <= CALC_CARR;
-            state     <= CALC_MUL_LOOP;
+            if (seq_calc_setup.pcpc) begin
+              state <= CALC_RAW;
+            end else begin
+              batch     <= BATCH_LOOP;
+              mul_issue <= '0;
+              mul_count <= 3'd7;
+              state     <= CALC_MUL;
+            end
           end
         end
 
-        CALC_MUL_LOOP, CALC_MUL_AID, CALC_MUL_NARROW, CALC_MUL_DB: begin
+        CALC_MUL: begin
           if (mul_issue == mul_count && mul_pending == '0 && !mul_result_valid) begin
-            state <= after_mul;
+            add_high <= 1'b0;
+            unique case (batch)
+              BATCH_LOOP: state <= CALC_CARR;
+              BATCH_PCPC: state <= CALC_H3_OMEGA;
+              BATCH_AID: begin
+                add_op <= ADD_AID_1;
+                state  <= CALC_ADD;
+              end
+              BATCH_RATE: begin
+                add_op <= ADD_RATE;
+                state  <= CALC_ADD;
+              end
+              default: begin
+                add_op <= ADD_RATE_SPAN;
+                state  <= CALC_ADD;
+              end
+            endcase
           end
         end
 
@@ -467,21 +453,44 @@ module csl_loop_calc
               ADD_V_KF: add_op <= ADD_V_KFF;
               ADD_V_KFF: add_op <= ADD_FS_KP;
               ADD_FS_KP: add_op <= ADD_FS_ROUND;
-              ADD_FS_ROUND: state <= CALC_CODE;
+              ADD_V_G: add_op <= ADD_FS_PCPC;
+              ADD_FS_ROUND, ADD_FS_PCPC: state <= CALC_CODE;
               ADD_VC_KDI: add_op <= ADD_RS_KDP;
               ADD_RS_KDP: add_op <= ADD_RS_ROUND;
               ADD_RS_ROUND: state <= CALC_AID_DIFF;
               ADD_AID_1: add_op <= ADD_AID_2;
               ADD_AID_2: add_op <= ADD_AID_3;
               ADD_AID_3: state <= CALC_RATE_SUM;
-              ADD_NB_1: add_op <= ADD_NB_2;
-              ADD_NB_2: add_op <= ADD_NB_3;
-              ADD_NB_3: add_op <= ADD_NB_4;
-              ADD_NB_4: add_op <= ADD_NB_5;
-              ADD_NB_5: add_op <= ADD_X;
-              ADD_X: add_op <= ADD_Y;
-              default: state <= CALC_LOG;
+              ADD_RATE: state <= CALC_RESIDUAL_RATE;
+              ADD_RATE_SPAN: state <= CALC_RESIDUAL_PHASE;
+              default: state <= CALC_FINISH;
             endcase
+          end
+        end
+
+        CALC_RAW: state <= CALC_H1_DIFF;
+        CALC_H1_DIFF: state <= CALC_H1;
+        CALC_H1: state <= CALC_H2_DIFF;
+        CALC_H2_DIFF: state <= CALC_H2;
+
+        CALC_H2: begin
+          batch     <= BATCH_PCPC;
+          mul_issue <= '0;
+          mul_count <= 3'd7;
+          state     <= CALC_MUL;
+        end
+
+        CALC_H3_OMEGA: state <= CALC_H4_OMEGA;
+        CALC_H4_OMEGA: state <= CALC_H4_THETA;
+        CALC_H4_THETA: state <= CALC_PCPC_CARR;
+
+        CALC_PCPC_CARR: begin
+          if (filter_carr) begin
+            add_op   <= ADD_V_G;
+            add_high <= 1'b0;
+            state    <= CALC_ADD;
+          end else begin
+            state <= CALC_CODE;
           end
         end
 
@@ -491,7 +500,7 @@ module csl_loop_calc
             add_high <= 1'b0;
             state    <= CALC_ADD;
           end else begin
-            state <= CALC_AMPLITUDE;
+            state <= pcpc ? CALC_RATE_SAT : CALC_FINISH;
           end
         end
 
@@ -500,49 +509,41 @@ module csl_loop_calc
             batch     <= BATCH_AID;
             mul_issue <= '0;
             mul_count <= 3'd4;
-            after_mul <= CALC_ADD;
-            add_op    <= ADD_AID_1;
-            add_high  <= 1'b0;
-            state     <= CALC_MUL_AID;
+            state     <= CALC_MUL;
           end else begin
             state <= CALC_RATE_SUM;
           end
         end
 
-        CALC_RATE_SUM:   state <= CALC_RATE_SAT;
-        CALC_RATE_SAT:   state <= CALC_AMPLITUDE;
-        CALC_AMPLITUDE:  state <= CALC_ACCUMULATE;
-        CALC_ACCUMULATE: state <= CALC_ACCUMULATE_HIGH;
+        CALC_RATE_SUM: state <= CALC_RATE_SAT;
 
-        CALC_ACCUMULATE_HIGH: begin
-          if (st.win_count == CSL_LOOP_WIN_W'(1 << cn0_log2)) begin
-            batch     <= BATCH_NARROW;
+        CALC_RATE_SAT: begin
+          if (pcpc) begin
+            batch     <= BATCH_RATE;
             mul_issue <= '0;
-            mul_count <= 3'd6;
-            after_mul <= CALC_ADD;
-            add_op    <= ADD_NB_1;
-            add_high  <= 1'b0;
-            state     <= CALC_MUL_NARROW;
+            mul_count <= 3'd2;
+            state     <= CALC_MUL;
           end else begin
-            state <= CALC_PLI;
+            state <= CALC_FINISH;
           end
         end
 
-        CALC_LOG: state <= CALC_LOG_DIFF;
-
-        CALC_LOG_DIFF: begin
-          batch     <= BATCH_DB;
+        CALC_RESIDUAL_RATE: begin
+          batch     <= BATCH_SPAN;
           mul_issue <= '0;
-          mul_count <= 3'd1;
-          after_mul <= CALC_CN0;
-          state     <= CALC_MUL_DB;
+          mul_count <= 3'd2;
+          state     <= CALC_MUL;
         end
 
-        CALC_CN0: state <= CALC_PLI;
-        CALC_PLI: state <= CALC_PLI_UPDATE;
-        CALC_PLI_UPDATE: state <= CALC_FLAGS;
+        CALC_RESIDUAL_PHASE: state <= CALC_CYCLE_DELTA;
 
-        CALC_FLAGS: begin
+        CALC_CYCLE_DELTA: begin
+          add_op   <= ADD_CYCLES;
+          add_high <= 1'b0;
+          state    <= CALC_ADD;
+        end
+
+        CALC_FINISH: begin
           calc_seq_done <= 1'b1;
           state         <= CALC_DONE;
         end
@@ -559,24 +560,31 @@ module csl_loop_calc
     unique case (state)
       CALC_IDLE: begin
         if (seq_calc_start) begin
-          st             <= seq_calc_state;
-          setup          <= seq_calc_setup;
-          e_p            <= seq_calc_disc.phase_err;
-          e_f            <= seq_calc_setup.fll_en ? seq_calc_disc.freq_err : '0;
-          e_c            <= seq_calc_disc.code_err;
-          prompt_i       <= seq_calc_disc.prompt_i;
-          prompt_q       <= seq_calc_disc.prompt_q;
-          prompt_power   <= seq_calc_disc.prompt_power;
-          boc_false_lock <= seq_calc_disc.boc_false_lock;
-          carr_freq      <= seq_calc_carr_freq;
-          code_rate      <= seq_calc_code_rate;
-          boundary       <= seq_calc_boundary;
-          filter_carr    <= seq_calc_setup.carr_en && !seq_calc_freq_committed;
-          filter_code    <= seq_calc_setup.code_en && !seq_calc_freq_committed;
-          was_locked     <= seq_calc_state.locked;
-          cn0_log2       <= csl_loop_cn0_log2(seq_calc_setup.cn0_log2);
-          rate_sum       <= '0;
-          aid_sum        <= '0;
+          st           <= seq_calc_state;
+          setup        <= seq_calc_setup;
+          e_p          <= seq_calc_disc.phase_err;
+          e_f          <= seq_calc_setup.fll_en ? seq_calc_disc.freq_err : '0;
+          e_c          <= seq_calc_disc.code_err;
+          carr_freq    <= seq_calc_carr_freq;
+          code_rate    <= seq_calc_code_rate;
+          boundary     <= seq_calc_boundary;
+          target       <= seq_calc_target;
+          pcpc         <= seq_calc_setup.pcpc;
+          pcpc_exit    <= seq_calc_exit;
+          filter_carr  <= seq_calc_setup.carr_en && !seq_calc_freq_committed && !seq_calc_exit;
+          filter_code  <= seq_calc_setup.code_en && !seq_calc_freq_committed;
+          post_carr    <= seq_calc_setup.carr_en && (seq_calc_exit || !seq_calc_freq_committed);
+          length_valid <= seq_calc_length_valid;
+          length       <= seq_calc_length;
+          recip        <= seq_calc_recip;
+          corr         <= seq_calc_corr;
+          carry_valid  <= seq_calc_carry_valid;
+          carry        <= seq_calc_carry;
+          code_sum     <= '0;
+          aid_sum      <= '0;
+          cycles_sum   <= '0;
+          f_new        <= seq_calc_carr_freq;
+          r_new        <= seq_calc_code_rate;
         end
       end
 
@@ -594,17 +602,36 @@ module csl_loop_calc
         end else begin
           unique case (add_op)
             ADD_A_KA, ADD_A_KFA: st.a <= add_sum;
-            ADD_V_A, ADD_V_KF, ADD_V_KFF: st.v <= add_sum;
+            ADD_V_A, ADD_V_KF, ADD_V_KFF, ADD_V_G: st.v <= add_sum;
             ADD_FS_KP: fs <= add_sum;
-            ADD_FS_ROUND: f_new <= add_sum[63:32];
+            ADD_FS_ROUND, ADD_FS_PCPC: f_new <= add_sum[63:32];
             ADD_VC_KDI: st.vc <= add_sum;
-            ADD_RS_KDP: rs <= add_sum;
-            ADD_RS_ROUND: rs <= add_sum;
+            ADD_RS_KDP, ADD_RS_ROUND: rs <= add_sum;
             ADD_AID_1, ADD_AID_2, ADD_AID_3: aid_sum <= add_sum;
-            ADD_NB_1, ADD_NB_2, ADD_NB_3, ADD_NB_4, ADD_NB_5: nb_sum <= add_sum;
-            ADD_X: x <= add_sum;
-            default: y <= add_sum;
+            ADD_RATE: rate_sum <= add_sum;
+            ADD_RATE_SPAN: span_sum <= add_sum;
+            default: cycles_sum <= add_sum;
           endcase
+        end
+      end
+
+      // PCPC H1 and H2
+      CALC_RAW: raw <= st.theta + {e_p, 16'h0000};
+      CALC_H1_DIFF: raw_diff <= raw - st.raw_prev;
+      CALC_H1: h1 <= st.raw_valid ? raw_diff + corr : '0;
+      CALC_H2_DIFF: h2_diff <= $signed({h1[31], h1}) - $signed({st.g[31], st.g});
+      CALC_H2: st.g <= st.g + 32'(h2_diff >>> setup.h2_shift);
+
+      // PCPC H3 and H4
+      CALC_H3_OMEGA: st.omega <= st.omega + term[0][63:32];
+      CALC_H4_OMEGA: theta_sum <= st.theta + st.omega;
+      CALC_H4_THETA: st.theta <= theta_sum + term[1][63:32];
+
+      CALC_PCPC_CARR: begin
+        st.a <= '0;
+        if (!filter_carr) begin
+          st.v  <= {carr_freq, 32'h0};
+          f_new <= carr_freq;
         end
       end
 
@@ -618,118 +645,87 @@ module csl_loop_calc
       CALC_AID_DIFF: carr_delta <= f_new - st.f_ref;
 
       // Rate before the clamp, from the rounded integrator and the aiding
-      CALC_RATE_SUM: begin
-        rate_sum <= 34'($signed(rs[63:32])) + $signed(aid_sum[61:28]);
-      end
+      CALC_RATE_SUM: code_sum <= 34'($signed(rs[63:32])) + $signed(aid_sum[61:28]);
 
       CALC_RATE_SAT: begin
-        if (rate_sum < 0) begin
-          r_new <= '0;
-        end else if (rate_sum > 34'(CSL_RATE_MAX)) begin
-          r_new <= CSL_RATE_MAX;
-        end else begin
-          r_new <= rate_sum[31:0];
+        if (filter_code) begin
+          if (code_sum < 0) begin
+            r_new <= '0;
+          end else if (code_sum > 34'(CSL_RATE_MAX)) begin
+            r_new <= CSL_RATE_MAX;
+          end else begin
+            r_new <= code_sum[31:0];
+          end
         end
       end
 
-      // Prompt wiped by the sign of its own I, clamped to 23 bits
-      CALC_AMPLITUDE: begin
-        amplitude_i <= (magnitude_i > 33'(CSL_LOOP_AMPLITUDE_MAX)) ? 23'h7F_FFFF : magnitude_i[22:0];
-        if (wiped_q > 33'(CSL_LOOP_AMPLITUDE_MAX)) begin
-          amplitude_q <= 24'sh7F_FFFF;
-        end else if (wiped_q < -33'(CSL_LOOP_AMPLITUDE_MAX)) begin
-          amplitude_q <= -24'sh7F_FFFF;
-        end else begin
-          amplitude_q <= wiped_q[23:0];
+      // Residual rate, and the span from the next interval's middle back to the target block
+      CALC_RESIDUAL_RATE: begin
+        residual_rate <= length_valid ? rate_sum[62:31] : '0;
+        residual_span <= $signed(
+            {13'h0, length[CSL_LOOP_RECIP_DIVISOR_W-1:1]}
+        ) - $signed(
+            32'(CSL_LOOP_STEP_SPAN) - {28'h0, boundary[3:0]}
+        );
+      end
+
+      CALC_RESIDUAL_PHASE: residual_phase <= st.theta - span_sum[31:0];
+      CALC_CYCLE_DELTA: cycle_delta <= residual_phase - carry[31:0];
+
+      CALC_FINISH: begin
+        st.step        <= f_new - carr_freq;
+        st.step_valid  <= post_carr;
+        st.bound_prev  <= boundary;
+        st.bound_valid <= 1'b1;
+        st.pcpc_on     <= pcpc;
+        if (pcpc) begin
+          st.raw_prev   <= raw;
+          st.raw_valid  <= 1'b1;
+          st.res_phase  <= residual_phase;
+          st.res_rate   <= residual_rate;
+          st.res_target <= target;
+          st.res_valid  <= 1'b1;
         end
-      end
-
-      CALC_ACCUMULATE: begin
-        st.sum_i                      <= st.sum_i + 32'(amplitude_i);
-        st.sum_q                      <= st.sum_q + 32'(amplitude_q);
-        {power_carry, st.sum_p[31:0]} <= {1'b0, st.sum_p[31:0]} + {1'b0, prompt_power};
-        st.win_count                  <= st.win_count + 1'b1;
-      end
-
-      CALC_ACCUMULATE_HIGH: begin
-        st.sum_p[CSL_LOOP_POWER_SUM_W-1:32] <= st.sum_p[CSL_LOOP_POWER_SUM_W-1:32] +
-            (CSL_LOOP_POWER_SUM_W - 32)'(power_carry);
-        // |SUM_Q| for its square, kept in x until the sums need it
-        x <= {32'h0, st.sum_q[31] ? -st.sum_q : st.sum_q};
-      end
-
-      CALC_LOG: begin
-        log_x <= csl_loop_log2(x);
-        log_y <= csl_loop_log2(y);
-      end
-
-      CALC_LOG_DIFF: log_diff <= $signed(log_x) - $signed(log_y);
-
-      CALC_CN0: begin
-        if ($signed(x) <= 0) begin
-          st.cn0 <= '0;
-        end else if ($signed(y) <= 0) begin
-          st.cn0 <= 16'hFFFF;
-        end else if (cn0_value < 0) begin
-          st.cn0 <= '0;
-        end else if (cn0_value > 32'sh0000_FFFF) begin
-          st.cn0 <= 16'hFFFF;
-        end else begin
-          st.cn0 <= cn0_value[15:0];
-        end
-        st.cn0_valid <= 1'b1;
-        st.win_count <= '0;
-        st.sum_i     <= '0;
-        st.sum_q     <= '0;
-        st.sum_p     <= '0;
-      end
-
-      CALC_PLI: begin
-        abs_error   <= error_magnitude[15:0];
-        pli_diff    <= $signed({1'b0, error_clamped}) - $signed({1'b0, st.pli});
-        error_delta <= e_p - st.e_prev;
-      end
-
-      CALC_PLI_UPDATE: begin
-        st.pli    <= 16'($signed({1'b0, st.pli}) + pli_step);
-        delta_abs <= error_delta[15] ? -error_delta : error_delta;
-      end
-
-      CALC_FLAGS: begin
-        st.locked                               <= locked;
-        st.slips                                <= st.slips + 4'(jump || half);
-        st.prev_i                               <= prompt_i;
-        st.prev_q                               <= prompt_q;
-        st.prev_valid                           <= 1'b1;
-        st.e_prev                               <= e_p;
-        st.bound_prev                           <= boundary;
-        st.bound_valid                          <= 1'b1;
-        st.pcpc_on                              <= setup.pcpc;
-        st.step                                 <= f_new - carr_freq;
-        st.step_valid                           <= filter_carr;
-        calc_seq_flags                          <= '0;
-        calc_seq_flags[CSL_FLAG_LOCK]           <= locked;
-        calc_seq_flags[CSL_FLAG_CN0_VALID]      <= st.cn0_valid;
-        calc_seq_flags[CSL_FLAG_LOCK_LOSS]      <= lock_loss;
-        calc_seq_flags[CSL_FLAG_PHASE_JUMP]     <= jump;
-        calc_seq_flags[CSL_FLAG_HALF_CYCLE]     <= half;
-        calc_seq_flags[CSL_FLAG_BOC_FALSE_LOCK] <= boc_false_lock;
-        calc_seq_flags[CSL_FLAG_CLOSED]         <= setup.carr_en || setup.code_en;
-        calc_seq_flags[CSL_FLAG_SLIPS+:4]       <= st.slips + 4'(jump || half);
+        calc_seq_flags                  <= '0;
+        calc_seq_flags[CSL_FLAG_PCPC]   <= pcpc;
+        calc_seq_flags[CSL_FLAG_CLOSED] <= setup.carr_en || setup.code_en;
       end
 
       default: ;
     endcase
   end
 
-  // PCPC and the discriminator modes are not used by the filter steps
+  // Steps of the residual carried to the update
+  always_comb begin
+    calc_seq_step_valid     = 1'b0;
+    calc_seq_cycle_step     = '0;
+    calc_seq_phase_step     = '0;
+    calc_seq_residual_phase = '0;
+    calc_seq_residual_rate  = '0;
+    if (pcpc) begin
+      calc_seq_cycle_step     = carry_valid ? cycles_sum[47:32] : '0;
+      calc_seq_step_valid     = calc_seq_cycle_step != '0;
+      calc_seq_residual_phase = residual_phase;
+      calc_seq_residual_rate  = residual_rate;
+    end else if (pcpc_exit && carry_valid) begin
+      calc_seq_step_valid = 1'b1;
+      calc_seq_cycle_step = carry[47:32];
+      calc_seq_phase_step = carry[31:0];
+    end
+  end
+
+  // Setup fields that only the lock detector reads
   logic unused_setup;
-  assign unused_setup = ^{setup.code_en, setup.fll_en, setup.carr_data, setup.fll_data, setup.dll_wide,
-                          setup.cn0_log2, setup.h2_shift, setup.k1, setup.k2, setup.reserved};
+  assign unused_setup = ^{setup.fll_en, setup.pcpc, length[0], seq_calc_disc.boc_false_lock,
+                          seq_calc_disc.prompt_i, seq_calc_disc.prompt_q, seq_calc_disc.prompt_power, setup.carr_disc, setup.carr_data, setup.fll_data,
+                          setup.dll_wide, setup.cn0_log2, setup.pli_shift, setup.lock_thr,
+                          setup.jump_thr, setup.cn0_offset, setup.reserved, rate_sum[63],
+                          rate_sum[30:0], span_sum[63:32], cycles_sum[63:48], cycles_sum[31:0],
+                          carry[63:48]};
 
   assign calc_seq_state = st;
   assign calc_seq_carr_freq = f_new;
-  assign calc_seq_carr_valid = filter_carr;
+  assign calc_seq_carr_valid = post_carr;
   assign calc_seq_code_rate = r_new;
   assign calc_seq_code_valid = filter_code;
 

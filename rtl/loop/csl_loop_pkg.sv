@@ -12,6 +12,10 @@ package csl_loop_pkg;
   localparam int unsigned CSL_LOOP_DB_SHIFT = 12;
   localparam logic signed [31:0] CSL_LOOP_AMPLITUDE_MAX = 32'sh007F_FFFF;
   localparam int unsigned CSL_LOOP_PROMPT_SHIFT = 7;
+  localparam int unsigned CSL_LOOP_RECIP_W = 16;
+  localparam int unsigned CSL_LOOP_RECIP_DIVISOR_W = 20;
+  localparam int unsigned CSL_LOOP_STEP_SPAN = 2048;
+  localparam int unsigned CSL_LOOP_CYCLE_STEP_W = 16;
 
   // Status flag bits of the loop unit
   localparam int unsigned CSL_FLAG_LOCK = 0;
@@ -20,6 +24,7 @@ package csl_loop_pkg;
   localparam int unsigned CSL_FLAG_PHASE_JUMP = 3;
   localparam int unsigned CSL_FLAG_HALF_CYCLE = 4;
   localparam int unsigned CSL_FLAG_BOC_FALSE_LOCK = 5;
+  localparam int unsigned CSL_FLAG_PCPC = 6;
   localparam int unsigned CSL_FLAG_CLOSED = 7;
   localparam int unsigned CSL_FLAG_SLIPS = 12;
 
