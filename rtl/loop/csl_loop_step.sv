@@ -186,7 +186,9 @@ module csl_loop_step
       .recip_seq_value  (step_seq_recip)
   );
 
-  assign recip_start = (state == STEP_CHECK) && length_valid;
+  // Started with the first product, once the length check is registered
+  assign recip_start = (state == STEP_MUL) && (batch == BATCH_CARRY) && (mul_issue == '0) &&
+      length_valid;
 
   // Adder operands, one 64-bit sum in two 32-bit halves
   always_comb begin
