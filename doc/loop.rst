@@ -10,9 +10,11 @@ file and fills the loop fields of the dump record. Everything below is
 defined against dumps and sample counts, never against clock cycles, so the
 reference model can match the unit bit for bit.
 
-We process one dump at a time. A dump takes at most 200 cycles from intake to
-hand-over, which meets the budget of 96 dumps in 128 blocks (213 cycles per
-dump, markers included).
+We process one dump at a time. The PCPC step terms are worked out while the
+discriminators run, and the lock detector runs beside the loop filters, so a
+dump fits the budget of 96 dumps in 128 blocks (213 cycles per dump, markers
+included). The checker asserts that every record is ready within 213 cycles
+of its intake.
 
 Notation
 --------
