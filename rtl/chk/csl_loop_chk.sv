@@ -74,6 +74,13 @@ module csl_loop_chk
       loop_track_update_valid |-> in_flight && !post_seen &&
       loop_track_update_channel == intake_channel && loop_track_update_status_valid);
 
+  // 96 dumps of one block must be posted within 128 blocks
+  localparam int unsigned DUMP_CYCLES = CSL_BLOCK_CYCLES * 128 / CSL_CHANNELS;
+
+  within_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake |-> ##[1:DUMP_CYCLES] loop_host_valid);
+
   // One record per dump or marker, in order
   takes_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) intake |-> !in_flight || handed);
