@@ -40,6 +40,15 @@ rtl/track/csl_slot_prep.sv
 rtl/track/csl_track.sv
 rtl/track/csl_update_file.sv
 
+// rtl/loop
+rtl/loop/csl_loop_pkg.sv
+rtl/loop/csl_loop_mul.sv
+rtl/loop/csl_loop_recip.sv
+rtl/loop/csl_loop_step.sv
+rtl/loop/csl_loop_lock.sv
+rtl/loop/csl_loop_calc.sv
+rtl/loop/csl_loop.sv
+
 // rtl/host
 rtl/host/csl_axi_writer.sv
 rtl/host/csl_axil_slave.sv

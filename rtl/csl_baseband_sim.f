@@ -25,6 +25,7 @@ rtl/chk/csl_fifo_chk.sv
 rtl/chk/csl_front_chk.sv
 rtl/chk/csl_host_chk.sv
 rtl/chk/csl_lifecycle_chk.sv
+rtl/chk/csl_loop_chk.sv
 rtl/chk/csl_meas_buffer_chk.sv
 rtl/chk/csl_nco_chk.sv
 rtl/chk/csl_top_chk.sv
