@@ -10,6 +10,12 @@ Features not built
 * Discriminators, lock detection and loop filters, including PCPC and NB-DPD,
   are not built. Channels run open loop on the frequencies the host commits,
   and the loop fields of dump and measurement records are 0.
+* The loop unit (``csl_loop``) is built but not yet wired into
+  ``csl_baseband``, and it needs the discriminator unit's package
+  (``csl_loop_disc_pkg``) to compile. It has no committed testbench yet. Its
+  normal and PCPC modes were run only in a scratch closed-loop harness with
+  the discriminator unit's RTL, and the updates were compared with a script
+  written from :doc:`loop`, by the same author as the RTL.
 * Bit synchronization, secondary-code synchronization and interval alignment
   to bit or secondary epochs are not built. The ``align`` field is stored, and
   intervals count code epochs from the arm epoch.
@@ -65,6 +71,21 @@ Weaknesses
 * The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
   about two standard errors of the mean from zero, so an unbiased design
   still fails a small share of seeds by chance.
+* In PCPC mode the loop's own carrier step is corrected only in the interval
+  in which it lands. It leaves ``STEP * D^2 / (2N)`` in the next interval's H1
+  difference (0.3% of the corrected term at 1 ms), and the H3/H4 residual loop
+  sees each step as a disturbance, because nothing feeds the step forward.
+* The PCPC residual rate uses a 16-bit reciprocal of the interval length. At
+  20 ms intervals the reciprocal has 12 significant bits, so the rate is off
+  by up to 2.4e-4 of itself.
+* The measured PCPC residual is evaluated modulo one cycle between updates,
+  while its whole cycles are folded into the cycle count only at update
+  blocks. When the extrapolated residual crosses a cycle boundary inside an
+  interval, the measured carrier phase jumps by one cycle until the next
+  update's ``cycle_step``, unless measurement carries the wrap into the cycle
+  count itself.
+* The C/N0 window wipes data with the sign of each prompt's own I, which
+  biases the estimate upward for noise-only prompts (weak signals).
 * ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
   ``mixed_96`` correlate against noise only, so their sums are checked bit for
   bit but not for a correlation peak.
