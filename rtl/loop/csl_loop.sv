@@ -150,8 +150,18 @@ module csl_loop
   end
 
   assign marker = csl_marker_t'(dump_q.sums);
-  assign generation_match = channel_valid[dump_q.channel] &&
-      (channel_generation[dump_q.channel] == dump_q.generation);
+
+  // A channel number of 96 or more matches nothing
+  always_comb begin
+    generation_match = 1'b0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      if (dump_q.channel == CSL_CHANNEL_W'(channel)) begin
+        generation_match = channel_valid[channel] &&
+            (channel_generation[channel] == dump_q.generation);
+      end
+    end
+  end
+
   assign loop_sync_ready = (state == LOOP_IDLE);
   assign intake = sync_loop_valid && loop_sync_ready;
 
@@ -217,8 +227,12 @@ module csl_loop
       channel_valid      <= '0;
       channel_generation <= '0;
     end else if (state == LOOP_START) begin
-      channel_valid[dump_q.channel]      <= 1'b1;
-      channel_generation[dump_q.channel] <= dump_q.generation;
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        if (dump_q.channel == CSL_CHANNEL_W'(channel)) begin
+          channel_valid[channel]      <= 1'b1;
+          channel_generation[channel] <= dump_q.generation;
+        end
+      end
     end
   end
 
