@@ -31,7 +31,8 @@ width. A coefficient word ``c`` of 16 bits has a mantissa ``m = c[9:0]``
 
    T(e, c) = (e * m) << s          (64-bit two's complement, wraps)
 
-Firmware keeps ``s`` at 47 or below, so the term does not wrap for any ``e``.
+The product ``e * m`` fits 26 bits, so with ``s`` at 38 or below the term
+never wraps. Firmware keeps to that.
 
 Units
 ~~~~~
