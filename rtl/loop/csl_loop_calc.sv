@@ -55,6 +55,7 @@ module csl_loop_calc
     CALC_H1_DIFF,
     CALC_H1,
     CALC_H2_DIFF,
+    CALC_H2_SHIFT,
     CALC_H2,
     CALC_H3_OMEGA,
     CALC_H4_OMEGA,
@@ -146,6 +147,7 @@ module csl_loop_calc
   logic            [                        31:0]       raw_diff;
   logic            [                        31:0]       h1;
   logic signed     [                        32:0]       h2_diff;
+  logic            [                        31:0]       h2_step;
   logic            [                        31:0]       theta_sum;
   logic            [                        31:0]       residual_rate;
   logic signed     [                        31:0]       residual_span;
@@ -168,6 +170,10 @@ module csl_loop_calc
   logic            [                        32:0]       add_low_sum;
   logic            [                        31:0]       add_high_sum;
   logic            [                        63:0]       add_sum;
+  logic            [                        63:0]       add_a_q;
+  logic            [                        63:0]       add_b_q;
+  logic                                                 add_cin_q;
+  logic                                                 add_fetch;
 
   function automatic logic signed [16:0] gain_operand(input logic [9:0] mantissa);
     return $signed({7'b0, mantissa});
@@ -372,8 +378,8 @@ module csl_loop_calc
     endcase
   end
 
-  assign add_low_sum  = {1'b0, add_a[31:0]} + {1'b0, add_b[31:0]} + 33'(add_cin);
-  assign add_high_sum = add_a[63:32] + add_b[63:32] + 32'(add_carry);
+  assign add_low_sum  = {1'b0, add_a_q[31:0]} + {1'b0, add_b_q[31:0]} + 33'(add_cin_q);
+  assign add_high_sum = add_a_q[63:32] + add_b_q[63:32] + 32'(add_carry);
   assign add_sum      = {add_high_sum, add_low};
 
   // Sequence
@@ -382,6 +388,7 @@ module csl_loop_calc
       state         <= CALC_IDLE;
       add_op        <= ADD_A_KA;
       add_high      <= 1'b0;
+      add_fetch     <= 1'b1;
       batch         <= BATCH_LOOP;
       mul_issue     <= '0;
       mul_count     <= '0;
@@ -413,7 +420,8 @@ module csl_loop_calc
 
         CALC_MUL: begin
           if (mul_issue == mul_count && mul_pending == '0 && !mul_result_valid) begin
-            add_high <= 1'b0;
+            add_high  <= 1'b0;
+            add_fetch <= 1'b1;
             unique case (batch)
               BATCH_LOOP: state <= CALC_CARR;
               BATCH_PCPC: state <= CALC_H3_OMEGA;
@@ -437,6 +445,7 @@ module csl_loop_calc
           if (filter_carr) begin
             add_op   <= ADD_A_KA;
             add_high <= 1'b0;
+            add_fetch <= 1'b1;
             state    <= CALC_ADD;
           end else begin
             state <= CALC_CODE;
@@ -444,8 +453,13 @@ module csl_loop_calc
         end
 
         CALC_ADD: begin
-          add_high <= !add_high;
+          if (add_fetch) begin
+            add_fetch <= 1'b0;
+          end else begin
+            add_high <= !add_high;
+          end
           if (add_high) begin
+            add_fetch <= 1'b1;
             unique case (add_op)
               ADD_A_KA: add_op <= ADD_A_KFA;
               ADD_A_KFA: add_op <= ADD_V_A;
@@ -471,7 +485,8 @@ module csl_loop_calc
         CALC_RAW: state <= CALC_H1_DIFF;
         CALC_H1_DIFF: state <= CALC_H1;
         CALC_H1: state <= CALC_H2_DIFF;
-        CALC_H2_DIFF: state <= CALC_H2;
+        CALC_H2_DIFF: state <= CALC_H2_SHIFT;
+        CALC_H2_SHIFT: state <= CALC_H2;
 
         CALC_H2: begin
           batch     <= BATCH_PCPC;
@@ -488,6 +503,7 @@ module csl_loop_calc
           if (filter_carr) begin
             add_op   <= ADD_V_G;
             add_high <= 1'b0;
+            add_fetch <= 1'b1;
             state    <= CALC_ADD;
           end else begin
             state <= CALC_CODE;
@@ -498,6 +514,7 @@ module csl_loop_calc
           if (filter_code) begin
             add_op   <= ADD_VC_KDI;
             add_high <= 1'b0;
+            add_fetch <= 1'b1;
             state    <= CALC_ADD;
           end else begin
             state <= pcpc ? CALC_RATE_SAT : CALC_FINISH;
@@ -540,6 +557,7 @@ module csl_loop_calc
         CALC_CYCLE_DELTA: begin
           add_op   <= ADD_CYCLES;
           add_high <= 1'b0;
+          add_fetch <= 1'b1;
           state    <= CALC_ADD;
         end
 
@@ -597,7 +615,11 @@ module csl_loop_calc
       end
 
       CALC_ADD: begin
-        if (!add_high) begin
+        if (add_fetch) begin
+          add_a_q   <= add_a;
+          add_b_q   <= add_b;
+          add_cin_q <= add_cin;
+        end else if (!add_high) begin
           {add_carry, add_low} <= add_low_sum;
         end else begin
           unique case (add_op)
@@ -620,7 +642,8 @@ module csl_loop_calc
       CALC_H1_DIFF: raw_diff <= raw - st.raw_prev;
       CALC_H1: h1 <= st.raw_valid ? raw_diff + corr : '0;
       CALC_H2_DIFF: h2_diff <= $signed({h1[31], h1}) - $signed({st.g[31], st.g});
-      CALC_H2: st.g <= st.g + 32'(h2_diff >>> setup.h2_shift);
+      CALC_H2_SHIFT: h2_step <= 32'(h2_diff >>> setup.h2_shift);
+      CALC_H2: st.g <= st.g + h2_step;
 
       // PCPC H3 and H4
       CALC_H3_OMEGA: st.omega <= st.omega + term[0][63:32];

@@ -74,6 +74,7 @@ module csl_loop_lock
   logic            [      3:0]       cn0_log2;
   logic            [TERMS-1:0][63:0] term;
   logic            [     63:0]       nb_sum;
+  logic            [     63:0]       wide_power;
   logic            [     63:0]       x;
   logic            [     63:0]       y;
   logic            [     22:0]       amplitude_i;
@@ -103,6 +104,10 @@ module csl_loop_lock
   logic            [     32:0]       add_low_sum;
   logic            [     31:0]       add_high_sum;
   logic            [     63:0]       add_sum;
+  logic            [     63:0]       add_a_q;
+  logic            [     63:0]       add_b_q;
+  logic                              add_cin_q;
+  logic                              add_fetch;
 
   // Values that the steps below register
   logic signed     [     32:0]       magnitude_i;
@@ -208,15 +213,15 @@ module csl_loop_lock
         add_cin = 1'b1;
       end
       default: begin
-        add_a   = {24'h0, st.sum_p} << cn0_log2;
+        add_a   = wide_power;
         add_b   = ~{16'h0000, nb_sum[63:16]};
         add_cin = 1'b1;
       end
     endcase
   end
 
-  assign add_low_sum  = {1'b0, add_a[31:0]} + {1'b0, add_b[31:0]} + 33'(add_cin);
-  assign add_high_sum = add_a[63:32] + add_b[63:32] + 32'(add_carry);
+  assign add_low_sum  = {1'b0, add_a_q[31:0]} + {1'b0, add_b_q[31:0]} + 33'(add_cin_q);
+  assign add_high_sum = add_a_q[63:32] + add_b_q[63:32] + 32'(add_carry);
   assign add_sum      = {add_high_sum, add_low};
 
   // Sequence
@@ -226,6 +231,7 @@ module csl_loop_lock
       after_mul     <= LOCK_IDLE;
       add_op        <= ADD_NB_1;
       add_high      <= 1'b0;
+      add_fetch     <= 1'b1;
       narrow        <= 1'b0;
       mul_issue     <= '0;
       mul_count     <= '0;
@@ -254,6 +260,7 @@ module csl_loop_lock
             after_mul <= LOCK_ADD;
             add_op    <= ADD_NB_1;
             add_high  <= 1'b0;
+            add_fetch <= 1'b1;
             state     <= LOCK_MUL_NARROW;
           end else begin
             state <= LOCK_PLI;
@@ -267,8 +274,13 @@ module csl_loop_lock
         end
 
         LOCK_ADD: begin
-          add_high <= !add_high;
+          if (add_fetch) begin
+            add_fetch <= 1'b0;
+          end else begin
+            add_high <= !add_high;
+          end
           if (add_high) begin
+            add_fetch <= 1'b1;
             unique case (add_op)
               ADD_NB_1: add_op <= ADD_NB_2;
               ADD_NB_2: add_op <= ADD_NB_3;
@@ -351,7 +363,11 @@ module csl_loop_lock
       end
 
       LOCK_ADD: begin
-        if (!add_high) begin
+        if (add_fetch) begin
+          add_a_q   <= add_a;
+          add_b_q   <= add_b;
+          add_cin_q <= add_cin;
+        end else if (!add_high) begin
           {add_carry, add_low} <= add_low_sum;
         end else begin
           unique case (add_op)
@@ -361,6 +377,9 @@ module csl_loop_lock
           endcase
         end
       end
+
+      // K times the wideband power, registered ahead of its sum
+      LOCK_MUL_NARROW: wide_power <= {24'h0, st.sum_p} << cn0_log2;
 
       LOCK_LOG: begin
         log_x <= csl_loop_log2(x);

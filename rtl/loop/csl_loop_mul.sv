@@ -1,4 +1,6 @@
-// Pipelined 17x17 signed multiply with a left shift into 64 bits
+// Pipelined 17x17 signed multiply with a left shift into 64 bits.
+// The product is formed from two 17x9 halves of b in one stage and summed in
+// the next, because a full 17x17 array in one stage misses the clock.
 module csl_loop_mul #(
     parameter int unsigned TAG_W = 4
 ) (
@@ -22,19 +24,26 @@ module csl_loop_mul #(
   logic        [      5:0] shift_s1;
   logic        [TAG_W-1:0] tag_s1;
   logic                    valid_s2;
-  logic signed [     33:0] product_s2;
+  logic signed [     25:0] low_s2;
+  logic signed [     25:0] high_s2;
   logic        [      5:0] shift_s2;
   logic        [TAG_W-1:0] tag_s2;
+  logic                    valid_s3;
+  logic signed [     33:0] product_s3;
+  logic        [      5:0] shift_s3;
+  logic        [TAG_W-1:0] tag_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1      <= 1'b0;
       valid_s2      <= 1'b0;
+      valid_s3      <= 1'b0;
       mul_seq_valid <= 1'b0;
     end else begin
       valid_s1      <= seq_mul_valid;
       valid_s2      <= valid_s1;
-      mul_seq_valid <= valid_s2;
+      valid_s3      <= valid_s2;
+      mul_seq_valid <= valid_s3;
     end
   end
 
@@ -48,20 +57,30 @@ module csl_loop_mul #(
     end
   end
 
-  // Product
+  // Partial products on the low and high parts of b
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      product_s2 <= a_s1 * b_s1;
-      shift_s2   <= shift_s1;
-      tag_s2     <= tag_s1;
+      low_s2   <= a_s1 * $signed({1'b0, b_s1[7:0]});
+      high_s2  <= a_s1 * $signed(b_s1[16:8]);
+      shift_s2 <= shift_s1;
+      tag_s2   <= tag_s1;
+    end
+  end
+
+  // Product
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      product_s3 <= 34'(low_s2) + (34'(high_s2) <<< 8);
+      shift_s3   <= shift_s2;
+      tag_s3     <= tag_s2;
     end
   end
 
   // Shift
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      mul_seq_term <= 64'($signed(product_s2)) << shift_s2;
-      mul_seq_tag  <= tag_s2;
+    if (valid_s3) begin
+      mul_seq_term <= 64'($signed(product_s3)) << shift_s3;
+      mul_seq_tag  <= tag_s3;
     end
   end
 

@@ -100,6 +100,10 @@ module csl_loop_step
   logic            [                  32:0]       add_low_sum;
   logic            [                  31:0]       add_high_sum;
   logic            [                  63:0]       add_sum;
+  logic            [                  63:0]       add_a_q;
+  logic            [                  63:0]       add_b_q;
+  logic                                           add_cin_q;
+  logic                                           add_fetch;
 
   // Products per batch: residual carry, D^2 and its reciprocal term, STEP * q
   always_comb begin
@@ -233,8 +237,8 @@ module csl_loop_step
     endcase
   end
 
-  assign add_low_sum  = {1'b0, add_a[31:0]} + {1'b0, add_b[31:0]} + 33'(add_cin);
-  assign add_high_sum = add_a[63:32] + add_b[63:32] + 32'(add_carry);
+  assign add_low_sum  = {1'b0, add_a_q[31:0]} + {1'b0, add_b_q[31:0]} + 33'(add_cin_q);
+  assign add_high_sum = add_a_q[63:32] + add_b_q[63:32] + 32'(add_carry);
   assign add_sum      = {add_high_sum, add_low};
 
   // Sequence
@@ -243,6 +247,7 @@ module csl_loop_step
       state         <= STEP_IDLE;
       add_op        <= ADD_LENGTH;
       add_high      <= 1'b0;
+      add_fetch     <= 1'b1;
       batch         <= BATCH_CARRY;
       mul_issue     <= '0;
       mul_count     <= '0;
@@ -269,13 +274,19 @@ module csl_loop_step
           if (seq_step_start) begin
             add_op   <= ADD_LENGTH;
             add_high <= 1'b0;
+            add_fetch <= 1'b1;
             state    <= STEP_ADD;
           end
         end
 
         STEP_ADD: begin
-          add_high <= !add_high;
+          if (add_fetch) begin
+            add_fetch <= 1'b0;
+          end else begin
+            add_high <= !add_high;
+          end
           if (add_high) begin
+            add_fetch <= 1'b1;
             unique case (add_op)
               ADD_LENGTH: add_op <= ADD_TARGET_DIFF;
               ADD_TARGET_DIFF: state <= STEP_CHECK;
@@ -298,7 +309,8 @@ module csl_loop_step
 
         STEP_MUL: begin
           if (mul_issue == mul_count && mul_pending == '0 && !mul_result_valid) begin
-            add_high <= 1'b0;
+            add_high  <= 1'b0;
+            add_fetch <= 1'b1;
             unique case (batch)
               BATCH_CARRY: add_op <= ADD_CARRY_1;
               BATCH_SQUARE: add_op <= ADD_SQUARE;
@@ -353,7 +365,11 @@ module csl_loop_step
       end
 
       STEP_ADD: begin
-        if (!add_high) begin
+        if (add_fetch) begin
+          add_a_q   <= add_a;
+          add_b_q   <= add_b;
+          add_cin_q <= add_cin;
+        end else if (!add_high) begin
           {add_carry, add_low} <= add_low_sum;
         end else begin
           unique case (add_op)
