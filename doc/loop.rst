@@ -16,6 +16,62 @@ dump fits the budget of 96 dumps in 128 blocks (213 cycles per dump, markers
 included). The checker asserts that every record is ready within 213 cycles
 of its intake.
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``sync_loop_valid``, ``loop_sync_ready``
+     - in, out
+     - 1, 1
+     - Dump or marker from the dump side, taken when both are high. Ready
+       is low during reset and in the first cycle after it
+   * - ``sync_loop_dump``, ``sync_loop_info``
+     - in
+     - ``csl_dump_t``, ``csl_sync_info_t``
+     - The dump and the dump side's sync flags
+   * - ``loop_host_valid``, ``host_loop_ready``
+     - out, in
+     - 1, 1
+     - The dump or marker passed on, held until taken
+   * - ``loop_host_dump``, ``loop_host_sync``, ``loop_host_res``
+     - out
+     - ``csl_dump_t``, ``csl_sync_info_t``, ``csl_loop_res_t``
+     - The dump as taken in, its sync flags and the loop result
+   * - ``loop_track_update_valid``
+     - out
+     - 1
+     - One-cycle post into the pending update file
+   * - ``loop_track_update_channel``, ``loop_track_update``
+     - out
+     - 7, ``csl_update_t``
+     - Channel and update
+   * - ``front_loop_block_valid``, ``front_loop_block_index``
+     - in
+     - 1, 60
+     - Block handed to tracking
+   * - ``host_loop_win_valid``, ``host_loop_win_req``
+     - in
+     - 1, ``csl_win_req_t``
+     - Register window request (0x0340 to 0x037F)
+   * - ``loop_host_win_done``, ``loop_host_win_rsp``
+     - out
+     - 1, ``csl_win_rsp_t``
+     - Answer in the cycle after the request, always an error
+   * - ``loop_host_event``
+     - out
+     - 1
+     - Pulse with a post that reports lock loss, a phase jump or a half cycle
+   * - ``loop_host_late``
+     - out
+     - 1
+     - Pulse for an update not posted because its target block was reached
+
 Notation
 --------
 

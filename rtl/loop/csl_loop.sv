@@ -137,6 +137,7 @@ module csl_loop
   logic            [           CSL_CHANNEL_W-1:0]                       disc_core_tag;
 
   logic                                                                 intake;
+  logic                                                                 out_of_reset;
   logic                                                                 record_next;
   logic            [                        15:0]                       sync_flags;
   logic                                                                 unused_bits;
@@ -162,7 +163,16 @@ module csl_loop
     end
   end
 
-  assign loop_sync_ready = (state == LOOP_IDLE);
+  // No intake during reset or in the cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
+  assign loop_sync_ready = (state == LOOP_IDLE) && out_of_reset;
   assign intake = sync_loop_valid && loop_sync_ready;
 
   // Sequence
