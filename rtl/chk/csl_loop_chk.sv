@@ -105,7 +105,7 @@ module csl_loop_chk
       loop_host_valid && (loop_host_dump.start_marker || loop_host_dump.apply_marker)
       |-> loop_host_res == '0);
 
-  // Window: one request at a time, one done each
+  // Window, one request at a time and one done each
   window_one_request :
   assert property (@(posedge clk) disable iff (!rst_n) host_loop_win_valid |-> !window_busy);
 

@@ -58,7 +58,7 @@ module csl_loop
 
   loop_state_e                                                          state;
 
-  // Channel validity in reset flops; nothing in the RAMs is trusted after reset
+  // Channel validity in reset flops, since nothing in the RAMs is trusted after reset
   logic            [            CSL_CHANNELS-1:0]                       channel_valid;
   logic            [            CSL_CHANNELS-1:0][CSL_GENERATION_W-1:0] channel_generation;
 
@@ -311,7 +311,7 @@ module csl_loop
   assign lock_start = disc_core_valid && (state == LOOP_WAIT);
   assign calc_start = (state == LOOP_WAIT) && disc_have && step_have;
 
-  // State RAM: read at intake, written by a start, a restarting apply or a dump
+  // State RAM, read at intake and written by a start, a restarting apply or a dump
   always_comb begin
     state_ram_en    = intake;
     state_ram_write = 1'b0;
@@ -525,7 +525,7 @@ module csl_loop
     end
   end
 
-  // Record to the host: markers and unprocessed dumps carry a zero result
+  // Record to the host, with a zero result for markers and unprocessed dumps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_host_valid <= 1'b0;
@@ -560,7 +560,7 @@ module csl_loop
     end
   end
 
-  // No global registers: every window access is refused
+  // No global registers, so every window access is refused
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_host_win_done <= 1'b0;

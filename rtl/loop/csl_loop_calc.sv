@@ -737,7 +737,7 @@ module csl_loop_calc
     end
   end
 
-  // Setup fields that only the lock detector reads
+  // Setup fields, results and bits that these steps do not read
   logic unused_setup;
   assign unused_setup = ^{setup.fll_en, setup.pcpc, length[0], seq_calc_disc.boc_false_lock,
                           seq_calc_disc.prompt_i, seq_calc_disc.prompt_q, seq_calc_disc.prompt_power, setup.carr_disc, setup.carr_data, setup.fll_data,

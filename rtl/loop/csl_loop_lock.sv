@@ -439,7 +439,7 @@ module csl_loop_lock
     endcase
   end
 
-  // The filter gains and modes belong to the loop filters
+  // Gains, modes and errors that only the loop filters read
   logic unused_setup;
   assign unused_setup = ^{seq_lock_disc.freq_err, seq_lock_disc.code_err, setup.carr_en, setup.code_en, setup.third, setup.fll_en, setup.carr_data,
                           setup.fll_data, setup.dll_wide, setup.pcpc, setup.aid_en, setup.cn0_log2,

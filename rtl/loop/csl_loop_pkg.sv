@@ -28,7 +28,7 @@ package csl_loop_pkg;
   localparam int unsigned CSL_FLAG_CLOSED = 7;
   localparam int unsigned CSL_FLAG_SLIPS = 12;
 
-  // Gain word: value m << s applied to a 16-bit error
+  // Gain word, applied to a 16-bit error as (e * m) << s
   typedef struct packed {
     logic [5:0] shift;
     logic [9:0] mantissa;

@@ -105,7 +105,7 @@ module csl_loop_step
   logic                                           add_cin_q;
   logic                                           add_fetch;
 
-  // Products per batch: residual carry, D^2 and its reciprocal term, STEP * q
+  // Products per batch for the residual carry, D^2 and its reciprocal term, and STEP * q
   always_comb begin
     mul_a     = '0;
     mul_b     = '0;
