@@ -133,7 +133,7 @@ module csl_loop_step
           mul_a = $signed({1'b0, term[2][15:0]});
           mul_b = $signed({1'b0, step_seq_recip});
         end else begin
-          mul_a     = $signed({11'h0, term[2][21:16]});
+          mul_a     = $signed({10'h0, term[2][22:16]});
           mul_b     = $signed({1'b0, step_seq_recip});
           mul_shift = 6'd16;
         end
