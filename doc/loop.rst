@@ -412,14 +412,17 @@ Per PCPC dump (``e_p`` is the error after rotation, ``corr`` below):
    G     = G + ((d - G) >>> H2_SHIFT)                      (H2, 33-bit difference)
    OMEGA = s32(OMEGA + (T(e_p, K2) >>> 32))                (H3 integral)
    THETA = (THETA + OMEGA + (T(e_p, K1) >>> 32)) mod 2^32  (H3 and H4)
-   V     = V + T(G >>> 16, KFF)                            (FLL on the H2 estimate)
+   A     = A + T(G >>> 16, KFA)                            (FLL rate term)
+   V     = V + A + T(G >>> 16, KFF)                        (FLL on the H2 estimate)
    F_new = (V + 2^31) >> 32
-   A     = 0,  RAW_PREV = raw,  RAW_VALID = 1
+   RAW_PREV = raw,  RAW_VALID = 1
 
-``OMEGA`` uses its new value in the ``THETA`` line. ``KP``, ``KF``, ``KA``
-and ``KFA`` are not used in PCPC mode. ``CARR_EN`` clear runs H1 to H4 but
-posts no frequency and sets ``V = F << 32``. A ``freq_committed`` dump
-reloads ``V`` as in normal mode and still runs H1 to H4.
+``OMEGA`` uses its new value in the ``THETA`` line, and ``V`` the new ``A``.
+``KP``, ``KF`` and ``KA`` are not used in PCPC mode. With ``KFA`` at 0 the
+FLL is of first order and lags a Doppler ramp, so the residual loop has to
+carry the lag. ``CARR_EN`` clear runs H1 to H4 but posts no frequency and
+sets ``V = F << 32`` and ``A = 0``. A ``freq_committed`` dump reloads ``V``
+and ``A`` as in normal mode and still runs H1 to H4.
 
 Step correction
 ~~~~~~~~~~~~~~~
@@ -485,8 +488,8 @@ Entering and leaving
 ~~~~~~~~~~~~~~~~~~~~
 
 A PCPC entry dump first sets ``THETA = OMEGA = G = 0``, ``RAW_VALID = 0``,
-``STEP_VALID = 0``, ``RES_VALID = 0`` and ``V = F << 32`` (``F`` the dump's
-``carr_freq``), then runs as a PCPC dump with ``rotate = 0``.
+``STEP_VALID = 0``, ``RES_VALID = 0``, ``A = 0`` and ``V = F << 32`` (``F``
+the dump's ``carr_freq``), then runs as a PCPC dump with ``rotate = 0``.
 
 A PCPC exit dump is rotated by ``THETA`` one last time. It does not run the
 carrier filter: ``V = F << 32``, ``A = 0``, and ``F`` is posted when
