@@ -280,6 +280,7 @@ module csl_loop
         state_q.step_valid <= 1'b0;
         state_q.res_valid  <= 1'b0;
         state_q.v          <= {dump_q.carr_freq, 32'h0};
+        state_q.a          <= '0;
       end
     end
 

@@ -80,6 +80,8 @@ module csl_loop_calc
     ADD_V_KFF,
     ADD_FS_KP,
     ADD_FS_ROUND,
+    ADD_A_G,
+    ADD_V_A_PCPC,
     ADD_V_G,
     ADD_FS_PCPC,
     ADD_VC_KDI,
@@ -227,9 +229,15 @@ module csl_loop_calc
             end
           end
           3'd3: begin
-            mul_a     = error_operand(e_f);
-            mul_b     = gain_operand(setup.kff.mantissa);
-            mul_shift = setup.kff.shift;
+            if (batch == BATCH_PCPC) begin
+              mul_a     = 17'($signed(st.g[31:16]));
+              mul_b     = gain_operand(setup.kfa.mantissa);
+              mul_shift = setup.kfa.shift;
+            end else begin
+              mul_a     = error_operand(e_f);
+              mul_b     = gain_operand(setup.kff.mantissa);
+              mul_shift = setup.kff.shift;
+            end
           end
           3'd4: begin
             mul_a     = error_operand(e_p);
@@ -323,9 +331,13 @@ module csl_loop_calc
         add_a = st.a;
         add_b = term[1];
       end
-      ADD_V_A: begin
+      ADD_V_A, ADD_V_A_PCPC: begin
         add_a = st.v;
         add_b = st.a;
+      end
+      ADD_A_G: begin
+        add_a = st.a;
+        add_b = term[3];
       end
       ADD_V_KF, ADD_V_G: begin
         add_a = st.v;
@@ -467,6 +479,8 @@ module csl_loop_calc
               ADD_V_KF: add_op <= ADD_V_KFF;
               ADD_V_KFF: add_op <= ADD_FS_KP;
               ADD_FS_KP: add_op <= ADD_FS_ROUND;
+              ADD_A_G: add_op <= ADD_V_A_PCPC;
+              ADD_V_A_PCPC: add_op <= ADD_V_G;
               ADD_V_G: add_op <= ADD_FS_PCPC;
               ADD_FS_ROUND, ADD_FS_PCPC: state <= CALC_CODE;
               ADD_VC_KDI: add_op <= ADD_RS_KDP;
@@ -501,7 +515,7 @@ module csl_loop_calc
 
         CALC_PCPC_CARR: begin
           if (filter_carr) begin
-            add_op   <= ADD_V_G;
+            add_op   <= ADD_A_G;
             add_high <= 1'b0;
             add_fetch <= 1'b1;
             state    <= CALC_ADD;
@@ -623,8 +637,8 @@ module csl_loop_calc
           {add_carry, add_low} <= add_low_sum;
         end else begin
           unique case (add_op)
-            ADD_A_KA, ADD_A_KFA: st.a <= add_sum;
-            ADD_V_A, ADD_V_KF, ADD_V_KFF, ADD_V_G: st.v <= add_sum;
+            ADD_A_KA, ADD_A_KFA, ADD_A_G: st.a <= add_sum;
+            ADD_V_A, ADD_V_KF, ADD_V_KFF, ADD_V_A_PCPC, ADD_V_G: st.v <= add_sum;
             ADD_FS_KP: fs <= add_sum;
             ADD_FS_ROUND, ADD_FS_PCPC: f_new <= add_sum[63:32];
             ADD_VC_KDI: st.vc <= add_sum;
@@ -651,9 +665,9 @@ module csl_loop_calc
       CALC_H4_THETA: st.theta <= theta_sum + term[1][63:32];
 
       CALC_PCPC_CARR: begin
-        st.a <= '0;
         if (!filter_carr) begin
           st.v  <= {carr_freq, 32'h0};
+          st.a  <= '0;
           f_new <= carr_freq;
         end
       end
