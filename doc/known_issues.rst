@@ -71,6 +71,10 @@ Weaknesses
 * The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
   about two standard errors of the mean from zero, so an unbiased design
   still fails a small share of seeds by chance.
+* With ``KFA`` at 0 the PCPC FLL is of first order, and PCPC at 20 ms
+  intervals slips through a 100 Hz/s Doppler ramp (``pcpc_ramp`` of the loop
+  unit test, run on a scratch merge with the test branch). The ``KFA`` rate
+  term is meant for ramps but has no tuned gains and no test yet.
 * In PCPC mode the loop's own carrier step is corrected only in the interval
   in which it lands. It leaves ``STEP * D^2 / (2N)`` in the next interval's H1
   difference (0.3% of the corrected term at 1 ms), and the H3/H4 residual loop
