@@ -12,10 +12,7 @@ Features not built
   and the loop fields of dump and measurement records are 0.
 * The loop unit (``csl_loop``) is built but not yet wired into
   ``csl_baseband``, and it needs the discriminator unit's package
-  (``csl_loop_disc_pkg``) to compile. It has no committed testbench yet. Its
-  normal and PCPC modes were run only in a scratch closed-loop harness with
-  the discriminator unit's RTL, and the updates were compared with a script
-  written from :doc:`loop`, by the same author as the RTL.
+  (``csl_loop_disc_pkg``) to compile.
 * Bit synchronization, secondary-code synchronization and interval alignment
   to bit or secondary epochs are not built. The ``align`` field is stored, and
   intervals count code epochs from the arm epoch.
@@ -73,7 +70,7 @@ Weaknesses
   still fails a small share of seeds by chance.
 * With ``KFA`` at 0 the PCPC FLL is of first order, and PCPC at 20 ms
   intervals slips through a 100 Hz/s Doppler ramp (``pcpc_ramp`` of the loop
-  unit test, run on a scratch merge with the test branch). The ``KFA`` rate
+  unit test). The ``KFA`` rate
   term is meant for ramps but has no tuned gains and no test yet.
 * In PCPC mode the loop's own carrier step is corrected only in the interval
   in which it lands. It leaves ``STEP * D^2 / (2N)`` in the next interval's H1
