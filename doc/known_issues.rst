@@ -12,6 +12,11 @@ Features not built
   The top level passes the tracking path's dumps straight to the host with
   the loop results at 0, and nothing posts loop updates, so ``CH_LOOP`` and
   the loop fields of measurement records stay 0 outside the unit tests.
+  are not built. Channels run open loop on the frequencies the host commits,
+  and the loop fields of dump and measurement records are 0.
+* The loop unit (``csl_loop``) is built but not yet wired into
+  ``csl_baseband``, and it needs the discriminator unit's package
+  (``csl_loop_disc_pkg``) to compile.
 * Bit synchronization, secondary-code synchronization and interval alignment
   to bit or secondary epochs are not built. The ``align`` field is stored, and
   intervals count code epochs from the arm epoch.
@@ -111,6 +116,25 @@ Weaknesses
 * The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
   about two standard errors of the mean from zero, so an unbiased design
   still fails a small share of seeds by chance.
+* With ``KFA`` at 0 the PCPC FLL is of first order, and PCPC at 20 ms
+  intervals slips through a 100 Hz/s Doppler ramp (``pcpc_ramp`` of the loop
+  unit test). The ``KFA`` rate
+  term is meant for ramps but has no tuned gains and no test yet.
+* In PCPC mode the loop's own carrier step is corrected only in the interval
+  in which it lands. It leaves ``STEP * D^2 / (2N)`` in the next interval's H1
+  difference (0.3% of the corrected term at 1 ms), and the H3/H4 residual loop
+  sees each step as a disturbance, because nothing feeds the step forward.
+* The PCPC residual rate uses a 16-bit reciprocal of the interval length. At
+  20 ms intervals the reciprocal has 12 significant bits, so the rate is off
+  by up to 2.4e-4 of itself.
+* The measured PCPC residual is evaluated modulo one cycle between updates,
+  while its whole cycles are folded into the cycle count only at update
+  blocks. When the extrapolated residual crosses a cycle boundary inside an
+  interval, the measured carrier phase jumps by one cycle until the next
+  update's ``cycle_step``, unless measurement carries the wrap into the cycle
+  count itself.
+* The C/N0 window wipes data with the sign of each prompt's own I, which
+  biases the estimate upward for noise-only prompts (weak signals).
 * ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
   ``mixed_96`` correlate against noise only, so their sums are checked bit for
   bit but not for a correlation peak.

@@ -57,6 +57,13 @@ rtl/loop/csl_loop_disc.sv
 rtl/loop/csl_loop_disc_power.sv
 rtl/loop/csl_loop_disc_rotated.sv
 rtl/loop/csl_loop_div.sv
+rtl/loop/csl_loop_pkg.sv
+rtl/loop/csl_loop_mul.sv
+rtl/loop/csl_loop_recip.sv
+rtl/loop/csl_loop_step.sv
+rtl/loop/csl_loop_lock.sv
+rtl/loop/csl_loop_calc.sv
+rtl/loop/csl_loop.sv
 
 // rtl/host
 rtl/host/csl_axi_writer.sv

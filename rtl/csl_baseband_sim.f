@@ -28,6 +28,7 @@ rtl/chk/csl_host_win_chk.sv
 rtl/chk/csl_ic_notch_chk.sv
 rtl/chk/csl_lifecycle_chk.sv
 rtl/chk/csl_loop_disc_chk.sv
+rtl/chk/csl_loop_chk.sv
 rtl/chk/csl_meas_buffer_chk.sv
 rtl/chk/csl_nco_chk.sv
 rtl/chk/csl_sync_chk.sv
