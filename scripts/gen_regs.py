@@ -104,7 +104,9 @@ def field_name(description):
 def parse_fields(text, where):
     """Return [(name, msb, lsb)] for every [m:l] or [b] in a Fields or Meaning cell."""
     fields = []
-    marks = list(re.finditer(r"\[(\d+)(?::(\d+))?\]", text))
+    # An index inside a literal, such as ``ST_LOOP[0]``, is not a bit range
+    unquoted = re.sub(r"``[^`]*``", lambda literal: "x" * len(literal.group(0)), text)
+    marks = list(re.finditer(r"\[(\d+)(?::(\d+))?\]", unquoted))
     for number, mark in enumerate(marks):
         before = text[marks[number - 1].end() if number else 0 : mark.start()]
         after_end = marks[number + 1].start() if number + 1 < len(marks) else len(text)
