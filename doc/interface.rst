@@ -738,6 +738,239 @@ Channel loop status
        ``CN0`` and ``LOCK`` fields, in effect from the target block of the
        loop update that carried them
 
+Acquisition
+~~~~~~~~~~~
+
+The acquisition unit's registers sit at 0x0800 to 0x08FF. The job registers
+stage one search job, which ``ACQ_CMD.PUSH`` copies into the 16-job queue.
+The handover template holds the tracking setup that a handover adds to the
+job's code fields. The result registers hold the last posted result. The
+search, the result fields and the handover arithmetic are defined in
+:doc:`acquisition`. Offsets in the range that no table lists answer with an
+error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0800
+     - ``ACQ_CMD``
+     - RW
+     - 0
+     - Write: [0] ``PUSH`` (queues the staged job), [1] ``ABORT`` (wins over
+       a push in the same write). Read: [1:0] result of the last push (0
+       accepted, 1 full, 2 bad field, 3 aborting)
+   * - 0x0804
+     - ``ACQ_STATUS``
+     - RO
+     - 0
+     - [4:0] ``QUEUED`` jobs, [8] ``BUSY`` (a job is running), [9]
+       ``CAPTURE`` in progress, [10] ``ABORT`` in progress, [31:16]
+       ``SNAP_LEN`` (samples held by the snapshot)
+   * - 0x0808
+     - ``JOB_GEN_CTRL``
+     - RW
+     - 0
+     - [0] ``pilot_mem``, [1] ``data_mem``, [2] ``mux`` (must be 0), [4]
+       ``BOC`` (BOC(1,1) search and ``boc_log2`` 1 at handover)
+   * - 0x080C
+     - ``JOB_MEM_BASE``
+     - RW
+     - 0
+     - [11:0] ``mem_base_pilot``, [27:16] ``mem_base_data``
+   * - 0x0810 + 0x14g
+     - ``JOB_LFSR_TAPS[g]``
+     - RW
+     - 0
+     - [26:0] ``taps`` of LFSR ``g`` (0 or 1)
+   * - 0x0814 + 0x14g
+     - ``JOB_LFSR_INIT[g]``
+     - RW
+     - 0
+     - [26:0] ``init``
+   * - 0x0818 + 0x14g
+     - ``JOB_LFSR_MASK_P[g]``
+     - RW
+     - 0
+     - [26:0] ``mask_pilot``
+   * - 0x081C + 0x14g
+     - ``JOB_LFSR_MASK_D[g]``
+     - RW
+     - 0
+     - [26:0] ``mask_data``
+   * - 0x0820 + 0x14g
+     - ``JOB_LFSR_MODE[g]``
+     - RW
+     - 0
+     - [4:0] ``stages``, [8] ``galois``, [9] ``epoch_reset``, [31:12]
+       ``short_len``
+   * - 0x0838
+     - ``JOB_CODE_LEN``
+     - RW
+     - 0
+     - [19:0] ``code_len`` (``L``, chips)
+   * - 0x083C
+     - ``JOB_RATE``
+     - RW
+     - 0
+     - Code rate ``R``, 2^-32 chip per input sample
+   * - 0x0840
+     - ``JOB_FREQ``
+     - RW
+     - 0
+     - Centre bin frequency, 2^-32 cycle per snapshot sample
+   * - 0x0844
+     - ``JOB_FREQ_STEP``
+     - RW
+     - 0
+     - Bin step, same units
+   * - 0x0848
+     - ``JOB_SEARCH``
+     - RW
+     - 0x010A0115
+     - [6:0] ``BINS`` (``NB``, 1 to 64), [12:8] ``COHERENT`` (``Nc``, code
+       periods, 1 to 31), [22:16] ``NONCOHERENT`` (``M``, 1 to 64), [26:24]
+       ``SHIFT`` (``c``, of the coherent sums)
+   * - 0x084C
+     - ``JOB_SNAP``
+     - RW
+     - 0
+     - [12:0] ``THRESH`` (``T``, requantizer), [16] ``NEW`` (take a new
+       snapshot)
+   * - 0x0850
+     - ``JOB_DETECT``
+     - RW
+     - 0
+     - [15:0] ``THR`` (detection threshold, units of 1/256)
+   * - 0x0854
+     - ``JOB_HANDOVER``
+     - RW
+     - 0
+     - [6:0] ``CHANNEL``, [8] ``ENABLE``, [31:16] ``PERIOD`` (``P``, blocks)
+   * - 0x0858
+     - ``JOB_HO_FREQ``
+     - RW
+     - 0
+     - Carrier frequency of the centre bin, 2^-32 cycle per input sample
+   * - 0x085C
+     - ``JOB_HO_FREQ_STEP``
+     - RW
+     - 0
+     - Carrier frequency step per bin, same units
+   * - 0x0860
+     - ``HO_SEC_CTRL``
+     - RW
+     - 0
+     - [7:0] pilot ``len``, [14:8] pilot ``init``, [23:16] data ``len``,
+       [30:24] data ``init``
+   * - 0x0864
+     - ``HO_CORR``
+     - RW
+     - 0x00000808
+     - [4:0] ``offset_early``, [12:8] ``offset_very_early``
+   * - 0x0868
+     - ``HO_INTERVAL``
+     - RW
+     - 0x00000001
+     - [4:0] ``interval_epochs``, [9:8] ``align``, [13:12] ``sum_shift``,
+       [16] ``one_bit``
+   * - 0x086C
+     - ``HO_SYNC``
+     - RW
+     - 0
+     - Dump-side setup
+   * - 0x0870 + 4w
+     - ``HO_SEC_PILOT[w]``
+     - RW
+     - 0
+     - Pilot secondary code bits ``32w`` to ``32w + 31`` (w = 0 to 3)
+   * - 0x0880 + 4w
+     - ``HO_SEC_DATA[w]``
+     - RW
+     - 0
+     - Data secondary code bits
+   * - 0x0890 + 4w
+     - ``HO_LOOP[w]``
+     - RW
+     - 0
+     - Loop setup word ``w`` (0 to 7)
+   * - 0x08B0
+     - ``RES_STATUS``
+     - RO
+     - 0
+     - [0] ``DETECTED``, [1] ``SAT``, [2] ``SHORT`` (snapshot too short),
+       [6:4] ``HANDOVER`` (outcome), [31:16] ``SEQ`` (result count)
+   * - 0x08B4
+     - ``RES_SNAP_START_LO``
+     - RO
+     - 0
+     - ``S0``, bits 31:0
+   * - 0x08B8
+     - ``RES_SNAP_START_HI``
+     - RO
+     - 0
+     - ``S0``, bits 63:32
+   * - 0x08BC
+     - ``RES_FLOOR_LO``
+     - RO
+     - 0
+     - Floor sum ``F``, bits 31:0
+   * - 0x08C0
+     - ``RES_FLOOR_HI``
+     - RO
+     - 0
+     - [23:0] bits 55:32 of ``F``
+   * - 0x08C4
+     - ``RES_CAPTURE_CYCLES``
+     - RO
+     - 0
+     - Capture cycles, saturating
+   * - 0x08C8
+     - ``RES_SEARCH_CYCLES``
+     - RO
+     - 0
+     - Search cycles, saturating
+   * - 0x08D0 + 8k
+     - ``RES_PEAK_CELL[k]``
+     - RO
+     - 0
+     - [14:0] ``HYP`` (``h``), [21:16] ``BIN`` (``b``) of peak ``k`` (0 to
+       3)
+   * - 0x08D4 + 8k
+     - ``RES_PEAK_POWER[k]``
+     - RO
+     - 0
+     - Noncoherent power ``N`` of peak ``k``
+   * - 0x08F0
+     - ``RES_HO_BLOCK_LO``
+     - RO
+     - 0
+     - Start block ``B``, bits 31:0
+   * - 0x08F4
+     - ``RES_HO_BLOCK_HI``
+     - RO
+     - 0
+     - [27:0] bits 59:32
+   * - 0x08F8
+     - ``RES_HO_CHIP``
+     - RO
+     - 0
+     - [19:0] ``code_chip`` of the start
+   * - 0x08FC
+     - ``RES_HO_FRAC``
+     - RO
+     - 0
+     - ``code_frac`` of the start
+
+Every register answers in the cycle after its request is taken. A write to a
+read-only register is answered with an error and has no effect. The job and
+template registers read back as written, with undefined bits 0.
+
 Channel lifecycle
 -----------------
 
