@@ -324,7 +324,7 @@ Firmware writes a job into the ``JOB_*`` staging registers and writes
 holds 16. The staging registers keep their values, so the next job only
 changes what differs (usually the PRN's LFSR setup or memory base and the
 handover channel). A push is refused, with its code in ``ACQ_CMD`` and nothing
-queued, when:
+queued, in the cases below, checked in the order aborting, bad field, full:
 
 .. list-table::
    :header-rows: 1
@@ -357,8 +357,9 @@ job goes through these steps:
 #. Detection, when the last cell has been taken.
 #. Handover, if enabled and detected, until the start command is answered.
 #. Result. The result registers are written in one cycle, and
-   ``acq_host_done`` pulses for one cycle in the same cycle, which sets
-   ``IRQ_STATUS.ACQ_DONE``.
+   ``acq_host_done`` pulses for one cycle in the next, which sets
+   ``IRQ_STATUS.ACQ_DONE``. A window read taken in or after the cycle of the
+   pulse returns the new result.
 
 The next job then leaves the queue. Results are not queued: firmware must read
 a result before the next job posts its own. A job takes at least the search

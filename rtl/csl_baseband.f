@@ -40,6 +40,22 @@ rtl/track/csl_slot_prep.sv
 rtl/track/csl_track.sv
 rtl/track/csl_update_file.sv
 
+// rtl/acq
+rtl/acq/csl_acq_pkg.sv
+rtl/acq/csl_acq.sv
+rtl/acq/csl_acq_capture.sv
+rtl/acq/csl_acq_code_read.sv
+rtl/acq/csl_acq_corr.sv
+rtl/acq/csl_acq_ctrl.sv
+rtl/acq/csl_acq_detect.sv
+rtl/acq/csl_acq_feed.sv
+rtl/acq/csl_acq_fill.sv
+rtl/acq/csl_acq_mul.sv
+rtl/acq/csl_acq_post.sv
+rtl/acq/csl_acq_power.sv
+rtl/acq/csl_acq_queue.sv
+rtl/acq/csl_acq_regs.sv
+
 // rtl/host
 rtl/host/csl_axi_writer.sv
 rtl/host/csl_axil_slave.sv

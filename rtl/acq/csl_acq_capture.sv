@@ -1,0 +1,229 @@
+// Code-rate resampler and snapshot writer. Conditioned samples are summed
+// into boxes of two per code unit, paced by a 32-bit rate NCO whose carry
+// closes a box, then requantized against a threshold that grows by T with
+// every sample of the box. Eight 4-bit samples make one snapshot word.
+module csl_acq_capture
+  import csl_pkg::*;
+  import csl_acq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic             front_acq_valid,
+    input csl_cond_sample_t front_acq_sample,
+
+    // Capture setup, held by the controller while the capture runs
+    input logic                          ctrl_capture_start,
+    input logic                          ctrl_capture_stop,
+    input logic [        CSL_RATE_W-1:0] ctrl_capture_step,
+    input logic [  CSL_ACQ_THRESH_W-1:0] ctrl_capture_thresh,
+    input logic [     CSL_ACQ_LEN_W:0]   ctrl_capture_period,
+    input logic [     CSL_ACQ_COH_W-1:0] ctrl_capture_coherent,
+    input logic [  CSL_ACQ_NONCOH_W-1:0] ctrl_capture_noncoherent,
+
+    // Snapshot writes
+    output logic                           capture_snap_write,
+    output logic [CSL_ACQ_SNAP_ADDR_W-1:0] capture_snap_addr,
+    output logic [CSL_ACQ_SNAP_WORD_W-1:0] capture_snap_wdata,
+
+    output logic                          capture_ctrl_done,
+    output logic [CSL_SAMPLE_COUNT_W-1:0] capture_ctrl_start_count,
+    output logic [CSL_ACQ_SNAP_LEN_W-1:0] capture_ctrl_length
+);
+
+  localparam int unsigned SUM_W = CSL_ACQ_BOX_SUM_W;
+
+  logic                                   active;
+  logic                                   first_pending;
+
+  // Input stage
+  logic                                   sample_valid_s1;
+  csl_cond_sample_t                       sample_s1;
+
+  // Box accumulation
+  logic              [    CSL_RATE_W-1:0] phase;
+  logic              [      CSL_RATE_W:0] phase_sum;
+  logic signed       [         SUM_W-1:0] sum_i;
+  logic signed       [         SUM_W-1:0] sum_q;
+  logic              [         SUM_W-1:0] thresh_sum;
+  logic signed       [         SUM_W-1:0] sum_i_next;
+  logic signed       [         SUM_W-1:0] sum_q_next;
+  logic              [         SUM_W-1:0] thresh_next;
+
+  // Closed box
+  logic                                   box_valid_s2;
+  logic signed       [         SUM_W-1:0] box_i_s2;
+  logic signed       [         SUM_W-1:0] box_q_s2;
+  logic              [         SUM_W-1:0] box_thresh_s2;
+  logic              [         SUM_W-1:0] mag_i;
+  logic              [         SUM_W-1:0] mag_q;
+  logic              [CSL_ACQ_SAMPLE_W-1:0] nibble;
+
+  // Box position
+  logic              [   CSL_ACQ_LEN_W:0] box_in_period;
+  logic              [ CSL_ACQ_COH_W-1:0] box_period;
+  logic              [CSL_ACQ_NONCOH_W-1:0] box_interval;
+  logic              [CSL_ACQ_SNAP_LEN_W-2:0] box_count;
+  logic                                   box_last;
+
+  // Word packing
+  logic              [CSL_ACQ_SNAP_WORD_W-1:0] word;
+  logic              [CSL_ACQ_SNAP_WORD_W-1:0] word_next;
+  logic              [    CSL_ACQ_LANE_W-1:0] lane;
+
+  // Run state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active        <= 1'b0;
+      first_pending <= 1'b0;
+    end else if (ctrl_capture_stop) begin
+      active        <= 1'b0;
+      first_pending <= 1'b0;
+    end else if (ctrl_capture_start) begin
+      active        <= 1'b1;
+      first_pending <= 1'b1;
+    end else begin
+      if (box_valid_s2 && box_last) active <= 1'b0;
+      if (sample_valid_s1) first_pending <= 1'b0;
+    end
+  end
+
+  // Input stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_valid_s1 <= 1'b0;
+    end else begin
+      sample_valid_s1 <= front_acq_valid && active && !ctrl_capture_stop && !ctrl_capture_start &&
+          !(box_valid_s2 && box_last);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (front_acq_valid) sample_s1 <= front_acq_sample;
+  end
+
+  // Box sums
+  assign sum_i_next = sum_i + (sample_s1.blank ? '0 : SUM_W'(sample_s1.i));
+  assign sum_q_next = sum_q + (sample_s1.blank ? '0 : SUM_W'(sample_s1.q));
+  assign thresh_next = thresh_sum + SUM_W'(ctrl_capture_thresh);
+  assign phase_sum = {1'b0, phase} + {1'b0, ctrl_capture_step};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase        <= '0;
+      sum_i        <= '0;
+      sum_q        <= '0;
+      thresh_sum   <= '0;
+      box_valid_s2 <= 1'b0;
+    end else begin
+      box_valid_s2 <= sample_valid_s1 && phase_sum[CSL_RATE_W];
+      if (ctrl_capture_start) begin
+        phase      <= '0;
+        sum_i      <= '0;
+        sum_q      <= '0;
+        thresh_sum <= '0;
+      end else if (sample_valid_s1) begin
+        phase <= phase_sum[CSL_RATE_W-1:0];
+        if (phase_sum[CSL_RATE_W]) begin
+          sum_i      <= '0;
+          sum_q      <= '0;
+          thresh_sum <= '0;
+        end else begin
+          sum_i      <= sum_i_next;
+          sum_q      <= sum_q_next;
+          thresh_sum <= thresh_next;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sample_valid_s1 && phase_sum[CSL_RATE_W]) begin
+      box_i_s2      <= sum_i_next;
+      box_q_s2      <= sum_q_next;
+      box_thresh_s2 <= thresh_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sample_valid_s1 && first_pending) capture_ctrl_start_count <= sample_s1.count;
+  end
+
+  // Requantizer
+  assign mag_i  = box_i_s2[SUM_W-1] ? SUM_W'(-box_i_s2) : SUM_W'(box_i_s2);
+  assign mag_q  = box_q_s2[SUM_W-1] ? SUM_W'(-box_q_s2) : SUM_W'(box_q_s2);
+  assign nibble = {box_i_s2[SUM_W-1], mag_i >= box_thresh_s2, box_q_s2[SUM_W-1], mag_q >= box_thresh_s2};
+
+  // Box position: the capture ends with the job's last sample or a full snapshot
+  assign box_last = (box_in_period == ctrl_capture_period - (CSL_ACQ_LEN_W + 1)'(1) &&
+                     box_period == ctrl_capture_coherent - CSL_ACQ_COH_W'(1) &&
+                     box_interval == ctrl_capture_noncoherent - CSL_ACQ_NONCOH_W'(1)) ||
+      box_count == '1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      box_in_period <= '0;
+      box_period    <= '0;
+      box_interval  <= '0;
+      box_count     <= '0;
+    end else if (ctrl_capture_start) begin
+      box_in_period <= '0;
+      box_period    <= '0;
+      box_interval  <= '0;
+      box_count     <= '0;
+    end else if (box_valid_s2) begin
+      box_count <= box_count + 1'b1;
+      if (box_in_period == ctrl_capture_period - (CSL_ACQ_LEN_W + 1)'(1)) begin
+        box_in_period <= '0;
+        if (box_period == ctrl_capture_coherent - CSL_ACQ_COH_W'(1)) begin
+          box_period   <= '0;
+          box_interval <= box_interval + CSL_ACQ_NONCOH_W'(1);
+        end else begin
+          box_period <= box_period + CSL_ACQ_COH_W'(1);
+        end
+      end else begin
+        box_in_period <= box_in_period + (CSL_ACQ_LEN_W + 1)'(1);
+      end
+    end
+  end
+
+  // Word packing
+  always_comb begin
+    word_next = word;
+    word_next[CSL_ACQ_SAMPLE_W*lane+:CSL_ACQ_SAMPLE_W] = nibble;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word               <= '0;
+      lane               <= '0;
+      capture_snap_write <= 1'b0;
+      capture_snap_addr  <= '0;
+      capture_snap_wdata <= '0;
+      capture_ctrl_done  <= 1'b0;
+      capture_ctrl_length <= '0;
+    end else begin
+      capture_snap_write <= 1'b0;
+      capture_ctrl_done  <= 1'b0;
+      if (ctrl_capture_start || ctrl_capture_stop) begin
+        word <= '0;
+        lane <= '0;
+      end else if (box_valid_s2) begin
+        lane <= lane + CSL_ACQ_LANE_W'(1);
+        if (lane == '1 || box_last) begin
+          word               <= '0;
+          capture_snap_write <= 1'b1;
+          capture_snap_addr  <= box_count[CSL_ACQ_SNAP_LEN_W-2:CSL_ACQ_LANE_W];
+          capture_snap_wdata <= word_next;
+        end else begin
+          word <= word_next;
+        end
+        if (box_last) begin
+          capture_ctrl_done   <= 1'b1;
+          capture_ctrl_length <= CSL_ACQ_SNAP_LEN_W'(box_count) + CSL_ACQ_SNAP_LEN_W'(1);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,433 @@
+// Detection decision and handover of a finished search. The products of
+// the detection rule, the start position and the carrier frequency go through
+// one digit-serial multiplier, wide sums are split into 32-bit halves over
+// two cycles, and the start block is found by stepping whole code periods
+// past the margin, so there is no divide and no wide adder. The start command
+// is held until the tracking path answers it, also across an abort.
+module csl_acq_post
+  import csl_pkg::*;
+  import csl_acq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                     ctrl_post_start,
+    input logic                                     ctrl_post_stop,
+    // The capture and search fields of the job are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csl_acq_job_t                             ctrl_post_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input csl_acq_template_t                        regs_post_template,
+    input csl_acq_peak_t                            detect_post_peak,
+    input logic              [ CSL_ACQ_FLOOR_W-1:0] detect_post_floor,
+    input logic              [CSL_SAMPLE_COUNT_W-1:0] ctrl_post_snap_start,
+    input logic              [ CSL_BLOCK_INDEX_W-1:0] ctrl_post_block,
+
+    // Start command
+    output logic        acq_track_cmd_valid,
+    output csl_cmd_t    acq_track_cmd,
+    input  logic        track_acq_cmd_done,
+    input  csl_result_e track_acq_cmd_result,
+
+    output logic                         post_ctrl_done,
+    output logic                         post_ctrl_detected,
+    output csl_acq_ho_e                  post_ctrl_handover,
+    output logic [CSL_BLOCK_INDEX_W-1:0] post_ctrl_block,
+    output logic [       CSL_CHIP_W-1:0] post_ctrl_chip,
+    output logic [       CSL_FRAC_W-1:0] post_ctrl_frac
+);
+
+  localparam int unsigned DIGIT_W = CSL_ACQ_DIGIT_W;
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned COMPARE_DIGITS = 5;
+
+  typedef enum logic [4:0] {
+    POST_IDLE,
+    POST_LEFT_COUNT,
+    POST_LEFT_BINS,
+    POST_RIGHT,
+    POST_COMPARE,
+    POST_DECIDE,
+    POST_BLOCK_HIGH,
+    POST_OFFSET_MUL,
+    POST_PERIOD_MUL,
+    POST_FREQ_MUL,
+    POST_START_LOW,
+    POST_START_HIGH,
+    POST_TARGET_LOW,
+    POST_TARGET_HIGH,
+    POST_GAP_LOW,
+    POST_GAP_HIGH,
+    POST_STEP,
+    POST_FOLD,
+    POST_BLOCK_LOW,
+    POST_BLOCK_END,
+    POST_CORRECT,
+    POST_CHECK,
+    POST_COMMAND,
+    POST_FINISH
+  } post_state_e;
+
+  post_state_e                          state;
+
+  // Multiplier
+  logic                                 mul_start;
+  logic        [  4*DIGIT_W-1:0]        mul_a;
+  logic        [    DIGIT_W-1:0]        mul_b;
+  logic        [              1:0]      mul_last_digit;
+  logic        [  5*DIGIT_W-1:0]        mul_product;
+  logic                                 mul_done;
+  logic                                 mul_busy;
+
+  // Detection
+  logic        [  5*DIGIT_W-1:0]        left_side;
+  logic        [  5*DIGIT_W-1:0]        right_side;
+  logic        [              2:0]      compare_digit;
+  logic                                 borrow;
+  logic        [      DIGIT_W:0]        difference;
+
+  // Handover
+  logic                                 boc;
+  logic        [   CSL_RATE_W-1:0]      rate_units;
+  logic        [ CSL_ACQ_LEN_W-1:0]     entries;
+  logic        [CSL_BLOCK_INDEX_W-1:0]  first_block;
+  logic                                 first_block_carry;
+  logic        [              3:0]      offset;
+  logic        [  3*DIGIT_W-1:0]        offset_rate;
+  logic signed [       WORD_W-1:0]      delta_low;
+  logic signed [       WORD_W-1:0]      delta_high;
+  logic        [       WORD_W-1:0]      position_low;
+  logic signed [       WORD_W-1:0]      position_high;
+  logic                                 position_carry;
+  logic        [CSL_BLOCK_INDEX_W-1:0]  target;
+  logic                                 target_carry;
+  logic        [       WORD_W-1:0]      gap_low;
+  logic                                 gap_borrow;
+  logic signed [       WORD_W:0]        remaining;
+  logic        [CSL_BLOCK_INDEX_W-1:0]  start_block;
+  logic                                 block_carry;
+  logic signed [       WORD_W:0]        remaining_next;
+  logic        [       WORD_W:0]        position_low_sum;
+  logic signed [  CSL_ACQ_BINS_W:0]     bin_offset;
+  logic        [   CSL_FREQ_W-1:0]      carr_freq;
+  logic                                 in_range;
+
+  // Multiplier
+  csl_acq_mul u_mul (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mul_start     (mul_start),
+      .mul_a         (mul_a),
+      .mul_b         (mul_b),
+      .mul_last_digit(mul_last_digit),
+      .mul_product   (mul_product),
+      .mul_done      (mul_done)
+  );
+
+  // Code units of the job
+  assign boc = ctrl_post_job.boc;
+  assign rate_units = boc ? {ctrl_post_job.rate[CSL_RATE_W-2:0], 1'b0} : ctrl_post_job.rate;
+  assign entries = boc ? CSL_ACQ_LEN_W'({ctrl_post_job.code_len, 1'b0}) :
+      CSL_ACQ_LEN_W'(ctrl_post_job.code_len);
+
+  // d = 16 B0 - S0
+  assign offset = 4'd0 - ctrl_post_snap_start[3:0];
+  assign bin_offset = (CSL_ACQ_BINS_W + 1)'(detect_post_peak.bin) -
+      (CSL_ACQ_BINS_W + 1)'(ctrl_post_job.bin_count >> 1);
+
+  // Multiplier operands by step
+  always_comb begin
+    mul_start      = 1'b0;
+    mul_a          = '0;
+    mul_b          = '0;
+    mul_last_digit = 2'd1;
+    case (state)
+      POST_LEFT_COUNT: begin
+        mul_a = 64'(detect_post_peak.power);
+        mul_b = DIGIT_W'({entries, 1'b0});
+      end
+      POST_LEFT_BINS: begin
+        mul_a          = 64'(mul_product);
+        mul_b          = DIGIT_W'(ctrl_post_job.bin_count);
+        mul_last_digit = 2'd2;
+      end
+      POST_RIGHT: begin
+        mul_a          = 64'(detect_post_floor);
+        mul_b          = ctrl_post_job.thr;
+        mul_last_digit = 2'd3;
+      end
+      POST_OFFSET_MUL: begin
+        mul_a = 64'(rate_units);
+        mul_b = DIGIT_W'(offset);
+      end
+      POST_PERIOD_MUL: begin
+        mul_a = 64'(rate_units);
+        mul_b = ctrl_post_job.period;
+      end
+      POST_FREQ_MUL: begin
+        mul_a = 64'(ctrl_post_job.ho_freq_step);
+        mul_b = bin_offset[CSL_ACQ_BINS_W] ? DIGIT_W'(-bin_offset) : DIGIT_W'(bin_offset);
+      end
+      default: ;
+    endcase
+    mul_start = !mul_busy && (state == POST_LEFT_COUNT || state == POST_LEFT_BINS ||
+                              state == POST_RIGHT || state == POST_OFFSET_MUL ||
+                              state == POST_PERIOD_MUL || state == POST_FREQ_MUL);
+  end
+
+  // Loop arithmetic
+  assign remaining_next = remaining - (WORD_W + 1)'(ctrl_post_job.period);
+  assign position_low_sum = {1'b0, position_low} + {1'b0, delta_low};
+  assign difference = {1'b0, left_side[DIGIT_W*compare_digit+:DIGIT_W]} -
+      {1'b0, right_side[DIGIT_W*compare_digit+:DIGIT_W]} - (DIGIT_W + 1)'(borrow);
+  assign in_range = !position_high[WORD_W-1] && position_high < WORD_W'(entries);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state               <= POST_IDLE;
+      mul_busy            <= 1'b0;
+      acq_track_cmd_valid <= 1'b0;
+      post_ctrl_done      <= 1'b0;
+      post_ctrl_detected  <= 1'b0;
+      post_ctrl_handover  <= CSL_ACQ_HO_NONE;
+      post_ctrl_block     <= '0;
+      post_ctrl_chip      <= '0;
+      post_ctrl_frac      <= '0;
+      compare_digit       <= '0;
+      borrow              <= 1'b0;
+    end else begin
+      post_ctrl_done <= 1'b0;
+      if (mul_start) mul_busy <= 1'b1;
+      if (mul_done) mul_busy <= 1'b0;
+      if (acq_track_cmd_valid && track_acq_cmd_done) acq_track_cmd_valid <= 1'b0;
+
+      if (ctrl_post_stop) begin
+        state <= POST_IDLE;
+      end else begin
+        case (state)
+          POST_IDLE: begin
+            if (ctrl_post_start) begin
+              state              <= POST_LEFT_COUNT;
+              post_ctrl_detected <= 1'b0;
+              post_ctrl_handover <= CSL_ACQ_HO_NONE;
+              post_ctrl_block    <= '0;
+              post_ctrl_chip     <= '0;
+              post_ctrl_frac     <= '0;
+            end
+          end
+
+          // Detection rule: N * 2 Le * NB * 256 >= THR * F
+          POST_LEFT_COUNT: if (mul_done) state <= POST_LEFT_BINS;
+          POST_LEFT_BINS: begin
+            if (mul_done) begin
+              left_side <= mul_product << 8;
+              state     <= POST_RIGHT;
+            end
+          end
+          POST_RIGHT: begin
+            if (mul_done) begin
+              right_side    <= mul_product;
+              compare_digit <= '0;
+              borrow        <= 1'b0;
+              state         <= POST_COMPARE;
+            end
+          end
+          POST_COMPARE: begin
+            borrow        <= difference[DIGIT_W];
+            compare_digit <= compare_digit + 3'd1;
+            if (compare_digit == 3'(COMPARE_DIGITS - 1)) state <= POST_DECIDE;
+          end
+          POST_DECIDE: begin
+            post_ctrl_detected <= !borrow;
+            if (!borrow && ctrl_post_job.handover) begin
+              {first_block_carry, first_block[WORD_W-1:0]} <=
+                  {1'b0, ctrl_post_snap_start[4+:WORD_W]} + (WORD_W + 1)'(offset != '0);
+              state <= POST_BLOCK_HIGH;
+            end else begin
+              state <= POST_FINISH;
+            end
+          end
+
+          // B0 = ceil(S0 / 16)
+          POST_BLOCK_HIGH: begin
+            first_block[CSL_BLOCK_INDEX_W-1:WORD_W] <=
+                ctrl_post_snap_start[CSL_SAMPLE_COUNT_W-1:4+WORD_W] +
+                (CSL_BLOCK_INDEX_W - WORD_W)'(first_block_carry);
+            state <= POST_OFFSET_MUL;
+          end
+
+          // d Re and 16 P Re
+          POST_OFFSET_MUL: begin
+            if (mul_done) begin
+              offset_rate <= mul_product[3*DIGIT_W-1:0];
+              state       <= POST_PERIOD_MUL;
+            end
+          end
+          POST_PERIOD_MUL: begin
+            if (mul_done) begin
+              delta_low  <= {mul_product[WORD_W-5:0], 4'd0};
+              delta_high <= WORD_W'(mul_product[3*DIGIT_W-1:WORD_W-4]) - WORD_W'(entries);
+              state      <= POST_FREQ_MUL;
+            end
+          end
+
+          // Carrier frequency of the bin
+          POST_FREQ_MUL: begin
+            if (mul_done) begin
+              carr_freq <= bin_offset[CSL_ACQ_BINS_W] ?
+                  ctrl_post_job.ho_freq - mul_product[CSL_FREQ_W-1:0] :
+                  ctrl_post_job.ho_freq + mul_product[CSL_FREQ_W-1:0];
+              state <= POST_START_LOW;
+            end
+          end
+
+          // X = h 2^31 + d Re
+          POST_START_LOW: begin
+            {position_carry, position_low} <= {1'b0, offset_rate[WORD_W-1:0]} +
+                {1'b0, detect_post_peak.hyp[0], 31'd0};
+            state <= POST_START_HIGH;
+          end
+          POST_START_HIGH: begin
+            position_high <= WORD_W'(detect_post_peak.hyp >> 1) +
+                WORD_W'(offset_rate[3*DIGIT_W-1:WORD_W]) + WORD_W'(position_carry);
+            position_carry <= 1'b0;
+            state <= POST_TARGET_LOW;
+          end
+
+          // gap = cur + margin - B0
+          POST_TARGET_LOW: begin
+            {target_carry, target[WORD_W-1:0]} <= {1'b0, ctrl_post_block[WORD_W-1:0]} +
+                (WORD_W + 1)'(CSL_ACQ_MARGIN);
+            state <= POST_TARGET_HIGH;
+          end
+          POST_TARGET_HIGH: begin
+            target[CSL_BLOCK_INDEX_W-1:WORD_W] <= ctrl_post_block[CSL_BLOCK_INDEX_W-1:WORD_W] +
+                (CSL_BLOCK_INDEX_W - WORD_W)'(target_carry);
+            state <= POST_GAP_LOW;
+          end
+          POST_GAP_LOW: begin
+            {gap_borrow, gap_low} <= {1'b0, target[WORD_W-1:0]} - {1'b0, first_block[WORD_W-1:0]};
+            state <= POST_GAP_HIGH;
+          end
+          POST_GAP_HIGH: begin
+            logic [CSL_BLOCK_INDEX_W-WORD_W-1:0] gap_high;
+            gap_high = target[CSL_BLOCK_INDEX_W-1:WORD_W] - first_block[CSL_BLOCK_INDEX_W-1:WORD_W] -
+                (CSL_BLOCK_INDEX_W - WORD_W)'(gap_borrow);
+            if (gap_high[CSL_BLOCK_INDEX_W-WORD_W-1] || (gap_high == '0 && gap_low == '0)) begin
+              start_block <= first_block;
+              state       <= POST_CORRECT;
+            end else if (gap_high != '0 || gap_low[WORD_W-1]) begin
+              post_ctrl_handover <= CSL_ACQ_HO_RANGE;
+              state              <= POST_FINISH;
+            end else begin
+              remaining <= (WORD_W + 1)'(gap_low);
+              state     <= POST_STEP;
+            end
+          end
+
+          // One code period per cycle until B is past the margin. The carry
+          // of the low half lands in the high half one cycle later.
+          POST_STEP: begin
+            remaining      <= remaining_next;
+            position_low   <= position_low_sum[WORD_W-1:0];
+            position_carry <= position_low_sum[WORD_W];
+            position_high  <= position_high + delta_high + WORD_W'(position_carry);
+            if (remaining_next <= 0) state <= POST_FOLD;
+          end
+          POST_FOLD: begin
+            position_high  <= position_high + WORD_W'(position_carry);
+            position_carry <= 1'b0;
+            state          <= POST_BLOCK_LOW;
+          end
+
+          // B = cur + margin - remaining
+          POST_BLOCK_LOW: begin
+            {block_carry, start_block[WORD_W-1:0]} <= {1'b0, target[WORD_W-1:0]} +
+                {1'b0, WORD_W'(-remaining)};
+            state <= POST_BLOCK_END;
+          end
+          POST_BLOCK_END: begin
+            start_block[CSL_BLOCK_INDEX_W-1:WORD_W] <= target[CSL_BLOCK_INDEX_W-1:WORD_W] +
+                (CSL_BLOCK_INDEX_W - WORD_W)'(block_carry);
+            state <= POST_CORRECT;
+          end
+
+          // One add or subtract of the period
+          POST_CORRECT: begin
+            if (position_high[WORD_W-1]) begin
+              position_high <= position_high + WORD_W'(entries);
+            end else if (position_high >= WORD_W'(entries)) begin
+              position_high <= position_high - WORD_W'(entries);
+            end
+            state <= POST_CHECK;
+          end
+          POST_CHECK: begin
+            if (in_range) begin
+              post_ctrl_block     <= start_block;
+              post_ctrl_chip      <= boc ? CSL_CHIP_W'(position_high >>> 1) : CSL_CHIP_W'(position_high);
+              post_ctrl_frac      <= boc ? {position_high[0], position_low[WORD_W-1:1]} : position_low;
+              acq_track_cmd_valid <= 1'b1;
+              state               <= POST_COMMAND;
+            end else begin
+              post_ctrl_handover <= CSL_ACQ_HO_RANGE;
+              state              <= POST_FINISH;
+            end
+          end
+
+          POST_COMMAND: begin
+            if (track_acq_cmd_done) begin
+              case (track_acq_cmd_result)
+                CSL_RESULT_ACCEPTED: post_ctrl_handover <= CSL_ACQ_HO_ACCEPTED;
+                CSL_RESULT_BUSY: post_ctrl_handover <= CSL_ACQ_HO_BUSY;
+                CSL_RESULT_LATE: post_ctrl_handover <= CSL_ACQ_HO_LATE;
+                default: post_ctrl_handover <= CSL_ACQ_HO_REFUSED;
+              endcase
+              state <= POST_FINISH;
+            end
+          end
+
+          POST_FINISH: begin
+            post_ctrl_done <= 1'b1;
+            state          <= POST_IDLE;
+          end
+
+          default: state <= POST_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Start image
+  always_comb begin
+    acq_track_cmd                                 = '0;
+    acq_track_cmd.op                              = CSL_OP_START;
+    acq_track_cmd.channel                         = ctrl_post_job.channel;
+    acq_track_cmd.image.start_block               = post_ctrl_block;
+    acq_track_cmd.image.carr_freq                 = carr_freq;
+    acq_track_cmd.image.code_rate                 = ctrl_post_job.rate;
+    acq_track_cmd.image.code_frac                 = post_ctrl_frac;
+    acq_track_cmd.image.code_chip                 = post_ctrl_chip;
+    acq_track_cmd.image.setup.lfsr                = ctrl_post_job.lfsr;
+    acq_track_cmd.image.setup.pilot_mem           = ctrl_post_job.pilot_mem;
+    acq_track_cmd.image.setup.data_mem            = ctrl_post_job.data_mem;
+    acq_track_cmd.image.setup.boc_log2            = CSL_BOC_W'(boc);
+    acq_track_cmd.image.setup.mem_base_pilot      = ctrl_post_job.mem_base_pilot;
+    acq_track_cmd.image.setup.mem_base_data       = ctrl_post_job.mem_base_data;
+    acq_track_cmd.image.setup.code_len            = ctrl_post_job.code_len;
+    acq_track_cmd.image.setup.sec_pilot           = regs_post_template.sec_pilot;
+    acq_track_cmd.image.setup.sec_pilot_len       = regs_post_template.sec_pilot_len;
+    acq_track_cmd.image.setup.sec_pilot_init      = regs_post_template.sec_pilot_init;
+    acq_track_cmd.image.setup.sec_data            = regs_post_template.sec_data;
+    acq_track_cmd.image.setup.sec_data_len        = regs_post_template.sec_data_len;
+    acq_track_cmd.image.setup.sec_data_init       = regs_post_template.sec_data_init;
+    acq_track_cmd.image.setup.offset_early        = regs_post_template.offset_early;
+    acq_track_cmd.image.setup.offset_very_early   = regs_post_template.offset_very_early;
+    acq_track_cmd.image.setup.interval_epochs     = regs_post_template.interval_epochs;
+    acq_track_cmd.image.setup.align               = csl_align_e'(regs_post_template.align);
+    acq_track_cmd.image.setup.sum_shift           = regs_post_template.sum_shift;
+    acq_track_cmd.image.setup.one_bit             = regs_post_template.one_bit;
+    acq_track_cmd.image.setup.loop_cfg            = regs_post_template.loop_cfg;
+    acq_track_cmd.image.setup.sync_cfg            = regs_post_template.sync_cfg;
+  end
+
+endmodule
