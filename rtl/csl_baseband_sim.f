@@ -15,6 +15,7 @@ dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_64x64.sv
 
 // Checkers
+rtl/chk/csl_acq_chk.sv
 rtl/chk/csl_axi_wr_chk.sv
 rtl/chk/csl_axil_chk.sv
 rtl/chk/csl_codegen_chk.sv
