@@ -215,7 +215,8 @@ needs ``c = 1``, while noise alone over 1 ms stays near 700 and over 20 ms near
 Detection
 ---------
 
-The cells ``(b, h)`` of each bin's last interval are taken in search order:
+The cells ``(b, h)`` of each pass's last interval, which hold the final
+noncoherent sums, are taken in search order:
 bins ascending, then ``h`` ascending, valid cells only. Over all of them the
 engine keeps:
 
@@ -271,7 +272,7 @@ correction brings ``X`` into the period:
 
 If ``X`` is still outside ``[0, Le * 2^32)``, nothing is posted and the
 result says ``RANGE``. This happens only when ``P`` or ``R`` does not match
-the code. Otherwise, with ``Y = X >> u``, the start image is:
+the code. A ``gap`` of 2^31 blocks or more also gives ``RANGE``. Otherwise, with ``Y = X >> u``, the start image is:
 
 .. list-table::
    :header-rows: 1

@@ -178,8 +178,8 @@ module csl_acq_post
   // Loop arithmetic
   assign remaining_next = remaining - (WORD_W + 1)'(ctrl_post_job.period);
   assign position_low_sum = {1'b0, position_low} + {1'b0, delta_low};
-  assign difference = {1'b0, left_side[DIGIT_W*compare_digit+:DIGIT_W]} -
-      {1'b0, right_side[DIGIT_W*compare_digit+:DIGIT_W]} - (DIGIT_W + 1)'(borrow);
+  assign difference = {1'b0, left_side[DIGIT_W-1:0]} - {1'b0, right_side[DIGIT_W-1:0]} -
+      (DIGIT_W + 1)'(borrow);
   assign in_range = !position_high[WORD_W-1] && position_high < WORD_W'(entries);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -232,8 +232,11 @@ module csl_acq_post
               state         <= POST_COMPARE;
             end
           end
+          // Both sides shift down one digit per cycle
           POST_COMPARE: begin
             borrow        <= difference[DIGIT_W];
+            left_side     <= left_side >> DIGIT_W;
+            right_side    <= right_side >> DIGIT_W;
             compare_digit <= compare_digit + 3'd1;
             if (compare_digit == 3'(COMPARE_DIGITS - 1)) state <= POST_DECIDE;
           end
