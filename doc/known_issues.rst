@@ -13,8 +13,9 @@ Features not built
 * Bit synchronization, secondary-code synchronization and interval alignment
   to bit or secondary epochs are not built. The ``align`` field is stored, and
   intervals count code epochs from the arm epoch.
-* Acquisition, its job queue and handover are not built. Its register range
-  answers SLVERR.
+* The acquisition unit (``csl_acq``) is built but not yet connected in
+  ``csl_baseband``, so its register range still answers SLVERR at the top
+  level and no top-level test runs it.
 * The adaptive notch filters and the pulse blanker are not built. Samples
   pass from DC removal to requantization unchanged, and every blank bit is 0.
 
@@ -68,6 +69,23 @@ Weaknesses
 * ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
   ``mixed_96`` correlate against noise only, so their sums are checked bit for
   bit but not for a correlation peak.
+* The acquisition's four peaks are the four strongest cells, with no
+  separation between them, so a strong signal fills them with its own
+  neighbouring cells and a second signal in the same job is not reported.
+* Acquisition searches only unmultiplexed codes and applies no secondary code,
+  so an L2C search is refused and a coherent length longer than one secondary
+  chip (1 ms on L5) loses the correlation at each secondary sign change.
+* An acquisition job that reuses a snapshot must have the capturing job's rate
+  and BOC flag. Nothing checks this, and a mismatch gives wrong powers without
+  a flag.
+* Acquisition results are not queued. A result that firmware has not read
+  before the next job posts is overwritten, and only the result count in
+  ``RES_STATUS`` shows it.
+* The handover starts its channel 64 blocks (10,240 cycles) ahead of the
+  block being swept. That assumes the start path decides the command within
+  that time, which no test of the connected design has shown yet.
+* The acquisition job queue keeps 16 jobs of about 560 bits in a register
+  file that maps to nine 64-word macros, most of whose words are unused.
 * The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and
   the code memory read two flags today (only with their request or done), and
   the FIFO proof covers depths 16, 96 and 192 at reduced widths.
