@@ -40,83 +40,83 @@ module csl_acq
 );
 
   // Window and queue
-  logic                                  regs_queue_push;
-  csl_acq_job_t                          regs_queue_job;
-  logic                                  regs_ctrl_abort;
-  csl_acq_template_t                     regs_post_template;
-  logic [   CSL_ACQ_QUEUE_COUNT_W-1:0]   queue_count;
-  logic                                  ctrl_queue_pop;
-  logic                                  ctrl_queue_flush;
-  csl_acq_job_t                          queue_ctrl_job;
-  logic                                  ctrl_regs_busy;
-  logic                                  ctrl_regs_capture;
-  logic                                  ctrl_regs_aborting;
-  logic [      CSL_ACQ_SNAP_LEN_W-1:0]   ctrl_regs_snap_len;
-  logic                                  ctrl_regs_post;
-  csl_acq_result_t                       ctrl_regs_result;
+  logic                                          regs_queue_push;
+  csl_acq_job_t                                  regs_queue_job;
+  logic                                          regs_ctrl_abort;
+  csl_acq_template_t                             regs_post_template;
+  logic              [CSL_ACQ_QUEUE_COUNT_W-1:0] queue_count;
+  logic                                          ctrl_queue_pop;
+  logic                                          ctrl_queue_flush;
+  csl_acq_job_t                                  queue_ctrl_job;
+  logic                                          ctrl_regs_busy;
+  logic                                          ctrl_regs_capture;
+  logic                                          ctrl_regs_aborting;
+  logic              [   CSL_ACQ_SNAP_LEN_W-1:0] ctrl_regs_snap_len;
+  logic                                          ctrl_regs_post;
+  csl_acq_result_t                               ctrl_regs_result;
 
   // Job steps
-  csl_acq_job_t                          ctrl_job;
-  logic                                  ctrl_stop;
-  logic                                  ctrl_clear;
-  logic                                  ctrl_fill_start;
-  logic                                  fill_ctrl_done;
-  logic                                  fill_code_write;
-  logic [     CSL_ACQ_CODE_ADDR_W-1:0]   fill_code_addr;
-  logic [     CSL_ACQ_CODE_WORD_W-1:0]   fill_code_wdata;
-  logic                                  ctrl_capture_start;
-  logic [              CSL_RATE_W-1:0]   ctrl_capture_step;
-  logic                                  capture_ctrl_done;
-  logic [      CSL_SAMPLE_COUNT_W-1:0]   capture_ctrl_start_count;
-  logic [      CSL_ACQ_SNAP_LEN_W-1:0]   capture_ctrl_length;
-  logic                                  capture_snap_write;
-  logic [     CSL_ACQ_SNAP_ADDR_W-1:0]   capture_snap_addr;
-  logic [     CSL_ACQ_SNAP_WORD_W-1:0]   capture_snap_wdata;
+  csl_acq_job_t                                  ctrl_job;
+  logic                                          ctrl_stop;
+  logic                                          ctrl_clear;
+  logic                                          ctrl_fill_start;
+  logic                                          fill_ctrl_done;
+  logic                                          fill_code_write;
+  logic              [  CSL_ACQ_CODE_ADDR_W-1:0] fill_code_addr;
+  logic              [  CSL_ACQ_CODE_WORD_W-1:0] fill_code_wdata;
+  logic                                          ctrl_capture_start;
+  logic              [           CSL_RATE_W-1:0] ctrl_capture_step;
+  logic                                          capture_ctrl_done;
+  logic              [   CSL_SAMPLE_COUNT_W-1:0] capture_ctrl_start_count;
+  logic              [   CSL_ACQ_SNAP_LEN_W-1:0] capture_ctrl_length;
+  logic                                          capture_snap_write;
+  logic              [  CSL_ACQ_SNAP_ADDR_W-1:0] capture_snap_addr;
+  logic              [  CSL_ACQ_SNAP_WORD_W-1:0] capture_snap_wdata;
 
   // Search
-  logic                                  ctrl_read_start;
-  logic [         CSL_ACQ_ENTRY_W-1:0]   ctrl_read_entry;
-  logic [           CSL_ACQ_LEN_W-1:0]   ctrl_entries;
-  logic [             CSL_ACQ_LEN_W:0]   ctrl_period;
-  logic                                  read_advance;
-  logic                                  read_ready;
-  logic                                  read_bit;
-  logic                                  read_code_en;
-  logic [     CSL_ACQ_CODE_ADDR_W-1:0]   read_code_addr;
-  logic [     CSL_ACQ_CODE_WORD_W-1:0]   code_rdata;
-  logic                                  ctrl_corr_prefill;
-  logic                                  corr_ctrl_prefilled;
-  logic                                  corr_ctrl_pass_end;
-  logic                                  ctrl_feed_start;
-  logic [              CSL_FREQ_W-1:0]   ctrl_feed_freq;
-  logic [           CSL_ACQ_HYP_W-1:0]   ctrl_feed_base;
-  logic [           CSL_ACQ_BIN_W-1:0]   ctrl_feed_bin;
-  logic                                  ctrl_feed_next_from_first;
-  logic                                  ctrl_feed_job_last;
-  logic                                  feed_ctrl_issued;
-  logic                                  feed_snap_en;
-  logic [     CSL_ACQ_SNAP_ADDR_W-1:0]   feed_snap_addr;
-  logic [     CSL_ACQ_SNAP_WORD_W-1:0]   snap_rdata;
-  csl_acq_tag_t                          feed_corr_tag;
-  logic signed [       CSL_ACQ_WIPE_W-1:0] feed_corr_wipe_i;
-  logic signed [       CSL_ACQ_WIPE_W-1:0] feed_corr_wipe_q;
-  csl_acq_drain_t                        corr_power_drain;
-  logic                                  power_ctrl_saturated;
-  csl_acq_cell_t                         power_detect_cell;
+  logic                                          ctrl_read_start;
+  logic              [      CSL_ACQ_ENTRY_W-1:0] ctrl_read_entry;
+  logic              [        CSL_ACQ_LEN_W-1:0] ctrl_entries;
+  logic              [          CSL_ACQ_LEN_W:0] ctrl_period;
+  logic                                          read_advance;
+  logic                                          read_ready;
+  logic                                          read_bit;
+  logic                                          read_code_en;
+  logic              [  CSL_ACQ_CODE_ADDR_W-1:0] read_code_addr;
+  logic              [  CSL_ACQ_CODE_WORD_W-1:0] code_rdata;
+  logic                                          ctrl_corr_prefill;
+  logic                                          corr_ctrl_prefilled;
+  logic                                          corr_ctrl_pass_end;
+  logic                                          ctrl_feed_start;
+  logic              [           CSL_FREQ_W-1:0] ctrl_feed_freq;
+  logic              [        CSL_ACQ_HYP_W-1:0] ctrl_feed_base;
+  logic              [        CSL_ACQ_BIN_W-1:0] ctrl_feed_bin;
+  logic                                          ctrl_feed_next_from_first;
+  logic                                          ctrl_feed_job_last;
+  logic                                          feed_ctrl_issued;
+  logic                                          feed_snap_en;
+  logic              [  CSL_ACQ_SNAP_ADDR_W-1:0] feed_snap_addr;
+  logic              [  CSL_ACQ_SNAP_WORD_W-1:0] snap_rdata;
+  csl_acq_tag_t                                  feed_corr_tag;
+  logic signed       [       CSL_ACQ_WIPE_W-1:0] feed_corr_wipe_i;
+  logic signed       [       CSL_ACQ_WIPE_W-1:0] feed_corr_wipe_q;
+  csl_acq_drain_t                                corr_power_drain;
+  logic                                          power_ctrl_saturated;
+  csl_acq_cell_t                                 power_detect_cell;
 
   // Detection and handover
-  logic                                  detect_ctrl_done;
-  csl_acq_peak_t [       CSL_ACQ_PEAKS-1:0] detect_ctrl_peaks;
-  logic [         CSL_ACQ_FLOOR_W-1:0]   detect_ctrl_floor;
-  logic                                  ctrl_post_start;
-  logic [      CSL_SAMPLE_COUNT_W-1:0]   ctrl_post_snap_start;
-  logic                                  post_ctrl_done;
-  logic                                  post_ctrl_detected;
-  csl_acq_ho_e                           post_ctrl_handover;
-  logic [       CSL_BLOCK_INDEX_W-1:0]   post_ctrl_block;
-  logic [              CSL_CHIP_W-1:0]   post_ctrl_chip;
-  logic [              CSL_FRAC_W-1:0]   post_ctrl_frac;
-  logic [       CSL_BLOCK_INDEX_W-1:0]   front_block;
+  logic                                          detect_ctrl_done;
+  csl_acq_peak_t     [        CSL_ACQ_PEAKS-1:0] detect_ctrl_peaks;
+  logic              [      CSL_ACQ_FLOOR_W-1:0] detect_ctrl_floor;
+  logic                                          ctrl_post_start;
+  logic              [   CSL_SAMPLE_COUNT_W-1:0] ctrl_post_snap_start;
+  logic                                          post_ctrl_done;
+  logic                                          post_ctrl_detected;
+  csl_acq_ho_e                                   post_ctrl_handover;
+  logic              [    CSL_BLOCK_INDEX_W-1:0] post_ctrl_block;
+  logic              [           CSL_CHIP_W-1:0] post_ctrl_chip;
+  logic              [           CSL_FRAC_W-1:0] post_ctrl_frac;
+  logic              [    CSL_BLOCK_INDEX_W-1:0] front_block;
 
   // Block handed to tracking
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,23 +128,23 @@ module csl_acq
   end
 
   csl_acq_regs u_regs (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .host_acq_win_valid (host_acq_win_valid),
-      .host_acq_win_req   (host_acq_win_req),
-      .acq_host_win_done  (acq_host_win_done),
-      .acq_host_win_rsp   (acq_host_win_rsp),
-      .regs_queue_push    (regs_queue_push),
-      .regs_queue_job     (regs_queue_job),
-      .regs_ctrl_abort    (regs_ctrl_abort),
-      .regs_post_template (regs_post_template),
-      .queue_regs_count   (queue_count),
-      .ctrl_regs_busy     (ctrl_regs_busy),
-      .ctrl_regs_capture  (ctrl_regs_capture),
-      .ctrl_regs_aborting (ctrl_regs_aborting),
-      .ctrl_regs_snap_len (ctrl_regs_snap_len),
-      .ctrl_regs_post     (ctrl_regs_post),
-      .ctrl_regs_result   (ctrl_regs_result)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .host_acq_win_valid(host_acq_win_valid),
+      .host_acq_win_req  (host_acq_win_req),
+      .acq_host_win_done (acq_host_win_done),
+      .acq_host_win_rsp  (acq_host_win_rsp),
+      .regs_queue_push   (regs_queue_push),
+      .regs_queue_job    (regs_queue_job),
+      .regs_ctrl_abort   (regs_ctrl_abort),
+      .regs_post_template(regs_post_template),
+      .queue_regs_count  (queue_count),
+      .ctrl_regs_busy    (ctrl_regs_busy),
+      .ctrl_regs_capture (ctrl_regs_capture),
+      .ctrl_regs_aborting(ctrl_regs_aborting),
+      .ctrl_regs_snap_len(ctrl_regs_snap_len),
+      .ctrl_regs_post    (ctrl_regs_post),
+      .ctrl_regs_result  (ctrl_regs_result)
   );
 
   csl_acq_queue u_queue (

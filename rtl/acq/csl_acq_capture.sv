@@ -13,13 +13,13 @@ module csl_acq_capture
     input csl_cond_sample_t front_acq_sample,
 
     // Capture setup, held by the controller while the capture runs
-    input logic                          ctrl_capture_start,
-    input logic                          ctrl_capture_stop,
-    input logic [        CSL_RATE_W-1:0] ctrl_capture_step,
-    input logic [  CSL_ACQ_THRESH_W-1:0] ctrl_capture_thresh,
-    input logic [     CSL_ACQ_LEN_W:0]   ctrl_capture_period,
-    input logic [     CSL_ACQ_COH_W-1:0] ctrl_capture_coherent,
-    input logic [  CSL_ACQ_NONCOH_W-1:0] ctrl_capture_noncoherent,
+    input logic                        ctrl_capture_start,
+    input logic                        ctrl_capture_stop,
+    input logic [      CSL_RATE_W-1:0] ctrl_capture_step,
+    input logic [CSL_ACQ_THRESH_W-1:0] ctrl_capture_thresh,
+    input logic [     CSL_ACQ_LEN_W:0] ctrl_capture_period,
+    input logic [   CSL_ACQ_COH_W-1:0] ctrl_capture_coherent,
+    input logic [CSL_ACQ_NONCOH_W-1:0] ctrl_capture_noncoherent,
 
     // Snapshot writes
     output logic                           capture_snap_write,
@@ -33,43 +33,43 @@ module csl_acq_capture
 
   localparam int unsigned SUM_W = CSL_ACQ_BOX_SUM_W;
 
-  logic                                   active;
-  logic                                   first_pending;
+  logic                                       active;
+  logic                                       first_pending;
 
   // Input stage
-  logic                                   sample_valid_s1;
-  csl_cond_sample_t                       sample_s1;
+  logic                                       sample_valid_s1;
+  csl_cond_sample_t                           sample_s1;
 
   // Box accumulation
-  logic              [    CSL_RATE_W-1:0] phase;
-  logic              [      CSL_RATE_W:0] phase_sum;
-  logic signed       [         SUM_W-1:0] sum_i;
-  logic signed       [         SUM_W-1:0] sum_q;
-  logic              [         SUM_W-1:0] thresh_sum;
-  logic signed       [         SUM_W-1:0] sum_i_next;
-  logic signed       [         SUM_W-1:0] sum_q_next;
-  logic              [         SUM_W-1:0] thresh_next;
+  logic             [         CSL_RATE_W-1:0] phase;
+  logic             [           CSL_RATE_W:0] phase_sum;
+  logic signed      [              SUM_W-1:0] sum_i;
+  logic signed      [              SUM_W-1:0] sum_q;
+  logic             [              SUM_W-1:0] thresh_sum;
+  logic signed      [              SUM_W-1:0] sum_i_next;
+  logic signed      [              SUM_W-1:0] sum_q_next;
+  logic             [              SUM_W-1:0] thresh_next;
 
   // Closed box
-  logic                                   box_valid_s2;
-  logic signed       [         SUM_W-1:0] box_i_s2;
-  logic signed       [         SUM_W-1:0] box_q_s2;
-  logic              [         SUM_W-1:0] box_thresh_s2;
-  logic              [         SUM_W-1:0] mag_i;
-  logic              [         SUM_W-1:0] mag_q;
-  logic              [CSL_ACQ_SAMPLE_W-1:0] nibble;
+  logic                                       box_valid_s2;
+  logic signed      [              SUM_W-1:0] box_i_s2;
+  logic signed      [              SUM_W-1:0] box_q_s2;
+  logic             [              SUM_W-1:0] box_thresh_s2;
+  logic             [              SUM_W-1:0] mag_i;
+  logic             [              SUM_W-1:0] mag_q;
+  logic             [   CSL_ACQ_SAMPLE_W-1:0] nibble;
 
   // Box position
-  logic              [   CSL_ACQ_LEN_W:0] box_in_period;
-  logic              [ CSL_ACQ_COH_W-1:0] box_period;
-  logic              [CSL_ACQ_NONCOH_W-1:0] box_interval;
-  logic              [CSL_ACQ_SNAP_LEN_W-2:0] box_count;
-  logic                                   box_last;
+  logic             [        CSL_ACQ_LEN_W:0] box_in_period;
+  logic             [      CSL_ACQ_COH_W-1:0] box_period;
+  logic             [   CSL_ACQ_NONCOH_W-1:0] box_interval;
+  logic             [ CSL_ACQ_SNAP_LEN_W-2:0] box_count;
+  logic                                       box_last;
 
   // Word packing
-  logic              [CSL_ACQ_SNAP_WORD_W-1:0] word;
-  logic              [CSL_ACQ_SNAP_WORD_W-1:0] word_next;
-  logic              [    CSL_ACQ_LANE_W-1:0] lane;
+  logic             [CSL_ACQ_SNAP_WORD_W-1:0] word;
+  logic             [CSL_ACQ_SNAP_WORD_W-1:0] word_next;
+  logic             [     CSL_ACQ_LANE_W-1:0] lane;
 
   // Run state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,10 +103,10 @@ module csl_acq_capture
   end
 
   // Box sums
-  assign sum_i_next = sum_i + (sample_s1.blank ? '0 : SUM_W'(sample_s1.i));
-  assign sum_q_next = sum_q + (sample_s1.blank ? '0 : SUM_W'(sample_s1.q));
+  assign sum_i_next  = sum_i + (sample_s1.blank ? '0 : SUM_W'(sample_s1.i));
+  assign sum_q_next  = sum_q + (sample_s1.blank ? '0 : SUM_W'(sample_s1.q));
   assign thresh_next = thresh_sum + SUM_W'(ctrl_capture_thresh);
-  assign phase_sum = {1'b0, phase} + {1'b0, ctrl_capture_step};
+  assign phase_sum   = {1'b0, phase} + {1'b0, ctrl_capture_step};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,9 +150,11 @@ module csl_acq_capture
   end
 
   // Requantizer
-  assign mag_i  = box_i_s2[SUM_W-1] ? SUM_W'(-box_i_s2) : SUM_W'(box_i_s2);
-  assign mag_q  = box_q_s2[SUM_W-1] ? SUM_W'(-box_q_s2) : SUM_W'(box_q_s2);
-  assign nibble = {box_i_s2[SUM_W-1], mag_i >= box_thresh_s2, box_q_s2[SUM_W-1], mag_q >= box_thresh_s2};
+  assign mag_i = box_i_s2[SUM_W-1] ? SUM_W'(-box_i_s2) : SUM_W'(box_i_s2);
+  assign mag_q = box_q_s2[SUM_W-1] ? SUM_W'(-box_q_s2) : SUM_W'(box_q_s2);
+  assign nibble = {
+    box_i_s2[SUM_W-1], mag_i >= box_thresh_s2, box_q_s2[SUM_W-1], mag_q >= box_thresh_s2
+  };
 
   // Box position: the capture ends with the job's last sample or a full snapshot
   assign box_last = (box_in_period == ctrl_capture_period - (CSL_ACQ_LEN_W + 1)'(1) &&
@@ -195,12 +197,12 @@ module csl_acq_capture
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word               <= '0;
-      lane               <= '0;
-      capture_snap_write <= 1'b0;
-      capture_snap_addr  <= '0;
-      capture_snap_wdata <= '0;
-      capture_ctrl_done  <= 1'b0;
+      word                <= '0;
+      lane                <= '0;
+      capture_snap_write  <= 1'b0;
+      capture_snap_addr   <= '0;
+      capture_snap_wdata  <= '0;
+      capture_ctrl_done   <= 1'b0;
       capture_ctrl_length <= '0;
     end else begin
       capture_snap_write <= 1'b0;

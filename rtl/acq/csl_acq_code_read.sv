@@ -24,8 +24,8 @@ module csl_acq_code_read
     input  logic [CSL_ACQ_CODE_WORD_W-1:0] code_read_rdata
 );
 
-  logic [CSL_ACQ_CODE_WORD_W-1:0] word     [2];
-  logic [      CSL_ACQ_BIT_W-1:0] word_end [2];
+  logic [CSL_ACQ_CODE_WORD_W-1:0] word       [2];
+  logic [      CSL_ACQ_BIT_W-1:0] word_end   [2];
   logic [                    1:0] held;
   logic                           in_flight;
   logic [      CSL_ACQ_BIT_W-1:0] flight_end;
@@ -41,8 +41,8 @@ module csl_acq_code_read
 
   // Period end
   assign last_entry = CSL_ACQ_ENTRY_W'(ctrl_read_entries - CSL_ACQ_LEN_W'(1));
-  assign last_addr  = last_entry[CSL_ACQ_ENTRY_W-1:CSL_ACQ_BIT_W];
-  assign last_bit   = last_entry[CSL_ACQ_BIT_W-1:0];
+  assign last_addr = last_entry[CSL_ACQ_ENTRY_W-1:CSL_ACQ_BIT_W];
+  assign last_bit = last_entry[CSL_ACQ_BIT_W-1:0];
 
   // Fetch while fewer than two words are held or coming
   assign issue = !ctrl_read_start && (2'(held) + 2'(in_flight)) < 2'd2;

@@ -12,9 +12,9 @@ module csl_acq_corr
     input logic rst_n,
 
     // Wiped samples
-    input csl_acq_tag_t                     feed_corr_tag,
-    input logic signed [CSL_ACQ_WIPE_W-1:0] feed_corr_wipe_i,
-    input logic signed [CSL_ACQ_WIPE_W-1:0] feed_corr_wipe_q,
+    input csl_acq_tag_t                      feed_corr_tag,
+    input logic signed  [CSL_ACQ_WIPE_W-1:0] feed_corr_wipe_i,
+    input logic signed  [CSL_ACQ_WIPE_W-1:0] feed_corr_wipe_q,
 
     // Code entries
     output logic read_advance,
@@ -35,36 +35,36 @@ module csl_acq_corr
   // Broadcast stage
   // Zeroed samples arrive with zero wipe values, so the flag is not read here
   /* verilator lint_off UNUSEDSIGNAL */
-  csl_acq_tag_t                             tag_b;
+  csl_acq_tag_t                           tag_b;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed  [       CSL_ACQ_WIPE_W-1:0] wipe_i_b;
-  logic signed  [       CSL_ACQ_WIPE_W-1:0] wipe_q_b;
-  logic                                     sample;
-  logic                                     move;
+  logic signed  [     CSL_ACQ_WIPE_W-1:0] wipe_i_b;
+  logic signed  [     CSL_ACQ_WIPE_W-1:0] wipe_q_b;
+  logic                                   sample;
+  logic                                   move;
 
   // Taps
-  logic         [         CSL_ACQ_HYPS-1:0] taps;
-  logic         [         CSL_ACQ_HYPS-1:0] taps_next_pass;
-  logic         [         CSL_ACQ_HYPS-1:0] taps_first_pass;
-  logic                                     prefilling;
-  logic         [CSL_ACQ_HYP_INDEX_W:0]     prefill_count;
-  logic                                     prefill_shift;
-  logic                                     shift;
-  logic                                     load;
-  logic                                     load_first;
+  logic         [       CSL_ACQ_HYPS-1:0] taps;
+  logic         [       CSL_ACQ_HYPS-1:0] taps_next_pass;
+  logic         [       CSL_ACQ_HYPS-1:0] taps_first_pass;
+  logic                                   prefilling;
+  logic         [  CSL_ACQ_HYP_INDEX_W:0] prefill_count;
+  logic                                   prefill_shift;
+  logic                                   shift;
+  logic                                   load;
+  logic                                   load_first;
 
   // Holding bank
-  sum_t                                     acc_i         [CSL_ACQ_HYPS];
-  sum_t                                     acc_q         [CSL_ACQ_HYPS];
-  sum_t                                     hold_i        [CSL_ACQ_HYPS];
-  sum_t                                     hold_q        [CSL_ACQ_HYPS];
-  logic                                     draining;
-  logic         [  CSL_ACQ_HYP_INDEX_W-1:0] drain_index;
-  logic                                     hold_first_interval;
-  logic                                     hold_last_interval;
-  logic                                     hold_job_last;
-  logic         [        CSL_ACQ_HYP_W-1:0] hold_base;
-  logic         [        CSL_ACQ_BIN_W-1:0] hold_bin;
+  sum_t                                   acc_i               [CSL_ACQ_HYPS];
+  sum_t                                   acc_q               [CSL_ACQ_HYPS];
+  sum_t                                   hold_i              [CSL_ACQ_HYPS];
+  sum_t                                   hold_q              [CSL_ACQ_HYPS];
+  logic                                   draining;
+  logic         [CSL_ACQ_HYP_INDEX_W-1:0] drain_index;
+  logic                                   hold_first_interval;
+  logic                                   hold_last_interval;
+  logic                                   hold_job_last;
+  logic         [      CSL_ACQ_HYP_W-1:0] hold_base;
+  logic         [      CSL_ACQ_BIN_W-1:0] hold_bin;
 
   // Broadcast registers
   always_ff @(posedge clk or negedge rst_n) begin

@@ -11,17 +11,17 @@ module csl_acq_ctrl
     input logic rst_n,
 
     // Queue and window
-    input  logic [CSL_ACQ_QUEUE_COUNT_W-1:0] queue_count,
-    output logic                             ctrl_queue_pop,
-    output logic                             ctrl_queue_flush,
-    input  csl_acq_job_t                     queue_ctrl_job,
-    input  logic                             regs_ctrl_abort,
-    output logic                             ctrl_regs_busy,
-    output logic                             ctrl_regs_capture,
-    output logic                             ctrl_regs_aborting,
-    output logic [   CSL_ACQ_SNAP_LEN_W-1:0] ctrl_regs_snap_len,
-    output logic                             ctrl_regs_post,
-    output csl_acq_result_t                  ctrl_regs_result,
+    input  logic            [CSL_ACQ_QUEUE_COUNT_W-1:0] queue_count,
+    output logic                                        ctrl_queue_pop,
+    output logic                                        ctrl_queue_flush,
+    input  csl_acq_job_t                                queue_ctrl_job,
+    input  logic                                        regs_ctrl_abort,
+    output logic                                        ctrl_regs_busy,
+    output logic                                        ctrl_regs_capture,
+    output logic                                        ctrl_regs_aborting,
+    output logic            [   CSL_ACQ_SNAP_LEN_W-1:0] ctrl_regs_snap_len,
+    output logic                                        ctrl_regs_post,
+    output csl_acq_result_t                             ctrl_regs_result,
 
     // Current job
     output csl_acq_job_t ctrl_job,
@@ -32,46 +32,46 @@ module csl_acq_ctrl
     input  logic fill_code_pending,
 
     // Capture
-    output logic                            ctrl_capture_start,
-    output logic [          CSL_RATE_W-1:0] ctrl_capture_step,
-    input  logic                            capture_ctrl_done,
-    input  logic [  CSL_SAMPLE_COUNT_W-1:0] capture_ctrl_start_count,
-    input  logic [  CSL_ACQ_SNAP_LEN_W-1:0] capture_ctrl_length,
+    output logic                          ctrl_capture_start,
+    output logic [        CSL_RATE_W-1:0] ctrl_capture_step,
+    input  logic                          capture_ctrl_done,
+    input  logic [CSL_SAMPLE_COUNT_W-1:0] capture_ctrl_start_count,
+    input  logic [CSL_ACQ_SNAP_LEN_W-1:0] capture_ctrl_length,
 
     // Search
-    output logic                          ctrl_read_start,
-    output logic [   CSL_ACQ_ENTRY_W-1:0] ctrl_read_entry,
-    output logic [     CSL_ACQ_LEN_W-1:0] ctrl_entries,
-    output logic [       CSL_ACQ_LEN_W:0] ctrl_period,
-    input  logic                          read_ready,
-    output logic                          ctrl_corr_prefill,
-    input  logic                          corr_ctrl_prefilled,
-    input  logic                          corr_ctrl_pass_end,
-    output logic                          ctrl_feed_start,
-    output logic [        CSL_FREQ_W-1:0] ctrl_feed_freq,
-    output logic [     CSL_ACQ_HYP_W-1:0] ctrl_feed_base,
-    output logic [     CSL_ACQ_BIN_W-1:0] ctrl_feed_bin,
-    output logic                          ctrl_feed_next_from_first,
-    output logic                          ctrl_feed_job_last,
-    input  logic                          feed_ctrl_issued,
-    input  logic                          feed_ctrl_zero,
-    output logic                          ctrl_stop,
-    output logic                          ctrl_clear,
-    input  logic                          power_ctrl_saturated,
+    output logic                       ctrl_read_start,
+    output logic [CSL_ACQ_ENTRY_W-1:0] ctrl_read_entry,
+    output logic [  CSL_ACQ_LEN_W-1:0] ctrl_entries,
+    output logic [    CSL_ACQ_LEN_W:0] ctrl_period,
+    input  logic                       read_ready,
+    output logic                       ctrl_corr_prefill,
+    input  logic                       corr_ctrl_prefilled,
+    input  logic                       corr_ctrl_pass_end,
+    output logic                       ctrl_feed_start,
+    output logic [     CSL_FREQ_W-1:0] ctrl_feed_freq,
+    output logic [  CSL_ACQ_HYP_W-1:0] ctrl_feed_base,
+    output logic [  CSL_ACQ_BIN_W-1:0] ctrl_feed_bin,
+    output logic                       ctrl_feed_next_from_first,
+    output logic                       ctrl_feed_job_last,
+    input  logic                       feed_ctrl_issued,
+    input  logic                       feed_ctrl_zero,
+    output logic                       ctrl_stop,
+    output logic                       ctrl_clear,
+    input  logic                       power_ctrl_saturated,
 
     // Detection and handover
-    input  logic                                  detect_ctrl_done,
-    input  csl_acq_peak_t [   CSL_ACQ_PEAKS-1:0]  detect_ctrl_peaks,
-    input  logic          [ CSL_ACQ_FLOOR_W-1:0]  detect_ctrl_floor,
-    output logic                                  ctrl_post_start,
+    input  logic                                   detect_ctrl_done,
+    input  csl_acq_peak_t [     CSL_ACQ_PEAKS-1:0] detect_ctrl_peaks,
+    input  logic          [   CSL_ACQ_FLOOR_W-1:0] detect_ctrl_floor,
+    output logic                                   ctrl_post_start,
     output logic          [CSL_SAMPLE_COUNT_W-1:0] ctrl_post_snap_start,
-    input  logic                                  post_ctrl_done,
-    input  logic                                  post_ctrl_detected,
-    input  csl_acq_ho_e                           post_ctrl_handover,
+    input  logic                                   post_ctrl_done,
+    input  logic                                   post_ctrl_detected,
+    input  csl_acq_ho_e                            post_ctrl_handover,
     input  logic          [ CSL_BLOCK_INDEX_W-1:0] post_ctrl_block,
     input  logic          [        CSL_CHIP_W-1:0] post_ctrl_chip,
     input  logic          [        CSL_FRAC_W-1:0] post_ctrl_frac,
-    input  logic                                  post_command_pending
+    input  logic                                   post_command_pending
 );
 
   typedef enum logic [3:0] {
@@ -91,30 +91,30 @@ module csl_acq_ctrl
     CTRL_ABORT
   } ctrl_state_e;
 
-  ctrl_state_e                            state;
-  csl_acq_job_t                           job;
-  logic                                   aborting;
+  ctrl_state_e                           state;
+  csl_acq_job_t                          job;
+  logic                                  aborting;
 
   // Search position
-  logic         [     CSL_ACQ_HYP_W-1:0]  base;
-  logic         [     CSL_ACQ_BIN_W-1:0]  bin;
-  logic         [        CSL_FREQ_W-1:0]  bin_freq;
-  logic         [    CSL_ACQ_BINS_W-2:0]  centre_steps;
-  logic         [       CSL_ACQ_HYP_W:0]  base_next;
-  logic                                   next_from_first;
-  logic                                   job_last;
-  logic         [     CSL_ACQ_LEN_W-1:0]  next_entry_sum;
+  logic         [     CSL_ACQ_HYP_W-1:0] base;
+  logic         [     CSL_ACQ_BIN_W-1:0] bin;
+  logic         [        CSL_FREQ_W-1:0] bin_freq;
+  logic         [    CSL_ACQ_BINS_W-2:0] centre_steps;
+  logic         [       CSL_ACQ_HYP_W:0] base_next;
+  logic                                  next_from_first;
+  logic                                  job_last;
+  logic         [     CSL_ACQ_LEN_W-1:0] next_entry_sum;
 
   // Snapshot
-  logic         [CSL_ACQ_SNAP_LEN_W-1:0]  snap_len;
-  logic         [CSL_SAMPLE_COUNT_W-1:0]  snap_start;
-  logic                                   short_snap;
+  logic         [CSL_ACQ_SNAP_LEN_W-1:0] snap_len;
+  logic         [CSL_SAMPLE_COUNT_W-1:0] snap_start;
+  logic                                  short_snap;
 
   // Cycle counts
-  logic                                   capture_counting;
-  logic                                   search_counting;
-  logic         [  CSL_ACQ_CYCLES_W-1:0]  capture_cycles;
-  logic         [  CSL_ACQ_CYCLES_W-1:0]  search_cycles;
+  logic                                  capture_counting;
+  logic                                  search_counting;
+  logic         [  CSL_ACQ_CYCLES_W-1:0] capture_cycles;
+  logic         [  CSL_ACQ_CYCLES_W-1:0] search_cycles;
 
   // Code units of the job
   assign ctrl_entries = job.boc ? CSL_ACQ_LEN_W'({job.code_len, 1'b0}) :

@@ -10,10 +10,10 @@ module csl_acq_detect
 
     input csl_acq_cell_t power_detect_cell,
 
-    input  logic                                 ctrl_detect_clear,
-    output csl_acq_peak_t [   CSL_ACQ_PEAKS-1:0] detect_ctrl_peaks,
-    output logic          [ CSL_ACQ_FLOOR_W-1:0] detect_ctrl_floor,
-    output logic                                 detect_ctrl_done
+    input  logic                                ctrl_detect_clear,
+    output csl_acq_peak_t [  CSL_ACQ_PEAKS-1:0] detect_ctrl_peaks,
+    output logic          [CSL_ACQ_FLOOR_W-1:0] detect_ctrl_floor,
+    output logic                                detect_ctrl_done
 );
 
   localparam int unsigned FLOOR_HIGH_W = CSL_ACQ_FLOOR_W - CSL_ACQ_POWER_W;

@@ -13,7 +13,7 @@ module csl_acq_feed
     // Pass setup, held by the controller for the whole pass
     input  logic                          ctrl_feed_start,
     input  logic                          ctrl_feed_stop,
-    input  logic [     CSL_ACQ_LEN_W:0]   ctrl_feed_period,
+    input  logic [       CSL_ACQ_LEN_W:0] ctrl_feed_period,
     input  logic [     CSL_ACQ_COH_W-1:0] ctrl_feed_coherent,
     input  logic [  CSL_ACQ_NONCOH_W-1:0] ctrl_feed_noncoherent,
     input  logic [        CSL_FREQ_W-1:0] ctrl_feed_freq,
@@ -30,41 +30,41 @@ module csl_acq_feed
     input  logic [CSL_ACQ_SNAP_WORD_W-1:0] snap_feed_rdata,
 
     // Wiped samples
-    output csl_acq_tag_t                       feed_corr_tag,
-    output logic signed [CSL_ACQ_WIPE_W-1:0]   feed_corr_wipe_i,
-    output logic signed [CSL_ACQ_WIPE_W-1:0]   feed_corr_wipe_q
+    output csl_acq_tag_t                      feed_corr_tag,
+    output logic signed  [CSL_ACQ_WIPE_W-1:0] feed_corr_wipe_i,
+    output logic signed  [CSL_ACQ_WIPE_W-1:0] feed_corr_wipe_q
 );
 
   typedef logic signed [CSL_CARR_VALUE_W-1:0] carrier_t;
   typedef logic signed [2:0] value_t;
   typedef logic signed [CSL_ACQ_WIPE_W-1:0] wipe_t;
 
-  logic                                   running;
-  logic [            CSL_ACQ_INDEX_W-1:0] index;
-  logic [                CSL_ACQ_LEN_W:0] in_period;
-  logic [              CSL_ACQ_COH_W-1:0] period;
-  logic [           CSL_ACQ_NONCOH_W-1:0] interval;
-  logic [                 CSL_FREQ_W-1:0] phase;
-  logic                                   period_end;
-  logic                                   interval_end;
-  logic                                   pass_end;
-  csl_acq_tag_t                           tag_issue;
+  logic                                running;
+  logic         [ CSL_ACQ_INDEX_W-1:0] index;
+  logic         [     CSL_ACQ_LEN_W:0] in_period;
+  logic         [   CSL_ACQ_COH_W-1:0] period;
+  logic         [CSL_ACQ_NONCOH_W-1:0] interval;
+  logic         [      CSL_FREQ_W-1:0] phase;
+  logic                                period_end;
+  logic                                interval_end;
+  logic                                pass_end;
+  csl_acq_tag_t                        tag_issue;
 
   // Read stage
-  csl_acq_tag_t                           tag_r;
-  logic [             CSL_ACQ_LANE_W-1:0] lane_r;
-  logic [           CSL_CARR_TABLE_W-1:0] table_r;
+  csl_acq_tag_t                        tag_r;
+  logic         [  CSL_ACQ_LANE_W-1:0] lane_r;
+  logic         [CSL_CARR_TABLE_W-1:0] table_r;
 
   // Wipe stage
-  csl_acq_tag_t                           tag_w;
-  logic [           CSL_ACQ_SAMPLE_W-1:0] sample_w;
-  logic [           CSL_CARR_TABLE_W-1:0] table_w;
-  carrier_t                               cos_w;
-  carrier_t                               sin_w;
-  value_t                                 value_i;
-  value_t                                 value_q;
-  wipe_t                                  wipe_i;
-  wipe_t                                  wipe_q;
+  csl_acq_tag_t                        tag_w;
+  logic         [CSL_ACQ_SAMPLE_W-1:0] sample_w;
+  logic         [CSL_CARR_TABLE_W-1:0] table_w;
+  carrier_t                            cos_w;
+  carrier_t                            sin_w;
+  value_t                              value_i;
+  value_t                              value_q;
+  wipe_t                               wipe_i;
+  wipe_t                               wipe_q;
 
   // Carrier table, round(7 cos) and round(7 sin) at the centre of each phase
   function automatic carrier_t table_cos(input logic [2:0] step);
@@ -85,10 +85,12 @@ module csl_acq_feed
   endfunction
 
   function automatic value_t sample_value(input logic sign, input logic mag);
-    case ({sign, mag})
-      2'b00: return 3'sd1;
-      2'b01: return 3'sd3;
-      2'b10: return -3'sd1;
+    case ({
+      sign, mag
+    })
+      2'b00:   return 3'sd1;
+      2'b01:   return 3'sd3;
+      2'b10:   return -3'sd1;
       default: return -3'sd3;
     endcase
   endfunction
@@ -153,7 +155,7 @@ module csl_acq_feed
   end
 
   // Snapshot word every eight samples
-  assign feed_snap_en = running && index[CSL_ACQ_LANE_W-1:0] == '0 && !tag_issue.zero;
+  assign feed_snap_en   = running && index[CSL_ACQ_LANE_W-1:0] == '0 && !tag_issue.zero;
   assign feed_snap_addr = index[CSL_ACQ_SNAP_ADDR_W+CSL_ACQ_LANE_W-1:CSL_ACQ_LANE_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -207,12 +209,12 @@ module csl_acq_feed
     wipe_t wide_q;
     wipe_t wide_cos;
     wipe_t wide_sin;
-    wide_i = wipe_t'(value_i);
-    wide_q = wipe_t'(value_q);
+    wide_i   = wipe_t'(value_i);
+    wide_q   = wipe_t'(value_q);
     wide_cos = wipe_t'(cos_w);
     wide_sin = wipe_t'(sin_w);
-    wipe_i = wide_i * wide_cos + wide_q * wide_sin;
-    wipe_q = wide_q * wide_cos - wide_i * wide_sin;
+    wipe_i   = wide_i * wide_cos + wide_q * wide_sin;
+    wipe_q   = wide_q * wide_cos - wide_i * wide_sin;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -31,45 +31,45 @@ module csl_acq_fill
     output logic fill_ctrl_done
 );
 
-  logic                            running;
-  logic                            from_memory;
-  logic                            dual;
-  logic [          CSL_CHIP_W-1:0] chips_left;
-  logic                            chip_valid;
-  logic                            chip_bit;
-  logic                            chip_last;
+  logic                                        running;
+  logic                                        from_memory;
+  logic                                        dual;
+  logic              [         CSL_CHIP_W-1:0] chips_left;
+  logic                                        chip_valid;
+  logic                                        chip_bit;
+  logic                                        chip_last;
 
   // LFSR source
-  csl_setup_t                      setup;
-  csl_codegen_gen_t                gen;
-  csl_codegen_gen_t                gen_next;
-  csl_codegen_gen_t                gen_first;
+  csl_setup_t                                  setup;
+  csl_codegen_gen_t                            gen;
+  csl_codegen_gen_t                            gen_next;
+  csl_codegen_gen_t                            gen_first;
   /* verilator lint_off UNUSEDSIGNAL */
-  csl_codegen_chip_t               step_chip;
-  csl_word_sel_e                   step_word_sel;
+  csl_codegen_chip_t                           step_chip;
+  csl_word_sel_e                               step_word_sel;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Memory source
-  logic [     CSL_CODE_ADDR_W-1:0] fetch_addr;
-  logic [          CSL_CHIP_W-1:0] words_left;
-  logic [     CSL_CODE_DATA_W-1:0] word_held      [2];
-  logic [                     1:0] words_held;
-  logic [       CSL_ACQ_BIT_W-1:0] word_bit;
-  logic                            word_end;
-  logic                            word_pop;
-  logic                            word_push;
+  logic              [    CSL_CODE_ADDR_W-1:0] fetch_addr;
+  logic              [         CSL_CHIP_W-1:0] words_left;
+  logic              [    CSL_CODE_DATA_W-1:0] word_held     [2];
+  logic              [                    1:0] words_held;
+  logic              [      CSL_ACQ_BIT_W-1:0] word_bit;
+  logic                                        word_end;
+  logic                                        word_pop;
+  logic                                        word_push;
 
   // Buffer writer
-  logic [     CSL_ACQ_ENTRY_W-1:0] entry;
-  logic [CSL_ACQ_CODE_WORD_W-1:0] assembly;
-  logic [CSL_ACQ_CODE_WORD_W-1:0] assembly_next;
-  logic                            write_now;
+  logic              [    CSL_ACQ_ENTRY_W-1:0] entry;
+  logic              [CSL_ACQ_CODE_WORD_W-1:0] assembly;
+  logic              [CSL_ACQ_CODE_WORD_W-1:0] assembly_next;
+  logic                                        write_now;
 
   // Setup seen by the step logic
   always_comb begin
-    setup           = '0;
-    setup.lfsr      = ctrl_fill_job.lfsr;
-    setup.code_len  = ctrl_fill_job.code_len;
+    setup          = '0;
+    setup.lfsr     = ctrl_fill_job.lfsr;
+    setup.code_len = ctrl_fill_job.code_len;
   end
 
   assign from_memory = ctrl_fill_job.pilot_mem;
@@ -121,14 +121,14 @@ module csl_acq_fill
 
   // Chip source
   assign chip_valid = running && (!from_memory || words_held != '0);
-  assign chip_last = chips_left == CSL_CHIP_W'(1);
-  assign chip_bit = from_memory ? word_held[0][word_bit] : step_chip.pilot_lfsr;
+  assign chip_last  = chips_left == CSL_CHIP_W'(1);
+  assign chip_bit   = from_memory ? word_held[0][word_bit] : step_chip.pilot_lfsr;
 
   // Memory words: one request held until done, the next fetched while the
   // current word is used
-  assign word_end = dual ? (word_bit == 5'd15) : (word_bit == 5'd31);
-  assign word_pop = chip_valid && from_memory && (word_end || chip_last);
-  assign word_push = acq_track_code_req && track_acq_code_done;
+  assign word_end   = dual ? (word_bit == 5'd15) : (word_bit == 5'd31);
+  assign word_pop   = chip_valid && from_memory && (word_end || chip_last);
+  assign word_push  = acq_track_code_req && track_acq_code_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,7 +146,7 @@ module csl_acq_fill
         words_left <= dual ? CSL_CHIP_W'((ctrl_fill_job.code_len + CSL_CHIP_W'(15)) >> 4) :
             CSL_CHIP_W'((ctrl_fill_job.code_len + CSL_CHIP_W'(31)) >> 5);
         words_held <= '0;
-        word_bit   <= '0;
+        word_bit <= '0;
       end else begin
         if (running && from_memory && !ctrl_fill_stop && !acq_track_code_req &&
             words_left != '0 && words_held != 2'd2) begin
@@ -183,7 +183,7 @@ module csl_acq_fill
     assembly_next = assembly;
     if (ctrl_fill_job.boc) begin
       assembly_next[entry[CSL_ACQ_BIT_W-1:0]]      = chip_bit;
-      assembly_next[entry[CSL_ACQ_BIT_W-1:0] | 5'd1] = !chip_bit;
+      assembly_next[entry[CSL_ACQ_BIT_W-1:0]|5'd1] = !chip_bit;
     end else begin
       assembly_next[entry[CSL_ACQ_BIT_W-1:0]] = chip_bit;
     end

@@ -7,12 +7,12 @@ module csl_acq_mul
     input logic clk,
     input logic rst_n,
 
-    input  logic                                 mul_start,
-    input  logic [     4*CSL_ACQ_DIGIT_W-1:0]    mul_a,
-    input  logic [       CSL_ACQ_DIGIT_W-1:0]    mul_b,
-    input  logic [                        1:0]   mul_last_digit,
-    output logic [     5*CSL_ACQ_DIGIT_W-1:0]    mul_product,
-    output logic                                 mul_done
+    input  logic                         mul_start,
+    input  logic [4*CSL_ACQ_DIGIT_W-1:0] mul_a,
+    input  logic [  CSL_ACQ_DIGIT_W-1:0] mul_b,
+    input  logic [                  1:0] mul_last_digit,
+    output logic [5*CSL_ACQ_DIGIT_W-1:0] mul_product,
+    output logic                         mul_done
 );
 
   localparam int unsigned DIGIT_W = CSL_ACQ_DIGIT_W;

@@ -73,28 +73,28 @@ package csl_acq_pkg;
 
   // One queued job
   typedef struct packed {
-    csl_lfsr_setup_t [1:0]         lfsr;
-    logic                          pilot_mem;
-    logic                          data_mem;
-    logic                          boc;
-    logic [CSL_CODE_ADDR_W-1:0]    mem_base_pilot;
-    logic [CSL_CODE_ADDR_W-1:0]    mem_base_data;
-    logic [CSL_CHIP_W-1:0]         code_len;
-    logic [CSL_RATE_W-1:0]         rate;
-    logic [CSL_FREQ_W-1:0]         freq;
-    logic [CSL_FREQ_W-1:0]         freq_step;
-    logic [CSL_ACQ_BINS_W-1:0]     bin_count;
-    logic [CSL_ACQ_COH_W-1:0]      coherent;
-    logic [CSL_ACQ_NONCOH_W-1:0]   noncoherent;
-    logic [CSL_ACQ_SHIFT_W-1:0]    shift;
-    logic [CSL_ACQ_THRESH_W-1:0]   thresh;
-    logic                          new_snapshot;
-    logic [CSL_ACQ_THR_W-1:0]      thr;
-    logic                          handover;
-    logic [CSL_CHANNEL_W-1:0]      channel;
-    logic [CSL_ACQ_PERIOD_W-1:0]   period;
-    logic [CSL_FREQ_W-1:0]         ho_freq;
-    logic [CSL_FREQ_W-1:0]         ho_freq_step;
+    csl_lfsr_setup_t [1:0]       lfsr;
+    logic                        pilot_mem;
+    logic                        data_mem;
+    logic                        boc;
+    logic [CSL_CODE_ADDR_W-1:0]  mem_base_pilot;
+    logic [CSL_CODE_ADDR_W-1:0]  mem_base_data;
+    logic [CSL_CHIP_W-1:0]       code_len;
+    logic [CSL_RATE_W-1:0]       rate;
+    logic [CSL_FREQ_W-1:0]       freq;
+    logic [CSL_FREQ_W-1:0]       freq_step;
+    logic [CSL_ACQ_BINS_W-1:0]   bin_count;
+    logic [CSL_ACQ_COH_W-1:0]    coherent;
+    logic [CSL_ACQ_NONCOH_W-1:0] noncoherent;
+    logic [CSL_ACQ_SHIFT_W-1:0]  shift;
+    logic [CSL_ACQ_THRESH_W-1:0] thresh;
+    logic                        new_snapshot;
+    logic [CSL_ACQ_THR_W-1:0]    thr;
+    logic                        handover;
+    logic [CSL_CHANNEL_W-1:0]    channel;
+    logic [CSL_ACQ_PERIOD_W-1:0] period;
+    logic [CSL_FREQ_W-1:0]       ho_freq;
+    logic [CSL_FREQ_W-1:0]       ho_freq_step;
   } csl_acq_job_t;
 
   // Tracking setup that a handover adds to the job's code
@@ -123,18 +123,18 @@ package csl_acq_pkg;
 
   // Posted result of one job
   typedef struct packed {
-    logic                                detected;
-    logic                                saturated;
-    logic                                short_snap;
-    csl_acq_ho_e                         handover;
-    logic [CSL_SAMPLE_COUNT_W-1:0]       snap_start;
-    logic [CSL_ACQ_FLOOR_W-1:0]          floor_sum;
-    logic [CSL_ACQ_CYCLES_W-1:0]         capture_cycles;
-    logic [CSL_ACQ_CYCLES_W-1:0]         search_cycles;
-    csl_acq_peak_t [CSL_ACQ_PEAKS-1:0]   peaks;
-    logic [CSL_BLOCK_INDEX_W-1:0]        ho_block;
-    logic [CSL_CHIP_W-1:0]               ho_chip;
-    logic [CSL_FRAC_W-1:0]               ho_frac;
+    logic                              detected;
+    logic                              saturated;
+    logic                              short_snap;
+    csl_acq_ho_e                       handover;
+    logic [CSL_SAMPLE_COUNT_W-1:0]     snap_start;
+    logic [CSL_ACQ_FLOOR_W-1:0]        floor_sum;
+    logic [CSL_ACQ_CYCLES_W-1:0]       capture_cycles;
+    logic [CSL_ACQ_CYCLES_W-1:0]       search_cycles;
+    csl_acq_peak_t [CSL_ACQ_PEAKS-1:0] peaks;
+    logic [CSL_BLOCK_INDEX_W-1:0]      ho_block;
+    logic [CSL_CHIP_W-1:0]             ho_chip;
+    logic [CSL_FRAC_W-1:0]             ho_frac;
   } csl_acq_result_t;
 
   // Sample tag travelling with a snapshot sample to the correlators

@@ -11,15 +11,15 @@ module csl_acq_post
     input logic clk,
     input logic rst_n,
 
-    input logic                                     ctrl_post_start,
-    input logic                                     ctrl_post_stop,
+    input logic                                       ctrl_post_start,
+    input logic                                       ctrl_post_stop,
     // The capture and search fields of the job are not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input csl_acq_job_t                             ctrl_post_job,
+    input csl_acq_job_t                               ctrl_post_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    input csl_acq_template_t                        regs_post_template,
-    input csl_acq_peak_t                            detect_post_peak,
-    input logic              [ CSL_ACQ_FLOOR_W-1:0] detect_post_floor,
+    input csl_acq_template_t                          regs_post_template,
+    input csl_acq_peak_t                              detect_post_peak,
+    input logic              [   CSL_ACQ_FLOOR_W-1:0] detect_post_floor,
     input logic              [CSL_SAMPLE_COUNT_W-1:0] ctrl_post_snap_start,
     input logic              [ CSL_BLOCK_INDEX_W-1:0] ctrl_post_block,
 
@@ -29,12 +29,12 @@ module csl_acq_post
     input  logic        track_acq_cmd_done,
     input  csl_result_e track_acq_cmd_result,
 
-    output logic                         post_ctrl_done,
-    output logic                         post_ctrl_detected,
-    output csl_acq_ho_e                  post_ctrl_handover,
-    output logic [CSL_BLOCK_INDEX_W-1:0] post_ctrl_block,
-    output logic [       CSL_CHIP_W-1:0] post_ctrl_chip,
-    output logic [       CSL_FRAC_W-1:0] post_ctrl_frac
+    output logic                                post_ctrl_done,
+    output logic                                post_ctrl_detected,
+    output csl_acq_ho_e                         post_ctrl_handover,
+    output logic        [CSL_BLOCK_INDEX_W-1:0] post_ctrl_block,
+    output logic        [       CSL_CHIP_W-1:0] post_ctrl_chip,
+    output logic        [       CSL_FRAC_W-1:0] post_ctrl_frac
 );
 
   localparam int unsigned DIGIT_W = CSL_ACQ_DIGIT_W;
@@ -68,49 +68,49 @@ module csl_acq_post
     POST_FINISH
   } post_state_e;
 
-  post_state_e                          state;
+  post_state_e                         state;
 
   // Multiplier
-  logic                                 mul_start;
-  logic        [  4*DIGIT_W-1:0]        mul_a;
-  logic        [    DIGIT_W-1:0]        mul_b;
-  logic        [              1:0]      mul_last_digit;
-  logic        [  5*DIGIT_W-1:0]        mul_product;
-  logic                                 mul_done;
-  logic                                 mul_busy;
+  logic                                mul_start;
+  logic        [        4*DIGIT_W-1:0] mul_a;
+  logic        [          DIGIT_W-1:0] mul_b;
+  logic        [                  1:0] mul_last_digit;
+  logic        [        5*DIGIT_W-1:0] mul_product;
+  logic                                mul_done;
+  logic                                mul_busy;
 
   // Detection
-  logic        [  5*DIGIT_W-1:0]        left_side;
-  logic        [  5*DIGIT_W-1:0]        right_side;
-  logic        [              2:0]      compare_digit;
-  logic                                 borrow;
-  logic        [      DIGIT_W:0]        difference;
+  logic        [        5*DIGIT_W-1:0] left_side;
+  logic        [        5*DIGIT_W-1:0] right_side;
+  logic        [                  2:0] compare_digit;
+  logic                                borrow;
+  logic        [            DIGIT_W:0] difference;
 
   // Handover
-  logic                                 boc;
-  logic        [   CSL_RATE_W-1:0]      rate_units;
-  logic        [ CSL_ACQ_LEN_W-1:0]     entries;
-  logic        [CSL_BLOCK_INDEX_W-1:0]  first_block;
-  logic                                 first_block_carry;
-  logic        [              3:0]      offset;
-  logic        [  3*DIGIT_W-1:0]        offset_rate;
-  logic signed [       WORD_W-1:0]      delta_low;
-  logic signed [       WORD_W-1:0]      delta_high;
-  logic        [       WORD_W-1:0]      position_low;
-  logic signed [       WORD_W-1:0]      position_high;
-  logic                                 position_carry;
-  logic        [CSL_BLOCK_INDEX_W-1:0]  target;
-  logic                                 target_carry;
-  logic        [       WORD_W-1:0]      gap_low;
-  logic                                 gap_borrow;
-  logic signed [       WORD_W:0]        remaining;
-  logic        [CSL_BLOCK_INDEX_W-1:0]  start_block;
-  logic                                 block_carry;
-  logic signed [       WORD_W:0]        remaining_next;
-  logic        [       WORD_W:0]        position_low_sum;
-  logic signed [  CSL_ACQ_BINS_W:0]     bin_offset;
-  logic        [   CSL_FREQ_W-1:0]      carr_freq;
-  logic                                 in_range;
+  logic                                boc;
+  logic        [       CSL_RATE_W-1:0] rate_units;
+  logic        [    CSL_ACQ_LEN_W-1:0] entries;
+  logic        [CSL_BLOCK_INDEX_W-1:0] first_block;
+  logic                                first_block_carry;
+  logic        [                  3:0] offset;
+  logic        [        3*DIGIT_W-1:0] offset_rate;
+  logic signed [           WORD_W-1:0] delta_low;
+  logic signed [           WORD_W-1:0] delta_high;
+  logic        [           WORD_W-1:0] position_low;
+  logic signed [           WORD_W-1:0] position_high;
+  logic                                position_carry;
+  logic        [CSL_BLOCK_INDEX_W-1:0] target;
+  logic                                target_carry;
+  logic        [           WORD_W-1:0] gap_low;
+  logic                                gap_borrow;
+  logic signed [             WORD_W:0] remaining;
+  logic        [CSL_BLOCK_INDEX_W-1:0] start_block;
+  logic                                block_carry;
+  logic signed [             WORD_W:0] remaining_next;
+  logic        [             WORD_W:0] position_low_sum;
+  logic signed [     CSL_ACQ_BINS_W:0] bin_offset;
+  logic        [       CSL_FREQ_W-1:0] carr_freq;
+  logic                                in_range;
 
   // Multiplier
   csl_acq_mul u_mul (
@@ -366,11 +366,11 @@ module csl_acq_post
           end
           POST_CHECK: begin
             if (in_range) begin
-              post_ctrl_block     <= start_block;
-              post_ctrl_chip      <= boc ? CSL_CHIP_W'(position_high >>> 1) : CSL_CHIP_W'(position_high);
-              post_ctrl_frac      <= boc ? {position_high[0], position_low[WORD_W-1:1]} : position_low;
+              post_ctrl_block <= start_block;
+              post_ctrl_chip <= boc ? CSL_CHIP_W'(position_high >>> 1) : CSL_CHIP_W'(position_high);
+              post_ctrl_frac <= boc ? {position_high[0], position_low[WORD_W-1:1]} : position_low;
               acq_track_cmd_valid <= 1'b1;
-              state               <= POST_COMMAND;
+              state <= POST_COMMAND;
             end else begin
               post_ctrl_handover <= CSL_ACQ_HO_RANGE;
               state              <= POST_FINISH;
@@ -402,35 +402,35 @@ module csl_acq_post
 
   // Start image
   always_comb begin
-    acq_track_cmd                                 = '0;
-    acq_track_cmd.op                              = CSL_OP_START;
-    acq_track_cmd.channel                         = ctrl_post_job.channel;
-    acq_track_cmd.image.start_block               = post_ctrl_block;
-    acq_track_cmd.image.carr_freq                 = carr_freq;
-    acq_track_cmd.image.code_rate                 = ctrl_post_job.rate;
-    acq_track_cmd.image.code_frac                 = post_ctrl_frac;
-    acq_track_cmd.image.code_chip                 = post_ctrl_chip;
-    acq_track_cmd.image.setup.lfsr                = ctrl_post_job.lfsr;
-    acq_track_cmd.image.setup.pilot_mem           = ctrl_post_job.pilot_mem;
-    acq_track_cmd.image.setup.data_mem            = ctrl_post_job.data_mem;
-    acq_track_cmd.image.setup.boc_log2            = CSL_BOC_W'(boc);
-    acq_track_cmd.image.setup.mem_base_pilot      = ctrl_post_job.mem_base_pilot;
-    acq_track_cmd.image.setup.mem_base_data       = ctrl_post_job.mem_base_data;
-    acq_track_cmd.image.setup.code_len            = ctrl_post_job.code_len;
-    acq_track_cmd.image.setup.sec_pilot           = regs_post_template.sec_pilot;
-    acq_track_cmd.image.setup.sec_pilot_len       = regs_post_template.sec_pilot_len;
-    acq_track_cmd.image.setup.sec_pilot_init      = regs_post_template.sec_pilot_init;
-    acq_track_cmd.image.setup.sec_data            = regs_post_template.sec_data;
-    acq_track_cmd.image.setup.sec_data_len        = regs_post_template.sec_data_len;
-    acq_track_cmd.image.setup.sec_data_init       = regs_post_template.sec_data_init;
-    acq_track_cmd.image.setup.offset_early        = regs_post_template.offset_early;
-    acq_track_cmd.image.setup.offset_very_early   = regs_post_template.offset_very_early;
-    acq_track_cmd.image.setup.interval_epochs     = regs_post_template.interval_epochs;
-    acq_track_cmd.image.setup.align               = csl_align_e'(regs_post_template.align);
-    acq_track_cmd.image.setup.sum_shift           = regs_post_template.sum_shift;
-    acq_track_cmd.image.setup.one_bit             = regs_post_template.one_bit;
-    acq_track_cmd.image.setup.loop_cfg            = regs_post_template.loop_cfg;
-    acq_track_cmd.image.setup.sync_cfg            = regs_post_template.sync_cfg;
+    acq_track_cmd                               = '0;
+    acq_track_cmd.op                            = CSL_OP_START;
+    acq_track_cmd.channel                       = ctrl_post_job.channel;
+    acq_track_cmd.image.start_block             = post_ctrl_block;
+    acq_track_cmd.image.carr_freq               = carr_freq;
+    acq_track_cmd.image.code_rate               = ctrl_post_job.rate;
+    acq_track_cmd.image.code_frac               = post_ctrl_frac;
+    acq_track_cmd.image.code_chip               = post_ctrl_chip;
+    acq_track_cmd.image.setup.lfsr              = ctrl_post_job.lfsr;
+    acq_track_cmd.image.setup.pilot_mem         = ctrl_post_job.pilot_mem;
+    acq_track_cmd.image.setup.data_mem          = ctrl_post_job.data_mem;
+    acq_track_cmd.image.setup.boc_log2          = CSL_BOC_W'(boc);
+    acq_track_cmd.image.setup.mem_base_pilot    = ctrl_post_job.mem_base_pilot;
+    acq_track_cmd.image.setup.mem_base_data     = ctrl_post_job.mem_base_data;
+    acq_track_cmd.image.setup.code_len          = ctrl_post_job.code_len;
+    acq_track_cmd.image.setup.sec_pilot         = regs_post_template.sec_pilot;
+    acq_track_cmd.image.setup.sec_pilot_len     = regs_post_template.sec_pilot_len;
+    acq_track_cmd.image.setup.sec_pilot_init    = regs_post_template.sec_pilot_init;
+    acq_track_cmd.image.setup.sec_data          = regs_post_template.sec_data;
+    acq_track_cmd.image.setup.sec_data_len      = regs_post_template.sec_data_len;
+    acq_track_cmd.image.setup.sec_data_init     = regs_post_template.sec_data_init;
+    acq_track_cmd.image.setup.offset_early      = regs_post_template.offset_early;
+    acq_track_cmd.image.setup.offset_very_early = regs_post_template.offset_very_early;
+    acq_track_cmd.image.setup.interval_epochs   = regs_post_template.interval_epochs;
+    acq_track_cmd.image.setup.align             = csl_align_e'(regs_post_template.align);
+    acq_track_cmd.image.setup.sum_shift         = regs_post_template.sum_shift;
+    acq_track_cmd.image.setup.one_bit           = regs_post_template.one_bit;
+    acq_track_cmd.image.setup.loop_cfg          = regs_post_template.loop_cfg;
+    acq_track_cmd.image.setup.sync_cfg          = regs_post_template.sync_cfg;
   end
 
 endmodule

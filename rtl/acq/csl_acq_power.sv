@@ -11,7 +11,7 @@ module csl_acq_power
     input csl_acq_drain_t corr_power_drain,
 
     input  logic [CSL_ACQ_SHIFT_W-1:0] ctrl_power_shift,
-    input  logic [  CSL_ACQ_LEN_W:0]   ctrl_power_period,
+    input  logic [    CSL_ACQ_LEN_W:0] ctrl_power_period,
     input  logic                       ctrl_power_clear,
     output logic                       power_ctrl_saturated,
 
@@ -35,25 +35,25 @@ module csl_acq_power
     round_t value;
   } rounded_t;
 
-  meta_t                        meta_s1;
-  meta_t                        meta_s2;
+  meta_t                          meta_s1;
+  meta_t                          meta_s2;
   /* verilator lint_off UNUSEDSIGNAL */
-  meta_t                        meta_s3;
+  meta_t                          meta_s3;
   /* verilator lint_on UNUSEDSIGNAL */
-  rounded_t                     round_i;
-  rounded_t                     round_q;
-  round_t                       value_i_s1;
-  round_t                       value_q_s1;
-  logic                         clipped_s1;
-  logic [ CSL_ACQ_POWER_W-1:0]  square_i_s2;
-  logic [ CSL_ACQ_POWER_W-1:0]  square_q_s2;
-  logic [ CSL_ACQ_POWER_W-1:0]  old_s2;
-  logic [ CSL_ACQ_POWER_W-1:0]  power_s3;
-  logic [ CSL_ACQ_POWER_W-1:0]  old_s3;
-  logic [   CSL_ACQ_POWER_W:0]  total;
-  logic [ CSL_ACQ_POWER_W-1:0]  total_clipped;
-  logic [ CSL_ACQ_POWER_W-1:0]  rf_rdata;
-  logic                         rf_read;
+  rounded_t                       round_i;
+  rounded_t                       round_q;
+  round_t                         value_i_s1;
+  round_t                         value_q_s1;
+  logic                           clipped_s1;
+  logic     [CSL_ACQ_POWER_W-1:0] square_i_s2;
+  logic     [CSL_ACQ_POWER_W-1:0] square_q_s2;
+  logic     [CSL_ACQ_POWER_W-1:0] old_s2;
+  logic     [CSL_ACQ_POWER_W-1:0] power_s3;
+  logic     [CSL_ACQ_POWER_W-1:0] old_s3;
+  logic     [  CSL_ACQ_POWER_W:0] total;
+  logic     [CSL_ACQ_POWER_W-1:0] total_clipped;
+  logic     [CSL_ACQ_POWER_W-1:0] rf_rdata;
+  logic                           rf_read;
 
   // Round half up by the coherent shift, then clip to 16 bits
   function automatic rounded_t round_clip(input sum_t sum, input logic [CSL_ACQ_SHIFT_W-1:0] shift);
@@ -157,7 +157,7 @@ module csl_acq_power
       power_detect_cell <= '0;
     end else begin
       power_detect_cell.valid    <= meta_s3.valid && meta_s3.last_interval;
-      power_detect_cell.counted     <= {1'b0, meta_s3.hyp} < ctrl_power_period;
+      power_detect_cell.counted  <= {1'b0, meta_s3.hyp} < ctrl_power_period;
       power_detect_cell.job_last <= meta_s3.valid && meta_s3.job_last;
       power_detect_cell.hyp      <= meta_s3.hyp;
       power_detect_cell.bin      <= meta_s3.bin;

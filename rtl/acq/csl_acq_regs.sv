@@ -78,34 +78,34 @@ module csl_acq_regs
   localparam logic [CSL_ACQ_SHIFT_W-1:0] SEARCH_SHIFT_RESET = 3'd1;
   localparam logic [CSL_OFFSET_W-1:0] OFFSET_RESET = 5'd8;
 
-  logic                                     request;
-  logic                                     write;
-  logic              [                 5:0] word;
-  logic                                     in_window;
-  logic              [                31:0] wdata;
-  logic              [                31:0] rdata;
-  logic                                     known;
-  logic                                     read_only;
-  logic                                     error;
+  logic                                  request;
+  logic                                  write;
+  logic              [              5:0] word;
+  logic                                  in_window;
+  logic              [             31:0] wdata;
+  logic              [             31:0] rdata;
+  logic                                  known;
+  logic                                  read_only;
+  logic                                  error;
 
-  csl_acq_job_t                             job;
-  logic                                     job_mux;
-  csl_acq_template_t                        template;
-  csl_acq_result_t                          result;
-  logic              [   CSL_ACQ_SEQ_W-1:0] result_seq;
-  csl_acq_push_e                            push_result;
+  csl_acq_job_t                          job;
+  logic                                  job_mux;
+  csl_acq_template_t                     template;
+  csl_acq_result_t                       result;
+  logic              [CSL_ACQ_SEQ_W-1:0] result_seq;
+  csl_acq_push_e                         push_result;
 
-  logic                                     push_request;
-  logic                                     abort_request;
-  logic                                     job_legal;
-  logic              [     CSL_CHIP_W+1:0] entries;
-  logic              [     CSL_RATE_W-1:0] rate_min;
-  logic              [     CSL_RATE_W-1:0] rate_limit;
+  logic                                  push_request;
+  logic                                  abort_request;
+  logic                                  job_legal;
+  logic              [   CSL_CHIP_W+1:0] entries;
+  logic              [   CSL_RATE_W-1:0] rate_min;
+  logic              [   CSL_RATE_W-1:0] rate_limit;
 
-  logic              [                 3:0] lfsr_reg;
-  logic                                     lfsr_index;
-  logic              [                 5:0] lfsr_offset;
-  logic              [                 1:0] peak_index;
+  logic              [              3:0] lfsr_reg;
+  logic                                  lfsr_index;
+  logic              [              5:0] lfsr_offset;
+  logic              [              1:0] peak_index;
 
   // Request capture. A requester may hold valid until done, so valid is
   // ignored in the cycle of done.
@@ -142,7 +142,7 @@ module csl_acq_regs
     if (job.handover && job.period == '0) job_legal = 1'b0;
   end
 
-  assign push_request = request && in_window && write && word == ADDR_CMD && wdata[0] && !wdata[1];
+  assign push_request  = request && in_window && write && word == ADDR_CMD && wdata[0] && !wdata[1];
   assign abort_request = request && in_window && write && word == ADDR_CMD && wdata[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,16 +198,16 @@ module csl_acq_regs
   // Staging writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job                      <= '0;
-      job.bin_count                 <= SEARCH_BINS_RESET;
-      job.coherent             <= SEARCH_COHERENT_RESET;
-      job.noncoherent          <= SEARCH_NONCOHERENT_RESET;
-      job.shift                <= SEARCH_SHIFT_RESET;
-      job_mux                  <= 1'b0;
-      template                 <= '0;
-      template.offset_early    <= OFFSET_RESET;
+      job                        <= '0;
+      job.bin_count              <= SEARCH_BINS_RESET;
+      job.coherent               <= SEARCH_COHERENT_RESET;
+      job.noncoherent            <= SEARCH_NONCOHERENT_RESET;
+      job.shift                  <= SEARCH_SHIFT_RESET;
+      job_mux                    <= 1'b0;
+      template                   <= '0;
+      template.offset_early      <= OFFSET_RESET;
       template.offset_very_early <= OFFSET_RESET;
-      template.interval_epochs <= CSL_INTERVAL_W'(1);
+      template.interval_epochs   <= CSL_INTERVAL_W'(1);
     end else if (request && write && !error) begin
       if (word >= ADDR_LFSR_FIRST && word <= ADDR_LFSR_LAST) begin
         case (lfsr_reg)
@@ -240,12 +240,12 @@ module csl_acq_regs
             job.mem_base_pilot <= wdata[CSL_CODE_ADDR_W-1:0];
             job.mem_base_data  <= wdata[16+:CSL_CODE_ADDR_W];
           end
-          ADDR_CODE_LEN: job.code_len <= wdata[CSL_CHIP_W-1:0];
-          ADDR_RATE: job.rate <= wdata;
-          ADDR_FREQ: job.freq <= wdata;
-          ADDR_FREQ_STEP: job.freq_step <= wdata;
+          ADDR_CODE_LEN:     job.code_len <= wdata[CSL_CHIP_W-1:0];
+          ADDR_RATE:         job.rate <= wdata;
+          ADDR_FREQ:         job.freq <= wdata;
+          ADDR_FREQ_STEP:    job.freq_step <= wdata;
           ADDR_SEARCH: begin
-            job.bin_count        <= wdata[CSL_ACQ_BINS_W-1:0];
+            job.bin_count   <= wdata[CSL_ACQ_BINS_W-1:0];
             job.coherent    <= wdata[8+:CSL_ACQ_COH_W];
             job.noncoherent <= wdata[16+:CSL_ACQ_NONCOH_W];
             job.shift       <= wdata[24+:CSL_ACQ_SHIFT_W];
@@ -254,13 +254,13 @@ module csl_acq_regs
             job.thresh       <= wdata[CSL_ACQ_THRESH_W-1:0];
             job.new_snapshot <= wdata[16];
           end
-          ADDR_DETECT: job.thr <= wdata[CSL_ACQ_THR_W-1:0];
+          ADDR_DETECT:       job.thr <= wdata[CSL_ACQ_THR_W-1:0];
           ADDR_HANDOVER: begin
             job.channel  <= wdata[CSL_CHANNEL_W-1:0];
             job.handover <= wdata[8];
             job.period   <= wdata[16+:CSL_ACQ_PERIOD_W];
           end
-          ADDR_HO_FREQ: job.ho_freq <= wdata;
+          ADDR_HO_FREQ:      job.ho_freq <= wdata;
           ADDR_HO_FREQ_STEP: job.ho_freq_step <= wdata;
           ADDR_SEC_CTRL: begin
             template.sec_pilot_len  <= wdata[7:0];
@@ -278,8 +278,8 @@ module csl_acq_regs
             template.sum_shift       <= wdata[13:12];
             template.one_bit         <= wdata[16];
           end
-          ADDR_SYNC: template.sync_cfg <= wdata[CSL_SYNC_CFG_W-1:0];
-          default: ;
+          ADDR_SYNC:         template.sync_cfg <= wdata[CSL_SYNC_CFG_W-1:0];
+          default:           ;
         endcase
       end
     end
@@ -307,9 +307,9 @@ module csl_acq_regs
         4'd3: rdata = 32'(job.lfsr[lfsr_index].mask_data);
         default: begin
           rdata[CSL_LFSR_STAGES_W-1:0] = job.lfsr[lfsr_index].stages;
-          rdata[8]                      = job.lfsr[lfsr_index].galois;
-          rdata[9]                      = job.lfsr[lfsr_index].epoch_reset;
-          rdata[31:12]                  = job.lfsr[lfsr_index].short_len;
+          rdata[8]                     = job.lfsr[lfsr_index].galois;
+          rdata[9]                     = job.lfsr[lfsr_index].epoch_reset;
+          rdata[31:12]                 = job.lfsr[lfsr_index].short_len;
         end
       endcase
     end else if (word >= ADDR_SEC_PILOT && word < ADDR_SEC_DATA) begin
@@ -322,28 +322,28 @@ module csl_acq_regs
       if (word[0]) begin
         rdata = result.peaks[peak_index].power;
       end else begin
-        rdata[CSL_ACQ_HYP_W-1:0]    = result.peaks[peak_index].hyp;
-        rdata[16+:CSL_ACQ_BIN_W]    = result.peaks[peak_index].bin;
+        rdata[CSL_ACQ_HYP_W-1:0] = result.peaks[peak_index].hyp;
+        rdata[16+:CSL_ACQ_BIN_W] = result.peaks[peak_index].bin;
       end
     end else begin
       case (word)
-        ADDR_CMD: rdata = 32'(push_result);
+        ADDR_CMD:             rdata = 32'(push_result);
         ADDR_STATUS: begin
           rdata[CSL_ACQ_QUEUE_COUNT_W-1:0] = queue_regs_count;
-          rdata[8]                          = ctrl_regs_busy;
-          rdata[9]                          = ctrl_regs_capture;
-          rdata[10]                         = ctrl_regs_aborting;
-          rdata[31:16]                      = ctrl_regs_snap_len;
+          rdata[8]                         = ctrl_regs_busy;
+          rdata[9]                         = ctrl_regs_capture;
+          rdata[10]                        = ctrl_regs_aborting;
+          rdata[31:16]                     = ctrl_regs_snap_len;
         end
-        ADDR_GEN_CTRL: rdata = {27'd0, job.boc, 1'b0, job_mux, job.data_mem, job.pilot_mem};
+        ADDR_GEN_CTRL:        rdata = {27'd0, job.boc, 1'b0, job_mux, job.data_mem, job.pilot_mem};
         ADDR_MEM_BASE: begin
-          rdata[CSL_CODE_ADDR_W-1:0]    = job.mem_base_pilot;
-          rdata[16+:CSL_CODE_ADDR_W]    = job.mem_base_data;
+          rdata[CSL_CODE_ADDR_W-1:0] = job.mem_base_pilot;
+          rdata[16+:CSL_CODE_ADDR_W] = job.mem_base_data;
         end
-        ADDR_CODE_LEN: rdata = 32'(job.code_len);
-        ADDR_RATE: rdata = job.rate;
-        ADDR_FREQ: rdata = job.freq;
-        ADDR_FREQ_STEP: rdata = job.freq_step;
+        ADDR_CODE_LEN:        rdata = 32'(job.code_len);
+        ADDR_RATE:            rdata = job.rate;
+        ADDR_FREQ:            rdata = job.freq;
+        ADDR_FREQ_STEP:       rdata = job.freq_step;
         ADDR_SEARCH: begin
           rdata[CSL_ACQ_BINS_W-1:0]   = job.bin_count;
           rdata[8+:CSL_ACQ_COH_W]     = job.coherent;
@@ -354,14 +354,14 @@ module csl_acq_regs
           rdata[CSL_ACQ_THRESH_W-1:0] = job.thresh;
           rdata[16]                   = job.new_snapshot;
         end
-        ADDR_DETECT: rdata = 32'(job.thr);
+        ADDR_DETECT:          rdata = 32'(job.thr);
         ADDR_HANDOVER: begin
-          rdata[CSL_CHANNEL_W-1:0]     = job.channel;
-          rdata[8]                     = job.handover;
-          rdata[16+:CSL_ACQ_PERIOD_W]  = job.period;
+          rdata[CSL_CHANNEL_W-1:0]    = job.channel;
+          rdata[8]                    = job.handover;
+          rdata[16+:CSL_ACQ_PERIOD_W] = job.period;
         end
-        ADDR_HO_FREQ: rdata = job.ho_freq;
-        ADDR_HO_FREQ_STEP: rdata = job.ho_freq_step;
+        ADDR_HO_FREQ:         rdata = job.ho_freq;
+        ADDR_HO_FREQ_STEP:    rdata = job.ho_freq_step;
         ADDR_SEC_CTRL: begin
           rdata[7:0]   = template.sec_pilot_len;
           rdata[14:8]  = template.sec_pilot_init;
@@ -378,7 +378,7 @@ module csl_acq_regs
           rdata[13:12] = template.sum_shift;
           rdata[16]    = template.one_bit;
         end
-        ADDR_SYNC: rdata = 32'(template.sync_cfg);
+        ADDR_SYNC:            rdata = 32'(template.sync_cfg);
         ADDR_RES_STATUS: begin
           rdata[0]     = result.detected;
           rdata[1]     = result.saturated;
@@ -386,17 +386,17 @@ module csl_acq_regs
           rdata[6:4]   = result.handover;
           rdata[31:16] = result_seq;
         end
-        ADDR_RES_SNAP_LO: rdata = result.snap_start[31:0];
-        ADDR_RES_SNAP_HI: rdata = result.snap_start[63:32];
-        ADDR_RES_FLOOR_LO: rdata = result.floor_sum[31:0];
-        ADDR_RES_FLOOR_HI: rdata = 32'(result.floor_sum[CSL_ACQ_FLOOR_W-1:32]);
-        ADDR_RES_CAPTURE: rdata = result.capture_cycles;
-        ADDR_RES_SEARCH: rdata = result.search_cycles;
+        ADDR_RES_SNAP_LO:     rdata = result.snap_start[31:0];
+        ADDR_RES_SNAP_HI:     rdata = result.snap_start[63:32];
+        ADDR_RES_FLOOR_LO:    rdata = result.floor_sum[31:0];
+        ADDR_RES_FLOOR_HI:    rdata = 32'(result.floor_sum[CSL_ACQ_FLOOR_W-1:32]);
+        ADDR_RES_CAPTURE:     rdata = result.capture_cycles;
+        ADDR_RES_SEARCH:      rdata = result.search_cycles;
         ADDR_RES_HO_BLOCK_LO: rdata = result.ho_block[31:0];
         ADDR_RES_HO_BLOCK_HI: rdata = 32'(result.ho_block[CSL_BLOCK_INDEX_W-1:32]);
-        ADDR_RES_HO_CHIP: rdata = 32'(result.ho_chip);
-        ADDR_RES_HO_FRAC: rdata = result.ho_frac;
-        default: ;
+        ADDR_RES_HO_CHIP:     rdata = 32'(result.ho_chip);
+        ADDR_RES_HO_FRAC:     rdata = result.ho_frac;
+        default:              ;
       endcase
     end
   end

@@ -7,15 +7,15 @@ module csl_acq_chk
     input logic rst_n,
 
     // Ports
-    input logic                       acq_track_code_req,
-    input logic [CSL_CODE_ADDR_W-1:0] acq_track_code_addr,
-    input logic                       track_acq_code_done,
-    input logic                       acq_track_cmd_valid,
-    input csl_cmd_t                   acq_track_cmd,
-    input logic                       track_acq_cmd_done,
-    input logic                       host_acq_win_valid,
-    input logic                       acq_host_win_done,
-    input logic                       acq_host_done,
+    input logic                           acq_track_code_req,
+    input logic     [CSL_CODE_ADDR_W-1:0] acq_track_code_addr,
+    input logic                           track_acq_code_done,
+    input logic                           acq_track_cmd_valid,
+    input csl_cmd_t                       acq_track_cmd,
+    input logic                           track_acq_cmd_done,
+    input logic                           host_acq_win_valid,
+    input logic                           acq_host_win_done,
+    input logic                           acq_host_done,
 
     // Queue
     input logic                             queue_push,
@@ -47,7 +47,9 @@ module csl_acq_chk
 
   code_address_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acq_track_code_req && !track_acq_code_done |=> $stable(acq_track_code_addr));
+      acq_track_code_req && !track_acq_code_done |=> $stable(
+      acq_track_code_addr
+  ));
 
   code_request_drops_after_done :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -63,7 +65,9 @@ module csl_acq_chk
 
   command_image_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acq_track_cmd_valid && !track_acq_cmd_done |=> $stable(acq_track_cmd));
+      acq_track_cmd_valid && !track_acq_cmd_done |=> $stable(
+      acq_track_cmd
+  ));
 
   command_is_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,10 +101,13 @@ module csl_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop && !queue_flush |-> queue_count != '0);
 
   queue_count_tracks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !queue_flush |=> queue_count == $past(queue_count) +
-      CSL_ACQ_QUEUE_COUNT_W'($past(queue_push)) -
-      CSL_ACQ_QUEUE_COUNT_W'($past(queue_pop && queue_count != '0)));
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_flush |=> queue_count == $past(
+      queue_count
+  ) + CSL_ACQ_QUEUE_COUNT_W'($past(
+      queue_push
+  )) - CSL_ACQ_QUEUE_COUNT_W'($past(
+      queue_pop && queue_count != '0
+  )));
 
   // Single-port memories are never written and read in one cycle
   snapshot_one_access :
