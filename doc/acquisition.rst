@@ -403,7 +403,8 @@ Results
      - The detection rule held
    * - ``RES_STATUS.SAT``
      - A coherent sum was clipped to 16 bits or a noncoherent sum saturated,
-       anywhere in the job
+       anywhere in the job, the hypotheses past ``2 Le`` of a last pass
+       included
    * - ``RES_STATUS.SHORT``
      - The job needed more samples than the snapshot held
    * - ``RES_STATUS.HANDOVER``
@@ -426,8 +427,8 @@ Results
      - Cycles from the first snapshot read of the search to the result,
        both included, so detection and handover count
    * - ``RES_HO_BLOCK``, ``RES_HO_CHIP``, ``RES_HO_FRAC``
-     - ``B``, ``code_chip`` and ``code_frac`` of the start that was posted, 0
-       when none was
+     - ``B``, ``code_chip`` and ``code_frac`` of the start that was posted,
+       also when tracking refused it, and 0 when none was posted
 
 The code phase of peak ``k`` in chips is ``h / 2^(u + 1)`` at ``S0``.
 

@@ -883,7 +883,7 @@ error.
      - ``HO_SYNC``
      - RW
      - 0
-     - Dump-side setup
+     - [15:0] dump-side setup
    * - 0x0870 + 4w
      - ``HO_SEC_PILOT[w]``
      - RW
