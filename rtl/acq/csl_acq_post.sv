@@ -111,6 +111,9 @@ module csl_acq_post
   logic signed [     CSL_ACQ_BINS_W:0] bin_offset;
   logic        [       CSL_FREQ_W-1:0] carr_freq;
   logic                                in_range;
+  logic        [       CSL_CHIP_W-1:0] chip_value;
+  logic        [       CSL_FRAC_W-1:0] frac_value;
+  csl_cmd_t                            command;
 
   // Multiplier
   csl_acq_mul u_mul (
@@ -180,6 +183,8 @@ module csl_acq_post
   assign position_low_sum = {1'b0, position_low} + {1'b0, delta_low};
   assign difference = {1'b0, left_side[DIGIT_W-1:0]} - {1'b0, right_side[DIGIT_W-1:0]} -
       (DIGIT_W + 1)'(borrow);
+  assign chip_value = boc ? CSL_CHIP_W'(position_high >>> 1) : CSL_CHIP_W'(position_high);
+  assign frac_value = boc ? {position_high[0], position_low[WORD_W-1:1]} : position_low;
   assign in_range = !position_high[WORD_W-1] && position_high < WORD_W'(entries);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -367,8 +372,8 @@ module csl_acq_post
           POST_CHECK: begin
             if (in_range) begin
               post_ctrl_block <= start_block;
-              post_ctrl_chip <= boc ? CSL_CHIP_W'(position_high >>> 1) : CSL_CHIP_W'(position_high);
-              post_ctrl_frac <= boc ? {position_high[0], position_low[WORD_W-1:1]} : position_low;
+              post_ctrl_chip <= chip_value;
+              post_ctrl_frac <= frac_value;
               acq_track_cmd_valid <= 1'b1;
               state <= POST_COMMAND;
             end else begin
@@ -400,37 +405,46 @@ module csl_acq_post
     end
   end
 
-  // Start image
+  // Start image, registered with the valid so that template writes during
+  // the command cannot change it
   always_comb begin
-    acq_track_cmd                               = '0;
-    acq_track_cmd.op                            = CSL_OP_START;
-    acq_track_cmd.channel                       = ctrl_post_job.channel;
-    acq_track_cmd.image.start_block             = post_ctrl_block;
-    acq_track_cmd.image.carr_freq               = carr_freq;
-    acq_track_cmd.image.code_rate               = ctrl_post_job.rate;
-    acq_track_cmd.image.code_frac               = post_ctrl_frac;
-    acq_track_cmd.image.code_chip               = post_ctrl_chip;
-    acq_track_cmd.image.setup.lfsr              = ctrl_post_job.lfsr;
-    acq_track_cmd.image.setup.pilot_mem         = ctrl_post_job.pilot_mem;
-    acq_track_cmd.image.setup.data_mem          = ctrl_post_job.data_mem;
-    acq_track_cmd.image.setup.boc_log2          = CSL_BOC_W'(boc);
-    acq_track_cmd.image.setup.mem_base_pilot    = ctrl_post_job.mem_base_pilot;
-    acq_track_cmd.image.setup.mem_base_data     = ctrl_post_job.mem_base_data;
-    acq_track_cmd.image.setup.code_len          = ctrl_post_job.code_len;
-    acq_track_cmd.image.setup.sec_pilot         = regs_post_template.sec_pilot;
-    acq_track_cmd.image.setup.sec_pilot_len     = regs_post_template.sec_pilot_len;
-    acq_track_cmd.image.setup.sec_pilot_init    = regs_post_template.sec_pilot_init;
-    acq_track_cmd.image.setup.sec_data          = regs_post_template.sec_data;
-    acq_track_cmd.image.setup.sec_data_len      = regs_post_template.sec_data_len;
-    acq_track_cmd.image.setup.sec_data_init     = regs_post_template.sec_data_init;
-    acq_track_cmd.image.setup.offset_early      = regs_post_template.offset_early;
-    acq_track_cmd.image.setup.offset_very_early = regs_post_template.offset_very_early;
-    acq_track_cmd.image.setup.interval_epochs   = regs_post_template.interval_epochs;
-    acq_track_cmd.image.setup.align             = csl_align_e'(regs_post_template.align);
-    acq_track_cmd.image.setup.sum_shift         = regs_post_template.sum_shift;
-    acq_track_cmd.image.setup.one_bit           = regs_post_template.one_bit;
-    acq_track_cmd.image.setup.loop_cfg          = regs_post_template.loop_cfg;
-    acq_track_cmd.image.setup.sync_cfg          = regs_post_template.sync_cfg;
+    command                               = '0;
+    command.op                            = CSL_OP_START;
+    command.channel                       = ctrl_post_job.channel;
+    command.image.start_block             = start_block;
+    command.image.carr_freq               = carr_freq;
+    command.image.code_rate               = ctrl_post_job.rate;
+    command.image.code_frac               = frac_value;
+    command.image.code_chip               = chip_value;
+    command.image.setup.lfsr              = ctrl_post_job.lfsr;
+    command.image.setup.pilot_mem         = ctrl_post_job.pilot_mem;
+    command.image.setup.data_mem          = ctrl_post_job.data_mem;
+    command.image.setup.boc_log2          = CSL_BOC_W'(boc);
+    command.image.setup.mem_base_pilot    = ctrl_post_job.mem_base_pilot;
+    command.image.setup.mem_base_data     = ctrl_post_job.mem_base_data;
+    command.image.setup.code_len          = ctrl_post_job.code_len;
+    command.image.setup.sec_pilot         = regs_post_template.sec_pilot;
+    command.image.setup.sec_pilot_len     = regs_post_template.sec_pilot_len;
+    command.image.setup.sec_pilot_init    = regs_post_template.sec_pilot_init;
+    command.image.setup.sec_data          = regs_post_template.sec_data;
+    command.image.setup.sec_data_len      = regs_post_template.sec_data_len;
+    command.image.setup.sec_data_init     = regs_post_template.sec_data_init;
+    command.image.setup.offset_early      = regs_post_template.offset_early;
+    command.image.setup.offset_very_early = regs_post_template.offset_very_early;
+    command.image.setup.interval_epochs   = regs_post_template.interval_epochs;
+    command.image.setup.align             = csl_align_e'(regs_post_template.align);
+    command.image.setup.sum_shift         = regs_post_template.sum_shift;
+    command.image.setup.one_bit           = regs_post_template.one_bit;
+    command.image.setup.loop_cfg          = regs_post_template.loop_cfg;
+    command.image.setup.sync_cfg          = regs_post_template.sync_cfg;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_track_cmd <= '0;
+    end else if (state == POST_CHECK && in_range && !ctrl_post_stop) begin
+      acq_track_cmd <= command;
+    end
   end
 
 endmodule
