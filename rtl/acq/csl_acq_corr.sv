@@ -39,6 +39,8 @@ module csl_acq_corr
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed  [     CSL_ACQ_WIPE_W-1:0] wipe_i_b;
   logic signed  [     CSL_ACQ_WIPE_W-1:0] wipe_q_b;
+  logic signed  [     CSL_ACQ_WIPE_W-1:0] wipe_i_neg_b;
+  logic signed  [     CSL_ACQ_WIPE_W-1:0] wipe_q_neg_b;
   logic                                   sample;
   logic                                   move;
 
@@ -69,13 +71,17 @@ module csl_acq_corr
   // Broadcast registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_b    <= '0;
-      wipe_i_b <= '0;
-      wipe_q_b <= '0;
+      tag_b        <= '0;
+      wipe_i_b     <= '0;
+      wipe_q_b     <= '0;
+      wipe_i_neg_b <= '0;
+      wipe_q_neg_b <= '0;
     end else begin
-      tag_b    <= ctrl_corr_stop ? '0 : feed_corr_tag;
-      wipe_i_b <= feed_corr_wipe_i;
-      wipe_q_b <= feed_corr_wipe_q;
+      tag_b        <= ctrl_corr_stop ? '0 : feed_corr_tag;
+      wipe_i_b     <= feed_corr_wipe_i;
+      wipe_q_b     <= feed_corr_wipe_q;
+      wipe_i_neg_b <= -feed_corr_wipe_i;
+      wipe_q_neg_b <= -feed_corr_wipe_q;
     end
   end
 
@@ -133,13 +139,19 @@ module csl_acq_corr
     sum_t acc_i_next;
     sum_t acc_q_next;
 
-    assign term_i = taps[hyp] ? -sum_t'(wipe_i_b) : sum_t'(wipe_i_b);
-    assign term_q = taps[hyp] ? -sum_t'(wipe_q_b) : sum_t'(wipe_q_b);
-    assign acc_i_next = (tag_b.first ? '0 : acc_i[hyp]) + term_i;
-    assign acc_q_next = (tag_b.first ? '0 : acc_q[hyp]) + term_q;
+    assign term_i = taps[hyp] ? sum_t'(wipe_i_neg_b) : sum_t'(wipe_i_b);
+    assign term_q = taps[hyp] ? sum_t'(wipe_q_neg_b) : sum_t'(wipe_q_b);
+    assign acc_i_next = acc_i[hyp] + term_i;
+    assign acc_q_next = acc_q[hyp] + term_q;
 
+    // The sums restart from zero after each move rather than through a mux
+    // on the adder input, which keeps the wide-fanout interval flag off the
+    // add path
     always_ff @(posedge clk) begin
-      if (sample) begin
+      if (ctrl_corr_prefill || move) begin
+        acc_i[hyp] <= '0;
+        acc_q[hyp] <= '0;
+      end else if (sample) begin
         acc_i[hyp] <= acc_i_next;
         acc_q[hyp] <= acc_q_next;
       end

@@ -142,7 +142,6 @@ module csl_acq_feed
     tag_issue                 = '0;
     tag_issue.valid           = running;
     tag_issue.zero            = index >= CSL_ACQ_INDEX_W'(ctrl_feed_snap_len);
-    tag_issue.first           = in_period == '0 && period == '0;
     tag_issue.last            = interval_end;
     tag_issue.pass_last       = pass_end;
     tag_issue.copy_next       = index == CSL_ACQ_INDEX_W'(CSL_ACQ_HYPS);

@@ -141,7 +141,6 @@ package csl_acq_pkg;
   typedef struct packed {
     logic                     valid;
     logic                     zero;
-    logic                     first;
     logic                     last;
     logic                     pass_last;
     logic                     copy_next;
