@@ -100,6 +100,7 @@ module csl_acq_post
   logic signed [           WORD_W-1:0] position_high;
   logic                                position_carry;
   logic        [CSL_BLOCK_INDEX_W-1:0] target;
+  logic        [CSL_BLOCK_INDEX_W-1:0] current_block;
   logic                                target_carry;
   logic        [           WORD_W-1:0] gap_low;
   logic                                gap_borrow;
@@ -246,6 +247,8 @@ module csl_acq_post
             if (compare_digit == 3'(COMPARE_DIGITS - 1)) state <= POST_DECIDE;
           end
           POST_DECIDE: begin
+            // Both halves of the target come from one copy of the block index
+            current_block      <= ctrl_post_block;
             post_ctrl_detected <= !borrow;
             if (!borrow && ctrl_post_job.handover) begin
               {first_block_carry, first_block[WORD_W-1:0]} <=
@@ -304,12 +307,12 @@ module csl_acq_post
 
           // gap = cur + margin - B0
           POST_TARGET_LOW: begin
-            {target_carry, target[WORD_W-1:0]} <= {1'b0, ctrl_post_block[WORD_W-1:0]} +
+            {target_carry, target[WORD_W-1:0]} <= {1'b0, current_block[WORD_W-1:0]} +
                 (WORD_W + 1)'(CSL_ACQ_MARGIN);
             state <= POST_TARGET_HIGH;
           end
           POST_TARGET_HIGH: begin
-            target[CSL_BLOCK_INDEX_W-1:WORD_W] <= ctrl_post_block[CSL_BLOCK_INDEX_W-1:WORD_W] +
+            target[CSL_BLOCK_INDEX_W-1:WORD_W] <= current_block[CSL_BLOCK_INDEX_W-1:WORD_W] +
                 (CSL_BLOCK_INDEX_W - WORD_W)'(target_carry);
             state <= POST_GAP_LOW;
           end
