@@ -117,11 +117,17 @@ module csl_acq_ctrl
   logic         [  CSL_ACQ_CYCLES_W-1:0] search_cycles;
 
   // Code units of the job
-  assign ctrl_entries = job.boc ? CSL_ACQ_LEN_W'({job.code_len, 1'b0}) :
-      CSL_ACQ_LEN_W'(job.code_len);
-  assign ctrl_period = {ctrl_entries, 1'b0};
-  assign ctrl_capture_step = job.boc ? {job.rate[CSL_RATE_W-3:0], 2'b00} :
-      {job.rate[CSL_RATE_W-2:0], 1'b0};
+  // Code units of the job, registered in the setup step and held for the job
+  always_ff @(posedge clk) begin
+    if (state == CTRL_SETUP) begin
+      ctrl_entries <= job.boc ? CSL_ACQ_LEN_W'({job.code_len, 1'b0}) : CSL_ACQ_LEN_W'(job.code_len);
+      ctrl_period <= job.boc ? (CSL_ACQ_LEN_W + 1)'({job.code_len, 2'b00}) :
+          (CSL_ACQ_LEN_W + 1)'({job.code_len, 1'b0});
+      ctrl_capture_step <= job.boc ? {job.rate[CSL_RATE_W-3:0], 2'b00} :
+          {job.rate[CSL_RATE_W-2:0], 1'b0};
+    end
+  end
+
   assign ctrl_job = job;
 
   // The pass after this one starts 512 hypotheses later, or at the next bin

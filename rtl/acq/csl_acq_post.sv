@@ -130,9 +130,14 @@ module csl_acq_post
 
   // Code units of the job
   assign boc = ctrl_post_job.boc;
-  assign rate_units = boc ? {ctrl_post_job.rate[CSL_RATE_W-2:0], 1'b0} : ctrl_post_job.rate;
-  assign entries = boc ? CSL_ACQ_LEN_W'({ctrl_post_job.code_len, 1'b0}) :
-      CSL_ACQ_LEN_W'(ctrl_post_job.code_len);
+  // Derived once per job, because they feed the long handover adds
+  always_ff @(posedge clk) begin
+    if (ctrl_post_start) begin
+      rate_units <= boc ? {ctrl_post_job.rate[CSL_RATE_W-2:0], 1'b0} : ctrl_post_job.rate;
+      entries <= boc ? CSL_ACQ_LEN_W'({ctrl_post_job.code_len, 1'b0}) :
+          CSL_ACQ_LEN_W'(ctrl_post_job.code_len);
+    end
+  end
 
   // d = 16 B0 - S0
   assign offset = 4'd0 - ctrl_post_snap_start[3:0];
