@@ -209,8 +209,10 @@ computed as a running sum that saturates at each add (the same value, because
 every term is positive). A clipped ``r`` or a saturated ``N`` sets ``SAT`` in
 the result. Firmware chooses ``c`` so that the strongest expected sum fits:
 a noiseless full-scale C/A signal over 1 ms reaches 2,046 x 27 = 55,242 and
-needs ``c = 1``, while noise alone over 1 ms stays near 700 and over 20 ms near
-3,100.
+needs ``c = 1``. Noise alone stays far lower: with the magnitude threshold at
+one standard deviation, ``v^2`` averages about 3.5 and a wiped value has a
+standard deviation of about 13, so a 1 ms sum has one of about 590 and a
+20 ms sum about 2,600.
 
 Detection
 ---------
@@ -272,7 +274,8 @@ correction brings ``X`` into the period:
 
 If ``X`` is still outside ``[0, Le * 2^32)``, nothing is posted and the
 result says ``RANGE``. This happens only when ``P`` or ``R`` does not match
-the code. A ``gap`` of 2^31 blocks or more also gives ``RANGE``. Otherwise, with ``Y = X >> u``, the start image is:
+the code. A ``gap`` of 2^31 blocks or more also gives ``RANGE``. Otherwise,
+with ``Y = X >> u``, the start image is:
 
 .. list-table::
    :header-rows: 1
@@ -421,11 +424,11 @@ Results
    * - ``RES_SNAP_START``
      - ``S0`` of the snapshot that was searched
    * - ``RES_CAPTURE_CYCLES``
-     - Cycles from the start of the capture to the write of its last sample,
-       0 without a capture
+     - Cycles from the one after the capture starts to the write of its last
+       snapshot word, 0 without a capture
    * - ``RES_SEARCH_CYCLES``
-     - Cycles from the first snapshot read of the search to the result,
-       both included, so detection and handover count
+     - Cycles from the first snapshot read of the search up to the cycle
+       before the result is written, so detection and handover count
    * - ``RES_HO_BLOCK``, ``RES_HO_CHIP``, ``RES_HO_FRAC``
      - ``B``, ``code_chip`` and ``code_frac`` of the start that was posted,
        also when tracking refused it, and 0 when none was posted
