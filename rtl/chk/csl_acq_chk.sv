@@ -37,6 +37,9 @@ module csl_acq_chk
     input logic read_start,
     input logic feed_start,
     input logic feed_running,
+    input logic feed_issued,
+    input logic pass_end,
+    input logic prefill,
     input logic ctrl_aborting
 );
 
@@ -129,6 +132,16 @@ module csl_acq_chk
   feed_starts_idle :
   assert property (@(posedge clk) disable iff (!rst_n) feed_start |-> !feed_running);
 
+  // Progress: a pass ends as its last sample leaves the pipeline, and the
+  // next one starts as soon as the code reader has its words
+  pass_end_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_aborting)
+      feed_issued |-> ##[1:8] pass_end);
+
+  next_pass_soon :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_aborting)
+      read_start && !prefill |-> ##[1:10] feed_start);
+
   // Progress: an abort with nothing open finishes at once
   abort_finishes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -163,5 +176,8 @@ bind csl_acq csl_acq_chk u_acq_chk (
     .read_start         (ctrl_read_start),
     .feed_start         (ctrl_feed_start),
     .feed_running       (u_feed.running),
+    .feed_issued        (feed_ctrl_issued),
+    .pass_end           (corr_ctrl_pass_end),
+    .prefill            (ctrl_corr_prefill),
     .ctrl_aborting      (ctrl_regs_aborting)
 );
