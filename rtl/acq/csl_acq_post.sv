@@ -136,13 +136,14 @@ module csl_acq_post
       rate_units <= boc ? {ctrl_post_job.rate[CSL_RATE_W-2:0], 1'b0} : ctrl_post_job.rate;
       entries <= boc ? CSL_ACQ_LEN_W'({ctrl_post_job.code_len, 1'b0}) :
           CSL_ACQ_LEN_W'(ctrl_post_job.code_len);
+      bin_offset <= (CSL_ACQ_BINS_W + 1)'(detect_post_peak.bin) -
+          (CSL_ACQ_BINS_W + 1)'(ctrl_post_job.bin_count >> 1);
     end
   end
 
   // d = 16 B0 - S0
   assign offset = 4'd0 - ctrl_post_snap_start[3:0];
-  assign bin_offset = (CSL_ACQ_BINS_W + 1)'(detect_post_peak.bin) -
-      (CSL_ACQ_BINS_W + 1)'(ctrl_post_job.bin_count >> 1);
+
 
   // Multiplier operands by step
   always_comb begin
