@@ -58,63 +58,69 @@ module csl_acq_post
     POST_TARGET_HIGH,
     POST_GAP_LOW,
     POST_GAP_HIGH,
+    POST_GAP_CHECK,
     POST_STEP,
     POST_FOLD,
     POST_BLOCK_LOW,
     POST_BLOCK_END,
+    POST_PREPARE,
     POST_CORRECT,
     POST_CHECK,
     POST_COMMAND,
     POST_FINISH
   } post_state_e;
 
-  post_state_e                         state;
+  post_state_e                                state;
 
   // Multiplier
-  logic                                mul_start;
-  logic        [        4*DIGIT_W-1:0] mul_a;
-  logic        [          DIGIT_W-1:0] mul_b;
-  logic        [                  1:0] mul_last_digit;
-  logic        [        5*DIGIT_W-1:0] mul_product;
-  logic                                mul_done;
-  logic                                mul_busy;
+  logic                                       mul_start;
+  logic        [               4*DIGIT_W-1:0] mul_a;
+  logic        [                 DIGIT_W-1:0] mul_b;
+  logic        [                         1:0] mul_last_digit;
+  logic        [               5*DIGIT_W-1:0] mul_product;
+  logic                                       mul_done;
+  logic                                       mul_busy;
 
   // Detection
-  logic        [        5*DIGIT_W-1:0] left_side;
-  logic        [        5*DIGIT_W-1:0] right_side;
-  logic        [                  2:0] compare_digit;
-  logic                                borrow;
-  logic        [            DIGIT_W:0] difference;
+  logic        [               5*DIGIT_W-1:0] left_side;
+  logic        [               5*DIGIT_W-1:0] right_side;
+  logic        [                         2:0] compare_digit;
+  logic                                       borrow;
+  logic        [                   DIGIT_W:0] difference;
 
   // Handover
-  logic                                boc;
-  logic        [       CSL_RATE_W-1:0] rate_units;
-  logic        [    CSL_ACQ_LEN_W-1:0] entries;
-  logic        [CSL_BLOCK_INDEX_W-1:0] first_block;
-  logic                                first_block_carry;
-  logic        [                  3:0] offset;
-  logic        [        3*DIGIT_W-1:0] offset_rate;
-  logic signed [           WORD_W-1:0] delta_low;
-  logic signed [           WORD_W-1:0] delta_high;
-  logic        [           WORD_W-1:0] position_low;
-  logic signed [           WORD_W-1:0] position_high;
-  logic                                position_carry;
-  logic        [CSL_BLOCK_INDEX_W-1:0] target;
-  logic        [CSL_BLOCK_INDEX_W-1:0] current_block;
-  logic                                target_carry;
-  logic        [           WORD_W-1:0] gap_low;
-  logic                                gap_borrow;
-  logic signed [             WORD_W:0] remaining;
-  logic        [CSL_BLOCK_INDEX_W-1:0] start_block;
-  logic                                block_carry;
-  logic signed [             WORD_W:0] remaining_next;
-  logic        [             WORD_W:0] position_low_sum;
-  logic signed [     CSL_ACQ_BINS_W:0] bin_offset;
-  logic        [       CSL_FREQ_W-1:0] carr_freq;
-  logic                                in_range;
-  logic        [       CSL_CHIP_W-1:0] chip_value;
-  logic        [       CSL_FRAC_W-1:0] frac_value;
-  csl_cmd_t                            command;
+  logic                                       boc;
+  logic        [              CSL_RATE_W-1:0] rate_units;
+  logic        [           CSL_ACQ_LEN_W-1:0] entries;
+  logic        [       CSL_BLOCK_INDEX_W-1:0] first_block;
+  logic                                       first_block_carry;
+  logic        [                         3:0] offset;
+  logic        [               3*DIGIT_W-1:0] offset_rate;
+  logic signed [                  WORD_W-1:0] delta_low;
+  logic signed [                  WORD_W-1:0] delta_high;
+  logic        [                  WORD_W-1:0] position_low;
+  logic signed [                  WORD_W-1:0] position_high;
+  logic                                       position_carry;
+  logic        [       CSL_BLOCK_INDEX_W-1:0] target;
+  logic        [       CSL_BLOCK_INDEX_W-1:0] current_block;
+  logic                                       target_carry;
+  logic        [                  WORD_W-1:0] gap_low;
+  logic                                       gap_borrow;
+  logic signed [                    WORD_W:0] remaining;
+  logic        [       CSL_BLOCK_INDEX_W-1:0] start_block;
+  logic                                       block_carry;
+  logic signed [                    WORD_W:0] remaining_next;
+  logic        [                    WORD_W:0] position_low_sum;
+  logic signed [            CSL_ACQ_BINS_W:0] bin_offset;
+  logic        [              CSL_FREQ_W-1:0] carr_freq;
+  logic                                       in_range;
+  logic signed [                  WORD_W-1:0] addend;
+  logic signed [                  WORD_W-1:0] position_high_sum;
+  logic        [                  WORD_W-1:0] overshoot;
+  logic        [CSL_BLOCK_INDEX_W-WORD_W-1:0] gap_high;
+  logic        [              CSL_CHIP_W-1:0] chip_value;
+  logic        [              CSL_FRAC_W-1:0] frac_value;
+  csl_cmd_t                                   command;
 
   // Multiplier
   csl_acq_mul u_mul (
@@ -190,6 +196,7 @@ module csl_acq_post
   assign position_low_sum = {1'b0, position_low} + {1'b0, delta_low};
   assign difference = {1'b0, left_side[DIGIT_W-1:0]} - {1'b0, right_side[DIGIT_W-1:0]} -
       (DIGIT_W + 1)'(borrow);
+  assign position_high_sum = position_high + addend + WORD_W'(position_carry);
   assign chip_value = boc ? CSL_CHIP_W'(position_high >>> 1) : CSL_CHIP_W'(position_high);
   assign frac_value = boc ? {position_high[0], position_low[WORD_W-1:1]} : position_low;
   assign in_range = !position_high[WORD_W-1] && position_high < WORD_W'(entries);
@@ -299,16 +306,20 @@ module csl_acq_post
           end
 
           // X = h 2^31 + d Re
+          // X = h 2^31 + d Re. Every add to the high half of X goes through
+          // one adder with a prepared addend, to keep the state decode off it.
           POST_START_LOW: begin
             {position_carry, position_low} <= {1'b0, offset_rate[WORD_W-1:0]} +
                 {1'b0, detect_post_peak.hyp[0], 31'd0};
+            position_high <= WORD_W'(detect_post_peak.hyp >> 1);
+            addend <= WORD_W'(offset_rate[3*DIGIT_W-1:WORD_W]);
             state <= POST_START_HIGH;
           end
           POST_START_HIGH: begin
-            position_high <= WORD_W'(detect_post_peak.hyp >> 1) +
-                WORD_W'(offset_rate[3*DIGIT_W-1:WORD_W]) + WORD_W'(position_carry);
+            position_high  <= position_high_sum;
             position_carry <= 1'b0;
-            state <= POST_TARGET_LOW;
+            addend         <= delta_high;
+            state          <= POST_TARGET_LOW;
           end
 
           // gap = cur + margin - B0
@@ -327,12 +338,14 @@ module csl_acq_post
             state <= POST_GAP_HIGH;
           end
           POST_GAP_HIGH: begin
-            logic [CSL_BLOCK_INDEX_W-WORD_W-1:0] gap_high;
-            gap_high = target[CSL_BLOCK_INDEX_W-1:WORD_W] - first_block[CSL_BLOCK_INDEX_W-1:WORD_W] -
+            gap_high <= target[CSL_BLOCK_INDEX_W-1:WORD_W] - first_block[CSL_BLOCK_INDEX_W-1:WORD_W] -
                 (CSL_BLOCK_INDEX_W - WORD_W)'(gap_borrow);
+            state <= POST_GAP_CHECK;
+          end
+          POST_GAP_CHECK: begin
             if (gap_high[CSL_BLOCK_INDEX_W-WORD_W-1] || (gap_high == '0 && gap_low == '0)) begin
               start_block <= first_block;
-              state       <= POST_CORRECT;
+              state       <= POST_PREPARE;
             end else if (gap_high != '0 || gap_low[WORD_W-1]) begin
               post_ctrl_handover <= CSL_ACQ_HO_RANGE;
               state              <= POST_FINISH;
@@ -348,35 +361,45 @@ module csl_acq_post
             remaining      <= remaining_next;
             position_low   <= position_low_sum[WORD_W-1:0];
             position_carry <= position_low_sum[WORD_W];
-            position_high  <= position_high + delta_high + WORD_W'(position_carry);
-            if (remaining_next <= 0) state <= POST_FOLD;
+            position_high  <= position_high_sum;
+            if (remaining_next <= 0) begin
+              addend <= '0;
+              state  <= POST_FOLD;
+            end
           end
           POST_FOLD: begin
-            position_high  <= position_high + WORD_W'(position_carry);
+            position_high  <= position_high_sum;
             position_carry <= 1'b0;
+            overshoot      <= WORD_W'(-remaining);
             state          <= POST_BLOCK_LOW;
           end
 
           // B = cur + margin - remaining
           POST_BLOCK_LOW: begin
             {block_carry, start_block[WORD_W-1:0]} <= {1'b0, target[WORD_W-1:0]} +
-                {1'b0, WORD_W'(-remaining)};
+                {1'b0, overshoot};
             state <= POST_BLOCK_END;
           end
           POST_BLOCK_END: begin
             start_block[CSL_BLOCK_INDEX_W-1:WORD_W] <= target[CSL_BLOCK_INDEX_W-1:WORD_W] +
                 (CSL_BLOCK_INDEX_W - WORD_W)'(block_carry);
-            state <= POST_CORRECT;
+            state <= POST_PREPARE;
           end
 
           // One add or subtract of the period
-          POST_CORRECT: begin
+          POST_PREPARE: begin
             if (position_high[WORD_W-1]) begin
-              position_high <= position_high + WORD_W'(entries);
+              addend <= WORD_W'(entries);
             end else if (position_high >= WORD_W'(entries)) begin
-              position_high <= position_high - WORD_W'(entries);
+              addend <= -WORD_W'(entries);
+            end else begin
+              addend <= '0;
             end
-            state <= POST_CHECK;
+            state <= POST_CORRECT;
+          end
+          POST_CORRECT: begin
+            position_high <= position_high_sum;
+            state         <= POST_CHECK;
           end
           POST_CHECK: begin
             if (in_range) begin
