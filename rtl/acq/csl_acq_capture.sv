@@ -51,10 +51,11 @@ module csl_acq_capture
   logic             [              SUM_W-1:0] thresh_next;
 
   // Closed box
-  logic                                       box_valid_s2;
-  logic signed      [              SUM_W-1:0] box_i_s2;
-  logic signed      [              SUM_W-1:0] box_q_s2;
-  logic             [              SUM_W-1:0] box_thresh_s2;
+  logic                                       close_s2;
+  logic                                       box_valid_s3;
+  logic signed      [              SUM_W-1:0] box_i_s3;
+  logic signed      [              SUM_W-1:0] box_q_s3;
+  logic             [              SUM_W-1:0] box_thresh_s3;
   logic             [              SUM_W-1:0] mag_i;
   logic             [              SUM_W-1:0] mag_q;
   logic             [   CSL_ACQ_SAMPLE_W-1:0] nibble;
@@ -83,7 +84,7 @@ module csl_acq_capture
       active        <= 1'b1;
       first_pending <= 1'b1;
     end else begin
-      if (box_valid_s2 && box_last) active <= 1'b0;
+      if (box_valid_s3 && box_last) active <= 1'b0;
       if (sample_valid_s1) first_pending <= 1'b0;
     end
   end
@@ -94,7 +95,7 @@ module csl_acq_capture
       sample_valid_s1 <= 1'b0;
     end else begin
       sample_valid_s1 <= front_acq_valid && active && !ctrl_capture_stop && !ctrl_capture_start &&
-          !(box_valid_s2 && box_last);
+          !(box_valid_s3 && box_last);
     end
   end
 
@@ -108,40 +109,39 @@ module csl_acq_capture
   assign thresh_next = thresh_sum + SUM_W'(ctrl_capture_thresh);
   assign phase_sum   = {1'b0, phase} + {1'b0, ctrl_capture_step};
 
+  // The carry that closes a box is registered first and the box is taken a
+  // cycle later, which keeps the 32-bit phase add off the wide box enables.
+  // Samples are ten cycles apart, so the restart lands before the next one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase        <= '0;
       sum_i        <= '0;
       sum_q        <= '0;
       thresh_sum   <= '0;
-      box_valid_s2 <= 1'b0;
+      close_s2     <= 1'b0;
+      box_valid_s3 <= 1'b0;
     end else begin
-      box_valid_s2 <= sample_valid_s1 && phase_sum[CSL_RATE_W];
-      if (ctrl_capture_start) begin
-        phase      <= '0;
+      close_s2     <= sample_valid_s1 && phase_sum[CSL_RATE_W] && !ctrl_capture_start;
+      box_valid_s3 <= close_s2 && !ctrl_capture_stop && !ctrl_capture_start;
+      if (ctrl_capture_start || close_s2) begin
+        if (ctrl_capture_start) phase <= '0;
         sum_i      <= '0;
         sum_q      <= '0;
         thresh_sum <= '0;
       end else if (sample_valid_s1) begin
-        phase <= phase_sum[CSL_RATE_W-1:0];
-        if (phase_sum[CSL_RATE_W]) begin
-          sum_i      <= '0;
-          sum_q      <= '0;
-          thresh_sum <= '0;
-        end else begin
-          sum_i      <= sum_i_next;
-          sum_q      <= sum_q_next;
-          thresh_sum <= thresh_next;
-        end
+        phase      <= phase_sum[CSL_RATE_W-1:0];
+        sum_i      <= sum_i_next;
+        sum_q      <= sum_q_next;
+        thresh_sum <= thresh_next;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sample_valid_s1 && phase_sum[CSL_RATE_W]) begin
-      box_i_s2      <= sum_i_next;
-      box_q_s2      <= sum_q_next;
-      box_thresh_s2 <= thresh_next;
+    if (close_s2) begin
+      box_i_s3      <= sum_i;
+      box_q_s3      <= sum_q;
+      box_thresh_s3 <= thresh_sum;
     end
   end
 
@@ -150,10 +150,10 @@ module csl_acq_capture
   end
 
   // Requantizer
-  assign mag_i = box_i_s2[SUM_W-1] ? SUM_W'(-box_i_s2) : SUM_W'(box_i_s2);
-  assign mag_q = box_q_s2[SUM_W-1] ? SUM_W'(-box_q_s2) : SUM_W'(box_q_s2);
+  assign mag_i = box_i_s3[SUM_W-1] ? SUM_W'(-box_i_s3) : SUM_W'(box_i_s3);
+  assign mag_q = box_q_s3[SUM_W-1] ? SUM_W'(-box_q_s3) : SUM_W'(box_q_s3);
   assign nibble = {
-    box_i_s2[SUM_W-1], mag_i >= box_thresh_s2, box_q_s2[SUM_W-1], mag_q >= box_thresh_s2
+    box_i_s3[SUM_W-1], mag_i >= box_thresh_s3, box_q_s3[SUM_W-1], mag_q >= box_thresh_s3
   };
 
   // Box position: the capture ends with the job's last sample or a full snapshot
@@ -173,7 +173,7 @@ module csl_acq_capture
       box_period    <= '0;
       box_interval  <= '0;
       box_count     <= '0;
-    end else if (box_valid_s2) begin
+    end else if (box_valid_s3) begin
       box_count <= box_count + 1'b1;
       if (box_in_period == ctrl_capture_period - (CSL_ACQ_LEN_W + 1)'(1)) begin
         box_in_period <= '0;
@@ -210,7 +210,7 @@ module csl_acq_capture
       if (ctrl_capture_start || ctrl_capture_stop) begin
         word <= '0;
         lane <= '0;
-      end else if (box_valid_s2) begin
+      end else if (box_valid_s3) begin
         lane <= lane + CSL_ACQ_LANE_W'(1);
         if (lane == '1 || box_last) begin
           word               <= '0;
