@@ -116,7 +116,6 @@ module csl_acq_ctrl
   logic         [  CSL_ACQ_CYCLES_W-1:0] capture_cycles;
   logic         [  CSL_ACQ_CYCLES_W-1:0] search_cycles;
 
-  // Code units of the job
   // Code units of the job, registered in the setup step and held for the job
   always_ff @(posedge clk) begin
     if (state == CTRL_SETUP) begin

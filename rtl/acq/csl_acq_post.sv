@@ -134,9 +134,10 @@ module csl_acq_post
       .mul_done      (mul_done)
   );
 
-  // Code units of the job
+  // Code units of the job and the bin offset, taken once per job because
+  // they feed the long handover adds
   assign boc = ctrl_post_job.boc;
-  // Derived once per job, because they feed the long handover adds
+
   always_ff @(posedge clk) begin
     if (ctrl_post_start) begin
       rate_units <= boc ? {ctrl_post_job.rate[CSL_RATE_W-2:0], 1'b0} : ctrl_post_job.rate;
@@ -305,7 +306,6 @@ module csl_acq_post
             end
           end
 
-          // X = h 2^31 + d Re
           // X = h 2^31 + d Re. Every add to the high half of X goes through
           // one adder with a prepared addend, to keep the state decode off it.
           POST_START_LOW: begin
