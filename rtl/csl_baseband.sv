@@ -1,8 +1,9 @@
-// GNSS tracking baseband: 96 channels, six complex correlators each.
-// Front-end samples are conditioned and packed into 16-sample blocks, and each
-// block is swept through the slot pipeline once per channel in channel order.
-// Dumps and measurements leave through the host unit as 64-byte records on the
-// AXI4 master, and all setup comes through the AXI4-Lite slave.
+// GNSS acquisition and tracking baseband: 96 channels, six complex correlators
+// each. Front-end samples are conditioned and packed into 16-sample blocks, and
+// each block is swept through the slot pipeline once per channel in channel
+// order. Dumps pass the dump side and the loop unit in queue order before the
+// host writes them to the ring, and acquisition searches a snapshot of the same
+// conditioned samples and hands its finds to the tracking path as starts.
 module csl_baseband
   import csl_pkg::*;
 (
@@ -57,158 +58,119 @@ module csl_baseband
     output logic pps_out
 );
 
+
   logic rst_sync_n;
 
-  // Host to front end
-  logic                          host_front_input_enable;
-  csl_ic_cfg_t                   host_front_ic_cfg;
-  logic                          host_front_thresh_write;
-  logic [      CSL_THRESH_W-1:0] host_front_thresh_value;
-  csl_compare_t                  host_front_pps_cmp;
-  logic [                  23:0] host_front_pps_width;
-  logic                          host_front_pps_arm;
-  logic                          host_front_pps_disarm;
-  csl_compare_t                  host_front_stb_cmp;
-  logic                          host_front_stb_arm;
-  logic                          host_front_stb_disarm;
-  logic                          host_front_meas_done;
+  // Front end outputs
+  logic             front_host_pps_armed;
+  logic             front_host_stb_armed;
+  logic             front_host_pps_refused;
+  logic             front_host_stb_refused;
+  logic             front_host_pps_pulse;
+  logic             front_host_strobe_taken;
+  logic             front_host_strobe_busy_refused;
+  logic             front_host_proto_error;
+  logic [63:0]      front_host_sample_count;
+  logic [31:0]      front_host_strobe_count;
+  logic [63:0]      front_host_strobe_last;
+  csl_ic_stat_t     front_host_ic_stat;
+  logic             front_host_win_done;
+  csl_win_rsp_t     front_host_win_rsp;
+  logic             front_acq_valid;
+  csl_cond_sample_t front_acq_sample;
+  logic             front_track_block_valid;
+  csl_block_t       front_track_block;
+  csl_strobe_t      front_track_strobe;
 
-  // Front end to host
-  logic                          front_host_pps_armed;
-  logic                          front_host_stb_armed;
-  logic                          front_host_pps_refused;
-  logic                          front_host_stb_refused;
-  logic                          front_host_pps_pulse;
-  logic                          front_host_strobe_taken;
-  logic                          front_host_strobe_busy_refused;
-  logic                          front_host_proto_error;
-  logic [CSL_SAMPLE_COUNT_W-1:0] front_host_sample_count;
-  logic [         CSL_SEQ_W-1:0] front_host_strobe_count;
-  logic [CSL_SAMPLE_COUNT_W-1:0] front_host_strobe_last;
-  csl_ic_stat_t                  front_host_ic_stat;
+  // Tracking path outputs
+  logic           track_host_cmd_done;
+  csl_result_e    track_host_cmd_result;
+  logic           track_acq_cmd_done;
+  csl_result_e    track_acq_cmd_result;
+  csl_ch_status_t track_host_status;
+  logic [31:0]    track_host_loop_status;
+  logic           track_host_ctx_done;
+  csl_ctx_view_t  track_host_ctx;
+  logic           track_host_code_done;
+  logic [31:0]    track_host_code_rdata;
+  logic           track_acq_code_done;
+  logic [31:0]    track_acq_code_rdata;
+  logic           track_host_update_missed;
+  logic           track_sync_valid;
+  csl_dump_t      track_sync_dump;
+  logic           track_host_meas_valid;
+  csl_meas_t      track_host_meas;
+  logic [63:0]    track_host_meas_strobe_sample;
+  logic [31:0]    track_host_meas_strobe_index;
 
-  // Notch and blanker register window and acquisition tap of the front end.
-  // The host does not route 0x0120 to 0x013F to the window yet, and
-  // acquisition is not built, so the window is idle and the tap is unread.
-  logic                          host_front_win_valid;
-  csl_win_req_t                  host_front_win_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                          front_host_win_done;
-  csl_win_rsp_t                  front_host_win_rsp;
-  logic                          front_acq_valid;
-  csl_cond_sample_t              front_acq_sample;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Dump side outputs
+  logic                     sync_track_ready;
+  logic                     sync_loop_valid;
+  csl_dump_t                sync_loop_dump;
+  csl_sync_info_t           sync_loop_info;
+  logic                     sync_track_align_valid;
+  logic [CSL_CHANNEL_W-1:0] sync_track_align_channel;
+  csl_align_post_t          sync_track_align;
+  logic                     sync_host_win_done;
+  csl_win_rsp_t             sync_host_win_rsp;
+  logic                     sync_host_event;
 
-  assign host_front_win_valid = 1'b0;
-  assign host_front_win_req   = '0;
+  // Loop unit outputs
+  logic                     loop_sync_ready;
+  logic                     loop_host_valid;
+  csl_dump_t                loop_host_dump;
+  csl_sync_info_t           loop_host_sync;
+  csl_loop_res_t            loop_host_res;
+  logic                     loop_track_update_valid;
+  logic [CSL_CHANNEL_W-1:0] loop_track_update_channel;
+  csl_update_t              loop_track_update;
+  logic                     loop_host_win_done;
+  csl_win_rsp_t             loop_host_win_rsp;
+  logic                     loop_host_event;
+  logic                     loop_host_late;
 
-  // Front end to tracking
-  logic                          front_track_block_valid;
-  csl_block_t                    front_track_block;
-  csl_strobe_t                   front_track_strobe;
+  // Acquisition outputs
+  logic                       acq_track_code_req;
+  logic [CSL_CODE_ADDR_W-1:0] acq_track_code_addr;
+  logic                       acq_track_cmd_valid;
+  csl_cmd_t                   acq_track_cmd;
+  logic                       acq_host_win_done;
+  csl_win_rsp_t               acq_host_win_rsp;
+  logic                       acq_host_done;
 
-  // Host and tracking
-  logic                          host_track_cmd_valid;
-  csl_cmd_t                      host_track_cmd;
-  logic                          track_host_cmd_done;
-  csl_result_e                   track_host_cmd_result;
-  logic [     CSL_CHANNEL_W-1:0] host_track_status_channel;
-  csl_ch_status_t                track_host_status;
-  logic                          host_track_ctx_req;
-  logic [     CSL_CHANNEL_W-1:0] host_track_ctx_channel;
-  logic                          track_host_ctx_done;
-  csl_ctx_view_t                 track_host_ctx;
-  logic                          host_track_code_req;
-  logic                          host_track_code_write;
-  logic [   CSL_CODE_ADDR_W-1:0] host_track_code_addr;
-  logic [   CSL_CODE_DATA_W-1:0] host_track_code_wdata;
-  logic                          track_host_code_done;
-  logic [   CSL_CODE_DATA_W-1:0] track_host_code_rdata;
-  logic                          track_host_update_missed;
-  logic                          track_host_dump_valid;
-  csl_dump_t                     track_host_dump;
-  logic                          host_track_dump_ready;
-  logic                          track_host_meas_valid;
-  csl_meas_t                     track_host_meas;
-  logic [CSL_SAMPLE_COUNT_W-1:0] track_host_meas_strobe_sample;
-  logic [         CSL_SEQ_W-1:0] track_host_meas_strobe_index;
-  logic                          host_track_meas_ready;
-
-  // Loop updates arrive with the loop units
-  logic                          loop_track_update_valid;
-  logic [     CSL_CHANNEL_W-1:0] loop_track_update_channel;
-  csl_update_t                   loop_track_update;
-
-  assign loop_track_update_valid   = 1'b0;
-  assign loop_track_update_channel = '0;
-  assign loop_track_update         = '0;
-
-  // Acquisition stand-in: no handover commands and no code reads
-  logic                          acq_track_cmd_valid;
-  csl_cmd_t                      acq_track_cmd;
-  logic                          acq_track_code_req;
-  logic [   CSL_CODE_ADDR_W-1:0] acq_track_code_addr;
-  logic                          track_acq_cmd_done;
-  csl_result_e                   track_acq_cmd_result;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                          track_acq_code_done;
-  logic [   CSL_CODE_DATA_W-1:0] track_acq_code_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                          acq_host_done;
-
-  assign acq_track_cmd_valid = 1'b0;
-  assign acq_track_cmd       = '0;
-  assign acq_track_code_req  = 1'b0;
-  assign acq_track_code_addr = '0;
-  assign acq_host_done       = 1'b0;
-
-  // Dump chain stand-in: the track's dumps go straight to the host, with no
-  // sync state, loop results or events
-  csl_sync_info_t                loop_host_sync;
-  csl_loop_res_t                 loop_host_res;
-  logic                          loop_host_event;
-  logic                          sync_host_event;
-  logic                          loop_host_late;
-
-  assign loop_host_sync  = '0;
-  assign loop_host_res   = '0;
-  assign loop_host_event = 1'b0;
-  assign sync_host_event = 1'b0;
-  assign loop_host_late  = 1'b0;
-
-  // Register windows of units not built yet answer SLVERR at once
-  localparam csl_win_rsp_t WinRefused = '{error: 1'b1, rdata: '0};
-
-  logic                          host_front_win_valid;
-  logic                          host_sync_win_valid;
-  logic                          host_loop_win_valid;
-  logic                          host_acq_win_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  csl_win_req_t                  host_front_win_req;
-  csl_win_req_t                  host_sync_win_req;
-  csl_win_req_t                  host_loop_win_req;
-  csl_win_req_t                  host_acq_win_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Channel loop status
-  logic [     CSL_CHANNEL_W-1:0] host_track_loop_channel;
-  logic [                  31:0] track_host_loop_status;
-
-  // Dump side between the dump queue and the host. The loop unit is not
-  // built, so its place is empty and the host has no window for the
-  // dump-side settings or input for the sync event yet.
-  logic                          track_sync_valid;
-  csl_dump_t                     track_sync_dump;
-  logic                          sync_track_ready;
-  logic                          sync_track_align_valid;
-  logic [     CSL_CHANNEL_W-1:0] sync_track_align_channel;
-  csl_align_post_t               sync_track_align;
-  /* verilator lint_off UNUSEDSIGNAL */
-  csl_sync_info_t                sync_loop_info;
-  logic                          sync_host_win_done;
-  csl_win_rsp_t                  sync_host_win_rsp;
-  logic                          sync_host_event;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Host outputs
+  logic                       host_front_input_enable;
+  csl_ic_cfg_t                host_front_ic_cfg;
+  logic                       host_front_thresh_write;
+  logic [CSL_THRESH_W-1:0]    host_front_thresh_value;
+  csl_compare_t               host_front_pps_cmp;
+  logic [23:0]                host_front_pps_width;
+  logic                       host_front_pps_arm;
+  logic                       host_front_pps_disarm;
+  csl_compare_t               host_front_stb_cmp;
+  logic                       host_front_stb_arm;
+  logic                       host_front_stb_disarm;
+  logic                       host_front_meas_done;
+  logic                       host_track_cmd_valid;
+  csl_cmd_t                   host_track_cmd;
+  logic [CSL_CHANNEL_W-1:0]   host_track_status_channel;
+  logic                       host_track_ctx_req;
+  logic [CSL_CHANNEL_W-1:0]   host_track_ctx_channel;
+  logic                       host_track_code_req;
+  logic                       host_track_code_write;
+  logic [CSL_CODE_ADDR_W-1:0] host_track_code_addr;
+  logic [31:0]                host_track_code_wdata;
+  logic [CSL_CHANNEL_W-1:0]   host_track_loop_channel;
+  logic                       host_track_meas_ready;
+  logic                       host_loop_ready;
+  logic                       host_front_win_valid;
+  csl_win_req_t               host_front_win_req;
+  logic                       host_sync_win_valid;
+  csl_win_req_t               host_sync_win_req;
+  logic                       host_loop_win_valid;
+  csl_win_req_t               host_loop_win_req;
+  logic                       host_acq_win_valid;
+  csl_win_req_t               host_acq_win_req;
 
   csl_reset_sync u_reset_sync (
       .clk       (clk),
@@ -313,18 +275,65 @@ module csl_baseband
       .track_sync_valid        (track_sync_valid),
       .track_sync_dump         (track_sync_dump),
       .sync_track_ready        (sync_track_ready),
-      .sync_loop_valid         (track_host_dump_valid),
-      .sync_loop_dump          (track_host_dump),
+      .sync_loop_valid         (sync_loop_valid),
+      .sync_loop_dump          (sync_loop_dump),
       .sync_loop_info          (sync_loop_info),
-      .loop_sync_ready         (host_track_dump_ready),
+      .loop_sync_ready         (loop_sync_ready),
       .sync_track_align_valid  (sync_track_align_valid),
       .sync_track_align_channel(sync_track_align_channel),
       .sync_track_align        (sync_track_align),
-      .host_sync_win_valid     (1'b0),
-      .host_sync_win_req       ('0),
+      .host_sync_win_valid     (host_sync_win_valid),
+      .host_sync_win_req       (host_sync_win_req),
       .sync_host_win_done      (sync_host_win_done),
       .sync_host_win_rsp       (sync_host_win_rsp),
       .sync_host_event         (sync_host_event)
+  );
+
+  csl_loop u_loop (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .sync_loop_valid          (sync_loop_valid),
+      .sync_loop_dump           (sync_loop_dump),
+      .sync_loop_info           (sync_loop_info),
+      .loop_sync_ready          (loop_sync_ready),
+      .loop_host_valid          (loop_host_valid),
+      .loop_host_dump           (loop_host_dump),
+      .loop_host_sync           (loop_host_sync),
+      .loop_host_res            (loop_host_res),
+      .host_loop_ready          (host_loop_ready),
+      .loop_track_update_valid  (loop_track_update_valid),
+      .loop_track_update_channel(loop_track_update_channel),
+      .loop_track_update        (loop_track_update),
+      .front_loop_block_valid   (front_track_block_valid),
+      .front_loop_block_index   (front_track_block.index),
+      .host_loop_win_valid      (host_loop_win_valid),
+      .host_loop_win_req        (host_loop_win_req),
+      .loop_host_win_done       (loop_host_win_done),
+      .loop_host_win_rsp        (loop_host_win_rsp),
+      .loop_host_event          (loop_host_event),
+      .loop_host_late           (loop_host_late)
+  );
+
+  csl_acq u_acq (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .front_acq_valid      (front_acq_valid),
+      .front_acq_sample     (front_acq_sample),
+      .front_acq_block_valid(front_track_block_valid),
+      .front_acq_block_index(front_track_block.index),
+      .acq_track_code_req   (acq_track_code_req),
+      .acq_track_code_addr  (acq_track_code_addr),
+      .track_acq_code_done  (track_acq_code_done),
+      .track_acq_code_rdata (track_acq_code_rdata),
+      .acq_track_cmd_valid  (acq_track_cmd_valid),
+      .acq_track_cmd        (acq_track_cmd),
+      .track_acq_cmd_done   (track_acq_cmd_done),
+      .track_acq_cmd_result (track_acq_cmd_result),
+      .host_acq_win_valid   (host_acq_win_valid),
+      .host_acq_win_req     (host_acq_win_req),
+      .acq_host_win_done    (acq_host_win_done),
+      .acq_host_win_rsp     (acq_host_win_rsp),
+      .acq_host_done        (acq_host_done)
   );
 
   csl_host u_host (
@@ -417,31 +426,31 @@ module csl_baseband
       .track_host_meas_strobe_sample (track_host_meas_strobe_sample),
       .track_host_meas_strobe_index  (track_host_meas_strobe_index),
       .host_track_meas_ready         (host_track_meas_ready),
-      .loop_host_valid               (track_host_dump_valid),
-      .loop_host_dump                (track_host_dump),
+      .loop_host_valid               (loop_host_valid),
+      .loop_host_dump                (loop_host_dump),
       .loop_host_sync                (loop_host_sync),
       .loop_host_res                 (loop_host_res),
-      .host_loop_ready               (host_track_dump_ready),
+      .host_loop_ready               (host_loop_ready),
       .acq_host_done                 (acq_host_done),
       .loop_host_event               (loop_host_event),
       .sync_host_event               (sync_host_event),
       .loop_host_late                (loop_host_late),
       .host_front_win_valid          (host_front_win_valid),
       .host_front_win_req            (host_front_win_req),
-      .front_host_win_done           (host_front_win_valid),
-      .front_host_win_rsp            (WinRefused),
+      .front_host_win_done           (front_host_win_done),
+      .front_host_win_rsp            (front_host_win_rsp),
       .host_sync_win_valid           (host_sync_win_valid),
       .host_sync_win_req             (host_sync_win_req),
-      .sync_host_win_done            (host_sync_win_valid),
-      .sync_host_win_rsp             (WinRefused),
+      .sync_host_win_done            (sync_host_win_done),
+      .sync_host_win_rsp             (sync_host_win_rsp),
       .host_loop_win_valid           (host_loop_win_valid),
       .host_loop_win_req             (host_loop_win_req),
-      .loop_host_win_done            (host_loop_win_valid),
-      .loop_host_win_rsp             (WinRefused),
+      .loop_host_win_done            (loop_host_win_done),
+      .loop_host_win_rsp             (loop_host_win_rsp),
       .host_acq_win_valid            (host_acq_win_valid),
       .host_acq_win_req              (host_acq_win_req),
-      .acq_host_win_done             (host_acq_win_valid),
-      .acq_host_win_rsp              (WinRefused)
+      .acq_host_win_done             (acq_host_win_done),
+      .acq_host_win_rsp              (acq_host_win_rsp)
   );
 
 endmodule
