@@ -90,7 +90,7 @@ class Results:
             print("FAIL %s: %s (%s)" % (name, reason, log), flush=True)
 
 
-def unit_test(folder, args, results):
+def unit_test(folder, args, results, known):
     name = os.path.basename(folder.rstrip("/"))
     label = "unit/" + name
     out = os.path.join(args.build, "unit", name)
@@ -140,7 +140,7 @@ def unit_test(folder, args, results):
         results.record(label, False, "build " + reason, build_log)
         return
     ok, reason = run([os.path.abspath(binary)] + args.plusargs, run_log, args.run_timeout)
-    results.record(label, ok, reason or "", run_log)
+    results.record(label, ok, reason or "", run_log, known.get(label))
     print("  %s took %.1f s" % (label, time.time() - start), flush=True)
 
 
@@ -166,7 +166,7 @@ def known_failures(results):
     return known
 
 
-def top_tests(args, results):
+def top_tests(args, results, known):
     list_path = os.path.join(ROOT, args.list)
     test_sources = sorted(glob.glob("dv/tests/*.cpp", root_dir=ROOT))
     if not os.path.isfile(list_path) or not test_sources:
@@ -180,7 +180,6 @@ def top_tests(args, results):
         print("SKIPPED top-level tests: dv/tests/tests.txt lists no test (this is not a pass)",
               flush=True)
         return
-    known = known_failures(results)
 
     out = os.path.join(args.build, "tb")
     os.makedirs(out, exist_ok=True)
@@ -247,12 +246,14 @@ def main():
         folders = [path for path in folders if os.path.basename(path) in wanted]
     if (args.tests and not wanted) or args.no_units:
         folders = []
+    # Unit tests are listed as unit/<name>
+    known = known_failures(results)
     for folder in folders:
-        unit_test(os.path.relpath(folder, ROOT), args, results)
+        unit_test(os.path.relpath(folder, ROOT), args, results, known)
     if args.no_top or (wanted and not args.tests):
         print("SKIPPED top-level tests: not asked for", flush=True)
     else:
-        top_tests(args, results)
+        top_tests(args, results, known)
 
     total = len(results.passed) + len(results.failed) + len(results.known)
     if results.known:
