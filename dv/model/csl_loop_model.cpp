@@ -401,17 +401,21 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
   uint32_t residual_phase = 0, residual_rate = 0;
 
   if (pcpc) {
+    // Interval length and its reciprocal
+    const int64_t n = s.bound_valid ? int64_t(dump.boundary - s.bound_prev) : 0;
+    const bool n_valid = s.bound_valid && n > (int64_t(1) << 15) && n < (int64_t(1) << 20);
+    const int64_t recip = n_valid ? (int64_t(1) << 31) / n : 0;
+
+    // Step correction of the previous update's carrier step
+    uint32_t corr = 0;
+    if (n_valid && s.step_valid) {
+      const int64_t d_step = 2048 - int64_t(s.bound_prev % 16);
+      const int64_t q = (n << 11) - (d_step << 12) + ((d_step * d_step * recip) >> 20);
+      corr = uint32_t(uint64_t(asr(int64_t(int32_t(s.step)) * q, 12)));
+    }
+
     // H1 to H4
     const uint32_t raw = s.theta + (uint32_t(uint16_t(e_p)) << 16);
-    uint32_t corr = 0;
-    if (s.bound_valid && s.step_valid) {
-      const int64_t n = int64_t(dump.boundary - s.bound_prev);
-      const int64_t m = int64_t(dump.boundary) - 16 * int64_t((s.bound_prev >> 4) + kUpdateLatencyBlocks);
-      if (n < (int64_t(1) << 20) && m > 0 && m <= n) {
-        const int64_t q = (m * m * 2048) / n;
-        corr = uint32_t(uint64_t(asr(int64_t(int32_t(s.step)) * q, 12)));
-      }
-    }
     const int32_t dh1 = s.raw_valid ? s32(int64_t(raw) - int64_t(s.raw_prev) + int64_t(corr)) : 0;
     const int64_t diff = int64_t(dh1) - int64_t(int32_t(s.g));
     s.g = uint32_t(int32_t(s.g) + int32_t(asr(diff, e.h2_shift)));
@@ -419,10 +423,10 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
     s.theta = uint32_t(int64_t(s.theta) + int64_t(int32_t(s.omega)) + asr(int64_t(term(e_p, e.k1)), 32));
     s.raw_prev = raw;
     s.raw_valid = true;
+    s.a = 0;
 
     if (dump.freq_committed || !e.carr_en) {
       s.v = uint64_t(dump.carr_freq) << 32;
-      s.a = 0;
       f_new = dump.carr_freq;
       if (dump.freq_committed) {
         s.f_ref = dump.carr_freq;
@@ -435,16 +439,11 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
     }
 
     // Residual at the target block
-    int64_t n = s.bound_valid ? int64_t(dump.boundary - s.bound_prev) : 0;
-    int32_t rate = 0;
-    if (n > 0) {
-      const int64_t omega = int32_t(s.omega);
-      rate = int32_t(omega >= 0 ? omega / n : -((-omega) / n));
-    }
+    const int32_t rate = int32_t(asr(int64_t(int32_t(s.omega)) * recip, 31));
     const int64_t l = (n >> 1) - (16 * int64_t(target) - int64_t(dump.boundary));
     const uint32_t phase = uint32_t(int64_t(s.theta) - int64_t(rate) * l);
     int16_t cycle_step = 0;
-    if (s.res_valid) {
+    if (s.res_valid && target - s.res_target < (uint64_t(1) << 16)) {
       const int64_t x = int64_t(s.res_phase) + int64_t(int32_t(s.res_rate)) * 16 * int64_t(target - s.res_target);
       const int32_t delta = s32(int64_t(phase) - x);
       cycle_step = s16(asr(x + delta, 32));
@@ -468,7 +467,7 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
       s.vc = uint64_t(dump.code_rate) << 32;
       carr_posted = false;
     }
-    if (s.res_valid) {
+    if (s.res_valid && target - s.res_target < (uint64_t(1) << 16)) {
       const int64_t x = int64_t(s.res_phase) + int64_t(int32_t(s.res_rate)) * 16 * int64_t(target - s.res_target);
       update.phase_step = uint32_t(uint64_t(x));
       update.cycle_step = s16(asr(x, 32));
@@ -513,8 +512,9 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
   // C/N0
   {
     const int64_t pi = d.prompt_i, pq = d.prompt_q;
-    const int64_t u = std::min<int64_t>(std::llabs(pi), kAmplitudeMax);
-    const int64_t v = std::min(std::max(pi < 0 ? -pq : pq, -kAmplitudeMax), kAmplitudeMax);
+    const int64_t w = pi < 0 ? -pq : pq;
+    const int64_t u = std::min<int64_t>(std::llabs(pi) >> 7, kAmplitudeMax);
+    const int64_t v = std::min(std::max(asr(w, 7), -kAmplitudeMax), kAmplitudeMax);
     s.sum_i += u;
     s.sum_q += v;
     s.sum_p = (s.sum_p + d.prompt_power) & ((uint64_t(1) << 40) - 1);
