@@ -424,6 +424,10 @@ class Model {
   int64_t next_sweep_block() const { return next_block_; }
   int next_sweep_slot() const { return next_slot_; }
 
+  // Writable channel context for unit testbenches that stand in for the
+  // host or the loops between two slots
+  Channel &channel_context(int index) { return channels_[index]; }
+
   // Values of the carrier replica table, exposed for the self-tests
   static void carrier_replica(uint32_t phase, bool one_bit, int &cos_value,
                               int &sin_value);
