@@ -1,0 +1,67 @@
+// The loop unit under test, with its ports packed as csl_pkg lays them out
+#pragma once
+
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "csl_loop_model.h"
+
+namespace loopbench {
+
+// Bit vector for packed struct ports
+struct Bits {
+  explicit Bits(int width) : width(width), words(size_t((width + 31) / 32), 0) {}
+  void set(int lsb, int count, uint64_t value);
+  uint64_t get(int lsb, int count) const;
+  int width;
+  std::vector<uint32_t> words;
+};
+
+constexpr int kDumpBits = 470;
+constexpr int kSyncBits = 19;
+constexpr int kResBits = 64;
+constexpr int kUpdateBits = 275;
+
+Bits pack_dump(const csl::DumpEntry &entry);
+csl::DumpEntry unpack_dump(const Bits &bits);
+uint32_t pack_sync(const csl::SyncInfo &sync);
+csl::LoopUpdate unpack_update(const Bits &bits);
+uint64_t pack_result(const csl::LoopResult &result);
+
+struct Posted {
+  int channel = 0;
+  csl::LoopUpdate update;
+};
+
+// What the unit produced for a batch of entries
+struct Outcome {
+  std::vector<csl::DumpEntry> dumps;      // passed on to the host, in order
+  std::vector<uint32_t> syncs;
+  std::vector<uint64_t> results;
+  std::vector<Posted> updates;            // posted, in order
+  int late = 0;
+  int events = 0;
+  uint64_t cycles = 0;
+  bool timed_out = false;
+};
+
+class LoopUnit {
+ public:
+  virtual ~LoopUnit() = default;
+  // Feeds the entries of one block after a front block pulse for `block`.
+  // With block_cycles > 0 the following blocks are pulsed every block_cycles
+  // cycles until every entry has come out.
+  virtual Outcome run(int64_t block, const std::vector<csl::DumpEntry> &entries,
+                      const std::vector<csl::SyncInfo> &syncs, int block_cycles) = 0;
+  // One register window access; returns false if no done pulse came
+  virtual bool window(bool write, uint16_t addr, uint32_t data, bool &error, uint32_t &rdata) = 0;
+  virtual bool assertion_failed() const = 0;
+  virtual std::string name() const = 0;
+};
+
+std::unique_ptr<LoopUnit> make_rtl_unit(int argc, char **argv);
+std::unique_ptr<LoopUnit> make_model_unit();
+
+}  // namespace loopbench
