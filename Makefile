@@ -61,10 +61,16 @@ mutants:
 	SIM_BUILD="$(SIM_BUILD)" SIM_CPP="$(SIM_CPP)" SIM_SV="$(SIM_SV)" \
 	  python3 scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS)
 
-# Long runs outside CI: 20 ms intervals and soaks, listed in dv/tests/tests_long.txt
+# Long runs outside CI: 20 ms intervals and soaks, listed in dv/tests/tests_long.txt,
+# and the full-length runs of the unit tests in LONG_UNITS
+LONG_UNITS ?= loop
 test-long:
+	@status=0; \
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --no-units --list dv/tests/tests_long.txt \
-	  --tests "$(TESTS)" --run-timeout 3600 --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)"
+	  --tests "$(TESTS)" --run-timeout 3600 --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)" || status=1; \
+	python3 scripts/run_tests.py --build $(BUILD)/long --jobs $(JOBS) --units "$(LONG_UNITS)" --no-top \
+	  --plusarg +long --run-timeout 3600 --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)" || status=1; \
+	exit $$status
 
 # Every step runs, in this order, and the target fails if any of them failed
 ci:

@@ -230,11 +230,14 @@ def main():
     parser.add_argument("--list", default="dv/tests/tests.txt", help="list of top-level tests")
     parser.add_argument("--no-units", action="store_true", help="leave out the unit tests")
     parser.add_argument("--ram-seed", default="", help="seed of the RAM models' start contents")
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="extra plusarg for every test binary, for example +long")
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--run-timeout", type=int, default=600)
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     args.plusargs = ["+csl_ram_seed=" + args.ram_seed] if args.ram_seed else []
+    args.plusargs += args.plusarg
 
     results = Results()
     wanted = args.units.split()
