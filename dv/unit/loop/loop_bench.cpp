@@ -114,6 +114,7 @@ bool Bench::add(int channel, const Signal &signal, const Start &start) {
   t.version = false;
   t.generation = model.channel(channel).generation;
   t.error_sum = 0.0;
+  t.unwrapped_sum = 0.0;
   t.code_sum = 0.0;
   t.error_count = 0;
   t.history.clear();
@@ -212,21 +213,21 @@ double Bench::nco_cycles(int channel, uint64_t sample) const {
 }
 
 // PCPC residual in effect at a sample, as measurement evaluates it
-double Bench::residual_cycles(int channel, uint64_t sample) const {
+double Bench::residual_cycles(int channel, uint64_t sample, bool wrap) const {
   const Tracked &t = channels_[channel];
   if (!t.status_valid) return 0.0;
   const int64_t elapsed = int64_t(sample) - 16 * int64_t(t.status_target);
-  const uint32_t phase = uint32_t(int64_t(t.status.residual_phase) +
-                                  int64_t(int32_t(t.status.residual_rate)) * elapsed);
-  return double(phase) / kTwo32;
+  const int64_t phase = int64_t(t.status.residual_phase) + int64_t(int32_t(t.status.residual_rate)) * elapsed;
+  return double(wrap ? int64_t(uint32_t(phase)) : phase) / kTwo32;
 }
 
 void Bench::measure(int channel, uint64_t sample) {
   Tracked &t = channels_[channel];
   const auto &sat = satellite(channel);
   const csl::Channel &ch = model.channel(channel);
-  const double phase = generator.carrier_cycles(sat, sample) - t.base_cycles - nco_cycles(channel, sample) -
-                       residual_cycles(channel, sample);
+  const double signal = generator.carrier_cycles(sat, sample) - t.base_cycles - nco_cycles(channel, sample);
+  const double phase = signal - residual_cycles(channel, sample, true);
+  t.unwrapped_sum += signal - residual_cycles(channel, sample, false);
   const double nco_code = double(ch.code_chip) + double(ch.code_frac) / kTwo32;
   const double code = wrap(generator.code_position(sat, sample) - nco_code, double(t.code_len));
   t.error_sum += phase;
@@ -316,11 +317,13 @@ void Bench::after_slot(int channel, BlockEntries &out, size_t dumps_before, size
       Tracking tr;
       tr.boundary = f.boundary;
       tr.phase_error = t.error_sum / t.error_count;
+      tr.phase_error_unwrapped = t.unwrapped_sum / t.error_count;
       tr.code_error = t.code_sum / t.error_count;
       tr.freq_error = signal_doppler(channel, f.boundary) - double(int32_t(ch.carr_freq)) / kTwo32 * kFs;
       t.history.push_back(tr);
     }
     t.error_sum = 0.0;
+    t.unwrapped_sum = 0.0;
     t.code_sum = 0.0;
     t.error_count = 0;
   }

@@ -51,7 +51,8 @@ struct BlockEntries {
 // Phase and code error of a channel, averaged over an interval
 struct Tracking {
   uint64_t boundary = 0;
-  double phase_error = 0.0;  // cycles, signal minus NCO
+  double phase_error = 0.0;  // cycles, signal minus NCO and residual as measured
+  double phase_error_unwrapped = 0.0;  // the same with the residual extrapolated without wrap
   double code_error = 0.0;   // chips, signal minus NCO
   double freq_error = 0.0;   // Hz at the boundary
 };
@@ -117,6 +118,7 @@ class Bench {
     uint8_t generation = 0;
     double base_cycles = 0.0;
     double error_sum = 0.0;
+    double unwrapped_sum = 0.0;
     double code_sum = 0.0;
     int error_count = 0;
     std::deque<Tracking> history;
@@ -127,7 +129,7 @@ class Bench {
   void after_slot(int channel, BlockEntries &out, size_t dumps_before, size_t markers_before);
   void measure(int channel, uint64_t sample);
   double nco_cycles(int channel, uint64_t sample) const;
-  double residual_cycles(int channel, uint64_t sample) const;
+  double residual_cycles(int channel, uint64_t sample, bool wrap) const;
   csl::Position position(int64_t block, int slot) const;
 
   std::array<Tracked, csl::kChannels> channels_;
