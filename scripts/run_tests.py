@@ -137,7 +137,7 @@ def unit_test(folder, args, results, known):
 
     ok, reason = run(command, build_log, args.build_timeout)
     if not ok:
-        results.record(label, False, "build " + reason, build_log)
+        results.record(label, False, "build " + reason, build_log, known.get(label))
         return
     ok, reason = run([os.path.abspath(binary)] + args.plusargs, run_log, args.run_timeout)
     results.record(label, ok, reason or "", run_log, known.get(label))
