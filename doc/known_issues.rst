@@ -21,10 +21,21 @@ Features not built
 Targets not measured
 --------------------
 
-* Phase jitter, dynamics, acquisition and discriminator targets need the
-  loop and acquisition units.
-* The NB-DPD experiment and the comparison of pre- and post-correlator
-  compensation are not printed, for the same reason.
+* ``unit/loop`` needs the loop unit's RTL (``rtl/loop``). Until that is
+  merged the test does not build, so it is listed in
+  ``dv/tests/known_failures.txt``. Against the loop RTL every check passes
+  except ``pcpc_compare``, where the design's PCPC carrier word runs one or two
+  LSB above the model after a few hundred dumps (the H1/H2 and FLL path; the
+  published residual and all other fields agree).
+* The CI run of ``unit/loop`` measures ``jitter`` and ``dynamics`` over 500
+  epochs. The requirements' 2,000 epochs run in ``make test-long``
+  (``+long``), about 80 s each.
+
+* The acquisition target needs the acquisition unit. The phase jitter and
+  dynamics targets are measured on the loop unit alone (``unit/loop``), not
+  yet over 50 ms at the top level.
+* The comparison of pre- and post-correlator compensation is printed by
+  ``unit/loop`` (``pcpc_compare``), not at the top level.
 * Line and branch coverage, formal proofs of the protocols and layout are not
   part of the checks yet.
 * Timing is known only from synthesis (``make synth``). Its estimate of the
@@ -65,6 +76,31 @@ Weaknesses
 * The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
   about two standard errors of the mean from zero, so an unbiased design
   still fails a small share of seeds by chance.
+* The channel model's 1 ms prompt sums show about 1.7 dB less C/N0 than the
+  nominal C/N0 less the closed-form 2-bit and replica losses (41.7 to
+  42.6 dB-Hz against 43.6 at 45 dB-Hz). With only noise the sums' variance is
+  about 1.5 times that of independent samples, while the generator's own
+  samples are white. The jitter bound uses the nominal figure, so
+  ``jitter`` has little margin, and the test prints the sigma at the C/N0
+  measured from the sums beside it.
+* The ``poles`` tolerance (5% of the step) and the ``pcpc_fraction``
+  tolerance (0.1 Hz) are the tests' own, because the requirements give no
+  figure. The third-order design of the loop specification has a slow
+  complex pole pair (radius 0.998 at 10 Hz and 1 ms), so a step needs several
+  hundred epochs to settle.
+* The testbench fills the dumps' ``carr_freq``, ``code_rate``,
+  ``interval_epochs`` and ``one_bit`` and every marker field from the channel
+  model's context, because the channel model makes no markers. At the top
+  level the dump queue fills them, and they are not compared there yet.
+* ``unit/loop`` keeps ``host_loop_ready`` high, so the loop unit's hold of a
+  record under backpressure is not tested, and a stale update of an earlier
+  generation can never be pending at a restart with 1 ms intervals, so the
+  generation check of the update file is not reached from ``restart``.
+* The PCPC residual that measurement evaluates wraps modulo one cycle between
+  updates. ``pcpc_ramp`` at 20 ms and 8 Hz of FLL lag shows it as measured
+  phase jumps up to 102 degrees in an interval's mean, so slips there are
+  judged on the residual extrapolated without wrap. ``pcpc_wrap`` at 1 ms
+  saw no such jump.
 * ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
   ``mixed_96`` correlate against noise only, so their sums are checked bit for
   bit but not for a correlation peak.

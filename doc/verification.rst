@@ -76,6 +76,12 @@ written in the test from the specification.
    * - ``unit/model``
      - Self-tests of the model and the code library against published code
        chips and direct evaluation
+   * - ``unit/loopmodel``
+     - Self-tests of the loop unit model: discriminator corners and random
+       sums against double precision, marker packing, one filter step worked
+       by hand, C/N0 of synthetic sums against the value they were made with
+   * - ``unit/loop``
+     - The loop unit in a closed loop with the channel model, below
 
 Top-level tests
 ---------------
@@ -147,6 +153,88 @@ rather than in CI:
      - A noiseless full-scale signal over 20 ms: no saturation with the
        2-bit pre-shift, and clipped sums with the flag set without it
 
+Loop unit
+---------
+
+``unit/loop`` runs ``csl_loop`` inside a closed loop. The channel model
+(``csl::Model``) correlates signal-generator samples for one or more
+channels, and each block's dump-queue entries (start markers, apply markers
+and dumps, in channel order) go both to the design and to
+``csl::LoopModel``. The dump and sync fields passed on to the host, the loop
+result and every posted update are compared bit for bit, and
+``loop_host_event`` is counted against the model's flags. The design's own
+updates are then merged into the channel model at their target block with
+the rules of the pending update file, so the signal is tracked by the RTL.
+The front block input is pulsed with the block of each batch of entries, or
+every 160 cycles in the burst test. The front end runs with DC removal and
+the servo off (threshold 0xC0), so its quantization loss has a closed form.
+
+``bounds.py`` designs the PLL gains with the recipe of the loop
+specification and gives the poles and the noise bandwidth of its
+closed-loop transfer function, including the update delay of each run. The
+thermal-noise bound is ``sigma^2 = B_n / (C/N0) (1 + 1 / (2 T C/N0))`` with
+C/N0 lowered by the 2-bit quantization and 4-bit replica losses of the run.
+The test calls the script at run time and reads its printed values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Test
+     - What it shows
+     - Limit
+   * - ``jitter``
+     - Static C/A signal at 45 dB-Hz with data bits, third-order Costas PLL at
+       10 Hz, 1 ms
+     - RMS within 1.2 times the thermal sigma, mean under 1 degree
+   * - ``dynamics``
+     - 40 dB-Hz through a 100 Hz/s Doppler ramp, 15 Hz third-order PLL
+     - No cycle slip (error below a quarter cycle)
+   * - ``poles``
+     - A 0.05-cycle phase step at 60 dB-Hz against the step response of the
+       transfer function
+     - RMS difference below 5% of the step (a test tolerance)
+   * - ``pcpc_compare``
+     - Normal PLL and PCPC on the same 1,250.5 Hz signal
+     - None, printed only
+   * - ``data_flip``
+     - 5 ms intervals with a data bit flip inside them
+     - No slip
+   * - ``freq_commit``
+     - A 1 Hz host frequency commit: the ``freq_committed`` dump reloads the
+       filter and the update of the dump before it is held off (R2-1)
+     - Bit for bit, the stale frequency held off, no slip
+   * - ``partial_commit``
+     - A commit of ``ST_LOOP1`` only through an apply marker (R2-2)
+     - Bit for bit, no slip
+   * - ``restart``
+     - A dump for a channel never started, then stop and restart on another
+       PRN and Doppler, from random RAM contents (DR-1)
+     - Bit for bit, locked within 0.5 Hz
+   * - ``pcpc_ramp``
+     - PCPC at 20 ms through 100 Hz/s
+     - No slip (error below half a cycle)
+   * - ``pcpc_wrap``
+     - PCPC with the NCO held 2.3 Hz off, so the residual wraps through
+       several cycle steps (DR-2)
+     - Measured phase (NCO plus residual) continuous within a quarter cycle
+   * - ``pcpc_fraction``
+     - PCPC at 1,250.5 Hz from an NCO at 1,250.0 Hz, FLL steps inside the
+       intervals (DR-3)
+     - NCO frequency within 0.1 Hz (a test tolerance)
+   * - ``burst96``
+     - 96 channels closing in one block, four times, blocks pulsed every
+       160 cycles
+     - Bit for bit, no ``loop_host_late``, each burst within 128 blocks
+   * - ``window``
+     - Reads and writes of the loop register range
+     - Every access answered with an error
+
+``make test UNITS=loop`` runs short variants: 500 epochs for ``jitter`` and
+``dynamics``, and shorter runs of the PCPC tests. ``make test-long`` runs
+the same binary with ``+long``, which gives the requirements' 2,000 epochs.
+A single test runs with ``+test=name``, another noise seed with ``+seed=n``.
+
 Invariants and corner cases
 ---------------------------
 
@@ -173,8 +261,11 @@ Invariants and corner cases
      - ``commit_race``
    * - Data bit flip in mid-interval
      - ``data_flip``
-   * - NB-DPD at ``I = Q = 0``, acquisition peak on a Doppler-bin edge
-     - Not built; these come with the loop and acquisition units
+   * - NB-DPD at ``I = Q = 0``
+     - ``unit/loopmodel`` checks the model's corner outputs; the design's
+       corner sweep is in the discriminator unit's own test
+   * - Acquisition peak on a Doppler-bin edge
+     - Not built; this comes with the acquisition unit
 
 Every test starts from random RAM contents (``+csl_ram_seed``).
 
@@ -197,6 +288,7 @@ Not yet run
 -----------
 
 Line and branch coverage, formal proofs, synthesis of the full design and
-layout are not part of the checks yet. The requirements' jitter, dynamics,
-acquisition and discriminator targets need the loop and acquisition units and
-are not measured.
+layout are not part of the checks yet. The acquisition target needs the
+acquisition unit and is not measured. The jitter and dynamics targets are
+measured on the loop unit alone (``unit/loop``), not yet over 50 ms at the
+top level.
