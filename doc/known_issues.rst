@@ -92,10 +92,10 @@ Weaknesses
   ``interval_epochs`` and ``one_bit`` and every marker field from the channel
   model's context, because the channel model makes no markers. At the top
   level the dump queue fills them, and they are not compared there yet.
-* ``unit/loop`` keeps ``host_loop_ready`` high, so the loop unit's hold of a
-  record under backpressure is not tested, and a stale update of an earlier
-  generation can never be pending at a restart with 1 ms intervals, so the
-  generation check of the update file is not reached from ``restart``.
+* ``unit/loop`` drops ``host_loop_ready`` only in ``restart``. A stale update
+  of an earlier generation can never be pending at a restart with 1 ms
+  intervals, so the generation check of the update file is not reached from
+  that test.
 * The PCPC residual that measurement evaluates wraps modulo one cycle between
   updates. ``pcpc_ramp`` at 20 ms and 8 Hz of FLL lag shows it as measured
   phase jumps up to 102 degrees in an interval's mean, so slips there are

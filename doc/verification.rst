@@ -209,7 +209,8 @@ The test calls the script at run time and reads its printed values.
      - Bit for bit, no slip
    * - ``restart``
      - A dump for a channel never started, then stop and restart on another
-       PRN and Doppler, from random RAM contents (DR-1)
+       PRN and Doppler, from random RAM contents (DR-1), with the host ready
+       in about half the cycles
      - Bit for bit, locked within 0.5 Hz
    * - ``pcpc_ramp``
      - PCPC at 20 ms through 100 Hz/s

@@ -2,6 +2,7 @@
 #include "loop_unit.h"
 
 #include <cstdio>
+#include <random>
 
 #ifndef CSL_LOOP_TB_MODEL_ONLY
 #include "Vcsl_loop.h"
@@ -211,7 +212,7 @@ class RtlUnit : public LoopUnit {
         to_wide(d.sync_loop_dump, pack_dump(entries[fed]));
         d.sync_loop_info = pack_sync(syncs[fed]);
       }
-      d.host_loop_ready = 1;
+      d.host_loop_ready = ready_share_ >= 1.0 || random_() < ready_share_ * 4294967296.0;
       d.eval();
       const bool take = d.sync_loop_valid && d.loop_sync_ready;
 
@@ -235,6 +236,7 @@ class RtlUnit : public LoopUnit {
     for (int n = 0; n < 64; ++n) {
       d.sync_loop_valid = 0;
       d.front_loop_block_valid = 0;
+      d.host_loop_ready = 1;
       d.eval();
       if (d.loop_track_update_valid) {
         out.updates.push_back(Posted{int(d.loop_track_update_channel),
@@ -271,6 +273,7 @@ class RtlUnit : public LoopUnit {
 
   bool assertion_failed() const override { return context_->gotError(); }
   std::string name() const override { return "csl_loop"; }
+  void host_ready(double share) override { ready_share_ = share; }
 
  private:
   void tick() {
@@ -286,6 +289,8 @@ class RtlUnit : public LoopUnit {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vcsl_loop> dut_;
   uint64_t cycle_ = 0;
+  double ready_share_ = 1.0;
+  std::mt19937 random_{29};
 };
 
 #endif

@@ -58,6 +58,8 @@ class LoopUnit {
   // One register window access; returns false if no done pulse came
   virtual bool window(bool write, uint16_t addr, uint32_t data, bool &error, uint32_t &rdata) = 0;
   virtual bool assertion_failed() const = 0;
+  // Share of cycles in which host_loop_ready is high (1 by default)
+  virtual void host_ready(double share) { (void)share; }
   virtual std::string name() const = 0;
 };
 

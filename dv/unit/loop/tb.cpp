@@ -588,6 +588,8 @@ void test_partial_commit() {
 
 void test_restart() {
   Harness h(18, "restart");
+  // The host takes a record in about half the cycles
+  h.unit->host_ready(0.5);
   // A dump for a channel never started must be ignored whatever the state RAM holds
   csl::DumpEntry stray;
   stray.channel = 50;
