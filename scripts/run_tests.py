@@ -90,10 +90,10 @@ class Results:
             print("FAIL %s: %s (%s)" % (name, reason, log), flush=True)
 
 
-def unit_test(folder, args, results):
+def unit_test(folder, args, results, extra=None, tag=""):
     name = os.path.basename(folder.rstrip("/"))
-    label = "unit/" + name
-    out = os.path.join(args.build, "unit", name)
+    label = "unit/" + name + (" " + " ".join(extra) if extra else "")
+    out = os.path.join(args.build, "unit", name + tag)
     os.makedirs(out, exist_ok=True)
     build_log = os.path.join(out, "build.log")
     run_log = os.path.join(out, "run.log")
@@ -130,6 +130,10 @@ def unit_test(folder, args, results):
             command += shlex.split(args.sim_sv) + [testbench]
         elif os.path.isfile(os.path.join(folder, "tb.cpp")):
             command += shlex.split(args.sim_cpp) + include_flags() + harness
+            # C++ sources from outside the folder, such as the model and the signal generator
+            sources_path = os.path.join(folder, "sources.f")
+            if os.path.isfile(sources_path):
+                command += [os.path.join(ROOT, source) for source in file_list(sources_path)]
         else:
             results.record(label, False, "neither tb.cpp nor tb.sv", folder)
             return
@@ -139,7 +143,8 @@ def unit_test(folder, args, results):
     if not ok:
         results.record(label, False, "build " + reason, build_log)
         return
-    ok, reason = run([os.path.abspath(binary)] + args.plusargs, run_log, args.run_timeout)
+    ok, reason = run([os.path.abspath(binary)] + (extra or []) + args.plusargs, run_log,
+                     args.run_timeout)
     results.record(label, ok, reason or "", run_log)
     print("  %s took %.1f s" % (label, time.time() - start), flush=True)
 
@@ -230,6 +235,8 @@ def main():
     parser.add_argument("--tests", default="", help="top-level tests to run (default all)")
     parser.add_argument("--list", default="dv/tests/tests.txt", help="list of top-level tests")
     parser.add_argument("--no-units", action="store_true", help="leave out the unit tests")
+    parser.add_argument("--unit-list", default="",
+                        help="list of unit runs, a folder name and its arguments a line")
     parser.add_argument("--ram-seed", default="", help="seed of the RAM models' start contents")
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--run-timeout", type=int, default=600)
@@ -249,6 +256,14 @@ def main():
         folders = []
     for folder in folders:
         unit_test(os.path.relpath(folder, ROOT), args, results)
+    if args.unit_list:
+        for index, line in enumerate(read_lines(os.path.join(ROOT, args.unit_list))):
+            words = line.split()
+            if not os.path.isdir(os.path.join(ROOT, "dv/unit", words[0])):
+                results.record("unit/" + line, False, "no such folder", args.unit_list)
+                continue
+            unit_test(os.path.join("dv/unit", words[0]), args, results, words[1:],
+                      "_long%d" % index)
     if args.no_top or (wanted and not args.tests):
         print("SKIPPED top-level tests: not asked for", flush=True)
     else:
