@@ -1,0 +1,1038 @@
+// Unit test of csl_acq against csl::AcqModel and the signal generator
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "Vcsl_acq_unit_tb.h"
+#include "acq_env.h"
+#include "verilated.h"
+
+namespace {
+
+using csl::AcqJob;
+using csl::AcqModel;
+using csl::AcqResult;
+using csl::AcqSample;
+using csl::AcqStart;
+namespace acq = csl::acq;
+namespace acqenv = csl::acqenv;
+
+constexpr int kSampleCycles = 10;
+constexpr int kCodeWords = 4096;
+constexpr uint64_t kSearchBudget = 1900000;
+
+enum TrackResult { ACCEPTED = 0, BAD_CHANNEL = 1, BUSY = 2, LATE = 3, NOT_RUNNING = 4,
+                   BAD_FIELD = 5, STOPPED = 6 };
+
+// Fields of csl_setup_t, most significant first
+struct Field {
+  const char *name;
+  int width;
+};
+
+const std::vector<Field> kSetupFields = {
+    {"lfsr1.taps", 27}, {"lfsr1.init", 27}, {"lfsr1.mask_pilot", 27}, {"lfsr1.mask_data", 27},
+    {"lfsr1.short_len", 20}, {"lfsr1.stages", 5}, {"lfsr1.galois", 1}, {"lfsr1.epoch_reset", 1},
+    {"lfsr0.taps", 27}, {"lfsr0.init", 27}, {"lfsr0.mask_pilot", 27}, {"lfsr0.mask_data", 27},
+    {"lfsr0.short_len", 20}, {"lfsr0.stages", 5}, {"lfsr0.galois", 1}, {"lfsr0.epoch_reset", 1},
+    {"pilot_mem", 1}, {"data_mem", 1}, {"mux", 1}, {"boc_log2", 3}, {"mem_base_pilot", 12},
+    {"mem_base_data", 12}, {"code_len", 20}, {"sec_pilot", 128}, {"sec_pilot_len", 8},
+    {"sec_pilot_init", 7}, {"sec_data", 128}, {"sec_data_len", 8}, {"sec_data_init", 7},
+    {"offset_early", 5}, {"offset_very_early", 5}, {"interval_epochs", 5}, {"align", 2},
+    {"sum_shift", 2}, {"one_bit", 1}, {"loop_cfg", 256}, {"sync_cfg", 16}};
+
+int setup_bits() {
+  int total = 0;
+  for (const Field &field : kSetupFields) total += field.width;
+  return total;
+}
+
+template <typename W>
+std::vector<uint32_t> wide_bits(const W &word, int lsb, int width) {
+  std::vector<uint32_t> value((width + 31) / 32, 0);
+  for (int i = 0; i < width; ++i) {
+    const int bit = lsb + i;
+    if ((word[bit / 32] >> (bit % 32)) & 1u) value[i / 32] |= 1u << (i % 32);
+  }
+  return value;
+}
+
+// Expected setup of a handover start, field by field (32-bit words, low first)
+std::vector<std::pair<std::string, std::vector<uint32_t>>> expected_setup(const AcqStart &start) {
+  std::vector<std::pair<std::string, std::vector<uint32_t>>> fields;
+  const AcqJob &job = start.job;
+  const csl::AcqTemplate &t = start.templ;
+  for (int g = 1; g >= 0; --g) {
+    const csl::AcqLfsr &lfsr = job.lfsr[g];
+    const std::string prefix = "lfsr" + std::to_string(g) + ".";
+    fields.push_back({prefix + "taps", {lfsr.taps}});
+    fields.push_back({prefix + "init", {lfsr.init}});
+    fields.push_back({prefix + "mask_pilot", {lfsr.mask_pilot}});
+    fields.push_back({prefix + "mask_data", {lfsr.mask_data}});
+    fields.push_back({prefix + "short_len", {lfsr.short_len}});
+    fields.push_back({prefix + "stages", {lfsr.stages}});
+    fields.push_back({prefix + "galois", {lfsr.galois ? 1u : 0u}});
+    fields.push_back({prefix + "epoch_reset", {lfsr.epoch_reset ? 1u : 0u}});
+  }
+  fields.push_back({"pilot_mem", {job.pilot_mem ? 1u : 0u}});
+  fields.push_back({"data_mem", {job.data_mem ? 1u : 0u}});
+  fields.push_back({"mux", {0}});
+  fields.push_back({"boc_log2", {job.unit_log2()}});
+  fields.push_back({"mem_base_pilot", {job.mem_base_pilot}});
+  fields.push_back({"mem_base_data", {job.mem_base_data}});
+  fields.push_back({"code_len", {job.code_len}});
+  fields.push_back({"sec_pilot", {t.sec_pilot[0], t.sec_pilot[1], t.sec_pilot[2], t.sec_pilot[3]}});
+  fields.push_back({"sec_pilot_len", {t.sec_ctrl & 0xFF}});
+  fields.push_back({"sec_pilot_init", {(t.sec_ctrl >> 8) & 0x7F}});
+  fields.push_back({"sec_data", {t.sec_data[0], t.sec_data[1], t.sec_data[2], t.sec_data[3]}});
+  fields.push_back({"sec_data_len", {(t.sec_ctrl >> 16) & 0xFF}});
+  fields.push_back({"sec_data_init", {(t.sec_ctrl >> 24) & 0x7F}});
+  fields.push_back({"offset_early", {t.corr & 0x1F}});
+  fields.push_back({"offset_very_early", {(t.corr >> 8) & 0x1F}});
+  fields.push_back({"interval_epochs", {t.interval & 0x1F}});
+  fields.push_back({"align", {(t.interval >> 8) & 3}});
+  fields.push_back({"sum_shift", {(t.interval >> 12) & 3}});
+  fields.push_back({"one_bit", {(t.interval >> 16) & 1}});
+  fields.push_back({"loop_cfg", std::vector<uint32_t>(t.loop.begin(), t.loop.end())});
+  fields.push_back({"sync_cfg", {t.sync & 0xFFFF}});
+  return fields;
+}
+
+struct Command {
+  bool seen = false;
+  uint64_t cycle = 0;
+  int op = 0;
+  uint32_t channel = 0;
+  uint64_t start_block = 0;
+  uint32_t carr_phase = 0, carr_freq = 0, code_rate = 0, code_frac = 0, code_chip = 0;
+  std::vector<std::pair<std::string, std::vector<uint32_t>>> setup;
+};
+
+// What a job's run produced at the ports and in the result registers
+struct Outcome {
+  bool done = false;
+  uint64_t push_cycle = 0;
+  uint64_t push_count = 0;
+  uint64_t done_cycle = 0;
+  uint32_t capture_cycles = 0;
+  uint32_t search_cycles = 0;
+  AcqResult expected;
+  uint32_t peak_hypothesis = 0;
+  uint32_t peak_bin = 0;
+  bool detected = false;
+};
+
+class Bench {
+ public:
+  Bench(uint64_t seed, int argc, char **argv) : random_(seed), generator_(seed * 7919 + 1) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
+    context_->fatalOnError(false);
+    dut_ = std::make_unique<Vcsl_acq_unit_tb>(context_.get());
+    code_mem_.assign(kCodeWords, 0);
+    generator_.sigma = 1.0;
+    generator_.scale = 2.0;
+  }
+
+  int errors = 0;
+  uint64_t cycle = 0;
+
+  void fail(const std::string &what) {
+    ++errors;
+    std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
+    std::fflush(stdout);
+  }
+
+  template <typename A, typename B>
+  void check_eq(const std::string &what, A actual, B expected) {
+    if (!(actual == static_cast<A>(expected))) {
+      fail(what + ": got " + std::to_string((unsigned long long)actual) + " (0x" + hex(actual) +
+           "), expected " + std::to_string((unsigned long long)expected) + " (0x" +
+           hex(static_cast<A>(expected)) + ")");
+    }
+  }
+
+  static std::string hex(uint64_t value) {
+    char text[24];
+    std::snprintf(text, sizeof text, "%llx", (unsigned long long)value);
+    return text;
+  }
+
+  // Signal and samples
+
+  csl::siggen::Generator &generator() { return generator_; }
+  uint64_t next_count() const { return base_count_ + generated_; }
+  void set_base_count(uint64_t count) { base_count_ = count; }
+
+  AcqSample sample_at(uint64_t count) {
+    if (count < base_count_) throw std::runtime_error("sample before the first one fed");
+    while (count >= base_count_ + history_i_.size()) generate_more();
+    const size_t index = size_t(count - base_count_);
+    return AcqSample{history_i_[index], history_q_[index], false};
+  }
+
+  // Code SRAM and the start command port
+
+  std::vector<uint32_t> &code_mem() { return code_mem_; }
+  int code_delay_min = 1;
+  int code_delay_max = 3;
+  int cmd_delay = 5;
+  int cmd_result = ACCEPTED;
+  std::vector<Command> commands;
+  uint64_t code_reads = 0;
+  uint64_t done_pulses = 0;
+  uint64_t last_done_cycle = 0;
+
+  bool code_req() const { return dut_->acq_track_code_req; }
+  bool cmd_valid() const { return dut_->acq_track_cmd_valid; }
+  bool aborting_seen = false;
+
+  // Clock
+
+  void step() {
+    drive();
+    dut_->clk = 0;
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    ++cycle;
+    observe();
+    if (context_->gotError() && !assertion_reported_) {
+      assertion_reported_ = true;
+      fail("an assertion failed");
+    }
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t n = 0; n < cycles; ++n) step();
+  }
+
+  void reset(int cycles) {
+    dut_->rst_n = 0;
+    in_reset_ = true;
+    code_pending_ = -1;
+    cmd_pending_ = -1;
+    win_pending_ = false;
+    for (int n = 0; n < cycles; ++n) {
+      step();
+      if (dut_->acq_track_code_req) fail("code request during reset");
+      if (dut_->acq_track_cmd_valid) fail("start command during reset");
+      if (dut_->acq_host_win_done) fail("window done during reset");
+      if (dut_->acq_host_done) fail("result pulse during reset");
+    }
+    dut_->rst_n = 1;
+    in_reset_ = false;
+    model.reset();
+  }
+
+  // Register window: one request, valid for one cycle, done in the next
+
+  bool window(bool write, uint16_t offset, uint32_t wdata, uint32_t &rdata) {
+    win_pending_ = true;
+    win_write_ = write;
+    win_addr_ = offset;
+    win_wdata_ = wdata;
+    step();
+    win_pending_ = false;
+    if (!dut_->acq_host_win_done) {
+      fail("window request at 0x" + hex(0x800 + offset) + " not answered in the next cycle");
+      for (int n = 0; n < 1000 && !dut_->acq_host_win_done; ++n) step();
+      if (!dut_->acq_host_win_done) throw std::runtime_error("window never answered");
+    }
+    rdata = dut_->out_win_rdata;
+    return dut_->out_win_error;
+  }
+
+  void write(uint16_t offset, uint32_t data) {
+    uint32_t unused;
+    bool error = window(true, offset, data, unused);
+    bool expected = model.write(offset, data);
+    if (error != expected) {
+      fail("write 0x" + hex(0x800 + offset) + " error " + std::to_string(error) + ", expected " +
+           std::to_string(expected));
+    }
+  }
+
+  uint32_t read(uint16_t offset) {
+    uint32_t data;
+    bool error = window(false, offset, 0, data);
+    uint32_t expected;
+    bool expected_error = model.read(offset, expected);
+    if (error != expected_error) {
+      fail("read 0x" + hex(0x800 + offset) + " error " + std::to_string(error) + ", expected " +
+           std::to_string(expected_error));
+    }
+    const uint32_t mask = model.last_read_mask;
+    if (!expected_error && (data & mask) != (expected & mask)) {
+      fail("read 0x" + hex(0x800 + offset) + " = 0x" + hex(data) + ", expected 0x" +
+           hex(expected) + " under mask 0x" + hex(mask));
+    }
+    return data;
+  }
+
+  uint32_t status() {
+    uint32_t data;
+    window(false, acq::kStatus, 0, data);
+    return data;
+  }
+
+  AcqModel model;
+
+  // Jobs
+
+  void stage(const AcqJob &job) {
+    for (const auto &entry : acqenv::job_writes(job)) write(entry.first, entry.second);
+  }
+
+  int push() {
+    write(acq::kCmd, 1);
+    return int(read(acq::kCmd) & 3);
+  }
+
+  // Cycles a job may take, generously
+  uint64_t job_limit(const AcqJob &job) const {
+    uint64_t fill = job.code_len * uint64_t(code_delay_max + 4) + 1000;
+    uint64_t capture = 0;
+    if (job.new_snapshot) {
+      uint64_t samples = std::min<uint64_t>(job.samples_needed(), acq::kSnapshotSamples);
+      uint64_t inputs = uint64_t((double(samples) + 2) * 4294967296.0 /
+                                 double(job.entry_rate() << 1)) + 32;
+      capture = inputs * kSampleCycles;
+    }
+    uint64_t passes = (job.hypotheses() + 511) / 512;
+    uint64_t search = job.bins * passes * (job.samples_needed() + 4000) + 20000;
+    return (fill + capture + search) * 3 / 2 + 200000;
+  }
+
+  // Wait for a result pulse or a start command; false on the watchdog
+  bool wait_done(uint64_t limit) {
+    const uint64_t pulses = done_pulses;
+    for (uint64_t n = 0; n < limit; ++n) {
+      step();
+      if (done_pulses != pulses) return true;
+    }
+    return false;
+  }
+
+  // Run one job to its result and compare everything with the model
+  Outcome run_job(const AcqJob &job, const std::string &name) {
+    Outcome outcome;
+    stage(job);
+    const size_t commands_before = commands.size();
+    outcome.push_count = next_count();
+    outcome.push_cycle = cycle;
+    int code = push();
+    check_eq(name + ": push result", code, acq::kPushAccepted);
+    if (code != acq::kPushAccepted) return outcome;
+    model.take();
+
+    if (!wait_done(job_limit(job))) {
+      fail(name + ": watchdog, no result after " + std::to_string(job_limit(job)) + " cycles");
+      return outcome;
+    }
+    outcome.done = true;
+    outcome.done_cycle = cycle;
+    check(outcome, job, name, commands_before);
+    return outcome;
+  }
+
+  void check(Outcome &outcome, const AcqJob &job, const std::string &name,
+             size_t commands_before) {
+    // Snapshot start from the design, bounded by the push and the fill
+    // Raw reads, because the model posts its result only after the search
+    uint32_t low = 0, high = 0;
+    window(false, acq::kResSnapLo, 0, low);
+    window(false, acq::kResSnapHi, 0, high);
+    uint64_t s0 = uint64_t(low) | (uint64_t(high) << 32);
+    if (job.new_snapshot) {
+      uint64_t latest = outcome.push_count + job_limit(job) / kSampleCycles;
+      if (s0 < outcome.push_count || s0 > latest) {
+        fail(name + ": snapshot start " + std::to_string(s0) + " outside " +
+             std::to_string(outcome.push_count) + " to " + std::to_string(latest));
+      }
+    }
+
+    auto samples = [&](uint64_t count) { return sample_at(count); };
+    auto memory = [&](uint32_t word) { return code_mem_[word % kCodeWords]; };
+    AcqResult expected = model.search(job, s0, samples, memory);
+
+    // Handover
+    const size_t new_commands = commands.size() - commands_before;
+    AcqStart unused;
+    const bool in_range = job.handover && expected.detected &&
+                          model.handover_start(job, expected, blocks_at_cycle(cycle), unused);
+    if (job.handover && expected.detected && !in_range) {
+      expected.handover = acq::kHandoverRange;
+      if (new_commands != 0) fail(name + ": start command for a position out of range");
+    } else if (job.handover && expected.detected) {
+      if (new_commands != 1) {
+        fail(name + ": " + std::to_string(new_commands) + " start commands, expected 1");
+      } else {
+        check_command(commands.back(), job, expected, name);
+      }
+    } else if (new_commands != 0) {
+      fail(name + ": start command without a detection or with handover disabled");
+    }
+    model.post(expected);
+    outcome.expected = expected;
+
+    // Every result register
+    uint32_t status_word = read(acq::kResStatus);
+    read(acq::kResFloorLo);
+    read(acq::kResFloorHi);
+    for (int k = 0; k < 4; ++k) {
+      uint32_t cell = read(uint16_t(acq::kResPeakCell + 8 * k));
+      read(uint16_t(acq::kResPeakPower + 8 * k));
+      if (k == 0) {
+        outcome.peak_hypothesis = cell & 0x7FFF;
+        outcome.peak_bin = (cell >> 16) & 0x3F;
+      }
+    }
+    read(acq::kResHoBlockLo);
+    read(acq::kResHoBlockHi);
+    read(acq::kResHoChip);
+    read(acq::kResHoFrac);
+    outcome.detected = status_word & 1;
+    outcome.capture_cycles = read(acq::kResCaptureCycles);
+    outcome.search_cycles = read(acq::kResSearchCycles);
+    if (job.new_snapshot == (outcome.capture_cycles == 0)) {
+      fail(name + ": capture cycles " + std::to_string(outcome.capture_cycles) +
+           (job.new_snapshot ? " for a job with a capture" : " for a job without a capture"));
+    }
+    uint64_t span = outcome.done_cycle - outcome.push_cycle;
+    if (outcome.search_cycles == 0 || outcome.search_cycles > span) {
+      fail(name + ": search cycles " + std::to_string(outcome.search_cycles) +
+           " outside 1 to the job's " + std::to_string(span) + " cycles");
+    }
+    std::printf("%s: peak h %u bin %u power %u, floor %llu, %s, handover %d, capture %u cycles, "
+                "search %u cycles\n",
+                name.c_str(), expected.peaks[0].hypothesis, expected.peaks[0].bin,
+                expected.peaks[0].power, (unsigned long long)expected.floor,
+                expected.detected ? "detected" : "not detected", expected.handover,
+                outcome.capture_cycles, outcome.search_cycles);
+    std::fflush(stdout);
+  }
+
+  // The start command against the model, for the block indices sent just
+  // before it rose
+  void check_command(const Command &command, const AcqJob &job, AcqResult &expected,
+                     const std::string &name) {
+    std::vector<uint64_t> candidates;
+    for (auto it = blocks_sent_.rbegin(); it != blocks_sent_.rend(); ++it) {
+      candidates.push_back(it->second);
+      if (it->first + 2000 < command.cycle) break;
+    }
+    AcqStart start;
+    bool matched = false;
+    bool in_range = false;
+    for (uint64_t cur : candidates) {
+      if (cur > blocks_at_cycle(command.cycle)) continue;
+      in_range = model.handover_start(job, expected, cur, start);
+      if (in_range && start.block == command.start_block) {
+        matched = true;
+        break;
+      }
+    }
+    if (!matched) {
+      in_range = model.handover_start(job, expected, blocks_at_cycle(command.cycle), start);
+      if (!in_range) {
+        fail(name + ": a start was posted for a position out of range");
+        expected.handover = acq::kHandoverRange;
+        return;
+      }
+      fail(name + ": start block " + std::to_string(command.start_block) + ", expected " +
+           std::to_string(start.block) + " (or one of the blocks just before)");
+    }
+    check_eq(name + ": start op", command.op, 1);
+    check_eq(name + ": start channel", command.channel, start.channel);
+    check_eq(name + ": start carr_phase", command.carr_phase, start.carr_phase);
+    check_eq(name + ": start carr_freq", command.carr_freq, start.carr_freq);
+    check_eq(name + ": start code_rate", command.code_rate, start.code_rate);
+    check_eq(name + ": start code_chip", command.code_chip, start.code_chip);
+    check_eq(name + ": start code_frac", command.code_frac, start.code_frac);
+    auto fields = expected_setup(start);
+    for (size_t f = 0; f < fields.size(); ++f) {
+      if (command.setup[f].second != fields[f].second) {
+        std::string got, want;
+        for (uint32_t w : command.setup[f].second) got = hex(w) + " " + got;
+        for (uint32_t w : fields[f].second) want = hex(w) + " " + want;
+        fail(name + ": start setup." + fields[f].first + " = " + got + ", expected " + want);
+      }
+    }
+    expected.posted = true;
+    expected.start = start;
+    switch (command_result_) {
+      case ACCEPTED: expected.handover = acq::kHandoverAccepted; break;
+      case BUSY: expected.handover = acq::kHandoverBusy; break;
+      case LATE: expected.handover = acq::kHandoverLate; break;
+      default: expected.handover = acq::kHandoverRefused; break;
+    }
+  }
+
+ private:
+  void generate_more() {
+    std::vector<int> i_samples, q_samples;
+    generator_.generate(4096, i_samples, q_samples);
+    for (size_t n = 0; n < i_samples.size(); ++n) {
+      history_i_.push_back(256 * i_samples[n]);
+      history_q_.push_back(256 * q_samples[n]);
+    }
+  }
+
+  uint64_t blocks_at_cycle(uint64_t at) const {
+    uint64_t last = 0;
+    for (const auto &entry : blocks_sent_) {
+      if (entry.first > at) break;
+      last = entry.second;
+    }
+    return last;
+  }
+
+  void drive() {
+    dut_->track_acq_code_done = 0;
+    dut_->track_acq_cmd_done = 0;
+    dut_->front_acq_valid = 0;
+    dut_->front_acq_block_valid = 0;
+    dut_->host_acq_win_valid = win_pending_;
+    dut_->in_win_write = win_write_;
+    dut_->in_win_addr = win_addr_;
+    dut_->in_win_wdata = win_wdata_;
+
+    // Samples every ten cycles, and the block index after its last sample
+    if (!in_reset_) {
+      if (block_due_) {
+        dut_->front_acq_block_valid = 1;
+        dut_->front_acq_block_index = block_index_;
+        blocks_sent_.push_back({cycle, block_index_});
+        if (blocks_sent_.size() > 64) blocks_sent_.erase(blocks_sent_.begin());
+        block_due_ = false;
+      }
+      if (++sample_phase_ >= kSampleCycles) {
+        sample_phase_ = 0;
+        const uint64_t count = next_count();
+        AcqSample sample = sample_at(count);
+        dut_->front_acq_valid = 1;
+        dut_->in_sample_count = count;
+        dut_->in_sample_i = uint16_t(sample.i) & 0x3FFF;
+        dut_->in_sample_q = uint16_t(sample.q) & 0x3FFF;
+        dut_->in_sample_blank = sample.blank;
+        ++generated_;
+        if ((count & 15) == 15) {
+          block_due_ = true;
+          block_index_ = count >> 4;
+        }
+      }
+    }
+
+    if (code_pending_ == 0) {
+      dut_->track_acq_code_done = 1;
+      dut_->track_acq_code_rdata = code_mem_[code_addr_ % kCodeWords];
+      ++code_reads;
+    }
+    if (cmd_pending_ == 0) {
+      dut_->track_acq_cmd_done = 1;
+      dut_->in_cmd_result = uint8_t(command_result_);
+    }
+  }
+
+  void observe() {
+    if (dut_->acq_host_done) {
+      ++done_pulses;
+      last_done_cycle = cycle;
+    }
+
+    // Code SRAM: a request is held until its done
+    if (code_pending_ == 0) {
+      code_pending_ = -1;
+    } else if (code_pending_ > 0) {
+      if (!dut_->acq_track_code_req) fail("code request dropped before its done");
+      if (dut_->acq_track_code_addr != code_addr_) fail("code address moved while requested");
+      --code_pending_;
+    }
+    if (code_pending_ < 0 && dut_->acq_track_code_req && !in_reset_) {
+      code_addr_ = dut_->acq_track_code_addr;
+      std::uniform_int_distribution<int> delay(code_delay_min, code_delay_max);
+      code_pending_ = delay(random_);
+    }
+
+    // Start command: held until its done
+    if (cmd_pending_ == 0) {
+      cmd_pending_ = -1;
+    } else if (cmd_pending_ > 0) {
+      if (!dut_->acq_track_cmd_valid) fail("start command dropped before its done");
+      if (dut_->out_cmd_start_block != commands.back().start_block ||
+          dut_->out_cmd_code_frac != commands.back().code_frac) {
+        fail("start command changed while valid");
+      }
+      --cmd_pending_;
+    }
+    if (cmd_pending_ < 0 && dut_->acq_track_cmd_valid && !in_reset_) {
+      Command command;
+      command.seen = true;
+      command.cycle = cycle;
+      command.op = dut_->out_cmd_op;
+      command.channel = dut_->out_cmd_channel;
+      command.start_block = dut_->out_cmd_start_block;
+      command.carr_phase = dut_->out_cmd_carr_phase;
+      command.carr_freq = dut_->out_cmd_carr_freq;
+      command.code_rate = dut_->out_cmd_code_rate;
+      command.code_frac = dut_->out_cmd_code_frac;
+      command.code_chip = dut_->out_cmd_code_chip;
+      int msb = setup_bits();
+      for (const Field &field : kSetupFields) {
+        msb -= field.width;
+        command.setup.push_back({field.name, wide_bits(dut_->out_cmd_setup, msb, field.width)});
+      }
+      commands.push_back(command);
+      command_result_ = cmd_result;
+      cmd_pending_ = cmd_delay;
+    }
+  }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vcsl_acq_unit_tb> dut_;
+  std::mt19937_64 random_;
+  csl::siggen::Generator generator_;
+  std::vector<int32_t> history_i_, history_q_;
+  uint64_t base_count_ = 0;
+  uint64_t generated_ = 0;
+  int sample_phase_ = 0;
+  bool block_due_ = false;
+  uint64_t block_index_ = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> blocks_sent_;
+  bool in_reset_ = false;
+  bool assertion_reported_ = false;
+
+  std::vector<uint32_t> code_mem_;
+  int code_pending_ = -1;
+  uint32_t code_addr_ = 0;
+  int cmd_pending_ = -1;
+  int command_result_ = ACCEPTED;
+
+  bool win_pending_ = false;
+  bool win_write_ = false;
+  uint16_t win_addr_ = 0;
+  uint32_t win_wdata_ = 0;
+};
+
+// Test cases
+
+struct Options {
+  uint64_t seed = 1;
+  int trials = 2;
+  int budget_bins = 0;
+  bool only_targets = false;
+};
+
+void put_satellite(Bench &bench, const csl::codes::CodeSetup &code, double cn0,
+                   double doppler, double code_phase, int boc_log2) {
+  csl::siggen::Satellite satellite;
+  satellite.pilot_chips = csl::codes::chip_sequence(code, false, code.setup.code_len);
+  satellite.pilot_weight = 1.0;
+  satellite.data_weight = 0.0;
+  satellite.boc_log2 = boc_log2;
+  satellite.code_phase = code_phase;
+  satellite.doppler = doppler;
+  satellite.code_rate = acqenv::kCaChipRate * (1.0 + doppler / acqenv::kL1);
+  satellite.cn0_dbhz = cn0;
+  auto &satellites = bench.generator().satellites();
+  satellites.clear();
+  satellites.push_back(satellite);
+}
+
+// Reset values, read-back, errors, and an access in the first cycle after reset
+void register_checks(Bench &bench) {
+  bench.read(acq::kSearch);
+  bench.read(acq::kHoCorr);
+  bench.read(acq::kHoInterval);
+  bench.read(acq::kStatus);
+  bench.read(acq::kResStatus);
+  bench.read(acq::kCmd);
+  std::mt19937 random(5);
+  const std::vector<uint16_t> staging = {
+      acq::kGenCtrl, acq::kMemBase, 0x10, 0x14, 0x18, 0x1C, 0x20, 0x24, 0x28, 0x2C, 0x30, 0x34,
+      acq::kCodeLen, acq::kRate, acq::kFreq, acq::kFreqStep, acq::kSearch, acq::kSnap,
+      acq::kDetect, acq::kHandover, acq::kHoFreq, acq::kHoFreqStep, acq::kHoSecCtrl,
+      acq::kHoCorr, acq::kHoInterval, acq::kHoSync, 0x70, 0x74, 0x78, 0x7C, 0x80, 0x84, 0x88,
+      0x8C, 0x90, 0x94, 0x98, 0x9C, 0xA0, 0xA4, 0xA8, 0xAC};
+  for (uint16_t offset : staging) {
+    bench.write(offset, random());
+    bench.read(offset);
+  }
+  for (uint16_t offset : staging) bench.read(offset);
+
+  // Writes to read-only registers and an unlisted offset
+  for (uint16_t offset : {acq::kStatus, acq::kResStatus, acq::kResFloorLo, acq::kResPeakCell,
+                          acq::kResHoFrac, uint16_t(0xCC)}) {
+    bench.write(offset, 0xFFFFFFFFu);
+    bench.read(offset);
+  }
+}
+
+void first_cycle_after_reset(Bench &bench) {
+  bench.reset(5);
+  uint32_t data = 0;
+  bool error = bench.window(false, acq::kSearch, 0, data);
+  bench.check_eq("JOB_SEARCH in the first cycle after reset", data, acq::kSearchReset);
+  bench.check_eq("error in the first cycle after reset", error, false);
+  bench.reset(3);
+  error = bench.window(true, acq::kDetect, 0x1234, data);
+  bench.model.write(acq::kDetect, 0x1234);
+  bench.check_eq("write in the first cycle after reset", error, false);
+  bench.read(acq::kDetect);
+}
+
+// A strong C/A signal on a Doppler-bin edge, captured once and searched by
+// jobs with each handover outcome
+void handover_cases(Bench &bench) {
+  const int prn = 7;
+  const double doppler = 1250.0;  // edge of the 1,000 and 1,500 Hz bins
+  put_satellite(bench, csl::codes::gps_ca(prn), 45.0, doppler, 311.3, 0);
+  bench.run(2000);
+
+  // Template values that the start must carry
+  bench.write(acq::kHoSecCtrl, 0x0000000A);
+  bench.write(acq::kHoSecPilot, 0x0000034D);
+  bench.write(acq::kHoCorr, 0x0000100C);
+  bench.write(acq::kHoInterval, 0x00011001);
+  bench.write(acq::kHoSync, 0x0000BEEF);
+  for (int w = 0; w < 8; ++w) bench.write(uint16_t(acq::kHoLoop + 4 * w), 0x01010101u * w + 3);
+
+  AcqJob job = acqenv::ca_job(prn, acqenv::kCaChipRate * doppler / acqenv::kL1, 1000.0, 500.0,
+                              3, 1);
+  job.handover = true;
+  job.channel = 41;
+  job.period = 2400;
+  job.detect_threshold = 4 * 256;
+  bench.cmd_result = ACCEPTED;
+  Outcome outcome = bench.run_job(job, "bin edge, handover accepted");
+  if (outcome.done) {
+    double bin = acqenv::bin_hz(job, outcome.peak_bin, 1000.0, 500.0);
+    if (std::fabs(bin - doppler) > 250.0 + 1e-6) {
+      bench.fail("bin edge: peak bin at " + std::to_string(bin) + " Hz, signal at 1250 Hz");
+    }
+    if (!outcome.detected) bench.fail("bin edge: strong signal not detected");
+  }
+
+  job.new_snapshot = false;
+  job.channel = 95;
+  bench.cmd_result = BUSY;
+  bench.run_job(job, "handover busy");
+  bench.cmd_result = LATE;
+  bench.run_job(job, "handover late");
+  bench.cmd_result = BAD_FIELD;
+  bench.run_job(job, "handover refused");
+  bench.cmd_result = ACCEPTED;
+
+  // A period that does not fit the code puts the position out of range
+  job.period = 24000;
+  job.channel = 3;
+  outcome = bench.run_job(job, "handover out of range");
+
+  // No handover without a detection
+  job.period = 2400;
+  job.detect_threshold = 0xFFFF;
+  bench.run_job(job, "handover without detection");
+}
+
+// BOC(1,1) memory code, resampled on half chips: the peak must be the main one
+void boc_case(Bench &bench) {
+  const uint16_t base = 0x200;
+  csl::codes::CodeSetup code = csl::codes::boc_memory(33, 1023, 1, true, base);
+  for (size_t w = 0; w < code.memory.size(); ++w) {
+    bench.code_mem()[(base + w) % kCodeWords] = code.memory[w];
+  }
+  const double doppler = -2200.0;
+  put_satellite(bench, code, 45.0, doppler, 517.8, 1);
+  bench.run(2000);
+
+  AcqJob job;
+  acqenv::set_code(job, code, true);
+  job.rate = acqenv::rate_word(acqenv::kCaChipRate * (1.0 + doppler / acqenv::kL1));
+  job.bins = 3;
+  job.coherent = 1;
+  job.noncoherent = 1;
+  job.shift = 1;
+  job.freq = acqenv::bin_word(job, -2000.0);
+  job.freq_step = acqenv::bin_word(job, 500.0);
+  job.thresh = uint32_t(std::lround(512.0 / std::sqrt(38.4 / 4.092)));
+  job.new_snapshot = true;
+  job.detect_threshold = 4 * 256;
+  job.handover = true;
+  job.channel = 12;
+  job.period = 2400;
+  job.ho_freq = acqenv::track_word(-2000.0);
+  job.ho_freq_step = acqenv::track_word(500.0);
+  bench.code_delay_max = 12;
+  Outcome outcome = bench.run_job(job, "BOC(1,1) memory code");
+  bench.code_delay_max = 3;
+  if (outcome.done) {
+    const uint64_t s0 = outcome.expected.snap_start;
+    csl::siggen::Satellite &satellite = bench.generator().satellites()[0];
+    acqenv::Truth truth = acqenv::truth(job, bench.generator(), satellite, s0);
+    double error = acqenv::code_error_chips(job, outcome.peak_hypothesis, truth);
+    std::printf("BOC(1,1): peak %.3f chip from the true delay\n", error);
+    if (error >= 0.25) bench.fail("BOC(1,1): peak on a side peak, " + std::to_string(error) +
+                                  " chip from the true delay");
+  }
+}
+
+// Queue filled to 16 and one more, a push during an abort, and abort in mid-search
+void queue_cases(Bench &bench) {
+  AcqJob job = acqenv::ca_job(9, 0.0, 0.0, 500.0, 64, 10);
+  job.new_snapshot = false;
+  bench.stage(job);
+  bench.check_eq("first long job pushed", bench.push(), acq::kPushAccepted);
+  uint32_t status = 0;
+  for (int n = 0; n < 5000; ++n) {
+    status = bench.status();
+    if ((status & 0x100) && (status & 0x1F) == 0) break;
+  }
+  bench.check_eq("engine busy with an empty queue", status & 0x11F, 0x100u);
+  bench.model.take();
+
+  for (int n = 0; n < acq::kQueueDepth; ++n) {
+    bench.check_eq("push " + std::to_string(n + 1), bench.push(), acq::kPushAccepted);
+  }
+  bench.check_eq("queued jobs", bench.status() & 0x1F, 16u);
+  bench.check_eq("push 17 refused as full", bench.push(), acq::kPushFull);
+  bench.check_eq("queued jobs after the refusal", bench.status() & 0x1F, 16u);
+
+  // Abort in mid-search: no result, an empty queue
+  bench.run(20000);
+  const uint64_t pulses = bench.done_pulses;
+  bench.write(acq::kCmd, 2);
+  int polls = 0;
+  for (; polls < 2000; ++polls) {
+    status = bench.status();
+    if (!(status & 0x400)) break;
+  }
+  bench.model.abort(false);
+  bench.check_eq("status after the abort", status & 0x71F, 0u);
+  bench.run(50000);
+  bench.check_eq("results after the abort", bench.done_pulses, pulses);
+  if (bench.code_req()) bench.fail("code request left after the abort");
+  if (bench.cmd_valid()) bench.fail("start command left after the abort");
+
+  AcqJob bad = job;
+  bad.mux = true;
+  bench.stage(bad);
+  bench.check_eq("push of a multiplexed code", bench.push(), acq::kPushBadField);
+}
+
+// Abort of a memory-code fill with a slow code SRAM: pushes meanwhile are refused
+void abort_during_fill(Bench &bench) {
+  const uint16_t base = 0x600;
+  csl::codes::CodeSetup code = csl::codes::boc_memory(44, 1023, 0, false, base);
+  for (size_t w = 0; w < code.memory.size(); ++w) bench.code_mem()[base + w] = code.memory[w];
+  AcqJob job;
+  acqenv::set_code(job, code, false);
+  job.rate = acqenv::rate_word(acqenv::kCaChipRate);
+  job.bins = 1;
+  job.coherent = 1;
+  job.noncoherent = 1;
+  job.new_snapshot = false;
+  bench.stage(job);
+  bench.code_delay_min = 200;
+  bench.code_delay_max = 200;
+  bench.check_eq("memory job pushed", bench.push(), acq::kPushAccepted);
+  bench.model.take();
+  for (int n = 0; n < 400 && !bench.code_req(); ++n) bench.step();
+  if (!bench.code_req()) bench.fail("memory job made no code request");
+  bench.run(20);
+  bench.write(acq::kCmd, 2);
+  uint32_t status = bench.status();
+  bench.check_eq("abort in progress while a read is open", (status >> 10) & 1, 1u);
+  bench.model.set_aborting(true);
+  bench.check_eq("push during the abort", bench.push(), acq::kPushAborting);
+  for (int n = 0; n < 1000 && (status & 0x400); ++n) status = bench.status();
+  bench.model.set_aborting(false);
+  bench.model.abort(false);
+  bench.check_eq("status after the abort", status & 0x71F, 0u);
+  if (bench.code_req()) bench.fail("code request left after the abort");
+  bench.code_delay_min = 1;
+  bench.code_delay_max = 3;
+}
+
+// The block reset in mid-job: nothing left on the code port or the start port
+void reset_mid_job(Bench &bench) {
+  const uint16_t base = 0x600;
+  AcqJob job;
+  acqenv::set_code(job, csl::codes::boc_memory(44, 1023, 0, false, base), false);
+  job.rate = acqenv::rate_word(acqenv::kCaChipRate);
+  job.bins = 1;
+  job.coherent = 1;
+  job.noncoherent = 1;
+  job.new_snapshot = true;
+  bench.stage(job);
+  bench.code_delay_min = 30;
+  bench.code_delay_max = 30;
+  bench.check_eq("memory job pushed", bench.push(), acq::kPushAccepted);
+  for (int n = 0; n < 400 && !bench.code_req(); ++n) bench.step();
+  bench.run(7);
+  if (!bench.code_req()) bench.fail("no code request open before the reset");
+  bench.reset(4);
+  uint32_t data = 0;
+  bench.window(false, acq::kStatus, 0, data);
+  bench.check_eq("ACQ_STATUS in the first cycle after a reset in mid-job", data, 0u);
+  bench.code_delay_min = 1;
+  bench.code_delay_max = 3;
+  for (int n = 0; n < 2000; ++n) {
+    bench.step();
+    if (bench.code_req()) {
+      bench.fail("code request after the reset");
+      break;
+    }
+    if (bench.cmd_valid()) {
+      bench.fail("start command after the reset");
+      break;
+    }
+  }
+  bench.read(acq::kResStatus);
+  bench.read(acq::kSearch);
+}
+
+// The seeded 35 dB-Hz trials and the detection probability beside them
+void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  int located = 0;
+  int detected_located = 0;
+  std::vector<double> losses;
+  AcqJob job;
+  for (int t = 0; t < options.trials; ++t) {
+    const int prn = 1 + int(random() % 32);
+    const double doppler = -1000.0 + 2000.0 * uniform(random);
+    const double phase = 1023.0 * uniform(random);
+    put_satellite(bench, csl::codes::gps_ca(prn), 35.0, doppler, phase, 0);
+    bench.generator().satellites()[0].carrier_phase = uniform(random);
+    bench.run(200);
+    job = acqenv::ca_job(prn, acqenv::kCaChipRate * doppler / acqenv::kL1, 0.0, 500.0, 5, 10);
+    Outcome outcome = bench.run_job(job, "trial " + std::to_string(t) + " PRN " +
+                                             std::to_string(prn));
+    if (!outcome.done) continue;
+    csl::siggen::Satellite &satellite = bench.generator().satellites()[0];
+    acqenv::Truth truth = acqenv::truth(job, bench.generator(), satellite,
+                                        outcome.expected.snap_start);
+    double code_error = acqenv::code_error_chips(job, outcome.peak_hypothesis, truth);
+    double bin_error = std::fabs(acqenv::bin_hz(job, outcome.peak_bin, 0.0, 500.0) - doppler);
+    bool hit = code_error <= 0.5 && bin_error <= 500.0;
+    located += hit;
+    detected_located += hit && outcome.detected;
+    std::printf("  truth h %.2f at %.1f Hz: code error %.2f chip, Doppler error %.0f Hz, %s\n",
+                truth.hypothesis, doppler, code_error, bin_error, hit ? "located" : "missed");
+
+    // Loss of the nearest cell: code offset from the half-chip grid and
+    // Doppler offset from the nearest bin
+    double fraction = truth.hypothesis - std::floor(truth.hypothesis);
+    double code_offset = std::min(fraction, 1.0 - fraction) / 2.0;
+    double nearest = std::round(doppler / 500.0) * 500.0;
+    double x = M_PI * (doppler - nearest) * 1e-3;
+    double gain = (1.0 - code_offset) * (x == 0.0 ? 1.0 : std::sin(x) / x);
+    losses.push_back(-20.0 * std::log10(gain));
+  }
+
+  const int needed = (options.trials * 18 + 19) / 20;
+  std::printf("acquisition at 35 dB-Hz: located %d of %d trials (target at least %d), "
+              "detected and located %d\n",
+              located, options.trials, needed, detected_located);
+  if (located < needed) {
+    bench.fail("acquisition target missed: " + std::to_string(located) + " of " +
+               std::to_string(options.trials));
+  }
+
+  // Expected detections from the search's statistics
+  if (!losses.empty()) {
+    const char *script = std::getenv("CSL_ACQ_PD");
+    std::string command = "python3 " + std::string(script ? script : "dv/unit/acq/pd.py") +
+                          " --cn0 35 --coherent-ms 1" +
+                          " --noncoherent 10 --threshold " +
+                          std::to_string(job.detect_threshold / 256.0) + " --needed " +
+                          std::to_string(needed) + " --measured " +
+                          std::to_string(detected_located) + " --loss-db";
+    for (double loss : losses) command += " " + std::to_string(loss);
+    std::fflush(stdout);
+    int status = std::system(command.c_str());
+    if (status != 0) bench.fail("pd.py did not run: " + command);
+  }
+}
+
+// The full +-5 kHz C/A search on the stored snapshot, against the cycle budget
+void budget(Bench &bench, const Options &options) {
+  const int prn = 19;
+  const double doppler = 3720.0;
+  put_satellite(bench, csl::codes::gps_ca(prn), 42.0, doppler, 800.1, 0);
+  bench.run(200);
+  AcqJob capture = acqenv::ca_job(prn, acqenv::kCaChipRate * doppler / acqenv::kL1, 3500.0,
+                                  500.0, 1, 10);
+  bench.run_job(capture, "capture for the budget run");
+
+  AcqJob job = acqenv::ca_job(prn, acqenv::kCaChipRate * doppler / acqenv::kL1, 0.0, 500.0,
+                              options.budget_bins, 10);
+  job.new_snapshot = false;
+  Outcome outcome = bench.run_job(job, "C/A search of " + std::to_string(options.budget_bins) +
+                                           " bins on the stored snapshot");
+  if (!outcome.done) return;
+  std::printf("search cycles of %d bins: %u (budget %llu for 21 bins)\n", options.budget_bins,
+              outcome.search_cycles, (unsigned long long)kSearchBudget);
+  if (options.budget_bins == 21 && outcome.search_cycles >= kSearchBudget) {
+    bench.fail("search budget missed: " + std::to_string(outcome.search_cycles) + " cycles");
+  }
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Options options;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) options.seed = std::stoull(arg.substr(6));
+    if (arg.rfind("+trials=", 0) == 0) options.trials = std::stoi(arg.substr(8));
+    if (arg.rfind("+budget_bins=", 0) == 0) options.budget_bins = std::stoi(arg.substr(13));
+    if (arg == "+targets") options.only_targets = true;
+  }
+  if (setup_bits() != 898) {
+    std::printf("FAIL the setup field table has %d bits\n", setup_bits());
+    return 1;
+  }
+
+  Bench bench(options.seed, argc, argv);
+  std::mt19937_64 random(options.seed);
+  // Sample counts start below 2^32 so that the snapshot starts cross it
+  bench.set_base_count((uint64_t(1) << 32) - 200000);
+
+  try {
+    bench.reset(5);
+    if (!options.only_targets) {
+      register_checks(bench);
+      first_cycle_after_reset(bench);
+      handover_cases(bench);
+      queue_cases(bench);
+      boc_case(bench);
+      abort_during_fill(bench);
+      reset_mid_job(bench);
+    }
+    if (options.trials > 0) trials(bench, options, random);
+    if (options.budget_bins > 0) budget(bench, options);
+  } catch (const std::exception &error) {
+    bench.fail(std::string("stopped: ") + error.what());
+  }
+
+  std::printf("cycles %llu, code reads %llu, results %llu, start commands %zu\n",
+              (unsigned long long)bench.cycle, (unsigned long long)bench.code_reads,
+              (unsigned long long)bench.done_pulses, bench.commands.size());
+  if (bench.errors) {
+    std::printf("FAILED with %d errors\n", bench.errors);
+    return 1;
+  }
+  std::printf("PASSED\n");
+  return 0;
+}
