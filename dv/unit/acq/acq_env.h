@@ -74,7 +74,7 @@ inline AcqJob ca_job(int prn, double code_doppler_hz, double centre_hz, double s
   // Near one standard deviation of a snapshot sum for the generator's noise
   // (sigma 1 at scale 2, so 512 in conditioned units) over about 18.8 inputs
   job.thresh = 118;
-  job.detect_threshold = 640;
+  job.detect_threshold = 768;
   return job;
 }
 

@@ -2,6 +2,7 @@ rtl/csl_pkg.sv
 rtl/common/csl_sram_1p.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/track/csl_codegen_pkg.sv
+rtl/track/csl_codegen_step.sv
 rtl/acq/csl_acq_pkg.sv
 rtl/acq/csl_acq_regs.sv
 rtl/acq/csl_acq_queue.sv
@@ -14,6 +15,7 @@ rtl/acq/csl_acq_power.sv
 rtl/acq/csl_acq_detect.sv
 rtl/acq/csl_acq_mul.sv
 rtl/acq/csl_acq_post.sv
+rtl/acq/csl_acq_ctrl.sv
 rtl/acq/csl_acq.sv
 rtl/chk/csl_acq_chk.sv
 dv/unit/acq/csl_acq_unit_tb.sv

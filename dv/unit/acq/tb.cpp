@@ -170,14 +170,19 @@ class Bench {
 
   csl::siggen::Generator &generator() { return generator_; }
   uint64_t next_count() const { return base_count_ + generated_; }
+  // The generator counts its samples from 0
+  uint64_t generator_index(uint64_t count) const { return count - base_count_; }
   void set_base_count(uint64_t count) { base_count_ = count; }
 
   AcqSample sample_at(uint64_t count) {
     if (count < base_count_) throw std::runtime_error("sample before the first one fed");
     while (count >= base_count_ + history_i_.size()) generate_more();
     const size_t index = size_t(count - base_count_);
-    return AcqSample{history_i_[index], history_q_[index], false};
+    return AcqSample{history_i_[index], history_q_[index], history_blank_[index] != 0};
   }
+
+  // Share of samples fed with the blank bit set
+  double blank_rate = 0.0;
 
   // Code SRAM and the start command port
 
@@ -234,7 +239,7 @@ class Bench {
     model.reset();
   }
 
-  // Register window: one request, valid for one cycle, done in the next
+  // Register window: valid for one cycle, done in the next
 
   bool window(bool write, uint16_t offset, uint32_t wdata, uint32_t &rdata) {
     win_pending_ = true;
@@ -249,7 +254,10 @@ class Bench {
       if (!dut_->acq_host_win_done) throw std::runtime_error("window never answered");
     }
     rdata = dut_->out_win_rdata;
-    return dut_->out_win_error;
+    const bool error = dut_->out_win_error;
+    // One idle cycle between requests, so valid never meets its own done
+    step();
+    return error;
   }
 
   void write(uint16_t offset, uint32_t data) {
@@ -357,7 +365,9 @@ class Bench {
       uint64_t latest = outcome.push_count + job_limit(job) / kSampleCycles;
       if (s0 < outcome.push_count || s0 > latest) {
         fail(name + ": snapshot start " + std::to_string(s0) + " outside " +
-             std::to_string(outcome.push_count) + " to " + std::to_string(latest));
+             std::to_string(outcome.push_count) + " to " + std::to_string(latest) +
+             ", so the job is not compared");
+        return;
       }
     }
 
@@ -481,10 +491,12 @@ class Bench {
  private:
   void generate_more() {
     std::vector<int> i_samples, q_samples;
-    generator_.generate(4096, i_samples, q_samples);
+    generator_.generate(16, i_samples, q_samples);
+    std::bernoulli_distribution blank(blank_rate);
     for (size_t n = 0; n < i_samples.size(); ++n) {
       history_i_.push_back(256 * i_samples[n]);
       history_q_.push_back(256 * q_samples[n]);
+      history_blank_.push_back(blank_rate > 0.0 && blank(random_) ? 1 : 0);
     }
   }
 
@@ -603,6 +615,7 @@ class Bench {
   std::mt19937_64 random_;
   csl::siggen::Generator generator_;
   std::vector<int32_t> history_i_, history_q_;
+  std::vector<uint8_t> history_blank_;
   uint64_t base_count_ = 0;
   uint64_t generated_ = 0;
   int sample_phase_ = 0;
@@ -697,6 +710,7 @@ void handover_cases(Bench &bench) {
   const int prn = 7;
   const double doppler = 1250.0;  // edge of the 1,000 and 1,500 Hz bins
   put_satellite(bench, csl::codes::gps_ca(prn), 45.0, doppler, 311.3, 0);
+  bench.blank_rate = 0.05;
   bench.run(2000);
 
   // Template values that the start must carry
@@ -715,12 +729,18 @@ void handover_cases(Bench &bench) {
   job.detect_threshold = 4 * 256;
   bench.cmd_result = ACCEPTED;
   Outcome outcome = bench.run_job(job, "bin edge, handover accepted");
+  bench.blank_rate = 0.0;
   if (outcome.done) {
     double bin = acqenv::bin_hz(job, outcome.peak_bin, 1000.0, 500.0);
     if (std::fabs(bin - doppler) > 250.0 + 1e-6) {
       bench.fail("bin edge: peak bin at " + std::to_string(bin) + " Hz, signal at 1250 Hz");
     }
     if (!outcome.detected) bench.fail("bin edge: strong signal not detected");
+    csl::siggen::Satellite &satellite = bench.generator().satellites()[0];
+    acqenv::Truth truth = acqenv::truth(job, bench.generator(), satellite,
+                                        bench.generator_index(outcome.expected.snap_start));
+    double error = acqenv::code_error_chips(job, outcome.peak_hypothesis, truth);
+    if (error > 0.5) bench.fail("bin edge: peak " + std::to_string(error) + " chip from the delay");
   }
 
   job.new_snapshot = false;
@@ -778,7 +798,8 @@ void boc_case(Bench &bench) {
   if (outcome.done) {
     const uint64_t s0 = outcome.expected.snap_start;
     csl::siggen::Satellite &satellite = bench.generator().satellites()[0];
-    acqenv::Truth truth = acqenv::truth(job, bench.generator(), satellite, s0);
+    acqenv::Truth truth =
+        acqenv::truth(job, bench.generator(), satellite, bench.generator_index(s0));
     double error = acqenv::code_error_chips(job, outcome.peak_hypothesis, truth);
     std::printf("BOC(1,1): peak %.3f chip from the true delay\n", error);
     if (error >= 0.25) bench.fail("BOC(1,1): peak on a side peak, " + std::to_string(error) +
@@ -827,6 +848,26 @@ void queue_cases(Bench &bench) {
   bad.mux = true;
   bench.stage(bad);
   bench.check_eq("push of a multiplexed code", bench.push(), acq::kPushBadField);
+
+  // Abort during a capture leaves an empty snapshot
+  job.new_snapshot = true;
+  bench.stage(job);
+  bench.check_eq("capture job pushed", bench.push(), acq::kPushAccepted);
+  bench.model.take();
+  for (int n = 0; n < 5000; ++n) {
+    status = bench.status();
+    if (status & 0x200) break;
+  }
+  bench.check_eq("capture in progress", (status >> 9) & 1, 1u);
+  bench.run(3000);
+  bench.write(acq::kCmd, 2);
+  status = bench.status();
+  for (int n = 0; n < 2000 && (status & 0x700); ++n) status = bench.status();
+  bench.check_eq("status after the abort of a capture", status & 0x71F, 0u);
+  bench.model.abort(true);
+  bench.read(acq::kStatus);
+  bench.run(20000);
+  bench.check_eq("results after the abort of a capture", bench.done_pulses, pulses);
 }
 
 // Abort of a memory-code fill with a slow code SRAM: pushes meanwhile are refused
@@ -921,7 +962,7 @@ void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
     if (!outcome.done) continue;
     csl::siggen::Satellite &satellite = bench.generator().satellites()[0];
     acqenv::Truth truth = acqenv::truth(job, bench.generator(), satellite,
-                                        outcome.expected.snap_start);
+                                        bench.generator_index(outcome.expected.snap_start));
     double code_error = acqenv::code_error_chips(job, outcome.peak_hypothesis, truth);
     double bin_error = std::fabs(acqenv::bin_hz(job, outcome.peak_bin, 0.0, 500.0) - doppler);
     bool hit = code_error <= 0.5 && bin_error <= 500.0;
