@@ -968,8 +968,16 @@ void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
     bool hit = code_error <= 0.5 && bin_error <= 500.0;
     located += hit;
     detected_located += hit && outcome.detected;
-    std::printf("  truth h %.2f at %.1f Hz: code error %.2f chip, Doppler error %.0f Hz, %s\n",
-                truth.hypothesis, doppler, code_error, bin_error, hit ? "located" : "missed");
+    // Power of the cell nearest the truth, for a miss
+    const auto &powers = bench.model.powers();
+    uint32_t near_bin = uint32_t(std::lround(doppler / 500.0)) + (job.bins >> 1);
+    uint32_t near_h = uint32_t(std::lround(truth.hypothesis)) % uint32_t(job.hypotheses());
+    uint32_t near_power = near_bin < powers.size() ? powers[near_bin][near_h] : 0;
+    std::printf("  truth h %.2f at %.1f Hz: code error %.2f chip, Doppler error %.0f Hz, "
+                "nearest cell power %u, mean %.0f, %s\n",
+                truth.hypothesis, doppler, code_error, bin_error, near_power,
+                double(outcome.expected.floor) / double(job.hypotheses() * job.bins),
+                hit ? "located" : "missed");
 
     // Loss of the nearest cell: code offset from the half-chip grid and
     // Doppler offset from the nearest bin
