@@ -76,6 +76,90 @@ written in the test from the specification.
    * - ``unit/model``
      - Self-tests of the model and the code library against published code
        chips and direct evaluation
+   * - ``unit/acq``
+     - Acquisition unit against ``csl::AcqModel``: register window, job
+       queue, abort and reset, every result field and the handover command
+       bit for bit, the 35 dB-Hz detection target and the search budget
+   * - ``unit/acqmodel``
+     - Self-tests of ``csl::AcqModel`` against the specification's handover
+       example, the code library and the generator's known delay and Doppler
+
+Acquisition unit test
+~~~~~~~~~~~~~~~~~~~~~
+
+``unit/acq`` drives ``csl_acq`` alone, the way the host and the front end
+would. A small wrapper (``csl_acq_unit_tb.sv``) puts the structs on flat
+ports. The harness feeds conditioned samples from the signal generator, one
+every ten cycles, as 256 times the 4-bit value (DC removal off), and sends
+the block index after the sixteenth sample of each block. Sample counts start
+200,000 below 2^32, so snapshot starts cross into the upper word. The harness
+answers the code SRAM port from its own copy of the memory after 1 to 3
+cycles (12 for the BOC job, 30 and 200 in the reset and abort cases), and the
+start command port after five cycles with the result the case chooses.
+Window requests are one cycle long with an idle cycle after each done, and
+every read is compared with the model under its read mask.
+
+When a job posts its result, the harness reads ``S0`` from
+``RES_SNAP_START``, checks that it lies between the push and the job's cycle
+limit, runs the model's search on the same samples and code memory, and then
+compares every result register. A handover command is compared field by
+field, the whole setup image included. The current block ``cur`` is not
+pinned to a cycle by the specification, so the harness tries the block
+indices it sent in the 2,000 cycles before the command rose and takes the
+one whose start block matches. Expected peak positions come from the
+generator's delay and Doppler, never from the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it shows
+   * - Registers
+     - Reset values, read-back with undefined bits 0, errors for writes to
+       read-only registers and for offset 0x0CC, a read and a write in the
+       first cycle after reset
+   * - Bin edge and handover
+     - A 45 dB-Hz C/A signal at 1,250 Hz, on the edge of the 1,000 and
+       1,500 Hz bins, with 5% of the samples blanked. The peak must be in one
+       of the two bins. Jobs on the same snapshot hand over to a responder
+       that accepts, answers busy, late or bad field, with a period that puts
+       the position out of range, and without a detection
+   * - Queue and abort
+     - One running job and 16 queued, the 17th refused as full, an abort in
+       mid-search that posts no result, a multiplexed code refused, and an
+       abort during a capture that empties the snapshot
+   * - Abort during a fill
+     - An abort while a code SRAM read is held for 200 cycles, and a push
+       meanwhile refused as aborting
+   * - BOC(1,1)
+     - A 1,023-chip BOC(1,1) memory code, data and pilot packed, searched in
+       quarter chips. The peak must lie within a quarter chip of the true
+       delay, that is on the main peak
+   * - Reset in mid-job
+     - The block reset with a code SRAM read open. No request or command
+       follows, and the window answers in the first cycle after reset
+   * - Detection trials
+     - C/A at 35 dB-Hz, 1 ms coherent and 10 noncoherent, five 500 Hz bins
+       over plus or minus 1 kHz, ``THR`` of 3.0. A trial is located when the
+       strongest cell is within half a chip and one bin of the truth. The
+       target is 18 of 20. ``pd.py`` prints the expected detections beside
+       the measured ones
+   * - Search budget
+     - All 21 bins of plus or minus 5 kHz on a stored 10 ms C/A snapshot.
+       ``RES_SEARCH_CYCLES`` must stay under 1.9 million
+
+``pd.py`` treats the true cell's noncoherent power, in units of the noise
+variance per component, as noncentral chi-square with 20 degrees of freedom
+and noncentrality ``2 x 10 x (C/N0) x 1 ms``, reduced by the loss of the
+nearest cell (code offset from the half-chip grid and the Doppler sinc). The
+detection probability is the chance that it passes ``THR / 256`` times the
+noise mean of 20. It leaves out the 4-bit and 2-bit quantization and the
+boxcar resampler, so it is an upper estimate.
+
+A capture takes real time (10 ms of signal is 3.84 million cycles), so
+``make test`` runs the unit test with two trials and no budget run. ``make
+test-long`` runs the 20 trials and the budget run from
+``dv/tests/units_long.txt``.
 
 Top-level tests
 ---------------
@@ -173,8 +257,10 @@ Invariants and corner cases
      - ``commit_race``
    * - Data bit flip in mid-interval
      - ``data_flip``
-   * - NB-DPD at ``I = Q = 0``, acquisition peak on a Doppler-bin edge
-     - Not built; these come with the loop and acquisition units
+   * - NB-DPD at ``I = Q = 0``
+     - Not built; this comes with the loop units
+   * - Acquisition peak on a Doppler-bin edge
+     - ``unit/acq``, bin edge case
 
 Every test starts from random RAM contents (``+csl_ram_seed``).
 
