@@ -37,6 +37,15 @@ Targets not measured
   in the simulator and run only in ``make test-long``, not in CI. The
   saturation and rounding rules they exercise are also covered in CI by
   ``unit/corr``.
+* The acquisition target runs are long, because a 10 ms capture takes 3.84
+  million cycles in real time. The 20 seeded trials at 35 dB-Hz and the full
+  plus or minus 5 kHz search budget run only in ``make test-long``
+  (``dv/tests/units_long.txt``). ``make test`` runs ``unit/acq`` with two
+  trials and no budget run.
+* The acquisition handover has no top-level test yet: capture, search and
+  handover into a channel that then tracks, a handover to a busy channel,
+  and code SRAM contention of tracking, acquisition and host together are
+  checked only at the unit level against a responder.
 
 Weaknesses
 ----------
@@ -68,6 +77,24 @@ Weaknesses
 * ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
   ``mixed_96`` correlate against noise only, so their sums are checked bit for
   bit but not for a correlation peak.
+* On the acquisition model alone, 20 seeded C/A trials at 35 dB-Hz with
+  1 ms coherent, 10 noncoherent and five 500 Hz bins locate the signal in 16
+  (``unit/acqmodel +trials=20``), below the target of 18. The 2-bit
+  snapshot, the half-chip grid and the Doppler bin loss leave little margin
+  at this C/N0, so the target may be missed by the design as specified.
+* ``pd.py`` leaves the quantization and resampler losses out of its
+  detection probability, so the expected detections it prints are an upper
+  estimate.
+* The acquisition specification does not pin the cycle in which a handover
+  reads ``cur``, so ``unit/acq`` accepts any block index sent in the 2,000
+  cycles before the start command. A start block that is one period off for
+  that reason would not be caught.
+* Points of the acquisition specification that ``unit/acq`` has to assume:
+  ``SAT`` also counts clipping in the computed but invalid hypotheses of a
+  last pass, ``RES_HO_*`` hold a start that was refused by tracking (only
+  ``RANGE`` and no attempt give 0), only bits 15:0 of ``HO_SYNC`` are
+  compared, and the order of ``FULL`` and ``BAD_FIELD`` for a push that is
+  both is not tested.
 * The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and
   the code memory read two flags today (only with their request or done), and
   the FIFO proof covers depths 16, 96 and 192 at reduced widths.
