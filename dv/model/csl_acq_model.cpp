@@ -52,7 +52,7 @@ uint32_t rw_mask(uint16_t offset) {
     case kHoSecCtrl: return 0x7FFF7FFFu;
     case kHoCorr: return 0x1F1Fu;
     case kHoInterval: return 0x0001331Fu;
-    case kHoSync: return 0xFFFFFFFFu;
+    case kHoSync: return 0xFFFFu;
     default: return 0;
   }
 }
@@ -91,9 +91,8 @@ bool AcqModel::write(uint16_t offset, uint32_t data) {
       abort(false);
     } else if (data & 1) {
       AcqJob job = staged_job();
-      int code = aborting_ ? kPushAborting
-                 : int(queue_.size()) >= kQueueDepth ? kPushFull
-                                                     : push_check(job);
+      int code = aborting_ ? kPushAborting : push_check(job);
+      if (code == kPushAccepted && int(queue_.size()) >= kQueueDepth) code = kPushFull;
       if (code == kPushAccepted) queue_.push_back(job);
       last_push_ = uint32_t(code);
     }
@@ -216,12 +215,7 @@ bool AcqModel::read(uint16_t offset, uint32_t &data) {
       case kHoSecCtrl: data = templ_.sec_ctrl; break;
       case kHoCorr: data = templ_.corr; break;
       case kHoInterval: data = templ_.interval; break;
-      // The dump-side setup is 16 bits wide, and the width of this
-      // register is not stated, so only those bits are predicted
-      case kHoSync:
-        data = templ_.sync;
-        last_read_mask = 0xFFFFu;
-        break;
+      case kHoSync: data = templ_.sync; break;
       default: return true;
     }
   }
@@ -511,6 +505,7 @@ bool AcqModel::handover_start(const AcqJob &job, const AcqResult &result, uint64
   const int64_t d = int64_t(16 * b0 - s0);
   const i128 delta = i128(16) * period * entry_rate - (i128(entries) << 32);
   const int64_t gap = int64_t(cur) + acq::kHandoverMargin - int64_t(b0);
+  if (gap >= (int64_t(1) << 31)) return false;
   const int64_t n = gap <= 0 ? 0 : (gap + period - 1) / period;
   const uint64_t block = b0 + uint64_t(n * period);
 

@@ -180,7 +180,7 @@ class AcqModel {
   bool write(uint16_t offset, uint32_t data);
   bool read(uint16_t offset, uint32_t &data);
   // Bits of the last read that the model predicts. ACQ_STATUS QUEUED, BUSY,
-  // CAPTURE and ABORT and the two cycle counts depend on timing.
+  // CAPTURE and ABORT and the two cycle counts depend on timing
   uint32_t last_read_mask = 0xFFFFFFFFu;
 
   // Jobs in the model's queue, the oldest first
@@ -198,8 +198,8 @@ class AcqModel {
   // floor and detection
   AcqResult search(const AcqJob &job, uint64_t snap_start, const SampleSource &samples,
                    const CodeMemory &memory);
-  // The start command of a detected job, for a current block `cur`;
-  // false when X is out of range (nothing posted)
+  // The start command of a detected job for a current block `cur`, or
+  // false when nothing is posted (X out of range, or a gap of 2^31 blocks)
   bool handover_start(const AcqJob &job, const AcqResult &result, uint64_t cur,
                       AcqStart &start) const;
   // Post a result with the handover outcome, as the result registers show it
