@@ -828,6 +828,13 @@ void queue_cases(Bench &bench) {
   bench.check_eq("push 17 refused as full", bench.push(), acq::kPushFull);
   bench.check_eq("queued jobs after the refusal", bench.status() & 0x1F, 16u);
 
+  // A bad field is reported ahead of a full queue
+  AcqJob wide = job;
+  wide.bins = 65;
+  bench.stage(wide);
+  bench.check_eq("push of 65 bins to a full queue", bench.push(), acq::kPushBadField);
+  bench.stage(job);
+
   // Abort in mid-search: no result, an empty queue
   bench.run(20000);
   const uint64_t pulses = bench.done_pulses;
