@@ -71,12 +71,6 @@ Weaknesses
   keeps ``ERR_STATUS.DUMP_DROP``, and so ``IRQ_STATUS.ERROR``, set.
 * The context word is 869 bits, so each context bank takes four 64x256
   macros rather than three.
-* The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
-  about two standard errors of the mean from zero, so an unbiased design
-  still fails a small share of seeds by chance.
-* ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
-  ``mixed_96`` correlate against noise only, so their sums are checked bit for
-  bit but not for a correlation peak.
 * On the acquisition model alone, 20 seeded C/A trials at 35 dB-Hz with
   1 ms coherent, 10 noncoherent and five 500 Hz bins locate the signal in 16
   (``unit/acqmodel +trials=20``), below the target of 18. The 2-bit
@@ -89,12 +83,12 @@ Weaknesses
   reads ``cur``, so ``unit/acq`` accepts any block index sent in the 2,000
   cycles before the start command. A start block that is one period off for
   that reason would not be caught.
-* Points of the acquisition specification that ``unit/acq`` has to assume:
-  ``SAT`` also counts clipping in the computed but invalid hypotheses of a
-  last pass, ``RES_HO_*`` hold a start that was refused by tracking (only
-  ``RANGE`` and no attempt give 0), only bits 15:0 of ``HO_SYNC`` are
-  compared, and the order of ``FULL`` and ``BAD_FIELD`` for a push that is
-  both is not tested.
+* The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
+  about two standard errors of the mean from zero, so an unbiased design
+  still fails a small share of seeds by chance.
+* ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
+  ``mixed_96`` correlate against noise only, so their sums are checked bit for
+  bit but not for a correlation peak.
 * The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and
   the code memory read two flags today (only with their request or done), and
   the FIFO proof covers depths 16, 96 and 192 at reduced widths.
