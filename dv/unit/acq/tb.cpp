@@ -194,7 +194,6 @@ class Bench {
   std::vector<Command> commands;
   uint64_t code_reads = 0;
   uint64_t done_pulses = 0;
-  uint64_t last_done_cycle = 0;
 
   bool code_req() const { return dut_->acq_track_code_req; }
   bool cmd_valid() const { return dut_->acq_track_cmd_valid; }
@@ -557,10 +556,7 @@ class Bench {
   }
 
   void observe() {
-    if (dut_->acq_host_done) {
-      ++done_pulses;
-      last_done_cycle = cycle;
-    }
+    if (dut_->acq_host_done) ++done_pulses;
 
     // Code SRAM: a request is held until its done
     if (code_pending_ == 0) {
@@ -762,6 +758,36 @@ void handover_cases(Bench &bench) {
   job.period = 2400;
   job.detect_threshold = 0xFFFF;
   bench.run_job(job, "handover without detection");
+}
+
+// The block reset while a start command is held: it must not come back
+void reset_during_start(Bench &bench) {
+  AcqJob job = acqenv::ca_job(7, acqenv::kCaChipRate * 1250.0 / acqenv::kL1, 1000.0, 500.0, 3, 1);
+  job.new_snapshot = false;
+  job.handover = true;
+  job.channel = 8;
+  job.period = 2400;
+  job.detect_threshold = 4 * 256;
+  bench.stage(job);
+  bench.cmd_delay = 1000000;
+  const uint64_t pulses = bench.done_pulses;
+  bench.check_eq("job with a handover pushed", bench.push(), acq::kPushAccepted);
+  for (uint64_t n = 0; n < bench.job_limit(job) && !bench.cmd_valid(); ++n) bench.step();
+  if (!bench.cmd_valid()) bench.fail("no start command to reset under");
+  bench.run(50);
+  bench.reset(4);
+  bench.cmd_delay = 5;
+  uint32_t data = 0;
+  bench.window(false, acq::kResStatus, 0, data);
+  bench.check_eq("RES_STATUS in the first cycle after a reset under a start", data, 0u);
+  for (int n = 0; n < 30000; ++n) {
+    bench.step();
+    if (bench.cmd_valid() || bench.code_req()) {
+      bench.fail("start command or code request after the reset");
+      break;
+    }
+  }
+  bench.check_eq("results after the reset under a start", bench.done_pulses, pulses);
 }
 
 // BOC(1,1) memory code, resampled on half chips: the peak must be the main one
@@ -1071,6 +1097,7 @@ int main(int argc, char **argv) {
       register_checks(bench);
       first_cycle_after_reset(bench);
       handover_cases(bench);
+      reset_during_start(bench);
       queue_cases(bench);
       boc_case(bench);
       abort_during_fill(bench);
