@@ -136,8 +136,9 @@ generator's delay and Doppler, never from the design.
        quarter chips. The peak must lie within a quarter chip of the true
        delay, that is on the main peak
    * - Reset in mid-job
-     - The block reset with a code SRAM read open. No request or command
-       follows, and the window answers in the first cycle after reset
+     - The block reset with a code SRAM read open, and again while a start
+       command is held. No request, command or result follows, and the
+       window answers in the first cycle after reset
    * - Detection trials
      - C/A at 35 dB-Hz, 1 ms coherent and 10 noncoherent, five 500 Hz bins
        over plus or minus 1 kHz, ``THR`` of 3.0. A trial is located when the
@@ -159,7 +160,8 @@ boxcar resampler, so it is an upper estimate.
 A capture takes real time (10 ms of signal is 3.84 million cycles), so
 ``make test`` runs the unit test with two trials and no budget run. ``make
 test-long`` runs the 20 trials and the budget run from
-``dv/tests/units_long.txt``.
+``dv/tests/units_long.txt``, and 20 trials of the model alone in
+``unit/acqmodel``.
 
 Top-level tests
 ---------------
