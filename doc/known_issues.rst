@@ -40,8 +40,8 @@ Targets not measured
 * The acquisition target runs are long, because a 10 ms capture takes 3.84
   million cycles in real time. The 20 seeded trials at 35 dB-Hz and the full
   plus or minus 5 kHz search budget run only in ``make test-long``
-  (``dv/tests/units_long.txt``). ``make test`` runs ``unit/acq`` with two
-  trials and no budget run.
+  (``dv/tests/units_long.txt``). ``make test`` runs ``unit/acq`` with one
+  trial and no budget run.
 * The acquisition handover has no top-level test yet: capture, search and
   handover into a channel that then tracks, a handover to a busy channel,
   and code SRAM contention of tracking, acquisition and host together are

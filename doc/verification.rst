@@ -158,7 +158,7 @@ noise mean of 20. It leaves out the 4-bit and 2-bit quantization and the
 boxcar resampler, so it is an upper estimate.
 
 A capture takes real time (10 ms of signal is 3.84 million cycles), so
-``make test`` runs the unit test with two trials and no budget run. ``make
+``make test`` runs the unit test with one trial and no budget run. ``make
 test-long`` runs the 20 trials and the budget run from
 ``dv/tests/units_long.txt``, and 20 trials of the model alone in
 ``unit/acqmodel``.

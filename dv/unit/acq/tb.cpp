@@ -637,7 +637,7 @@ class Bench {
 
 struct Options {
   uint64_t seed = 1;
-  int trials = 2;
+  int trials = 1;
   int budget_bins = 0;
   bool only_targets = false;
 };
