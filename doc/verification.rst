@@ -94,7 +94,8 @@ every ten cycles, as 256 times the 4-bit value (DC removal off), and sends
 the block index after the sixteenth sample of each block. Sample counts start
 200,000 below 2^32, so snapshot starts cross into the upper word. The harness
 answers the code SRAM port from its own copy of the memory after 1 to 3
-cycles (12 for the BOC job, 30 and 200 in the reset and abort cases), and the
+cycles (1 to 120 for the BOC job, as behind tracking and host, 30 and 200
+in the reset and abort cases), and the
 start command port after five cycles with the result the case chooses.
 Window requests are one cycle long with an idle cycle after each done, and
 every read is compared with the model under its read mask.
@@ -120,8 +121,9 @@ generator's delay and Doppler, never from the design.
        first cycle after reset
    * - Bin edge and handover
      - A 45 dB-Hz C/A signal at 1,250 Hz, on the edge of the 1,000 and
-       1,500 Hz bins, with 5% of the samples blanked. The peak must be in one
-       of the two bins. Jobs on the same snapshot hand over to a responder
+       1,500 Hz bins, with 5% of the samples blanked and a requantizer
+       threshold that some snapshot sums meet exactly. The peak must be in
+       one of the two bins and within half a chip of the delay. Jobs on the same snapshot hand over to a responder
        that accepts, answers busy, late or bad field, with a period that puts
        the position out of range, and without a detection
    * - Queue and abort
@@ -135,6 +137,9 @@ generator's delay and Doppler, never from the design.
      - A 1,023-chip BOC(1,1) memory code, data and pilot packed, searched in
        quarter chips. The peak must lie within a quarter chip of the true
        delay, that is on the main peak
+   * - L5 Q5
+     - A 10,230-chip code from the LFSRs with the XA short cycle, 40 passes
+       a bin, found within half a chip
    * - Reset in mid-job
      - The block reset with a code SRAM read open, and again while a start
        command is held. No request, command or result follows, and the

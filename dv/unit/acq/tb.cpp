@@ -719,6 +719,9 @@ void handover_cases(Bench &bench) {
 
   AcqJob job = acqenv::ca_job(prn, acqenv::kCaChipRate * doppler / acqenv::kL1, 1000.0, 500.0,
                               3, 1);
+  // 18 x 128 is a multiple of 256, so some snapshot sums sit exactly on the
+  // magnitude threshold
+  job.thresh = 128;
   job.handover = true;
   job.channel = 41;
   job.period = 2400;
@@ -818,7 +821,8 @@ void boc_case(Bench &bench) {
   job.period = 2400;
   job.ho_freq = acqenv::track_word(-2000.0);
   job.ho_freq_step = acqenv::track_word(500.0);
-  bench.code_delay_max = 12;
+  // Long and uneven waits on the code SRAM, as behind tracking and host
+  bench.code_delay_max = 120;
   Outcome outcome = bench.run_job(job, "BOC(1,1) memory code");
   bench.code_delay_max = 3;
   if (outcome.done) {
@@ -830,6 +834,46 @@ void boc_case(Bench &bench) {
     std::printf("BOC(1,1): peak %.3f chip from the true delay\n", error);
     if (error >= 0.25) bench.fail("BOC(1,1): peak on a side peak, " + std::to_string(error) +
                                   " chip from the true delay");
+  }
+}
+
+// L5 Q5 from the LFSRs, with the XA short cycle: the longest code buffer
+void l5_case(Bench &bench) {
+  using csl::codes::l5_xb_state;
+  csl::codes::CodeSetup code = csl::codes::gps_l5(l5_xb_state(266), l5_xb_state(1701));
+  const double chip_rate = 10.23e6;
+  const double doppler = 310.0;
+  csl::siggen::Satellite satellite;
+  satellite.pilot_chips = csl::codes::chip_sequence(code, false, code.setup.code_len);
+  satellite.pilot_weight = 1.0;
+  satellite.data_weight = 0.0;
+  satellite.code_phase = 7021.4;
+  satellite.doppler = doppler;
+  satellite.code_rate = chip_rate * (1.0 + doppler / 1176.45e6);
+  satellite.cn0_dbhz = 50.0;
+  bench.generator().satellites().assign(1, satellite);
+  bench.run(2000);
+
+  AcqJob job;
+  acqenv::set_code(job, code, false);
+  job.rate = acqenv::rate_word(satellite.code_rate);
+  job.bins = 1;
+  job.coherent = 1;
+  job.noncoherent = 1;
+  job.shift = 2;
+  job.freq = acqenv::bin_word(job, 0.0);
+  job.freq_step = acqenv::bin_word(job, 1000.0);
+  job.thresh = uint32_t(std::lround(512.0 / std::sqrt(38.4 / 20.46)));
+  job.new_snapshot = true;
+  job.detect_threshold = 4 * 256;
+  Outcome outcome = bench.run_job(job, "L5 Q5 from the LFSRs");
+  if (outcome.done) {
+    acqenv::Truth truth = acqenv::truth(job, bench.generator(), bench.generator().satellites()[0],
+                                        bench.generator_index(outcome.expected.snap_start));
+    double error = acqenv::code_error_chips(job, outcome.peak_hypothesis, truth);
+    if (error > 0.5 || !outcome.detected) {
+      bench.fail("L5: peak " + std::to_string(error) + " chip from the delay");
+    }
   }
 }
 
@@ -1100,6 +1144,7 @@ int main(int argc, char **argv) {
       reset_during_start(bench);
       queue_cases(bench);
       boc_case(bench);
+      l5_case(bench);
       abort_during_fill(bench);
       reset_mid_job(bench);
     }
