@@ -88,6 +88,15 @@ Targets not measured
   in the simulator and run only in ``make test-long``, not in CI. The
   saturation and rounding rules they exercise are also covered in CI by
   ``unit/corr``.
+* The acquisition target runs are long, because a 10 ms capture takes 3.84
+  million cycles in real time. The 20 seeded trials at 35 dB-Hz and the full
+  plus or minus 5 kHz search budget run only in ``make test-long``
+  (``dv/tests/units_long.txt``). ``make test`` runs ``unit/acq`` with one
+  trial and no budget run.
+* The acquisition handover has no top-level test yet: capture, search and
+  handover into a channel that then tracks, a handover to a busy channel,
+  and code SRAM contention of tracking, acquisition and host together are
+  checked only at the unit level against a responder.
 
 Weaknesses
 ----------
@@ -131,6 +140,19 @@ Weaknesses
   arbitration would save the flops at the cost of a variable read latency.
 * The split of the host register block was checked by the host unit test and
   the top-level tests, not by an equivalence check.
+* On the acquisition model alone, 20 seeded C/A trials at 35 dB-Hz with
+  1 ms coherent, 10 noncoherent and five 500 Hz bins locate the signal in 16
+  (``unit/acqmodel +trials=20`` in ``make test-long``), below the target
+  of 18. The 2-bit
+  snapshot, the half-chip grid and the Doppler bin loss leave little margin
+  at this C/N0, so the target may be missed by the design as specified.
+* ``pd.py`` leaves the quantization and resampler losses out of its
+  detection probability, so the expected detections it prints are an upper
+  estimate.
+* The acquisition specification does not pin the cycle in which a handover
+  reads ``cur``, so ``unit/acq`` accepts any block index sent in the 2,000
+  cycles before the start command. A start block that is one period off for
+  that reason would not be caught.
 * The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
   about two standard errors of the mean from zero, so an unbiased design
   still fails a small share of seeds by chance.
