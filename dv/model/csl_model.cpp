@@ -159,6 +159,8 @@ void Model::reset() {
   next_block_ = 0;
   next_slot_ = 0;
   irq_status_ = 0;
+  irq_unknown_ = 0;
+  event_due_ = {};
   irq_enable_ = 0;
   err_status_ = 0;
   refuse_count_ = 0;
@@ -180,7 +182,9 @@ void Model::reset() {
   meas_ring_ = Ring{};
   dump_records.clear();
   meas_records.clear();
-  start_markers.clear();
+  chain.clear();
+  if (dump_side) dump_side->reset();
+  if (loop_unit) loop_unit->reset();
   pps_samples.clear();
   last_read_mask = 0;
   last_resp_exact = true;
@@ -394,6 +398,8 @@ void Model::process_slot(int64_t block, int slot) {
     ch.state = ChannelState::Stopped;
     ch.abort_pending = false;
     ch.commit = CommitEntry{};
+    ch.update_post.valid = false;
+    ch.align_post.valid = false;
     if (strobe) emit_meas(ch, slot, ch.state, false, nullptr, nullptr, nullptr, 0);
     return;
   }
@@ -407,11 +413,17 @@ void Model::process_slot(int64_t block, int slot) {
     ch.armed_in_slot = true;
     ch.epoch_at_first = ch.code_chip == 0 && ch.code_frac < ch.code_rate;
     ch.epoch_index = -1;
-    start_markers.push_back(StartMarker{slot, ch.generation, uint64_t(block),
-                                        ch.carr_phase, ch.carr_freq, ch.code_rate});
+    QueueEntry marker;
+    marker.start_marker = true;
+    marker.block = uint64_t(block);
+    marker.start_phase = ch.carr_phase;
+    marker.mask = field::kAll;
+    push_entry(ch, marker, nullptr);
   }
 
   // Pending commit, one block after an interval boundary
+  bool applied = false;
+  uint16_t applied_mask = 0;
   if (ch.boundary_seen) {
     ch.boundary_seen = false;
     if (ch.commit.pending) {
@@ -428,10 +440,33 @@ void Model::process_slot(int64_t block, int slot) {
         ch.setup.sum_shift = entry.sum_shift;
       }
       if (entry.mask & 0x10) ch.setup.one_bit = entry.one_bit;
+      for (int w = 0; w < kLoopSetupWords; ++w) {
+        if (entry.mask & (1u << (field::kLoopShift + w))) ch.setup.loop_cfg[w] = entry.loop_cfg[w];
+      }
+      if (entry.mask & field::kSync) ch.setup.sync_cfg = entry.sync_cfg;
       if (entry.mask & 0x03) ch.freq_committed = true;
+      if (entry.mask & field::kInterval) {
+        ch.aligned = false;
+        ch.align_pending = false;
+      }
+      ch.commit_wrote_carr = entry.mask & field::kCarrFreq;
+      ch.commit_wrote_rate = entry.mask & field::kCodeRate;
       ch.setup_version = !ch.setup_version;
+      applied_mask = entry.mask;
+      applied = true;
       ch.commit = CommitEntry{};
     }
+  }
+
+  // The apply marker carries the words after the commit and any update merged
+  // in the same slot
+  apply_posts(ch, block);
+  if (applied) {
+    QueueEntry marker;
+    marker.apply_marker = true;
+    marker.block = uint64_t(block);
+    marker.mask = applied_mask;
+    push_entry(ch, marker, nullptr);
   }
 
   run_channel(ch, slot, block_at(block), ch.state);
@@ -490,6 +525,8 @@ void Model::run_channel(Channel &ch, int index, const ConditionedBlock &block,
       ch.boundary_seen = true;
       ch.chips = ChipStream{};
       ch.epoch_index = 0;
+      ch.interval_start = first_sample + uint64_t(epoch);
+      ch.interval_samples = uint64_t(kBlockSamples - epoch);
       int64_t epoch_chip = epoch == 0 ? 0 : -int64_t(length);
       correlate(ch, block, position, phase, epoch, kBlockSamples, epoch_chip, sums);
       for (int c = 0; c < kCorrelators; ++c) {
@@ -505,15 +542,22 @@ void Model::run_channel(Channel &ch, int index, const ConditionedBlock &block,
     const int64_t first_epoch = ch.epoch_index + (epoch == 0 ? 1 : 0);
     const int64_t epoch_chip = first_epoch * int64_t(length);
     bool closes = false;
+    bool aligns = false;
     if (epoch >= 0) {
       new_epoch_count = old_epoch_count + 1;
       ch.interval_count += 1;
-      closes = ch.interval_count >= ch.setup.interval_epochs;
+      // Before alignment a bit- or secondary-aligned channel runs 1-epoch
+      // intervals for the dump side
+      const bool searching = units.sync && ch.setup.align != 0 && !ch.aligned;
+      closes = searching || ch.interval_count >= ch.setup.interval_epochs;
+      aligns = units.sync && ch.align_pending &&
+               (uint64_t(block.index) > ch.align_block || epoch > 0);
     }
     const int split = closes ? epoch : kBlockSamples;
 
     // Closing or only segment
     correlate(ch, block, position, phase, 0, split, epoch_chip, sums);
+    ch.interval_samples += uint64_t(split);
     for (int c = 0; c < kCorrelators; ++c) {
       for (int part = 0; part < 2; ++part) {
         bool clipped = false;
@@ -537,8 +581,14 @@ void Model::run_channel(Channel &ch, int index, const ConditionedBlock &block,
         ch.change_from = ChannelState::Stopping;
         ch.state = ChannelState::Stopped;
       } else {
+        if (aligns) {
+          ch.aligned = true;
+          ch.align_pending = false;
+        }
         ch.boundary_seen = true;
         ch.start_phase = phase[epoch];
+        ch.interval_start = first_sample + uint64_t(epoch);
+        ch.interval_samples = uint64_t(kBlockSamples - epoch);
         sums = {};
         correlate(ch, block, position, phase, epoch, kBlockSamples, epoch_chip, sums);
         for (int c = 0; c < kCorrelators; ++c) {
@@ -616,7 +666,21 @@ int Model::chip_value(Channel &ch, int64_t chip, bool data) {
     throw std::runtime_error("csl::Model: chip window passed");
   }
   int slot = int(chip % ChipStream::kWindow);
-  return data ? stream.data[slot] : stream.pilot[slot];
+  int value = data ? stream.data[slot] : stream.pilot[slot];
+
+  // Secondary code of the chip's epoch
+  const Setup &setup = ch.setup;
+  const uint32_t length = data ? setup.sec_data_len : setup.sec_pilot_len;
+  if (length == 0 || value == 0) return value;
+  const int64_t epoch = chip / int64_t(setup.code_len);
+  uint64_t bit;
+  if (stream.restart && epoch >= stream.restart_epoch) {
+    bit = (stream.restart_index + uint64_t(epoch - stream.restart_epoch)) % length;
+  } else {
+    bit = uint64_t(epoch + (data ? setup.sec_data_init : setup.sec_pilot_init)) % length;
+  }
+  const std::array<uint32_t, 4> &code = data ? setup.sec_data : setup.sec_pilot;
+  return ((code[bit / 32] >> (bit % 32)) & 1) ? -value : value;
 }
 
 void Model::produce_chip(Channel &ch) {
@@ -624,7 +688,6 @@ void Model::produce_chip(Channel &ch) {
   ChipStream &stream = ch.chips;
   const int64_t m = stream.next_chip;
   const int64_t length = setup.code_len;
-  const int64_t epoch = m / length;
   const int64_t i = m % length;
   const bool odd = i & 1;
 
@@ -662,16 +725,6 @@ void Model::produce_chip(Channel &ch) {
   } else if (setup.data_mem) {
     uint32_t word = code_mem_[(setup.mem_base_data + (g >> 5)) % kCodeMemWords];
     data_bit = (word >> (g % 32)) & 1;
-  }
-
-  // Secondary codes
-  if (setup.sec_pilot_len) {
-    uint64_t bit = uint64_t(epoch + setup.sec_pilot_init) % setup.sec_pilot_len;
-    pilot_bit ^= (setup.sec_pilot[bit / 32] >> (bit % 32)) & 1;
-  }
-  if (setup.sec_data_len) {
-    uint64_t bit = uint64_t(epoch + setup.sec_data_init) % setup.sec_data_len;
-    data_bit ^= (setup.sec_data[bit / 32] >> (bit % 32)) & 1;
   }
 
   int slot = int(m % ChipStream::kWindow);
@@ -726,6 +779,108 @@ Record Model::ring_record(Ring &ring) {
   return record;
 }
 
+// Dump chain
+
+void Model::raise_event(uint32_t bit, uint64_t block) {
+  irq_status_ |= bit;
+  const int slot = bit == irq::kAcqDone ? 0 : bit == irq::kLoopEvent ? 1 : 2;
+  event_due_[slot] = std::max(event_due_[slot], block + kUpdateDelay);
+}
+
+void Model::push_entry(Channel &ch, QueueEntry &entry, Record *record) {
+  entry.channel = int(&ch - channels_.data());
+  entry.generation = ch.generation;
+  entry.setup_version = ch.setup_version;
+  if (entry.marker()) {
+    entry.loop_cfg = ch.setup.loop_cfg;
+    entry.sync_cfg = ch.setup.sync_cfg;
+    entry.boundary = kBlockSamples * entry.block;
+    entry.carr_freq = ch.carr_freq;
+    entry.code_rate = ch.code_rate;
+    entry.start_phase = ch.carr_phase;
+  }
+
+  // Dump side, then the loops; markers and last dumps post nothing
+  bool align_post = false;
+  Alignment align;
+  SyncResult sync;
+  if (units.sync && dump_side) sync = dump_side->process(entry, align_post, align);
+  bool update_post = false;
+  PostedUpdate update;
+  LoopOutput loop;
+  if (units.loop && loop_unit) loop = loop_unit->process(entry, sync, update_post, update);
+  // A later post replaces an earlier one of the same kind
+  const bool may_post = !entry.marker() && !entry.last;
+  PendingPost post;
+  post.valid = true;
+  post.target_block = entry.block + kUpdateDelay;
+  post.generation = entry.generation;
+  post.setup_version = entry.setup_version;
+  post.align = align;
+  post.update = update;
+  if (may_post && align_post) ch.align_post = post;
+  if (may_post && update_post) ch.update_post = post;
+  if (!entry.marker()) {
+    if (sync.sync_event) raise_event(irq::kSyncEvent, entry.block);
+    if (loop.event) raise_event(irq::kLoopEvent, entry.block);
+  }
+
+  if (record) {
+    put(record->bytes, 56, loop.phase_err, 2);
+    put(record->bytes, 58, loop.code_err, 2);
+    put(record->bytes, 60, loop.cn0, 2);
+    put(record->bytes, 62, loop.flags, 2);
+  }
+  if (keep_chain) chain.push_back(ChainRecord{entry, sync, loop});
+}
+
+// Posts due in this block act at its first sample, after a commit applied in
+// the same slot
+void Model::apply_posts(Channel &ch, int64_t block) {
+  for (PendingPost *entry : {&ch.update_post, &ch.align_post}) {
+    if (!entry->valid || int64_t(entry->target_block) > block) continue;
+    const PendingPost post = *entry;
+    entry->valid = false;
+    if (post.generation != ch.generation) continue;
+    if (int64_t(post.target_block) < block) {
+      err_status_ |= err::kUpdateMissed;
+      continue;
+    }
+    if (entry == &ch.update_post) {
+      const PostedUpdate &update = post.update;
+      const bool stale = post.setup_version != ch.setup_version;
+      const bool keep_carr = !(stale && ch.commit_wrote_carr);
+      const bool keep_rate = !(stale && ch.commit_wrote_rate);
+      if (update.carr_freq_valid && keep_carr) ch.carr_freq = update.carr_freq;
+      // The step moves the 72-bit phase, its low word carrying into the cycles
+      if (update.cycle_step_valid && keep_carr) {
+        const uint64_t low = uint64_t(ch.carr_phase) + update.phase_step;
+        ch.carr_phase = uint32_t(low);
+        ch.carr_cycles =
+            (ch.carr_cycles + uint64_t(int64_t(update.cycle_step)) + (low >> 32)) & kCyclesMask;
+      }
+      if (update.code_rate_valid && keep_rate) ch.code_rate = update.code_rate;
+      if (update.status_valid) {
+        ch.status_previous = ch.loop_status;
+        ch.loop_status = update.status;
+        ch.status_block = post.target_block;
+      }
+    }
+    if (entry == &ch.align_post && post.align.valid) {
+      ch.align_pending = true;
+      ch.align_block = post.target_block;
+      ch.pending_align = post.align;
+      // The secondary codes restart with the first epoch after the block's
+      // first sample, whichever block reads its chips
+      if (units.sync && post.align.sec_valid) {
+        ch.chips.restart = true;
+        ch.chips.restart_epoch = ch.epoch_index + 1 + (ch.epoch_at_first ? 1 : 0);
+        ch.chips.restart_index = post.align.sec_index;
+      }
+    }
+  }
+}
+
 void Model::emit_dump(Channel &ch, int index, uint64_t boundary, bool last) {
   Record record = ring_record(dump_ring_);
   uint8_t *b = record.bytes;
@@ -740,6 +895,32 @@ void Model::emit_dump(Channel &ch, int index, uint64_t boundary, bool last) {
     put(b, 19 + 6 * c, uint32_t(ch.acc[c][1]) & 0xFFFFFF, 3);
   }
   put(b, 52, ch.start_phase, 4);
+
+  QueueEntry entry;
+  entry.block = boundary / kBlockSamples;
+  entry.boundary = boundary;
+  entry.samples = ch.interval_samples;
+  entry.opened = ch.interval_start;
+  entry.last = last;
+  entry.first = ch.first_interval;
+  entry.saturated = ch.saturated;
+  entry.freq_committed = ch.freq_committed;
+  for (int c = 0; c < kCorrelators; ++c) {
+    entry.sums[c][0] = ch.acc[c][0];
+    entry.sums[c][1] = ch.acc[c][1];
+  }
+  entry.start_phase = ch.start_phase;
+  entry.carr_freq = ch.carr_freq;
+  entry.code_rate = ch.code_rate;
+  entry.interval_epochs = ch.setup.interval_epochs;
+  entry.one_bit = ch.setup.one_bit;
+  entry.align = ch.setup.align;
+  entry.aligned = ch.aligned;
+  const bool use_data = ch.setup.sync_cfg & (1u << 5);
+  entry.sec_code = use_data ? ch.setup.sec_data : ch.setup.sec_pilot;
+  entry.sec_len = use_data ? ch.setup.sec_data_len : ch.setup.sec_pilot_len;
+  entry.sec_init = use_data ? ch.setup.sec_data_init : ch.setup.sec_pilot_init;
+  push_entry(ch, entry, &record);
   dump_records.push_back(record);
 }
 
@@ -767,6 +948,11 @@ void Model::emit_meas(const Channel &ch, int index, ChannelState state, bool ful
     put(b, 32, *phase, 4);
     put(b, 36, ch.carr_freq, 4);
     put(b, 40, *cycles, 5);
+    const LoopStatusWord &status = ch.loop_status;
+    const uint64_t since = strobe_.sample - kBlockSamples * ch.status_block;
+    put(b, 48, status.cn0, 2);
+    put(b, 50, status.flags, 2);
+    put(b, 52, uint32_t(status.residual_phase + uint64_t(status.residual_rate) * since), 4);
   }
   meas_records.push_back(record);
 }
@@ -811,6 +997,8 @@ Setup Model::staged_setup() const {
   setup.align = uint8_t((s.interval >> 8) & 3);
   setup.sum_shift = uint8_t((s.interval >> 12) & 3);
   setup.one_bit = (s.interval >> 16) & 1;
+  setup.loop_cfg = s.loop;
+  setup.sync_cfg = uint16_t(s.sync);
   return setup;
 }
 
@@ -839,7 +1027,7 @@ bool Model::start_fields_legal(const Setup &setup) const {
   return true;
 }
 
-bool Model::commit_fields_legal(uint8_t mask) const {
+bool Model::commit_fields_legal(uint16_t mask) const {
   const Staging &s = staging_;
   if ((mask & 0x02) && s.code_rate > kRateMax) return false;
   if (mask & 0x04) {
@@ -904,12 +1092,21 @@ void Model::command(uint32_t data, Position when) {
           ch.generation = uint8_t((ch.generation + 1) & 3);
           ch.setup_version = false;
           ch.commit = CommitEntry{};
+          ch.update_post.valid = false;
+          ch.align_post.valid = false;
+          ch.loop_status = LoopStatusWord{};
+          ch.status_block = 0;
+          ch.status_previous = LoopStatusWord{};
+          ch.align_pending = false;
+          ch.aligned = false;
+          ch.commit_wrote_carr = false;
+          ch.commit_wrote_rate = false;
           ch.state = ChannelState::Armed;
         }
         break;
       }
       case uint32_t(Op::Commit): {
-        const uint8_t mask = uint8_t(staging_.mask & 0x1F);
+        const uint16_t mask = uint16_t(staging_.mask & field::kAll);
         if (state != ChannelState::Armed && state != ChannelState::WaitEpoch &&
             state != ChannelState::Running) {
           result = Result::NotRunning;
@@ -932,6 +1129,10 @@ void Model::command(uint32_t data, Position when) {
             entry.sum_shift = uint8_t((staging_.interval >> 12) & 3);
           }
           if (mask & 0x10) entry.one_bit = (staging_.interval >> 16) & 1;
+          for (int w = 0; w < kLoopSetupWords; ++w) {
+            if (mask & (1u << (field::kLoopShift + w))) entry.loop_cfg[w] = staging_.loop[w];
+          }
+          if (mask & field::kSync) entry.sync_cfg = uint16_t(staging_.sync);
         }
         break;
       }
@@ -1017,8 +1218,31 @@ void Model::snapshot(int index) {
 
 // Register map
 
-bool Model::listed(uint16_t addr) {
+// A unit's register window answers SLVERR until the unit exists. Returns
+// whether the address lies in a window, and whether that window's unit is built.
+bool Model::window_present(uint16_t addr, bool &inside) const {
+  inside = true;
+  if (addr >= reg::kCondWindow && addr < reg::kCondWindow + 0x20) return units.conditioning;
+  if (addr >= reg::kSyncWindow && addr < reg::kSyncWindow + 0x40) return units.sync;
+  // The loop unit has no global registers
+  if (addr >= reg::kLoopWindow && addr < reg::kLoopWindow + 0x40) return false;
+  if (addr >= reg::kAcqWindow && addr < reg::kAcqWindow + 0x100) return units.acquisition;
+  inside = false;
+  return false;
+}
+
+uint32_t Model::irq_write_mask() const {
+  return units.plumbing ? 0x7001Fu : 0x1Fu;
+}
+
+uint32_t Model::err_write_mask() const { return units.plumbing ? 0xFFFu : 0x7FFu; }
+
+bool Model::listed(uint16_t addr) const {
   if (addr & 3) return false;
+  if (units.plumbing) {
+    if (addr >= reg::kStLoop && addr <= reg::kStSync) return true;
+    if (addr >= reg::kChLoop && addr < reg::kChLoop + 4 * kChannels) return true;
+  }
   if (addr >= reg::kCodeMem) return addr <= 0x7FFC;
   if (addr <= 0x0014 || (addr >= 0x0020 && addr <= 0x002C)) return true;
   if (addr >= 0x0040 && addr <= 0x0050) return true;
@@ -1043,6 +1267,15 @@ bool Model::listed(uint16_t addr) {
 Resp Model::write(uint16_t addr, uint32_t data, Position when, uint8_t wstrb) {
   advance(when);
   last_resp_exact = true;
+  bool window = false;
+  const bool present = window_present(addr, window);
+  if (window) {
+    if (!present || wstrb != 0xF || (addr & 3)) return Resp::SlvErr;
+    if (addr >= reg::kSyncWindow && addr < reg::kSyncWindow + 0x40 && dump_side) {
+      return dump_side->write_reg(addr - reg::kSyncWindow, data);
+    }
+    return Resp::SlvErr;
+  }
   if (!listed(addr) || wstrb != 0xF) return Resp::SlvErr;
 
   if (addr >= reg::kCodeMem) {
@@ -1059,6 +1292,15 @@ Resp Model::write(uint16_t addr, uint32_t data, Position when, uint8_t wstrb) {
   }
   if (addr >= reg::kIcHistI && addr <= 0x01BC) return Resp::SlvErr;
   if (addr >= reg::kChStatus && addr < reg::kChStatus + 4 * kChannels) return Resp::SlvErr;
+  if (addr >= reg::kChLoop && addr < reg::kChLoop + 4 * kChannels) return Resp::SlvErr;
+  if (addr >= reg::kStLoop && addr < reg::kStSync) {
+    staging_.loop[(addr - reg::kStLoop) / 4] = data;
+    return Resp::Okay;
+  }
+  if (addr == reg::kStSync) {
+    staging_.sync = data & 0xFFFF;
+    return Resp::Okay;
+  }
   if (addr >= 0x0230 && addr <= 0x0264) {
     int g = (addr - 0x0230) / 0x20;
     switch ((addr - 0x0230) % 0x20) {
@@ -1082,9 +1324,25 @@ Resp Model::write(uint16_t addr, uint32_t data, Position when, uint8_t wstrb) {
 
   switch (addr) {
     case reg::kControl: control_ = data & 1; return Resp::Okay;
-    case reg::kIrqStatus: irq_status_ &= ~(data & 0x1F); return Resp::Okay;
-    case reg::kIrqEnable: irq_enable_ = data & 0x11F; return Resp::Okay;
-    case reg::kErrStatus: err_status_ &= ~(data & 0x7FF); return Resp::Okay;
+    case reg::kIrqStatus: {
+      const uint32_t cleared = data & irq_write_mask();
+      irq_status_ &= ~cleared;
+      // An event still in flight may land before or after the clear
+      const uint32_t events[3] = {irq::kAcqDone, irq::kLoopEvent, irq::kSyncEvent};
+      for (int e = 0; e < 3; ++e) {
+        if (!(cleared & events[e])) continue;
+        if (when.sweep_block < int64_t(event_due_[e])) {
+          irq_unknown_ |= events[e];
+        } else {
+          irq_unknown_ &= ~events[e];
+        }
+      }
+      return Resp::Okay;
+    }
+    case reg::kIrqEnable:
+      irq_enable_ = data & (irq_write_mask() | irq::kError);
+      return Resp::Okay;
+    case reg::kErrStatus: err_status_ &= ~(data & err_write_mask()); return Resp::Okay;
     case reg::kPpsCmpLo:
       pps_.compare = (pps_.compare & ~uint64_t(0xFFFFFFFF)) | data;
       return Resp::Okay;
@@ -1119,7 +1377,7 @@ Resp Model::write(uint16_t addr, uint32_t data, Position when, uint8_t wstrb) {
     case reg::kStSecCtrl: staging_.sec_ctrl = data & 0x7FFF7FFF; return Resp::Okay;
     case reg::kStCorr: staging_.corr = data & 0x1F1F; return Resp::Okay;
     case reg::kStInterval: staging_.interval = data & 0x1331F; return Resp::Okay;
-    case reg::kStMask: staging_.mask = data & 0x1F; return Resp::Okay;
+    case reg::kStMask: staging_.mask = data & field::kAll; return Resp::Okay;
     case reg::kCmd: command(data, when); return Resp::Okay;
     case reg::kCtxSel:
       if ((data & 0x7F) >= uint32_t(kChannels)) return Resp::SlvErr;
@@ -1200,7 +1458,44 @@ Resp Model::read(uint16_t addr, uint32_t &data, Position when) {
   data = 0;
   last_read_mask = 0xFFFFFFFF;
   last_resp_exact = true;
+  bool window = false;
+  const bool present = window_present(addr, window);
+  if (window) {
+    if (!present || (addr & 3)) return Resp::SlvErr;
+    if (addr >= reg::kSyncWindow && addr < reg::kSyncWindow + 0x40 && dump_side) {
+      const Resp resp = dump_side->read_reg(addr - reg::kSyncWindow, data, last_read_mask);
+      // The declaration counters move when the dump side takes the dump
+      if (addr == reg::kSyncWindow + 0x0C && event_due_[2] && when.sweep_block < int64_t(event_due_[2])) {
+        last_read_mask = 0;
+      }
+      return resp;
+    }
+    return Resp::SlvErr;
+  }
   if (!listed(addr)) return Resp::SlvErr;
+
+  if (addr >= reg::kStLoop && addr < reg::kStSync) {
+    data = staging_.loop[(addr - reg::kStLoop) / 4];
+    return Resp::Okay;
+  }
+  if (addr == reg::kStSync) {
+    // Bits above the defined fields are not specified
+    data = staging_.sync;
+    last_read_mask = 0x3F;
+    return Resp::Okay;
+  }
+  if (addr >= reg::kChLoop && addr < reg::kChLoop + 4 * kChannels) {
+    const Channel &ch = channels_[(addr - reg::kChLoop) / 4];
+    // A merged status shows three cycles after the slot read
+    const bool held = ch.status_block != 0 && when.sweep_block == int64_t(ch.status_block) &&
+                      when.sweep_cycle >= 0 && when.sweep_cycle < ch.slot_index + 3;
+    const LoopStatusWord &status = held ? ch.status_previous : ch.loop_status;
+    data = uint32_t(status.cn0) | (uint32_t(status.flags) << 16);
+    if (when.sweep_cycle < 0 && ch.status_block != 0 && when.sweep_block == int64_t(ch.status_block)) {
+      last_read_mask = 0;
+    }
+    return Resp::Okay;
+  }
 
   if (addr >= reg::kCodeMem) {
     uint32_t word = (addr - reg::kCodeMem) / 4;
@@ -1276,14 +1571,24 @@ Resp Model::read(uint16_t addr, uint32_t &data, Position when) {
       break;
     case reg::kTimeHi: data = time_hi_; break;
     case reg::kIrqStatus: {
-      uint32_t known_errors = err_status_ & ~0xFu;
-      data = (irq_status_ & 0x1F) | (err_status_ ? irq::kError : 0);
-      last_read_mask = irq::kPps | irq::kStrobe;
+      const uint32_t unknown_errors = 0xFu | (units.loop ? err::kLoopLate : 0u);
+      const uint32_t known_errors = err_status_ & ~unknown_errors;
+      data = (irq_status_ & irq_write_mask()) | (err_status_ ? irq::kError : 0);
+      last_read_mask = irq::kPps | irq::kStrobe | (irq_write_mask() & ~0x1Fu);
       if (known_errors) last_read_mask |= irq::kError;
+      const uint32_t events[3] = {irq::kAcqDone, irq::kLoopEvent, irq::kSyncEvent};
+      for (int e = 0; e < 3; ++e) {
+        if ((irq_unknown_ & events[e]) || (event_due_[e] && when.sweep_block < int64_t(event_due_[e]))) {
+          last_read_mask &= ~events[e];
+        }
+      }
       break;
     }
     case reg::kIrqEnable: data = irq_enable_; break;
-    case reg::kErrStatus: data = err_status_; last_read_mask = ~0xFu; break;
+    case reg::kErrStatus:
+      data = err_status_;
+      last_read_mask = ~0xFu & ~(units.loop ? err::kLoopLate : 0u);
+      break;
     case reg::kRefuseCount: data = refuse_count_; break;
     case reg::kPpsCmpLo: data = uint32_t(pps_.compare); break;
     case reg::kPpsCmpHi: data = uint32_t(pps_.compare >> 32); break;

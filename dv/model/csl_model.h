@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <memory>
 #include <vector>
 
 namespace csl {
@@ -109,6 +110,13 @@ constexpr uint16_t kStCorr = 0x02A0;
 constexpr uint16_t kStInterval = 0x02A4;
 constexpr uint16_t kStMask = 0x02A8;
 constexpr uint16_t kCmd = 0x02B0;
+constexpr uint16_t kStLoop = 0x02C0;  // + 4 w
+constexpr uint16_t kStSync = 0x02E0;
+constexpr uint16_t kCondWindow = 0x0120;
+constexpr uint16_t kSyncWindow = 0x0300;
+constexpr uint16_t kLoopWindow = 0x0340;
+constexpr uint16_t kAcqWindow = 0x0800;
+constexpr uint16_t kChLoop = 0x0A00;  // + 4 c
 constexpr uint16_t kChStatus = 0x0400;  // + 4 c
 constexpr uint16_t kCtxSel = 0x0600;
 constexpr uint16_t kCtxCarrPhase = 0x0604;
@@ -144,6 +152,9 @@ constexpr uint32_t kMeasDone = 1u << 2;
 constexpr uint32_t kPps = 1u << 3;
 constexpr uint32_t kStrobe = 1u << 4;
 constexpr uint32_t kError = 1u << 8;
+constexpr uint32_t kAcqDone = 1u << 16;
+constexpr uint32_t kLoopEvent = 1u << 17;
+constexpr uint32_t kSyncEvent = 1u << 18;
 }  // namespace irq
 
 namespace err {
@@ -158,7 +169,34 @@ constexpr uint32_t kStartBusy = 1u << 7;
 constexpr uint32_t kCompareRefused = 1u << 8;
 constexpr uint32_t kStrobeRefused = 1u << 9;
 constexpr uint32_t kCmdRefused = 1u << 10;
+constexpr uint32_t kLoopLate = 1u << 11;
 }  // namespace err
+
+// Commit field mask bits
+namespace field {
+constexpr uint16_t kCarrFreq = 1u << 0;
+constexpr uint16_t kCodeRate = 1u << 1;
+constexpr uint16_t kCorr = 1u << 2;
+constexpr uint16_t kInterval = 1u << 3;
+constexpr uint16_t kInputMode = 1u << 4;
+constexpr int kLoopShift = 5;
+constexpr uint16_t kLoop = 0xFFu << kLoopShift;
+constexpr uint16_t kSync = 1u << 13;
+constexpr uint16_t kAll = 0x3FFF;
+}  // namespace field
+
+constexpr int kLoopSetupWords = 8;
+constexpr uint64_t kUpdateDelay = 128;  // blocks from a dump to its posts' target
+
+// Units built into the design under test. A unit that is absent leaves its
+// register window answering SLVERR and its record fields 0.
+struct Units {
+  bool plumbing = false;  // loop and sync staging, CH_LOOP, markers, new status bits
+  bool sync = false;
+  bool loop = false;
+  bool acquisition = false;
+  bool conditioning = false;
+};
 
 struct DumpFields {
   uint8_t type;
@@ -247,11 +285,13 @@ struct Setup {
   uint8_t align = 0;
   uint8_t sum_shift = 0;
   bool one_bit = false;
+  std::array<uint32_t, kLoopSetupWords> loop_cfg{};
+  uint16_t sync_cfg = 0;
 };
 
 struct CommitEntry {
   bool pending = false;
-  uint8_t mask = 0;
+  uint16_t mask = 0;
   uint32_t carr_freq = 0;
   uint32_t code_rate = 0;
   uint8_t offset_early = 0;
@@ -260,7 +300,127 @@ struct CommitEntry {
   uint8_t align = 0;
   uint8_t sum_shift = 0;
   bool one_bit = false;
+  std::array<uint32_t, kLoopSetupWords> loop_cfg{};
+  uint16_t sync_cfg = 0;
 };
+
+// Dump queue entry (csl_dump_t). A marker carries the setup words and the
+// commit's mask in place of the sums.
+struct QueueEntry {
+  bool start_marker = false;
+  bool apply_marker = false;
+  int channel = 0;
+  uint8_t generation = 0;
+  bool setup_version = false;
+  bool last = false;
+  bool first = false;
+  bool saturated = false;
+  bool freq_committed = false;
+  uint64_t block = 0;  // block whose slot produced the entry
+  uint64_t boundary = 0;
+  // Samples the interval integrated and its first sample, for the tiling check
+  uint64_t samples = 0;
+  uint64_t opened = 0;
+  int32_t sums[kCorrelators][2]{};
+  uint32_t start_phase = 0;
+  uint32_t carr_freq = 0;
+  uint32_t code_rate = 0;
+  uint8_t interval_epochs = 0;
+  bool one_bit = false;
+  // For the dump side: alignment and the secondary code of the stream that
+  // ST_SYNC selects
+  uint8_t align = 0;
+  bool aligned = false;
+  std::array<uint32_t, 4> sec_code{};
+  uint8_t sec_len = 0;
+  uint8_t sec_init = 0;
+  // Markers
+  std::array<uint32_t, kLoopSetupWords> loop_cfg{};
+  uint16_t sync_cfg = 0;
+  uint16_t mask = 0;
+
+  bool marker() const { return start_marker || apply_marker; }
+};
+
+// Interval alignment (csl_align_t)
+struct Alignment {
+  bool valid = false;
+  bool sec_valid = false;
+  uint8_t sec_index = 0;
+};
+
+// Dump-side results that travel with a dump (csl_sync_info_t)
+struct SyncResult {
+  bool bit_sync = false;
+  bool sec_sync = false;
+  bool sync_fail = false;
+  bool sync_event = false;
+  Alignment align;
+};
+
+// Loop status in effect from an update's target block (csl_loop_status_t)
+struct LoopStatusWord {
+  uint16_t cn0 = 0;
+  uint16_t flags = 0;
+  uint32_t residual_phase = 0;
+  uint32_t residual_rate = 0;
+};
+
+// Loop results of one dump, record bytes 56 to 63 (csl_loop_res_t)
+struct LoopOutput {
+  uint16_t phase_err = 0;
+  uint16_t code_err = 0;
+  uint16_t cn0 = 0;
+  uint16_t flags = 0;
+  bool event = false;  // lock loss or cycle slip, sets LOOP_EVENT
+};
+
+// Loop update (csl_update_t)
+struct PostedUpdate {
+  bool carr_freq_valid = false;
+  bool code_rate_valid = false;
+  bool cycle_step_valid = false;
+  bool status_valid = false;
+  uint32_t carr_freq = 0;
+  uint32_t code_rate = 0;
+  int16_t cycle_step = 0;
+  uint32_t phase_step = 0;
+  LoopStatusWord status;
+};
+
+// An entry of the pending update file, waiting for its target block
+struct PendingPost {
+  bool valid = false;
+  uint64_t target_block = 0;
+  uint8_t generation = 0;
+  bool setup_version = false;
+  PostedUpdate update;
+  Alignment align;
+};
+
+// The units behind the dump queue take every entry in order. Each returns its
+// results and may post for block entry.block + 128.
+class DumpSide {
+ public:
+  virtual ~DumpSide() = default;
+  virtual void reset() = 0;
+  virtual SyncResult process(const QueueEntry &entry, bool &post, Alignment &align) = 0;
+  // Registers of the unit's window, at offsets from the window base
+  virtual Resp write_reg(uint16_t offset, uint32_t data) = 0;
+  virtual Resp read_reg(uint16_t offset, uint32_t &data, uint32_t &mask) = 0;
+};
+
+class LoopUnit {
+ public:
+  virtual ~LoopUnit() = default;
+  virtual void reset() = 0;
+  virtual LoopOutput process(const QueueEntry &entry, const SyncResult &sync, bool &post,
+                             PostedUpdate &update) = 0;
+};
+
+// The loop unit's model behind the LoopUnit interface, or none when the
+// model is not part of the build
+std::unique_ptr<LoopUnit> loop_model_unit();
 
 // Chip stream of one channel, produced in order from the arm epoch
 struct ChipStream {
@@ -268,8 +428,13 @@ struct ChipStream {
   int64_t next_chip = 0;
   std::array<uint32_t, 2> state{};
   std::array<uint32_t, 2> count{};
+  // Primary chips; the secondary code is applied when a chip is read
   std::array<int8_t, kWindow> pilot{};
   std::array<int8_t, kWindow> data{};
+  // Both secondary codes restart at this epoch, from this index
+  bool restart = false;
+  int64_t restart_epoch = 0;
+  uint32_t restart_index = 0;
 };
 
 struct Channel {
@@ -312,15 +477,22 @@ struct Channel {
   bool armed_in_slot = false;
   bool change_pending = false;
   ChannelState change_from = ChannelState::Stopped;
-};
 
-struct StartMarker {
-  int channel;
-  uint8_t generation;
-  uint64_t block;
-  uint32_t carr_phase;
-  uint32_t carr_freq;
-  uint32_t code_rate;
+  // Dump chain: the loop update and the alignment waiting for their target
+  // block, and the loop status in effect with the target block that brought it
+  uint64_t interval_start = 0;
+  uint64_t interval_samples = 0;
+  PendingPost update_post;
+  PendingPost align_post;
+  bool align_pending = false;
+  uint64_t align_block = 0;
+  Alignment pending_align;
+  bool aligned = false;
+  LoopStatusWord loop_status;
+  LoopStatusWord status_previous;
+  uint64_t status_block = 0;
+  bool commit_wrote_carr = false;
+  bool commit_wrote_rate = false;
 };
 
 struct Compare {
@@ -401,8 +573,23 @@ class Model {
   bool last_resp_exact = true;
 
   std::deque<Record> dump_records, meas_records;
-  std::deque<StartMarker> start_markers;
   std::deque<uint64_t> pps_samples;
+
+  // Units present in the design. Set before the first access; reset() keeps it.
+  Units units;
+  // Models of the units behind the dump queue, not owned. Without one, the
+  // unit's results are 0 and it posts nothing, as in a design without it.
+  DumpSide *dump_side = nullptr;
+  LoopUnit *loop_unit = nullptr;
+  // Every dump and marker in queue order, with the dump side's results, for
+  // tests that look at the chain. Tests clear it as they like.
+  struct ChainRecord {
+    QueueEntry entry;
+    SyncResult sync;
+    LoopOutput loop;
+  };
+  std::deque<ChainRecord> chain;
+  bool keep_chain = false;
 
   // Introspection
   const Channel &channel(int index) const { return channels_[index]; }
@@ -445,6 +632,8 @@ class Model {
     uint32_t sec_ctrl = 0;
     std::array<uint32_t, 4> sec_pilot{}, sec_data{};
     uint32_t corr = 0x808, interval = 1, mask = 0;
+    std::array<uint32_t, kLoopSetupWords> loop{};
+    uint32_t sync = 0;
   };
 
   void condition(int i4, int q4);
@@ -471,13 +660,19 @@ class Model {
   void settle(Channel &ch, Position when);
   ChannelState host_state(const Channel &ch, Position when) const;
   void refuse(uint32_t err_bit);
-  bool commit_fields_legal(uint8_t mask) const;
+  bool commit_fields_legal(uint16_t mask) const;
   void arm_pps(uint32_t data, Position when);
   void arm_strobe(uint32_t data, Position when);
   void snapshot(int index);
   Resp ring_write(Ring &ring, uint16_t offset, uint32_t data);
   Resp ring_read(const Ring &ring, uint16_t offset, uint32_t &data);
-  static bool listed(uint16_t addr);
+  bool listed(uint16_t addr) const;
+  void push_entry(Channel &ch, QueueEntry &entry, Record *record);
+  void apply_posts(Channel &ch, int64_t block);
+  void raise_event(uint32_t bit, uint64_t block);
+  uint32_t irq_write_mask() const;
+  uint32_t err_write_mask() const;
+  bool window_present(uint16_t addr, bool &inside) const;
 
   std::array<Channel, kChannels> channels_;
   Staging staging_;
@@ -502,8 +697,11 @@ class Model {
   int64_t next_block_ = 0;
   int next_slot_ = 0;
 
-  // Status
+  // Status. Event bits raised by the dump chain land at a time the model does
+  // not know, at the latest by the target block of their dump's posts.
   uint32_t irq_status_ = 0;
+  uint32_t irq_unknown_ = 0;
+  std::array<uint64_t, 3> event_due_{};
   uint32_t irq_enable_ = 0;
   uint32_t err_status_ = 0;
   uint32_t refuse_count_ = 0;
