@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "csl_model.h"
+#include "csl_sync_model.h"
 
 class Vcsl_baseband;
 class VerilatedContext;
@@ -24,6 +25,10 @@ constexpr int kSweepDelay = 40;
 constexpr int kSampleCycles = 10;
 constexpr int kBlockSamples = 16;
 constexpr int kMaxOutstanding = 8;
+
+// Units of the design that the model and the tests expect, unless the run
+// names them with +csl_units=plumbing,sync,loop,acquisition,conditioning
+constexpr const char *kBuiltUnits = "";
 
 struct Options {
   std::string test;
@@ -273,6 +278,8 @@ struct Image {
   uint32_t corr = 0x00000808;
   uint32_t interval = 0x00000001;
   uint32_t mask = 0;
+  uint32_t loop[8]{};
+  uint32_t sync = 0;
 };
 
 class Harness {
@@ -325,6 +332,8 @@ class Harness {
   const Options &options;
   std::mt19937_64 rng;
   csl::Model model;
+  csl::SyncModel sync_model;
+  std::unique_ptr<csl::LoopUnit> loop_link;
   AxilMaster axil;
   AxiMemory mem;
   RingReader dump;

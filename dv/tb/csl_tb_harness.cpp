@@ -52,6 +52,29 @@ Harness::Harness(const Options &opts)
   dut_->fe_valid = 0;
   dut_->eval();
 
+  // Units of the design under test
+  std::string units = kBuiltUnits;
+  for (const auto &arg : opts.plusargs) {
+    if (arg.rfind("+csl_units=", 0) == 0) units = arg.substr(11);
+  }
+  for (size_t begin = 0; begin <= units.size();) {
+    size_t end = units.find(',', begin);
+    if (end == std::string::npos) end = units.size();
+    const std::string name = units.substr(begin, end - begin);
+    if (name == "plumbing") model.units.plumbing = true;
+    else if (name == "sync") model.units.sync = true;
+    else if (name == "loop") model.units.loop = true;
+    else if (name == "acquisition") model.units.acquisition = true;
+    else if (name == "conditioning") model.units.conditioning = true;
+    else if (!name.empty()) throw TestAbort{"unknown unit " + name + " in +csl_units"};
+    begin = end + 1;
+  }
+  model.dump_side = &sync_model;
+  loop_link = csl::loop_model_unit();
+  model.loop_unit = loop_link.get();
+  if (model.units.loop && !loop_link) throw TestAbort{"the loop unit is built but its model is not"};
+  model.reset();
+
   source = [this](uint64_t, int &i, int &q) {
     i = static_cast<int>(rng() % 16) - 8;
     q = static_cast<int>(rng() % 16) - 8;
@@ -359,6 +382,10 @@ void Harness::stage(const Image &image, bool force) {
   put(reg::ST_CORR, image.corr, old.corr);
   put(reg::ST_INTERVAL, image.interval, old.interval);
   put(reg::ST_MASK, image.mask, old.mask);
+  if (model.units.plumbing) {
+    for (int w = 0; w < 8; ++w) put(static_cast<uint16_t>(reg::ST_LOOP + 4 * w), image.loop[w], old.loop[w]);
+    put(reg::ST_SYNC, image.sync, old.sync);
+  }
   staged_ = image;
   staged_valid_ = true;
 }

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <memory>
 
 #include "csl_tb.h"
 
@@ -74,7 +75,14 @@ int main(int argc, char **argv) {
   }
 
   const auto began = std::chrono::steady_clock::now();
-  csl_tb::Harness harness(options);
+  std::unique_ptr<csl_tb::Harness> built;
+  try {
+    built.reset(new csl_tb::Harness(options));
+  } catch (const csl_tb::TestAbort &abort) {
+    std::printf("FAIL %s: %s\n", chosen->name, abort.why.c_str());
+    return 1;
+  }
+  csl_tb::Harness &harness = *built;
   harness.budget = options.cycles ? options.cycles : chosen->budget;
   std::string aborted;
 

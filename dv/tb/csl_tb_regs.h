@@ -68,6 +68,20 @@ constexpr uint16_t ST_CORR = 0x02A0;
 constexpr uint16_t ST_INTERVAL = 0x02A4;
 constexpr uint16_t ST_MASK = 0x02A8;
 constexpr uint16_t CMD = 0x02B0;
+constexpr uint16_t ST_LOOP = 0x02C0;
+constexpr uint16_t ST_SYNC = 0x02E0;
+
+// Unit windows
+constexpr uint16_t COND_WINDOW = 0x0120;
+constexpr uint16_t SYNC_WINDOW = 0x0300;
+constexpr uint16_t LOOP_WINDOW = 0x0340;
+constexpr uint16_t ACQ_WINDOW = 0x0800;
+
+// Dump side
+constexpr uint16_t SYNC_BIT = 0x0300;
+constexpr uint16_t SYNC_SEC = 0x0304;
+constexpr uint16_t SYNC_TIMEOUT = 0x0308;
+constexpr uint16_t SYNC_COUNT = 0x030C;
 
 // Channel status and context read-back
 constexpr uint16_t CH_STATUS = 0x0400;
@@ -80,6 +94,7 @@ constexpr uint16_t CTX_CODE_FRAC = 0x0614;
 constexpr uint16_t CTX_CODE_CHIP = 0x0618;
 constexpr uint16_t CTX_CODE_RATE = 0x061C;
 constexpr uint16_t CTX_EPOCH = 0x0620;
+constexpr uint16_t CH_LOOP = 0x0A00;
 
 // Rings
 constexpr uint16_t DUMP_RING = 0x0700;
@@ -134,6 +149,7 @@ constexpr uint32_t ERR_START_BUSY = 1u << 7;
 constexpr uint32_t ERR_COMPARE_REFUSED = 1u << 8;
 constexpr uint32_t ERR_STROBE_REFUSED = 1u << 9;
 constexpr uint32_t ERR_CMD_REFUSED = 1u << 10;
+constexpr uint32_t ERR_LOOP_LATE = 1u << 11;
 
 constexpr uint32_t IRQ_DUMP_WATERMARK = 1u << 0;
 constexpr uint32_t IRQ_DUMP_TIMEOUT = 1u << 1;
@@ -141,6 +157,27 @@ constexpr uint32_t IRQ_MEAS_DONE = 1u << 2;
 constexpr uint32_t IRQ_PPS = 1u << 3;
 constexpr uint32_t IRQ_STROBE = 1u << 4;
 constexpr uint32_t IRQ_ERROR = 1u << 8;
+constexpr uint32_t IRQ_ACQ_DONE = 1u << 16;
+constexpr uint32_t IRQ_LOOP_EVENT = 1u << 17;
+constexpr uint32_t IRQ_SYNC_EVENT = 1u << 18;
+
+// Commit field mask
+constexpr uint32_t MASK_CARR_FREQ = 1u << 0;
+constexpr uint32_t MASK_CODE_RATE = 1u << 1;
+constexpr uint32_t MASK_CORR = 1u << 2;
+constexpr uint32_t MASK_INTERVAL = 1u << 3;
+constexpr uint32_t MASK_INPUT_MODE = 1u << 4;
+constexpr uint32_t MASK_LOOP_WORD0 = 1u << 5;
+constexpr uint32_t MASK_SYNC = 1u << 13;
+
+// ST_INTERVAL and ST_SYNC fields
+constexpr uint32_t ALIGN_CODE = 0;
+constexpr uint32_t ALIGN_BIT = 1;
+constexpr uint32_t ALIGN_SECONDARY = 2;
+constexpr uint32_t SYNC_USE_DATA = 1u << 5;
+inline uint32_t interval_word(uint32_t epochs, uint32_t align, uint32_t shift) {
+  return epochs | (align << 8) | (shift << 12);
+}
 
 constexpr uint32_t RING_ENABLE = 1u << 0;
 constexpr uint32_t RING_BUSY = 1u << 1;
