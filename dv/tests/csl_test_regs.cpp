@@ -18,7 +18,7 @@ struct RegInfo {
   bool plain;
 };
 
-std::vector<RegInfo> register_table() {
+std::vector<RegInfo> register_table(const csl::Units &units) {
   std::vector<RegInfo> t = {
       {reg::ID, "ID", RO, 0x43534C42, true},
       {reg::VERSION, "VERSION", RO, 0x00010000, true},
@@ -95,6 +95,21 @@ std::vector<RegInfo> register_table() {
   for (int c = 0; c < kChannels; ++c) {
     t.push_back({static_cast<uint16_t>(reg::CH_STATUS + 4 * c), "CH_STATUS", RO, 0, true});
   }
+  if (units.plumbing) {
+    for (int w = 0; w < 8; ++w) {
+      t.push_back({static_cast<uint16_t>(reg::ST_LOOP + 4 * w), "ST_LOOP", RW, 0, true});
+    }
+    t.push_back({reg::ST_SYNC, "ST_SYNC", RW, 0, true});
+    for (int c = 0; c < kChannels; ++c) {
+      t.push_back({static_cast<uint16_t>(reg::CH_LOOP + 4 * c), "CH_LOOP", RO, 0, true});
+    }
+  }
+  if (units.sync) {
+    t.push_back({reg::SYNC_BIT, "SYNC_BIT", RW, 0x00000A10, true});
+    t.push_back({reg::SYNC_SEC, "SYNC_SEC", RW, 0x00000301, true});
+    t.push_back({reg::SYNC_TIMEOUT, "SYNC_TIMEOUT", RW, 0x000007D0, true});
+    t.push_back({reg::SYNC_COUNT, "SYNC_COUNT", RO, 0, true});
+  }
   for (uint16_t ring : {reg::DUMP_RING, reg::MEAS_RING}) {
     t.push_back({static_cast<uint16_t>(ring + reg::RING_BASE_LO), "BASE_LO", RW, 0, true});
     t.push_back({static_cast<uint16_t>(ring + reg::RING_BASE_HI), "BASE_HI", RW, 0, true});
@@ -128,7 +143,7 @@ void settle_after_reset(Harness &h) {
 
 CSL_TEST(reg_reset_values, 400000) {
   settle_after_reset(h);
-  for (const RegInfo &r : register_table()) {
+  for (const RegInfo &r : register_table(h.model.units)) {
     int resp = -1;
     const uint32_t value = h.read(r.addr, &resp);
     h.check(resp == RESP_OKAY, "%s (0x%04x) read answered %d", r.name, r.addr, resp);
@@ -139,7 +154,7 @@ CSL_TEST(reg_reset_values, 400000) {
 
 CSL_TEST(reg_access, 600000) {
   settle_after_reset(h);
-  const auto table = register_table();
+  const auto table = register_table(h.model.units);
 
   // Plain read-write registers take three patterns each
   for (const RegInfo &r : table) {
@@ -183,8 +198,13 @@ CSL_TEST(reg_access, 600000) {
     h.check((h.read(reg::IRQ_ENABLE) & 0x11F) == 0, "IRQ_ENABLE changed by a write with wstrb 0x%x", strb);
   }
 
-  // Unlisted and reserved addresses
+  // Unlisted and reserved addresses, and the windows of units not built
   for (uint16_t addr : kUnlisted) {
+    const csl::Units &units = h.model.units;
+    if (units.plumbing && addr == reg::ST_LOOP) continue;
+    if (units.sync && addr == reg::SYNC_BIT) continue;
+    if (units.acquisition && addr >= 0x0800 && addr <= 0x08FC) continue;
+    if (units.conditioning && addr >= 0x0120 && addr <= 0x013C) continue;
     int resp = -1;
     const uint32_t value = h.read(addr, &resp);
     h.check(resp == RESP_SLVERR && value == 0, "read 0x%04x: resp %d data 0x%08x, spec SLVERR and 0", addr, resp,
