@@ -37,6 +37,14 @@ carrier Doppler, Doppler rate, phase, data bits, secondary codes, C/N0 and
 the chip sequences of GPS C/A, L5 I5 and Q5, L2C CM and CL, and BOC(1,1)
 memory codes, built from the LFSR definitions of :doc:`numerics`.
 
+The model and the harness know which units the design contains
+(``kBuiltUnits`` in ``dv/tb/csl_tb.h``, or ``+csl_units=plumbing,sync,...``
+on the command line). A unit that is absent answers SLVERR in its register
+window and leaves its record fields 0, and the model predicts exactly that.
+Behind the dump queue the model runs its own dump-side model and the loop
+unit's model on every dump and marker in queue order, and applies their posts
+at the target block as the pending update file does.
+
 Assertions sit in bound checker modules (``rtl/chk``) on the top-level ports
 (both AXI interfaces, reset behaviour), the schedule and banks, the lifecycle,
 the NCO and code generator, the correlator and dump queue, the measurement
@@ -128,6 +136,29 @@ Top-level tests
      - Restart on another signal within 128 blocks of the last dump, abort
        of a stuck running channel, records independent of the RAM contents
        at start
+   * - ``sync_bit_ca``, ``sync_bit_flip``
+     - C/A with 4-epoch data bits at a random bit phase on the fast code
+       clock: bit sync at the true edge, then 4-epoch intervals that open on
+       bit edges; the same with a stray sign flip inside one search epoch
+   * - ``sync_sec_short``
+     - A C/A primary with NH10 on the pilot: secondary sync, then coherent
+       10-epoch intervals that open on the code's first bit
+   * - ``sync_restart_prn``, ``sync_fail_noise``
+     - A restart on another PRN starts from an empty histogram; noise only
+       times out on a bit and a secondary search, which keep 1-epoch
+       intervals
+   * - ``sync_soak``
+     - Eight channels with random commits of ``ST_INTERVAL`` and
+       ``ST_SYNC``, stops and restarts, and the model's check that every
+       interval covers exactly the samples from the previous boundary
+   * - ``plumb_staging``, ``plumb_windows``
+     - ``ST_LOOP``, ``ST_SYNC`` and ``ST_MASK`` read-back, start and commit
+       markers carrying the words, unit windows answering SLVERR while the
+       unit is absent, ``CH_LOOP`` reads
+   * - ``plumb_irq``, ``plumb_reset``
+     - ``IRQ_STATUS`` bits 16 to 18 and their enables, ``SYNC_EVENT`` from a
+       sync failure, reset during a search and record traffic with accesses
+       to the new registers in the first cycle after reset
 
 The tests that integrate 20 ms at the top level take about ten minutes each
 in the simulator, so they run in ``make test-long`` (``dv/tests/tests_long.txt``)
@@ -146,6 +177,10 @@ rather than in CI:
    * - ``accum_no_saturation``, ``accum_saturation_flag``
      - A noiseless full-scale signal over 20 ms: no saturation with the
        2-bit pre-shift, and clipped sums with the flag set without it
+   * - ``sync_sec_l5``
+     - L5 with I5 on NH10 and Q5 on NH20 on the fast code clock,
+       synchronised on the pilot, then 20-epoch pilot intervals that open on
+       the NH20 edge
 
 Invariants and corner cases
 ---------------------------
@@ -157,7 +192,9 @@ Invariants and corner cases
      - How it is checked
    * - Each sample enters exactly one integration per channel
      - Every dump's twelve sums are compared bit for bit with the model,
-       including dumps split on samples 0, 1 and 15 and the arm epoch
+       including dumps split on samples 0, 1 and 15 and the arm epoch. Under
+       alignment switches ``sync_soak`` checks in the model that each
+       interval integrated exactly the samples since the previous boundary
    * - NCO phase after ``n`` samples is exact across updates
      - Start phases in dump records and measurement records compared with
        the model's 72-bit evaluation across frequency commits
