@@ -18,6 +18,22 @@ Features not built
 * The adaptive notch filters and the pulse blanker are not built. Samples
   pass from DC removal to requantization unchanged, and every blank bit is 0.
 
+Tests waiting for their units
+-----------------------------
+
+These top-level tests are written but left out of ``dv/tests/tests.txt``
+until their units reach the main line, because they fail without them.
+
+* ``plumb_staging``, ``plumb_windows``, ``plumb_irq`` and ``plumb_reset``
+  need the loop and sync staging registers, ``CH_LOOP``, the unit windows and
+  the new status bits.
+* ``sync_bit_ca``, ``sync_bit_flip``, ``sync_sec_short``,
+  ``sync_restart_prn``, ``sync_fail_noise`` and ``sync_soak`` need the dump
+  side, and ``sync_sec_l5`` (for ``make test-long``) too.
+* No test yet covers ``LOOP_EVENT``, ``ACQ_DONE`` or a loop status in
+  ``CH_LOOP`` and the measurement record, and the notch filters and blanker
+  have no model.
+
 Targets not measured
 --------------------
 
@@ -40,6 +56,15 @@ Targets not measured
 
 Weaknesses
 ----------
+
+* After a commit that restarts the dump side's search, its replica secondary
+  index starts again at ``init`` while the replica's own index has moved on,
+  so a secondary search restarted in mid-run does not find the code.
+* A commit that names only ``ST_SYNC`` restarts the dump side but leaves the
+  channel aligned, so the restarted search never gets a sync dump.
+* The dump side and the tracking path assume a code period of at least 1 ms.
+  With a shorter code, a later post replaces one still pending, and the
+  alignment lands later than two epochs before the edge.
 
 * Under multiplexing, an LFSR with ``epoch_reset`` is reloaded at the epoch
   wrap rather than at its first own chip of the epoch. The two differ only
