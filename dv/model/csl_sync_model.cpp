@@ -159,7 +159,7 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
   state.bit_position = (state.bit_position + 1) % bit_len;
   if (code_len > 0) {
     state.replica_index = (state.replica_index + 1) % code_len;
-    if (state.sec_sync && !declared) state.code_index = (state.code_index + 1) % code_len;
+    if (state.sec_sync) state.code_index = (state.code_index + 1) % code_len;
   }
 
   SyncResult result = flags(state);
