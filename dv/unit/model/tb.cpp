@@ -13,6 +13,8 @@
 #include "../../model/csl_model.h"
 #include "../../siggen/siggen.h"
 
+void test_sync_model(int &checks, int &failures);
+
 using csl::ChannelState;
 using csl::Model;
 using csl::Position;
@@ -1749,6 +1751,7 @@ int main(int argc, char **argv) {
   test_strobes();
   test_commands_and_registers();
   test_input_conditioning();
+  test_sync_model(checks, failures);
   std::printf("%d checks, %d failures\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
