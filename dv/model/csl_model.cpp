@@ -1,6 +1,7 @@
 #include "csl_model.h"
 
 #include <algorithm>
+#include <cstdlib>
 #include <stdexcept>
 #include <string>
 
@@ -154,6 +155,11 @@ void Model::reset() {
   proto_errors_ = 0;
   ic_i_ = IcPath{};
   ic_q_ = IcPath{};
+  notch_ = {};
+  blank_ctrl_ = 0;
+  blank_thresh_ = 0x7FFF;
+  blank_hold_ = 0;
+  blank_count_ = 0;
   blocks_.clear();
   filling_ = ConditionedBlock{};
   next_block_ = 0;
@@ -209,26 +215,52 @@ void Model::condition(int i4, int q4) {
 
   IcPath *paths[2] = {&ic_i_, &ic_q_};
   const int inputs[2] = {i4, q4};
-  uint8_t sign[2];
-  uint8_t mag[2];
+  int32_t value[2];
   for (int p = 0; p < 2; ++p) {
     IcPath &path = *paths[p];
     int x = inputs[p];
-    int32_t y;
     if (dc_enable) {
       int32_t d = path.acc >> 8;
-      y = 256 * x - d;
+      value[p] = 256 * x - d;
       int32_t next = path.acc + ((65536 * x - path.acc) >> dc_shift);
       // 24-bit two's complement register
       path.acc = int32_t(uint32_t(next) << 8) >> 8;
     } else {
       path.acc = 0;
-      y = 256 * x;
+      value[p] = 256 * x;
     }
+    path.hist_window[uint32_t(x) & 0xF] += 1;
+  }
+
+  // Notches in series, then the blanker
+  run_notch(notch_[0], value[0], value[1]);
+  run_notch(notch_[1], value[0], value[1]);
+  bool blank = false;
+  if (blank_ctrl_ & 1) {
+    const uint32_t level = uint32_t(std::abs(value[0]) + std::abs(value[1]));
+    if (level >= blank_thresh_) {
+      blank = true;
+      blank_hold_ = (blank_ctrl_ >> 8) & 0xFF;
+    } else if (blank_hold_ > 0) {
+      blank = true;
+      blank_hold_ -= 1;
+    }
+  } else {
+    blank_hold_ = 0;
+  }
+  if (blank) {
+    value[0] = 0;
+    value[1] = 0;
+    blank_count_ += 1;
+  }
+
+  uint8_t sign[2];
+  uint8_t mag[2];
+  for (int p = 0; p < 2; ++p) {
+    const int32_t y = value[p];
     sign[p] = y < 0;
     int32_t magnitude = y < 0 ? -y : y;
     mag[p] = (!one_bit && magnitude >= int32_t(threshold_)) ? 1 : 0;
-    path.hist_window[uint32_t(x) & 0xF] += 1;
     occupancy_window_ += mag[p];
   }
 
@@ -237,6 +269,7 @@ void Model::condition(int i4, int q4) {
   filling_.mag_i[index] = mag[0];
   filling_.sign_q[index] = sign[1];
   filling_.mag_q[index] = mag[1];
+  filling_.blank[index] = blank;
   if (index == kBlockSamples - 1) {
     blocks_.push_back(filling_);
     filling_ = ConditionedBlock{};
@@ -272,6 +305,45 @@ void Model::condition(int i4, int q4) {
   }
 
   ++sample_count_;
+}
+
+namespace {
+
+int32_t clamp_bits(int64_t value, int bits) {
+  const int64_t high = (int64_t(1) << (bits - 1)) - 1;
+  return int32_t(std::min(std::max(value, -high - 1), high));
+}
+
+}  // namespace
+
+void Model::run_notch(Notch &notch, int32_t &value_i, int32_t &value_q) {
+  const bool enable = notch.ctrl & 1;
+  const bool freeze = (notch.ctrl >> 1) & 1;
+  const int pole = int((notch.ctrl >> 4) & 7);
+  const int step = int((notch.ctrl >> 8) & 0xF);
+  if (!enable) {
+    notch.z_r = notch.z_i = 0;
+    notch.a_i = notch.a_q = 0;
+    return;
+  }
+
+  // Prediction from the previous sample's state
+  const int64_t w_i = (int64_t(notch.z_r) * notch.a_i - int64_t(notch.z_i) * notch.a_q) >> 14;
+  const int64_t w_q = (int64_t(notch.z_r) * notch.a_q + int64_t(notch.z_i) * notch.a_i) >> 14;
+  const int32_t out_i = clamp_bits(value_i - (w_i >> pole), 14);
+  const int32_t out_q = clamp_bits(value_q - (w_q >> pole), 14);
+  const int s_i = notch.a_i >= 0 ? 1 : -1;
+  const int s_q = notch.a_q >= 0 ? 1 : -1;
+  notch.a_i = clamp_bits(value_i + w_i - (w_i >> pole), 20);
+  notch.a_q = clamp_bits(value_q + w_q - (w_q >> pole), 20);
+  if (!freeze) {
+    const int64_t t_r = int64_t(out_i) * s_i + int64_t(out_q) * s_q;
+    const int64_t t_i = int64_t(out_q) * s_i - int64_t(out_i) * s_q;
+    notch.z_r = clamp_bits(notch.z_r + (t_r >> step), 16);
+    notch.z_i = clamp_bits(notch.z_i + (t_i >> step), 16);
+  }
+  value_i = out_i;
+  value_q = out_q;
 }
 
 // Schedule
@@ -571,7 +643,7 @@ void Model::run_channel(Channel &ch, int index, const ConditionedBlock &block,
 
     if (closes) {
       const bool last = ch.state == ChannelState::Stopping;
-      emit_dump(ch, index, first_sample + uint64_t(epoch), last);
+      emit_dump(ch, index, first_sample + uint64_t(epoch), last, first_epoch + (epoch > 0 ? 1 : 0));
       ch.interval_count = 0;
       ch.first_interval = false;
       ch.freq_committed = false;
@@ -638,6 +710,7 @@ void Model::correlate(Channel &ch, const ConditionedBlock &block,
   const int boc = setup.boc_log2;
 
   for (int k = first; k < end; ++k) {
+    if (block.blank[k]) continue;
     int v_i = (block.sign_i[k] ? -1 : 1) * ((block.mag_i[k] && !setup.one_bit) ? 3 : 1);
     int v_q = (block.sign_q[k] ? -1 : 1) * ((block.mag_q[k] && !setup.one_bit) ? 3 : 1);
     int c, s;
@@ -672,13 +745,7 @@ int Model::chip_value(Channel &ch, int64_t chip, bool data) {
   const Setup &setup = ch.setup;
   const uint32_t length = data ? setup.sec_data_len : setup.sec_pilot_len;
   if (length == 0 || value == 0) return value;
-  const int64_t epoch = chip / int64_t(setup.code_len);
-  uint64_t bit;
-  if (stream.restart && epoch >= stream.restart_epoch) {
-    bit = (stream.restart_index + uint64_t(epoch - stream.restart_epoch)) % length;
-  } else {
-    bit = uint64_t(epoch + (data ? setup.sec_data_init : setup.sec_pilot_init)) % length;
-  }
+  const uint32_t bit = secondary_index(ch, chip / int64_t(setup.code_len), data);
   const std::array<uint32_t, 4> &code = data ? setup.sec_data : setup.sec_pilot;
   return ((code[bit / 32] >> (bit % 32)) & 1) ? -value : value;
 }
@@ -866,7 +933,9 @@ void Model::apply_posts(Channel &ch, int64_t block) {
         ch.status_block = post.target_block;
       }
     }
-    if (entry == &ch.align_post && post.align.valid) {
+    // An alignment for a channel that is not running or stopping is dropped
+    const bool running = ch.state == ChannelState::Running || ch.state == ChannelState::Stopping;
+    if (entry == &ch.align_post && post.align.valid && running) {
       ch.align_pending = true;
       ch.align_block = post.target_block;
       ch.pending_align = post.align;
@@ -881,7 +950,18 @@ void Model::apply_posts(Channel &ch, int64_t block) {
   }
 }
 
-void Model::emit_dump(Channel &ch, int index, uint64_t boundary, bool last) {
+uint32_t Model::secondary_index(const Channel &ch, int64_t epoch, bool data) {
+  const Setup &setup = ch.setup;
+  const uint32_t length = data ? setup.sec_data_len : setup.sec_pilot_len;
+  if (length == 0) return 0;
+  const ChipStream &stream = ch.chips;
+  if (stream.restart && epoch >= stream.restart_epoch) {
+    return uint32_t((stream.restart_index + uint64_t(epoch - stream.restart_epoch)) % length);
+  }
+  return uint32_t(uint64_t(epoch + (data ? setup.sec_data_init : setup.sec_pilot_init)) % length);
+}
+
+void Model::emit_dump(Channel &ch, int index, uint64_t boundary, bool last, int64_t next_epoch) {
   Record record = ring_record(dump_ring_);
   uint8_t *b = record.bytes;
   b[0] = 0x01;
@@ -919,7 +999,7 @@ void Model::emit_dump(Channel &ch, int index, uint64_t boundary, bool last) {
   const bool use_data = ch.setup.sync_cfg & (1u << 5);
   entry.sec_code = use_data ? ch.setup.sec_data : ch.setup.sec_pilot;
   entry.sec_len = use_data ? ch.setup.sec_data_len : ch.setup.sec_pilot_len;
-  entry.sec_init = use_data ? ch.setup.sec_data_init : ch.setup.sec_pilot_init;
+  entry.sec_index = uint8_t(secondary_index(ch, next_epoch, use_data));
   push_entry(ch, entry, &record);
   dump_records.push_back(record);
 }
@@ -1274,6 +1354,13 @@ Resp Model::write(uint16_t addr, uint32_t data, Position when, uint8_t wstrb) {
     if (addr >= reg::kSyncWindow && addr < reg::kSyncWindow + 0x40 && dump_side) {
       return dump_side->write_reg(addr - reg::kSyncWindow, data);
     }
+    switch (addr) {
+      case reg::kIcNotch1Ctrl: notch_[0].ctrl = data & 0xF73; return Resp::Okay;
+      case reg::kIcNotch2Ctrl: notch_[1].ctrl = data & 0xF73; return Resp::Okay;
+      case reg::kIcBlankCtrl: blank_ctrl_ = data & 0xFF01; return Resp::Okay;
+      case reg::kIcBlankThresh: blank_thresh_ = data & 0x7FFF; return Resp::Okay;
+      default: break;
+    }
     return Resp::SlvErr;
   }
   if (!listed(addr) || wstrb != 0xF) return Resp::SlvErr;
@@ -1462,6 +1549,19 @@ Resp Model::read(uint16_t addr, uint32_t &data, Position when) {
   const bool present = window_present(addr, window);
   if (window) {
     if (!present || (addr & 3)) return Resp::SlvErr;
+    auto estimate = [](const Notch &notch) {
+      return (uint32_t(notch.z_r) & 0xFFFF) | (uint32_t(notch.z_i) << 16);
+    };
+    switch (addr) {
+      case reg::kIcNotch1Ctrl: data = notch_[0].ctrl; return Resp::Okay;
+      case reg::kIcNotch1Est: data = estimate(notch_[0]); return Resp::Okay;
+      case reg::kIcNotch2Ctrl: data = notch_[1].ctrl; return Resp::Okay;
+      case reg::kIcNotch2Est: data = estimate(notch_[1]); return Resp::Okay;
+      case reg::kIcBlankCtrl: data = blank_ctrl_; return Resp::Okay;
+      case reg::kIcBlankThresh: data = blank_thresh_; return Resp::Okay;
+      case reg::kIcBlankCount: data = blank_count_; return Resp::Okay;
+      default: break;
+    }
     if (addr >= reg::kSyncWindow && addr < reg::kSyncWindow + 0x40 && dump_side) {
       const Resp resp = dump_side->read_reg(addr - reg::kSyncWindow, data, last_read_mask);
       // The declaration counters move when the dump side takes the dump

@@ -85,6 +85,13 @@ constexpr uint16_t kIcOcc = 0x0110;
 constexpr uint16_t kIcDcI = 0x0114;
 constexpr uint16_t kIcDcQ = 0x0118;
 constexpr uint16_t kIcProtoErr = 0x011C;
+constexpr uint16_t kIcNotch1Ctrl = 0x0120;
+constexpr uint16_t kIcNotch1Est = 0x0124;
+constexpr uint16_t kIcNotch2Ctrl = 0x0128;
+constexpr uint16_t kIcNotch2Est = 0x012C;
+constexpr uint16_t kIcBlankCtrl = 0x0130;
+constexpr uint16_t kIcBlankThresh = 0x0134;
+constexpr uint16_t kIcBlankCount = 0x0138;
 constexpr uint16_t kIcHistI = 0x0140;
 constexpr uint16_t kIcHistQ = 0x0180;
 constexpr uint16_t kStCarrPhase = 0x0200;
@@ -333,7 +340,7 @@ struct QueueEntry {
   bool aligned = false;
   std::array<uint32_t, 4> sec_code{};
   uint8_t sec_len = 0;
-  uint8_t sec_init = 0;
+  uint8_t sec_index = 0;  // replica's index in the epoch opening at the boundary
   // Markers
   std::array<uint32_t, kLoopSetupWords> loop_cfg{};
   uint16_t sync_cfg = 0;
@@ -530,6 +537,14 @@ struct ConditionedBlock {
   std::array<uint8_t, kBlockSamples> mag_i{};
   std::array<uint8_t, kBlockSamples> sign_q{};
   std::array<uint8_t, kBlockSamples> mag_q{};
+  std::array<uint8_t, kBlockSamples> blank{};
+};
+
+// Adaptive complex notch: zero estimate z (2^-14) and AR state a (2^-8 LSB)
+struct Notch {
+  uint32_t ctrl = 0x840;
+  int32_t z_r = 0, z_i = 0;
+  int32_t a_i = 0, a_q = 0;
 };
 
 struct Strobe {
@@ -601,6 +616,8 @@ class Model {
     return q ? ic_q_.hist[bin] : ic_i_.hist[bin];
   }
   uint32_t proto_errors() const { return proto_errors_; }
+  const Notch &notch(int index) const { return notch_[index]; }
+  uint32_t blank_count() const { return blank_count_; }
   uint32_t strobe_count() const { return strobe_count_; }
   uint64_t strobe_last() const { return strobe_last_; }
   const Strobe &current_strobe() const { return strobe_; }
@@ -637,6 +654,7 @@ class Model {
   };
 
   void condition(int i4, int q4);
+  static void run_notch(Notch &notch, int32_t &value_i, int32_t &value_q);
   void process_slot(int64_t block, int slot);
   void sweep_start(int64_t block);
   const ConditionedBlock &block_at(int64_t block) const;
@@ -648,7 +666,8 @@ class Model {
                  std::array<std::array<int64_t, 2>, kCorrelators> &sums);
   int chip_value(Channel &ch, int64_t chip, bool data);
   void produce_chip(Channel &ch);
-  void emit_dump(Channel &ch, int index, uint64_t boundary, bool last);
+  void emit_dump(Channel &ch, int index, uint64_t boundary, bool last, int64_t next_epoch);
+  static uint32_t secondary_index(const Channel &ch, int64_t epoch, bool data);
   void emit_meas(const Channel &ch, int index, ChannelState state, bool full,
                  const uint64_t *position, const uint32_t *phase,
                  const uint64_t *cycles, uint32_t epoch_count);
@@ -690,6 +709,11 @@ class Model {
   uint32_t occupancy_window_ = 0;
   uint32_t proto_errors_ = 0;
   IcPath ic_i_, ic_q_;
+  std::array<Notch, 2> notch_{};
+  uint32_t blank_ctrl_ = 0;
+  uint32_t blank_thresh_ = 0x7FFF;
+  uint32_t blank_hold_ = 0;
+  uint32_t blank_count_ = 0;
   std::deque<ConditionedBlock> blocks_;
   ConditionedBlock filling_;
 

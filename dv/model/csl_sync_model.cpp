@@ -51,7 +51,6 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
     state.valid = true;
     state.generation = entry.generation;
     state.sync_cfg = entry.sync_cfg;
-    state.replica_index = 0;
     return SyncResult{};
   }
   if (!state.valid || state.generation != entry.generation) return SyncResult{};
@@ -71,7 +70,6 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
   const uint32_t code_len = entry.sec_len;
   bool declared = false;
 
-  if (state.dumps == 0 && code_len > 0) state.replica_index = entry.sec_init % code_len;
   const bool searching = !state.bit_sync && !state.sec_sync && !state.sync_fail;
 
   if (entry.align == 1) {
@@ -98,7 +96,9 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
   } else if (entry.align == 2) {
     // Secondary-code sync
     if (searching && code_len > 0) {
-      const bool replica = code_bit(entry.sec_code, state.replica_index);
+      // The replica's index in the dump's own epoch
+      const uint32_t opening = entry.sec_index % code_len;
+      const bool replica = code_bit(entry.sec_code, opening == 0 ? code_len - 1 : opening - 1);
       const bool raw = sign != replica;
       for (int w = 3; w > 0; --w) state.raw[w] = (state.raw[w] << 1) | (state.raw[w - 1] >> 31);
       state.raw[0] = (state.raw[0] << 1) | uint32_t(raw);
@@ -132,7 +132,7 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
   // Failure
   if (searching) {
     state.timeout_count = std::min<uint32_t>(state.timeout_count + 1, 0xFFFF);
-    if (!declared && timeout != 0 && state.timeout_count == timeout) {
+    if (!declared && timeout != 0 && state.timeout_count >= timeout) {
       state.sync_fail = true;
       declared = true;
       count_fail = (count_fail + 1) & 0xFF;
@@ -157,10 +157,7 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
   state.last_sign = sign;
   state.dumps += 1;
   state.bit_position = (state.bit_position + 1) % bit_len;
-  if (code_len > 0) {
-    state.replica_index = (state.replica_index + 1) % code_len;
-    if (state.sec_sync) state.code_index = (state.code_index + 1) % code_len;
-  }
+  if (code_len > 0 && state.sec_sync) state.code_index = (state.code_index + 1) % code_len;
 
   SyncResult result = flags(state);
   result.sync_event = declared;

@@ -41,7 +41,6 @@ class SyncModel : public DumpSide {
 
     std::array<uint32_t, 4> raw{};  // raw signs, newest in bit 0
     uint32_t raw_count = 0;
-    uint32_t replica_index = 0;
     uint32_t hits = 0;
     uint32_t since_hit = 0;
 

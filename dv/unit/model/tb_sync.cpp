@@ -105,7 +105,7 @@ void test_secondary_search() {
     csl::QueueEntry entry = sync_dump(7, 200 + n, false, 2);
     entry.sec_code = {code, 0, 0, 0};
     entry.sec_len = length;
-    entry.sec_init = 0;
+    entry.sec_index = uint8_t((n + 1) % length);
     // Received bit XOR replica bit, the replica starting at index 0
     const bool received = (code >> ((offset + n) % length)) & 1;
     const bool replica = (code >> (n % length)) & 1;
