@@ -156,6 +156,8 @@ void Model::reset() {
   ic_i_ = IcPath{};
   ic_q_ = IcPath{};
   notch_ = {};
+  notch_power_in = 0.0;
+  notch_power_out = 0.0;
   blank_ctrl_ = 0;
   blank_thresh_ = 0x7FFF;
   blank_hold_ = 0;
@@ -233,8 +235,10 @@ void Model::condition(int i4, int q4) {
   }
 
   // Notches in series, then the blanker
+  notch_power_in += double(value[0]) * value[0] + double(value[1]) * value[1];
   run_notch(notch_[0], value[0], value[1]);
   run_notch(notch_[1], value[0], value[1]);
+  notch_power_out += double(value[0]) * value[0] + double(value[1]) * value[1];
   bool blank = false;
   if (blank_ctrl_ & 1) {
     const uint32_t level = uint32_t(std::abs(value[0]) + std::abs(value[1]));

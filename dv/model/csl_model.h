@@ -618,6 +618,9 @@ class Model {
   uint32_t proto_errors() const { return proto_errors_; }
   const Notch &notch(int index) const { return notch_[index]; }
   uint32_t blank_count() const { return blank_count_; }
+  // Power into the first notch and out of the second, summed since reset
+  double notch_power_in = 0.0;
+  double notch_power_out = 0.0;
   uint32_t strobe_count() const { return strobe_count_; }
   uint64_t strobe_last() const { return strobe_last_; }
   const Strobe &current_strobe() const { return strobe_; }
