@@ -14,6 +14,7 @@
 #include "../../siggen/siggen.h"
 
 void test_sync_model(int &checks, int &failures);
+void test_conditioning_model(int &checks, int &failures);
 
 using csl::ChannelState;
 using csl::Model;
@@ -1752,6 +1753,7 @@ int main(int argc, char **argv) {
   test_commands_and_registers();
   test_input_conditioning();
   test_sync_model(checks, failures);
+  test_conditioning_model(checks, failures);
   std::printf("%d checks, %d failures\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
