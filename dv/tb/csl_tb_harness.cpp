@@ -446,6 +446,13 @@ void Harness::settle_accesses() {
         txn->exact_mask = 0;
         txn->exact = false;
       }
+      // The notch estimates and the blank count may lag by eight cycles
+      if ((txn->addr == reg::IC_NOTCH1_EST || txn->addr == reg::IC_NOTCH2_EST ||
+           txn->addr == reg::IC_BLANK_COUNT) &&
+          last_accept_ + 8 >= static_cast<int64_t>(cycle_)) {
+        txn->exact_mask = 0;
+        txn->exact = false;
+      }
     }
     txn->modelled = true;
     if (txn->resp >= 0) finish(txn);

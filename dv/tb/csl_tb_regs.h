@@ -40,6 +40,13 @@ constexpr uint16_t IC_OCC = 0x0110;
 constexpr uint16_t IC_DC_I = 0x0114;
 constexpr uint16_t IC_DC_Q = 0x0118;
 constexpr uint16_t IC_PROTO_ERR = 0x011C;
+constexpr uint16_t IC_NOTCH1_CTRL = 0x0120;
+constexpr uint16_t IC_NOTCH1_EST = 0x0124;
+constexpr uint16_t IC_NOTCH2_CTRL = 0x0128;
+constexpr uint16_t IC_NOTCH2_EST = 0x012C;
+constexpr uint16_t IC_BLANK_CTRL = 0x0130;
+constexpr uint16_t IC_BLANK_THRESH = 0x0134;
+constexpr uint16_t IC_BLANK_COUNT = 0x0138;
 constexpr uint16_t IC_HIST_I = 0x0140;
 constexpr uint16_t IC_HIST_Q = 0x0180;
 
