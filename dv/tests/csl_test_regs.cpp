@@ -104,6 +104,15 @@ std::vector<RegInfo> register_table(const csl::Units &units) {
       t.push_back({static_cast<uint16_t>(reg::CH_LOOP + 4 * c), "CH_LOOP", RO, 0, true});
     }
   }
+  if (units.conditioning) {
+    t.push_back({reg::IC_NOTCH1_CTRL, "IC_NOTCH1_CTRL", RW, 0x00000840, true});
+    t.push_back({reg::IC_NOTCH1_EST, "IC_NOTCH1_EST", RO, 0, true});
+    t.push_back({reg::IC_NOTCH2_CTRL, "IC_NOTCH2_CTRL", RW, 0x00000840, true});
+    t.push_back({reg::IC_NOTCH2_EST, "IC_NOTCH2_EST", RO, 0, true});
+    t.push_back({reg::IC_BLANK_CTRL, "IC_BLANK_CTRL", RW, 0, true});
+    t.push_back({reg::IC_BLANK_THRESH, "IC_BLANK_THRESH", RW, 0x00007FFF, true});
+    t.push_back({reg::IC_BLANK_COUNT, "IC_BLANK_COUNT", RO, 0, true});
+  }
   if (units.sync) {
     t.push_back({reg::SYNC_BIT, "SYNC_BIT", RW, 0x00000A10, true});
     t.push_back({reg::SYNC_SEC, "SYNC_SEC", RW, 0x00000301, true});
@@ -204,7 +213,7 @@ CSL_TEST(reg_access, 600000) {
     if (units.plumbing && addr == reg::ST_LOOP) continue;
     if (units.sync && addr == reg::SYNC_BIT) continue;
     if (units.acquisition && addr >= 0x0800 && addr <= 0x08FC) continue;
-    if (units.conditioning && addr >= 0x0120 && addr <= 0x013C) continue;
+    if (units.conditioning && addr >= 0x0120 && addr < 0x013C) continue;
     int resp = -1;
     const uint32_t value = h.read(addr, &resp);
     h.check(resp == RESP_SLVERR && value == 0, "read 0x%04x: resp %d data 0x%08x, spec SLVERR and 0", addr, resp,
