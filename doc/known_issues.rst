@@ -30,9 +30,11 @@ until their units reach the main line, because they fail without them.
 * ``sync_bit_ca``, ``sync_bit_flip``, ``sync_sec_short``,
   ``sync_restart_prn``, ``sync_fail_noise`` and ``sync_soak`` need the dump
   side, and ``sync_sec_l5`` (for ``make test-long``) too.
+* ``cond_cw_notch``, ``cond_notch_moving``, ``cond_pulse_blank`` and
+  ``cond_change_midrun`` need the notch filters and the blanker.
 * No test yet covers ``LOOP_EVENT``, ``ACQ_DONE`` or a loop status in
-  ``CH_LOOP`` and the measurement record, and the notch filters and blanker
-  have no model.
+  ``CH_LOOP`` and the measurement record. ``cond_cw_notch`` prints no C/N0,
+  because that needs the loop unit.
 
 Targets not measured
 --------------------
@@ -57,9 +59,6 @@ Targets not measured
 Weaknesses
 ----------
 
-* After a commit that restarts the dump side's search, its replica secondary
-  index starts again at ``init`` while the replica's own index has moved on,
-  so a secondary search restarted in mid-run does not find the code.
 * A commit that names only ``ST_SYNC`` restarts the dump side but leaves the
   channel aligned, so the restarted search never gets a sync dump.
 * The dump side and the tracking path assume a code period of at least 1 ms.
