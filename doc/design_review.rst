@@ -30,7 +30,8 @@ First review
        the whole context and sends a start marker through the dump queue;
        updates and status with another generation are discarded
      - ``restart_other_prn``, ``random_ram_start``, ``stop_start``; the
-       loop-side reset is not built
+       dump side's histogram by ``sync_restart_prn`` once the dump side is
+       merged; the loop-side reset is not built
    * - DR-2
      - Status and PCPC phase seen by a measurement depend on how far the loop
        units have got through a burst of dumps
