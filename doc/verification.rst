@@ -155,6 +155,14 @@ Top-level tests
      - ``ST_LOOP``, ``ST_SYNC`` and ``ST_MASK`` read-back, start and commit
        markers carrying the words, unit windows answering SLVERR while the
        unit is absent, ``CH_LOOP`` reads
+   * - ``cond_cw_notch``, ``cond_notch_moving``
+     - A CW interferer notched while a channel tracks under it, with the
+       power removed by the notches printed, and a notch that follows an
+       interferer stepping in frequency
+   * - ``cond_pulse_blank``, ``cond_change_midrun``
+     - Pulses blanked with a hold-off, counted against the test's own
+       reading of the input, and notch and blank settings changed while
+       channels run
    * - ``plumb_irq``, ``plumb_reset``
      - ``IRQ_STATUS`` bits 16 to 18 and their enables, ``SYNC_EVENT`` from a
        sync failure, reset during a search and record traffic with accesses
