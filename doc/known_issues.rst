@@ -50,6 +50,24 @@ Features not built
   unit test, but nothing instantiates it until the loop unit lands, so it is
   not part of the top-level build, the top-level tests or synthesis yet.
 
+Tests waiting for their units
+-----------------------------
+
+These top-level tests are written but left out of ``dv/tests/tests.txt``
+until their units reach the main line, because they fail without them.
+
+* ``plumb_staging``, ``plumb_windows``, ``plumb_irq`` and ``plumb_reset``
+  need the loop and sync staging registers, ``CH_LOOP``, the unit windows and
+  the new status bits.
+* ``sync_bit_ca``, ``sync_bit_flip``, ``sync_sec_short``,
+  ``sync_restart_prn``, ``sync_fail_noise`` and ``sync_soak`` need the dump
+  side, and ``sync_sec_l5`` (for ``make test-long``) too.
+* ``cond_cw_notch``, ``cond_notch_moving``, ``cond_pulse_blank`` and
+  ``cond_change_midrun`` need the notch filters and the blanker.
+* No test yet covers ``LOOP_EVENT``, ``ACQ_DONE`` or a loop status in
+  ``CH_LOOP`` and the measurement record. ``cond_cw_notch`` prints no C/N0,
+  because that needs the loop unit.
+
 Targets not measured
 --------------------
 
@@ -100,6 +118,12 @@ Targets not measured
 
 Weaknesses
 ----------
+
+* A commit that names only ``ST_SYNC`` restarts the dump side but leaves the
+  channel aligned, so the restarted search never gets a sync dump.
+* The dump side and the tracking path assume a code period of at least 1 ms.
+  With a shorter code, a later post replaces one still pending, and the
+  alignment lands later than two epochs before the edge.
 
 * Under multiplexing, an LFSR with ``epoch_reset`` is reloaded at the epoch
   wrap rather than at its first own chip of the epoch. The two differ only
