@@ -1,6 +1,6 @@
 // Register windows of the units behind the host.
-// An accepted access to a window becomes one request to its unit, held until
-// the unit's done pulse, and the AXI4-Lite response waits for it. A unit
+// An accepted access to a window becomes one request to its unit, valid for
+// one cycle, and the AXI4-Lite response waits for the unit's done pulse. A unit
 // answers SLVERR through rsp.error.
 module csl_host_win
   import csl_pkg::*;
@@ -59,6 +59,7 @@ module csl_host_win
 
   logic         [WINDOWS-1:0] select;
   logic         [WINDOWS-1:0] active;
+  logic                       issued;
   logic         [        9:0] offset;
   csl_win_req_t               request;
   logic         [WINDOWS-1:0] unit_done;
@@ -88,14 +89,18 @@ module csl_host_win
 
   assign win_regs_hit = select != '0;
 
-  // One request at a time, held until its unit is done
+  // One request at a time: valid for one cycle, then held open until its
+  // unit is done
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active <= '0;
+      issued <= 1'b0;
     end else if (regs_win_start) begin
       active <= select;
-    end else if (win_regs_done) begin
-      active <= '0;
+      issued <= 1'b0;
+    end else begin
+      issued <= 1'b1;
+      if (win_regs_done) active <= '0;
     end
   end
 
@@ -131,10 +136,10 @@ module csl_host_win
   end
 
   // Ports
-  assign host_front_win_valid = active[FRONT];
-  assign host_sync_win_valid  = active[SYNC];
-  assign host_loop_win_valid  = active[LOOP];
-  assign host_acq_win_valid   = active[ACQ];
+  assign host_front_win_valid = active[FRONT] && !issued;
+  assign host_sync_win_valid  = active[SYNC] && !issued;
+  assign host_loop_win_valid  = active[LOOP] && !issued;
+  assign host_acq_win_valid   = active[ACQ] && !issued;
   assign host_front_win_req   = request;
   assign host_sync_win_req    = request;
   assign host_loop_win_req    = request;

@@ -1,5 +1,7 @@
 rtl/csl_pkg.sv
+rtl/common/csl_ram_pkg.sv
 rtl/common/csl_sram_1p.sv
+rtl/common/csl_rf_1r1w_mask.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/track/csl_codegen_pkg.sv
 rtl/track/csl_codegen_step.sv

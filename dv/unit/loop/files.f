@@ -1,6 +1,8 @@
 rtl/csl_pkg.sv
+rtl/common/csl_ram_pkg.sv
 rtl/common/csl_fifo.sv
 rtl/common/csl_reset_sync.sv
+rtl/common/csl_rf_1r1w_mask.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/common/csl_sram_1p.sv
 rtl/loop/csl_loop_disc_pkg.sv

@@ -1,4 +1,6 @@
 rtl/csl_pkg.sv
+rtl/common/csl_ram_pkg.sv
+rtl/common/csl_rf_1r1w_mask.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/common/csl_fifo.sv
 rtl/chk/csl_fifo_chk.sv

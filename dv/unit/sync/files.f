@@ -1,5 +1,7 @@
 rtl/csl_pkg.sv
+rtl/common/csl_ram_pkg.sv
 rtl/common/csl_sram_1p.sv
+rtl/common/csl_rf_1r1w_mask.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/common/csl_fifo.sv
 dv/macros/csl_macro_pkg.sv

@@ -45,7 +45,7 @@ enum Field {
   kFieldAll = (1 << 14) - 1
 };
 // Bit 3 was the alignment, which no longer travels with the loop update
-enum UpdateFlag { kUpdCarr = 1, kUpdRate = 2, kUpdStep = 4, kUpdStatus = 16 };
+enum UpdateFlag { kUpdCarr = 1, kUpdRate = 2, kUpdStep = 4, kUpdAlign = 8, kUpdStatus = 16 };
 constexpr int kLoopWords = 8;
 
 struct Setup {
