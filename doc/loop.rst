@@ -427,8 +427,9 @@ and ``A`` as in normal mode and still runs H1 to H4.
 The gains follow the same rule as in normal mode (``K = m * 2^(s - 48)``).
 ``K1`` and ``K2`` are per cycle of error and interval, and ``KFF`` and
 ``KFA`` are in cycles per sample per cycle of ``G``, so each carries a factor
-``1 / N``. For a second-order residual loop of noise bandwidth ``B`` and a
-second-order FLL of bandwidth ``B_f``, with ``w0 = B / 0.53`` and
+``1 / N``. A starting point for a second-order residual loop of noise
+bandwidth ``B`` and a second-order FLL of bandwidth ``B_f``, which leaves out
+the H2 filter, is the following, with ``w0 = B / 0.53`` and
 ``wf = B_f / 0.53``:
 
 .. code-block:: none
