@@ -424,17 +424,10 @@ carry the lag. ``CARR_EN`` clear runs H1 to H4 but posts no frequency and
 sets ``V = F << 32`` and ``A = 0``. A ``freq_committed`` dump reloads ``V``
 and ``A`` as in normal mode and still runs H1 to H4.
 
-The gains follow the same rule as in normal mode (``K = m * 2^(s - 48)``).
-``K1`` and ``K2`` are per cycle of error and interval, and ``KFF`` and
-``KFA`` are in cycles per sample per cycle of ``G``, so each carries a factor
-``1 / N``. A starting point for a second-order residual loop of noise
-bandwidth ``B`` and a second-order FLL of bandwidth ``B_f``, which leaves out
-the H2 filter, is the following, with ``w0 = B / 0.53`` and
-``wf = B_f / 0.53``:
-
-.. code-block:: none
-
-   K1 = 1.414 w0 T,   K2 = (w0 T)^2,   KFF = 1.414 wf T / N,   KFA = (wf T)^2 / N
+The gains are coefficient words as in normal mode (``K = m * 2^(s - 48)``).
+``K1`` and ``K2`` are per cycle of error, and ``KFF`` and ``KFA`` are in
+cycles per sample per cycle of ``G``, so they carry a factor ``1 / N``
+against a design made per interval.
 
 Step correction
 ~~~~~~~~~~~~~~~
