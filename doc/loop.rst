@@ -424,6 +424,11 @@ carry the lag. ``CARR_EN`` clear runs H1 to H4 but posts no frequency and
 sets ``V = F << 32`` and ``A = 0``. A ``freq_committed`` dump reloads ``V``
 and ``A`` as in normal mode and still runs H1 to H4.
 
+The gains are coefficient words as in normal mode (``K = m * 2^(s - 48)``).
+``K1`` and ``K2`` are per cycle of error, and ``KFF`` and ``KFA`` are in
+cycles per sample per cycle of ``G``, so they carry a factor ``1 / N``
+against a design made per interval.
+
 Step correction
 ~~~~~~~~~~~~~~~
 
