@@ -239,7 +239,9 @@ bits, units of 1/256), the job detects when
    N_peak0 * count * 256 >= THR * F
 
 that is, when the strongest cell reaches ``THR / 256`` times the mean cell
-power. Both sides are exact products below 2^72.
+power, and ``F`` is not 0. Both sides are exact products below 2^72. The
+second condition keeps a search of an empty snapshot (all powers 0) from
+detecting, and so from starting a channel.
 
 Handover
 --------

@@ -114,6 +114,7 @@ module csl_acq_post
   logic signed [            CSL_ACQ_BINS_W:0] bin_offset;
   logic        [              CSL_FREQ_W-1:0] carr_freq;
   logic                                       in_range;
+  logic                                       floor_seen;
   logic signed [                  WORD_W-1:0] addend;
   logic signed [                  WORD_W-1:0] position_high_sum;
   logic        [                  WORD_W-1:0] overshoot;
@@ -197,6 +198,7 @@ module csl_acq_post
   assign position_low_sum = {1'b0, position_low} + {1'b0, delta_low};
   assign difference = {1'b0, left_side[DIGIT_W-1:0]} - {1'b0, right_side[DIGIT_W-1:0]} -
       (DIGIT_W + 1)'(borrow);
+  assign floor_seen = detect_post_floor != '0;
   assign position_high_sum = position_high + addend + WORD_W'(position_carry);
   assign chip_value = boc ? CSL_CHIP_W'(position_high >>> 1) : CSL_CHIP_W'(position_high);
   assign frac_value = boc ? {position_high[0], position_low[WORD_W-1:1]} : position_low;
@@ -263,8 +265,9 @@ module csl_acq_post
           POST_DECIDE: begin
             // Both halves of the target come from one copy of the block index
             current_block      <= ctrl_post_block;
-            post_ctrl_detected <= !borrow;
-            if (!borrow && ctrl_post_job.handover) begin
+            // An empty search (floor 0) never detects, whatever the threshold
+            post_ctrl_detected <= !borrow && floor_seen;
+            if (!borrow && floor_seen && ctrl_post_job.handover) begin
               {first_block_carry, first_block[WORD_W-1:0]} <=
                   {1'b0, ctrl_post_snap_start[4+:WORD_W]} + (WORD_W + 1)'(offset != '0);
               state <= POST_BLOCK_HIGH;
