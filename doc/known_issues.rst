@@ -23,10 +23,11 @@ Targets not measured
 
 * ``unit/loop`` needs the loop unit's RTL (``rtl/loop``). Until that is
   merged the test does not build, so it is listed in
-  ``dv/tests/known_failures.txt``. Against the loop RTL every check passes
-  except ``pcpc_compare``, where the design's PCPC carrier word runs one or two
-  LSB above the model after a few hundred dumps (the H1/H2 and FLL path; the
-  published residual and all other fields agree).
+  ``dv/tests/known_failures.txt``. Against the loop RTL two tests fail.
+  In ``pcpc_compare`` the design's PCPC carrier word runs one or two LSB above
+  the model after a few hundred dumps (the H1/H2 and FLL path; the published
+  residual and all other fields agree). ``pcpc_wrap`` fails on the residual
+  wrap below, with the design and the model in agreement.
 * The CI run of ``unit/loop`` measures ``jitter`` and ``dynamics`` over 500
   epochs. The requirements' 2,000 epochs run in ``make test-long``
   (``+long``), about 80 s each.
@@ -97,10 +98,12 @@ Weaknesses
   intervals, so the generation check of the update file is not reached from
   that test.
 * The PCPC residual that measurement evaluates wraps modulo one cycle between
-  updates. ``pcpc_ramp`` at 20 ms and 8 Hz of FLL lag shows it as measured
-  phase jumps up to 102 degrees in an interval's mean, so slips there are
-  judged on the residual extrapolated without wrap. ``pcpc_wrap`` at 1 ms
-  saw no such jump.
+  updates, so the measured carrier phase jumps by one cycle until the next
+  update folds the wrap into the cycle count. ``pcpc_wrap`` fails on it: the
+  interval closing at epoch 869 has its mean measured phase 315 degrees off
+  (DR-2 is not met). ``pcpc_ramp`` at 20 ms shows jumps of up to 102 degrees
+  in an interval's mean, so its slips are judged on the residual extrapolated
+  without wrap.
 * ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
   ``mixed_96`` correlate against noise only, so their sums are checked bit for
   bit but not for a correlation peak.

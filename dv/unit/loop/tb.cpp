@@ -664,9 +664,9 @@ void test_pcpc_wrap() {
   Start st = loop_start(loop);
   st.freq_offset = -2.3;
   h.bench.add(0, sig, st);
-  h.run_dumps(0, g_long ? 2000 : 550);
+  h.run_dumps(0, g_long ? 2000 : 900);
   h.finish();
-  const Stats s = statistics(h.bench.tracking(0), 150, g_long ? 1850 : 400, 1.0);
+  const Stats s = statistics(h.bench.tracking(0), 150, g_long ? 1850 : 750, 1.0);
   std::printf("pcpc_wrap: open NCO 2.3 Hz off, residual over %llu cycle steps: RMS %.2f deg, max %.2f deg, "
               "largest epoch-to-epoch step %.2f deg at epoch %zu\n",
               (unsigned long long)h.bench.cycle_steps, s.rms_deg, s.max_deg, s.largest_step_deg,
