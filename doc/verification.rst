@@ -236,6 +236,52 @@ The test calls the script at run time and reads its printed values.
 the same binary with ``+long``, which gives the requirements' 2,000 epochs.
 A single test runs with ``+test=name``, another noise seed with ``+seed=n``.
 
+The figures below were measured on the loop unit's RTL before it was wired
+into the top level, with the default seeds. The jitter limit is 1.2 times
+the thermal sigma of 1.227 degrees (B_n 10.23 Hz, 43.58 dB-Hz after the
+quantization losses), that is 1.472 degrees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 34 14
+
+   * - Test
+     - ``make test UNITS=loop``
+     - ``make test-long``
+     - Result
+   * - ``jitter``
+     - 500 epochs: RMS 1.209, mean -0.443 degrees
+     - 2,000 epochs: RMS 1.164, mean -0.255 degrees
+     - met
+   * - ``dynamics``
+     - 500 epochs: largest error 53.0 degrees
+     - 2,000 epochs: largest error 53.0, RMS 12.4 degrees
+     - met
+   * - ``poles``
+     - RMS difference 1.25% of the step
+     -
+     - met
+   * - ``burst96``
+     - Longest burst 10,528 cycles of 20,480, no late update
+     -
+     - met
+   * - ``pcpc_compare``
+     - 250 epochs: normal PLL RMS 1.11, PCPC 3.42 degrees
+     - 2,000 epochs: normal PLL RMS 1.15, PCPC 4.17 degrees
+     - fails bit for bit (PCPC carrier word)
+   * - ``pcpc_fraction``
+     - NCO frequency error -0.027 Hz
+     -
+     - met
+   * - ``pcpc_ramp``
+     - 40 intervals: largest error 41.0 degrees (unwrapped)
+     - 500 intervals: largest error 41.0 degrees
+     - slip target met; fails bit for bit after 250 intervals (PCPC carrier word)
+   * - ``pcpc_wrap``
+     - Measured phase 315 degrees off in the interval closing at epoch 869
+     - The same
+     - fails (DR-2)
+
 Invariants and corner cases
 ---------------------------
 
