@@ -24,9 +24,10 @@ Targets not measured
 * ``unit/loop`` needs the loop unit's RTL (``rtl/loop``). Until that is
   merged the test does not build, so it is listed in
   ``dv/tests/known_failures.txt``. Against the loop RTL two tests fail.
-  In ``pcpc_compare`` the design's PCPC carrier word runs one or two LSB above
-  the model after a few hundred dumps (the H1/H2 and FLL path; the published
-  residual and all other fields agree). ``pcpc_wrap`` fails on the residual
+  In ``pcpc_compare`` (and in the long run of ``pcpc_ramp``) the design's
+  PCPC carrier word differs from the model by one or two LSB after a few
+  hundred dumps (the H1/H2 and FLL path; the published residual and all other
+  fields agree). ``pcpc_wrap`` fails on the residual
   wrap below, with the design and the model in agreement.
 * The CI run of ``unit/loop`` measures ``jitter`` and ``dynamics`` over 500
   epochs. The requirements' 2,000 epochs run in ``make test-long``
