@@ -63,7 +63,14 @@ UNITS = {
     "rtl/front/": ("front", "unit:front"),
     "rtl/host/": ("host", "unit:host"),
     "rtl/common/": ("common", "unit:common"),
+    "rtl/sync/": ("sync", "unit:sync"),
+    "rtl/acq/": ("acq", "unit:acq"),
 }
+LOOP_UNITS = [
+    ("csl_loop_disc", "loopdisc", "unit:loopdisc"),
+    ("csl_loop_cordic", "loopdisc", "unit:loopdisc"),
+    ("csl_loop_div", "loopdisc", "unit:loopdisc"),
+]
 TRACK_UNITS = [
     ("csl_nco", "nco", "unit:nco"),
     ("csl_codegen", "codegen", "unit:codegen"),
@@ -80,6 +87,12 @@ def unit_of(path):
     for prefix, value in UNITS.items():
         if path.startswith(prefix):
             return value
+    if path.startswith("rtl/loop/"):
+        name = os.path.basename(path)
+        for prefix, unit, test in LOOP_UNITS:
+            if name.startswith(prefix):
+                return unit, test
+        return "loop", "unit:loop"
     if path.startswith("rtl/track/"):
         name = os.path.basename(path)
         for prefix, unit, test in TRACK_UNITS:

@@ -95,14 +95,14 @@ module csl_loop_disc
   logic                  issue_last;
   request_t              request_q;
   logic                  pending_push_ready;
-  // The queue's fill level is read by the checker only
+  // The queue's fill level and head valid are read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [       2:0] pending_count;
   logic                  pending_full;
+  logic                  pending_head_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   pending_t              pending_push;
   pending_t              pending_head;
-  logic                  pending_head_valid;
   logic                  emit;
 
   assign issue_last = issue_step == STEP_W'(ISSUE_STEPS - 1);

@@ -565,6 +565,7 @@ struct Window {
   uint32_t last_addr = 0;
   uint32_t last_wdata = 0;
   long valid_cycles = 0;
+  bool pending = false;
 };
 
 Window g_win[4];
@@ -701,7 +702,7 @@ void respond_combinational() {
   uint64_t rsp[4];
   for (int unit = 0; unit < 4; unit++) {
     const Window& w = g_win[unit];
-    done[unit] = valid[unit] && w.waited >= w.delay;
+    done[unit] = (valid[unit] || w.pending) && w.waited >= w.delay;
     rsp[unit] = (uint64_t(w.error) << 32) | w.rdata;
   }
   dut.front_host_win_done = done[0];
@@ -732,7 +733,7 @@ void respond_combinational() {
 void sample_models() {
   Vcsl_host& dut = *g_dut;
 
-  // Register windows: one request at a time, valid held until done
+  // Register windows: one request at a time, valid for one cycle, done later
   const bool win_valid[4] = {bool(dut.host_front_win_valid), bool(dut.host_sync_win_valid),
                              bool(dut.host_loop_win_valid), bool(dut.host_acq_win_valid)};
   const uint64_t win_req[4] = {dut.host_front_win_req, dut.host_sync_win_req,
@@ -742,19 +743,23 @@ void sample_models() {
   int active = 0;
   for (int unit = 0; unit < 4; unit++) {
     Window& w = g_win[unit];
-    if (!win_valid[unit]) {
-      check(w.waited == 0, "window valid held until done");
-      continue;
-    }
-    active++;
-    w.valid_cycles++;
-    if (w.waited == 0) {
+    if (win_valid[unit]) {
+      check(!w.pending, "window request while one is open");
+      w.pending = true;
+      w.valid_cycles++;
       w.requests++;
       w.last_write = (win_req[unit] >> kWinReq.lsb("write")) & 1;
       w.last_addr = (win_req[unit] >> kWinReq.lsb("addr")) & 0x3FF;
       w.last_wdata = static_cast<uint32_t>(win_req[unit] >> kWinReq.lsb("wdata"));
     }
-    w.waited = win_done[unit] ? 0 : w.waited + 1;
+    if (!w.pending) continue;
+    active++;
+    if (win_done[unit]) {
+      w.pending = false;
+      w.waited = 0;
+    } else {
+      w.waited++;
+    }
   }
   check(active <= 1, "one window request at a time");
 
