@@ -4,7 +4,7 @@
 BUILD ?= build
 RTL_LIST ?= rtl/csl_baseband.f
 SYNTH_DIR = $(BUILD)/synth
-SYNTH_TOPS ?= csl_front csl_track csl_host csl_baseband
+SYNTH_TOPS ?= csl_front csl_track csl_sync csl_loop csl_acq csl_host csl_baseband
 SYNTH_THREADS ?= 4
 SYNTH_TIMEOUT ?= 1800
 # 1 adds a build of each top for speed, which gives its least period

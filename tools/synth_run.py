@@ -15,6 +15,9 @@ UNIT_INSTANCES = {
     "u_front": "csl_front",
     "u_track": "csl_track",
     "u_host": "csl_host",
+    "u_sync": "csl_sync",
+    "u_loop": "csl_loop",
+    "u_acq": "csl_acq",
     "u_reset_sync": "csl_reset_sync",
 }
 
