@@ -916,8 +916,8 @@ Dump-side settings
 ~~~~~~~~~~~~~~~~~~
 
 These set the bit-sync, secondary-sync and failure rules of every channel,
-which ``doc/sync.rst`` defines. Other offsets from 0x0300 to 0x033F read 0 and
-ignore writes.
+which ``doc/sync.rst`` defines. Other offsets from 0x0300 to 0x033F, and a
+write to ``SYNC_COUNT``, answer SLVERR.
 
 .. list-table::
    :header-rows: 1

@@ -176,7 +176,7 @@ Resp SyncModel::write_reg(uint16_t offset, uint32_t data) {
       sec_hits = (data >> 8) & 0xF;
       break;
     case sync_reg::kTimeout: timeout = data & 0xFFFF; break;
-    default: break;
+    default: return Resp::SlvErr;
   }
   return Resp::Okay;
 }
@@ -188,7 +188,7 @@ Resp SyncModel::read_reg(uint16_t offset, uint32_t &data, uint32_t &mask) {
     case sync_reg::kSec: data = sec_errors | (sec_hits << 8); break;
     case sync_reg::kTimeout: data = timeout; break;
     case sync_reg::kCount: data = count_bit | (count_sec << 8) | (count_fail << 16); break;
-    default: data = 0; break;
+    default: data = 0; return Resp::SlvErr;
   }
   return Resp::Okay;
 }

@@ -28,7 +28,7 @@ constexpr int kMaxOutstanding = 8;
 
 // Units of the design that the model and the tests expect, unless the run
 // names them with +csl_units=plumbing,sync,loop,acquisition,conditioning
-constexpr const char *kBuiltUnits = "";
+constexpr const char *kBuiltUnits = "plumbing,sync,loop,acquisition,conditioning";
 
 struct Options {
   std::string test;

@@ -25,6 +25,7 @@ module csl_sync_regs
   logic [COUNT_W-1:0] count_fail;
   logic               write;
   logic [       31:0] rdata;
+  logic               refused;
 
   assign write = host_sync_win_valid && host_sync_win_req.write;
 
@@ -83,10 +84,19 @@ module csl_sync_regs
     end
   end
 
+  // Unlisted offsets and a write to the read-only count answer with an error
+  always_comb begin
+    case (host_sync_win_req.addr)
+      CSL_SYNC_REG_BIT, CSL_SYNC_REG_SEC, CSL_SYNC_REG_TIMEOUT: refused = 1'b0;
+      CSL_SYNC_REG_COUNT: refused = host_sync_win_req.write;
+      default: refused = 1'b1;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (host_sync_win_valid) begin
-      sync_host_win_rsp.error <= 1'b0;
-      sync_host_win_rsp.rdata <= host_sync_win_req.write ? 32'h0 : rdata;
+      sync_host_win_rsp.error <= refused;
+      sync_host_win_rsp.rdata <= host_sync_win_req.write || refused ? 32'h0 : rdata;
     end
   end
 

@@ -26,6 +26,7 @@ double wrap(double value, double period) {
 Bench::Bench(uint64_t seed, double sigma) : generator(seed) {
   generator.sigma = sigma;
   model.reset();
+  model.keep_chain = true;
   // DC removal and the servo off, so the quantization loss has a closed form
   model.write(reg::kIcCtrl, 0, position(-1, csl::kChannels));
 }
@@ -240,14 +241,18 @@ void Bench::after_slot(int channel, BlockEntries &out, size_t dumps_before, size
   const csl::Channel &ch = model.channel(channel);
 
   // Start marker
-  if (model.start_markers.size() > markers_before) {
-    const csl::StartMarker &m = model.start_markers.back();
+  const csl::QueueEntry *start = nullptr;
+  for (size_t k = markers_before; k < model.chain.size(); ++k) {
+    if (model.chain[k].entry.start_marker) start = &model.chain[k].entry;
+  }
+  if (start) {
+    const csl::QueueEntry &m = *start;
     csl::DumpEntry e;
     e.start_marker = true;
     e.channel = uint8_t(channel);
     e.generation = m.generation;
     e.boundary = 16 * m.block;
-    e.start_phase = m.carr_phase;
+    e.start_phase = m.start_phase;
     e.carr_freq = m.carr_freq;
     e.code_rate = m.code_rate;
     e.interval_epochs = ch.setup.interval_epochs;
@@ -343,14 +348,14 @@ BlockEntries Bench::run_block() {
     if (channels_[c].satellite < 0) continue;
     before_slot(c);
     const size_t dumps = model.dump_records.size();
-    const size_t markers = model.start_markers.size();
+    const size_t markers = model.chain.size();
     model.advance(position(block_, c + 1));
     after_slot(c, out, dumps, markers);
   }
   model.advance(position(block_, csl::kChannels));
   // Keep the model's record lists short
   model.dump_records.clear();
-  model.start_markers.clear();
+  model.chain.clear();
   block_ += 1;
   return out;
 }
