@@ -8,7 +8,7 @@ smtbmc bitwuzla
 
 [script]
 # Flops without a reset start equal in both copies
-read_slang {gold}/rtl/csl_pkg.sv {gold}/rtl/host/csl_host_stage.sv {gold}/rtl/host/csl_host_regs.sv --top csl_host_regs
+read_slang {gold}/rtl/csl_pkg.sv {gold}/rtl/host/csl_host_global.sv {gold}/rtl/host/csl_host_stage.sv {gold}/rtl/host/csl_host_chan.sv {gold}/rtl/host/csl_host_ring_regs.sv {gold}/rtl/host/csl_host_win.sv {gold}/rtl/host/csl_host_regs.sv --top csl_host_regs
 hierarchy -top csl_host_regs
 proc
 flatten
@@ -16,7 +16,7 @@ setundef -zero -init
 rename csl_host_regs gold
 design -stash gold
 
-read_slang {gate}/rtl/csl_pkg.sv {gate}/rtl/host/csl_host_stage.sv {gate}/rtl/host/csl_host_regs.sv --top csl_host_regs
+read_slang {gate}/rtl/csl_pkg.sv {gate}/rtl/host/csl_host_global.sv {gate}/rtl/host/csl_host_stage.sv {gate}/rtl/host/csl_host_chan.sv {gate}/rtl/host/csl_host_ring_regs.sv {gate}/rtl/host/csl_host_win.sv {gate}/rtl/host/csl_host_regs.sv --top csl_host_regs
 hierarchy -top csl_host_regs
 proc
 flatten
