@@ -86,22 +86,18 @@ module csl_lifecycle
   logic          [   CSL_CHANNEL_W-1:0] cmd_channel;
   logic                                 cmd_channel_ok;
   csl_start_t                           cmd_image;
-  // The image goes to the banks whole, only the limited fields are read here
+  // The image goes to the banks whole, only the commit fields are read here
   /* verilator lint_off UNUSEDSIGNAL */
   csl_setup_t                           cmd_setup;
   /* verilator lint_on UNUSEDSIGNAL */
-  csl_ch_state_e                        cmd_state;
-  logic                                 cmd_abort_pending;
-  logic                                 rate_ok;
-  logic                                 code_ok;
-  logic                                 interval_fields_ok;
-  logic                                 offsets_ok;
-  logic                                 secondary_fields_ok;
-  logic                                 lfsr_fields_ok;
-  logic                                 mux_fields_ok;
-  logic                                 start_fields_ok;
-  logic                                 commit_fields_ok;
-  logic                                 start_late;
+  csl_ch_state_e                        host_state;
+  logic                                 host_abort_pending;
+  csl_ch_state_e                        acq_state;
+  logic                                 acq_abort_pending;
+  csl_result_e                          host_result;
+  csl_result_e                          acq_result;
+  logic                                 host_start;
+  logic                                 acq_start;
   csl_result_e                          cmd_result;
   logic                                 cmd_accepted;
 
@@ -133,18 +129,24 @@ module csl_lifecycle
   // Channel selects compare every index, so a channel number past 95 reads
   // as a stopped channel rather than past the end of the flops
   always_comb begin
-    cmd_state         = CSL_CH_STOPPED;
-    cmd_abort_pending = 1'b0;
-    read_state        = CSL_CH_STOPPED;
+    host_state         = CSL_CH_STOPPED;
+    host_abort_pending = 1'b0;
+    acq_state          = CSL_CH_STOPPED;
+    acq_abort_pending  = 1'b0;
+    read_state         = CSL_CH_STOPPED;
     read_abort        = 1'b0;
     read_generation   = '0;
     read_boundary     = 1'b0;
     read_pending      = 1'b0;
     track_host_status = '0;
     for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-      if (cmd_channel == CSL_CHANNEL_W'(channel)) begin
-        cmd_state         = state[channel];
-        cmd_abort_pending = abort_pending[channel];
+      if (host_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
+        host_state         = state[channel];
+        host_abort_pending = abort_pending[channel];
+      end
+      if (acq_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
+        acq_state         = state[channel];
+        acq_abort_pending = abort_pending[channel];
       end
       if (sched_slot_channel == CSL_CHANNEL_W'(channel)) begin
         read_state      = state[channel];
@@ -188,85 +190,99 @@ module csl_lifecycle
         ((stages >= CSL_LFSR_STAGES_W'(1)) && (stages <= CSL_LFSR_STAGES_W'(CSL_LFSR_W)));
   endfunction
 
-  assign rate_ok = cmd_image.code_rate <= CSL_RATE_MAX;
-  assign code_ok = (cmd_setup.code_len >= CSL_CHIP_W'(CSL_CODE_LEN_MIN)) &&
-      (cmd_image.code_chip < cmd_setup.code_len) &&
-      (cmd_setup.boc_log2 <= CSL_BOC_W'(CSL_BOC_LOG2_MAX));
-  assign interval_fields_ok = interval_ok(
-      cmd_setup.interval_epochs, cmd_setup.sum_shift, cmd_setup.align
-  );
-  assign offsets_ok = offset_ok(cmd_setup.offset_early) && offset_ok(cmd_setup.offset_very_early);
-  assign secondary_fields_ok = secondary_ok(
-      cmd_setup.sec_pilot_len, cmd_setup.sec_pilot_init
-  ) && secondary_ok(
-      cmd_setup.sec_data_len, cmd_setup.sec_data_init
-  );
-  assign lfsr_fields_ok = lfsr_ok(
-      cmd_setup.lfsr[0].mask_pilot, cmd_setup.lfsr[0].mask_data, cmd_setup.lfsr[0].stages
-  ) && lfsr_ok(
-      cmd_setup.lfsr[1].mask_pilot, cmd_setup.lfsr[1].mask_data, cmd_setup.lfsr[1].stages
-  );
+  // Result of a command against the flops of its channel. A start checks
+  // every field, a commit only the fields it names. Under multiplexing an
+  // LFSR only steps on its own stream's chips, so a mask on the other stream
+  // is refused rather than given a meaning.
+  function automatic csl_result_e decide(csl_cmd_t command, csl_ch_state_e state_now,
+                                         logic abort_now, logic swept_valid,
+                                         logic [CSL_BLOCK_INDEX_W-1:0] swept_index);
+    // Only the fields with limits are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    csl_setup_t  setup;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic        rate_ok;
+    logic        code_ok;
+    logic        interval_fields_ok;
+    logic        offsets_ok;
+    logic        start_fields_ok;
+    logic        commit_fields_ok;
+    csl_result_e result;
 
-  // Under multiplexing an LFSR only steps on its own stream's chips, so a
-  // mask on the other stream is refused rather than given a meaning
-  assign mux_fields_ok = !cmd_setup.mux ||
-      ((cmd_setup.lfsr[0].mask_data == '0) && (cmd_setup.lfsr[1].mask_pilot == '0));
+    setup = command.image.setup;
+    rate_ok = command.image.code_rate <= CSL_RATE_MAX;
+    code_ok = (setup.code_len >= CSL_CHIP_W'(CSL_CODE_LEN_MIN)) &&
+        (command.image.code_chip < setup.code_len) &&
+        (setup.boc_log2 <= CSL_BOC_W'(CSL_BOC_LOG2_MAX));
+    interval_fields_ok = interval_ok(setup.interval_epochs, setup.sum_shift, setup.align);
+    offsets_ok = offset_ok(setup.offset_early) && offset_ok(setup.offset_very_early);
+    start_fields_ok = rate_ok && code_ok && interval_fields_ok && offsets_ok &&
+        secondary_ok(setup.sec_pilot_len, setup.sec_pilot_init) &&
+        secondary_ok(setup.sec_data_len, setup.sec_data_init) &&
+        lfsr_ok(setup.lfsr[0].mask_pilot, setup.lfsr[0].mask_data, setup.lfsr[0].stages) &&
+        lfsr_ok(setup.lfsr[1].mask_pilot, setup.lfsr[1].mask_data, setup.lfsr[1].stages) &&
+        (!setup.mux || ((setup.lfsr[0].mask_data == '0) && (setup.lfsr[1].mask_pilot == '0)));
+    commit_fields_ok = (!command.mask[CSL_FIELD_CODE_RATE] || rate_ok) &&
+        (!command.mask[CSL_FIELD_CORR] || offsets_ok) &&
+        (!command.mask[CSL_FIELD_INTERVAL] || interval_fields_ok);
 
-  // A start checks every field, a commit only the fields it names
-  assign start_fields_ok = rate_ok && code_ok && interval_fields_ok && offsets_ok &&
-      secondary_fields_ok && lfsr_fields_ok && mux_fields_ok;
-  assign commit_fields_ok = (!cmd.mask[CSL_FIELD_CODE_RATE] || rate_ok) &&
-      (!cmd.mask[CSL_FIELD_CORR] || offsets_ok) &&
-      (!cmd.mask[CSL_FIELD_INTERVAL] || interval_fields_ok);
-
-  assign start_late = sched_swept_valid && (cmd_image.start_block <= sched_swept_index);
-
-  // Decision
-  always_comb begin
-    cmd_result = CSL_RESULT_ACCEPTED;
-    if (!cmd_channel_ok) begin
-      cmd_result = CSL_RESULT_BAD_CHANNEL;
+    result = CSL_RESULT_ACCEPTED;
+    if (command.channel >= CSL_CHANNEL_W'(CSL_CHANNELS)) begin
+      result = CSL_RESULT_BAD_CHANNEL;
     end else begin
-      case (cmd_op)
+      case (command.op)
         CSL_OP_START: begin
-          if ((cmd_state != CSL_CH_STOPPED) || cmd_abort_pending) begin
-            cmd_result = CSL_RESULT_BUSY;
+          if ((state_now != CSL_CH_STOPPED) || abort_now) begin
+            result = CSL_RESULT_BUSY;
           end else if (!start_fields_ok) begin
-            cmd_result = CSL_RESULT_BAD_FIELD;
-          end else if (start_late) begin
-            cmd_result = CSL_RESULT_LATE;
+            result = CSL_RESULT_BAD_FIELD;
+          end else if (swept_valid && (command.image.start_block <= swept_index)) begin
+            result = CSL_RESULT_LATE;
           end
         end
         CSL_OP_COMMIT: begin
-          if ((cmd_state != CSL_CH_ARMED) && (cmd_state != CSL_CH_WAIT_EPOCH) &&
-              (cmd_state != CSL_CH_RUNNING)) begin
-            cmd_result = CSL_RESULT_NOT_RUNNING;
+          if ((state_now != CSL_CH_ARMED) && (state_now != CSL_CH_WAIT_EPOCH) &&
+              (state_now != CSL_CH_RUNNING)) begin
+            result = CSL_RESULT_NOT_RUNNING;
           end else if (!commit_fields_ok) begin
-            cmd_result = CSL_RESULT_BAD_FIELD;
+            result = CSL_RESULT_BAD_FIELD;
           end
         end
         CSL_OP_STOP: begin
-          if (cmd_state != CSL_CH_RUNNING) cmd_result = CSL_RESULT_NOT_RUNNING;
+          if (state_now != CSL_CH_RUNNING) result = CSL_RESULT_NOT_RUNNING;
         end
         CSL_OP_ABORT: begin
-          if (cmd_state == CSL_CH_STOPPED) cmd_result = CSL_RESULT_STOPPED;
+          if (state_now == CSL_CH_STOPPED) result = CSL_RESULT_STOPPED;
         end
-        default: cmd_result = CSL_RESULT_BAD_FIELD;
+        default: result = CSL_RESULT_BAD_FIELD;
       endcase
     end
-  end
+    return result;
+  endfunction
+
+  // Each source is decided on its own and the results are selected after,
+  // to keep the host's valid off the decision's inputs
+  assign host_result = decide(
+      host_track_cmd, host_state, host_abort_pending, sched_swept_valid, sched_swept_index
+  );
+  assign acq_result = decide(
+      acq_track_cmd, acq_state, acq_abort_pending, sched_swept_valid, sched_swept_index
+  );
+  assign host_start = (host_track_cmd.op == CSL_OP_START) && (host_result == CSL_RESULT_ACCEPTED);
+  assign acq_start = (acq_track_cmd.op == CSL_OP_START) && (acq_result == CSL_RESULT_ACCEPTED);
+  assign cmd_result = host_track_cmd_valid ? host_result : acq_result;
 
   assign cmd_accepted = cmd_valid && (cmd_result == CSL_RESULT_ACCEPTED);
 
   // An accepted host start answers once its image is in the banks
-  assign life_store_start = cmd_accepted && (cmd_op == CSL_OP_START);
+  assign life_store_start = host_track_cmd_valid ? host_start : acq_select && acq_start;
   assign life_store_start_channel = cmd_channel;
   assign life_store_start_image = cmd_image;
-  assign track_host_cmd_done = (host_track_cmd_valid && !life_store_start) ||
+  assign track_host_cmd_done = (host_track_cmd_valid && !host_start) ||
       (store_start_written && !acq_select);
-  assign track_host_cmd_result = host_track_cmd_valid ? cmd_result : CSL_RESULT_ACCEPTED;
+  assign track_host_cmd_result = host_track_cmd_valid ? host_result : CSL_RESULT_ACCEPTED;
   assign track_acq_cmd_done = acq_select;
-  assign track_acq_cmd_result = acq_select ? cmd_result : CSL_RESULT_ACCEPTED;
+  assign track_acq_cmd_result = acq_select ? acq_result : CSL_RESULT_ACCEPTED;
 
   // Commit merge
   assign life_commit_write = cmd_accepted && (cmd_op == CSL_OP_COMMIT);
