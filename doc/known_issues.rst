@@ -37,8 +37,19 @@ Targets not measured
   unbuffered netlist missed by 148 ps, from ``m_axi_bvalid`` into the dump
   ring's room flag, and by 78 ps in the 40-bit cycle-count add of the NCO
   stage. The write response is now registered and the cycle-count add split
-  over two stages; the netlist has not been timed again since. Hold is not
+  over two stages. Since then only ``csl_host`` and ``csl_track`` have been
+  synthesized alone (``make synth SYNTH_TOPS="csl_host csl_track"
+  SYNTH_REACH=0``): the estimate meets the clock by 28 ps and 12 ps. The
+  static slack of ``csl_host`` is -74 ps, from the input port
+  ``track_host_meas_valid`` (given 30 % of the period as input delay) into
+  the measurement ring's room flag, and that of ``csl_track`` is far negative
+  on the unbuffered fan-out of the command valid into the 1,344 commit mask
+  flops. Neither path had been named before, ``m_axi_bvalid`` now only feeds
+  two flops, and the full design has not been synthesized again. Hold is not
   timed, and the RAM macros have typical-corner timing only.
+* ``csl_track`` alone now has 87,213 registers, about as many as the whole
+  design had before; most of the growth is the loop and dump-side words
+  carried down the slot pipeline (next entry).
 * The three top-level tests that integrate 20 ms take about ten minutes each
   in the simulator and run only in ``make test-long``, not in CI. The
   saturation and rounding rules they exercise are also covered in CI by
@@ -71,8 +82,8 @@ Weaknesses
 * The loop and dump-side setup words (272 bits) travel with every slot down
   the whole slot pipeline, because the writeback of an applied commit stores
   the whole setup word and the marker is pushed at the pipeline's end. That
-  costs about 7,000 flops. A small delay register file beside the pipeline
-  would carry them for less.
+  costs several thousand flops. A small delay register file beside the
+  pipeline would carry them for less.
 * The pending commit file keeps its loop and sync words in one register file
   with a write mask, so a commit that names only some words relies on the
   macro's bit mask. The simulation models implement the mask; the macro views
