@@ -47,9 +47,10 @@ Targets not measured
   flops. Neither path had been named before, ``m_axi_bvalid`` now only feeds
   two flops, and the full design has not been synthesized again. Hold is not
   timed, and the RAM macros have typical-corner timing only.
-* ``csl_track`` alone now has 87,213 registers, about as many as the whole
-  design had before; most of the growth is the loop and dump-side words
-  carried down the slot pipeline (next entry).
+* ``csl_track`` alone now has 87,213 registers, against 87,582 for the whole
+  design before the loop and dump-side words were added. Those words,
+  carried down the slot pipeline (next entry), are the likely main cause,
+  but the growth has not been broken down.
 * The three top-level tests that integrate 20 ms take about ten minutes each
   in the simulator and run only in ``make test-long``, not in CI. The
   saturation and rounding rules they exercise are also covered in CI by
