@@ -56,6 +56,15 @@ Targets not measured
   saturation and rounding rules they exercise are also covered in CI by
   ``unit/corr``.
 
+Failing tests
+-------------
+
+* ``reg_access`` fails at the top level because the reference model does not
+  yet know the new bits: it reads ``IRQ_ENABLE`` bits 18:16 and ``ST_MASK``
+  bits 13:5 as 0, where the design keeps what was written. It is listed in
+  ``dv/tests/known_failures.txt`` until the model follows the register
+  tables.
+
 Weaknesses
 ----------
 
