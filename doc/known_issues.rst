@@ -75,9 +75,11 @@ Weaknesses
 * The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and
   the code memory read two flags today (only with their request or done), and
   the FIFO proof covers depths 16, 96 and 192 at reduced widths.
-* ``unit/host`` fails its command-image and ``ST_MASK`` checks, because its
-  testbench does not yet follow the command struct and the mask width that
-  the loop and sync setup words brought. Its dump-record checks pass.
+* ``unit/host`` fails its command-image and ``ST_MASK`` checks, and
+  ``top/reg_access`` fails its ``ST_MASK`` read-back, because the testbench
+  and the model do not yet follow the command struct and the 14-bit mask that
+  the loop and sync setup words brought. Both fail the same way on the tree
+  before the dump side was added. The host unit's dump-record checks pass.
 * No top-level test exercises bit sync, secondary sync or alignment yet, and
   the model has no alignment, so those rules are checked only by
   ``unit/sync`` (dump side alone) and ``unit/track`` and ``unit/corr``
