@@ -98,8 +98,8 @@ Weaknesses
   least one code period, and secondary alignment assumes that the pilot and
   data codes start at the same epoch.
 * An alignment entry posted before a commit of ``ST_INTERVAL`` can land after
-  it and align the channel on the old edge. The dump side then searches again
-  and posts nothing more for that run unless it declares sync again.
+  it and align the channel on the old edge while the dump side searches
+  again.
 * Posts keep to their target block only while the loop unit takes entries
   within its own budget, because the dump side holds at most eight entries
   ahead of it.

@@ -163,8 +163,13 @@ sync dump at or after the declaration whose epoch is two before an edge:
    secondary:  (q(n) + 2) mod K == 0
 
 Epoch ``n + 1`` is then the last epoch before the edge, and epoch ``n + 2``
-starts a bit or the secondary code. The post is made once per run, from a
-sync dump only (never from a dump marked last). It carries:
+starts a bit or the secondary code. The post is made from a sync dump only
+(never from a dump marked last), and once per run unless it is lost. A post
+that took effect leaves exactly one more sync dump (``n + 1``). When a second
+sync dump after the post arrives, the entry was dropped (missed or of another
+generation), and that dump instead counts as the first of a new wait for an
+edge: the unit posts again from the next dump that meets the rule above. It
+carries:
 
 .. list-table::
    :header-rows: 1

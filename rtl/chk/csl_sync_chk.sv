@@ -79,25 +79,36 @@ module csl_sync_chk
       sync_loop_valid && (sync_loop_dump.aligned || sync_loop_dump.align == CSL_ALIGN_CODE)
       |-> !sync_loop_info.align.valid && !sync_loop_info.sync_event);
 
-  // Posts: one per run, restarted by a start or a commit
-  logic [CSL_CHANNELS-1:0] posted;
+  // Posts: one per run, restarted by a start or a commit, and repeated only
+  // after two more dumps of the channel showed that the first was dropped
+  logic [CSL_CHANNELS-1:0]      posted;
+  logic [CSL_CHANNELS-1:0][1:0] dumps_since_post;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      posted <= '0;
+      posted           <= '0;
+      dumps_since_post <= '0;
     end else begin
-      if (take_s0 && (track_sync_dump.start_marker || track_sync_dump.apply_marker)) begin
-        posted[track_sync_dump.channel] <= 1'b0;
-      end
-      if (sync_track_align_valid) begin
-        posted[sync_track_align_channel] <= 1'b1;
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        if (take_s0 && (track_sync_dump.channel == CSL_CHANNEL_W'(channel))) begin
+          if (track_sync_dump.start_marker || track_sync_dump.apply_marker) begin
+            posted[channel] <= 1'b0;
+          end else if (dumps_since_post[channel] != 2'd3) begin
+            dumps_since_post[channel] <= dumps_since_post[channel] + 2'd1;
+          end
+        end
+        if (sync_track_align_valid && (sync_track_align_channel == CSL_CHANNEL_W'(channel))) begin
+          posted[channel]           <= 1'b1;
+          dumps_since_post[channel] <= '0;
+        end
       end
     end
   end
 
   post_once_per_run :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync_track_align_valid |-> !posted[sync_track_align_channel]);
+      sync_track_align_valid |-> !posted[sync_track_align_channel] ||
+      dumps_since_post[sync_track_align_channel] >= 2'd2);
 
   post_well_formed :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -509,6 +509,17 @@ module csl_sync
       state.code_index = CSL_SEC_INDEX_W'(code_index);
     end
 
+    // A post lands in the epoch after its dump, so a second sync dump after it
+    // means that the entry was dropped. Post again at the next edge.
+    if (step_s5.sync_dump && state_s5.posted) begin
+      if (state_s5.post_seen) begin
+        state.posted    = 1'b0;
+        state.post_seen = 1'b0;
+      end else begin
+        state.post_seen = 1'b1;
+      end
+    end
+
     // Post from the dump two epochs before an edge
     ahead = {1'b0, step_s5.position} + (CSL_BIN_INDEX_W + 1)'(2);
     if (ahead >= {1'b0, step_s5.bit_len}) ahead = ahead - {1'b0, step_s5.bit_len};

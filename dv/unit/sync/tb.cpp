@@ -60,7 +60,7 @@ struct Settings {
 struct RefChannel {
   bool trusted = false;
   int generation = 0, cfg = 0;
-  bool bit_sync = false, sec_sync = false, fail = false, posted = false;
+  bool bit_sync = false, sec_sync = false, fail = false, posted = false, post_seen = false;
   int dumps = 0;
   bool sign = false;
   int position = 0, edge = 0;
@@ -174,6 +174,15 @@ class Reference {
         c.code_index = (c.code_index + 1 >= k) ? 0 : c.code_index + 1;
       }
 
+      if (c.posted) {
+        if (c.post_seen) {
+          c.posted = false;
+          c.post_seen = false;
+        } else {
+          c.post_seen = true;
+        }
+      }
+
       bool at_edge;
       if (e.align == kBit) {
         at_edge = c.bit_sync && (p + 2) % len == c.edge;
@@ -275,6 +284,7 @@ class Test {
   long events_expected_ = 0, events_seen_ = 0;
   long declared_bit_ = 0, declared_sec_ = 0, failed_ = 0, aligned_edges_ = 0;
   long restarts_ = 0, mismatched_ = 0, applies_ = 0, research_ = 0, noise_declared_ = 0;
+  long dropped_posts_ = 0;
   int longest_burst_ = 0;
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
@@ -507,8 +517,11 @@ void Test::epoch(int channel) {
   }
   if (after.fail && !before.fail) failed_++;
 
-  // The tracking side aligns from the epoch after next
-  if (long(posts_.size()) > posts_before) {
+  // The tracking side aligns from the epoch after next, unless the entry is
+  // dropped, in which case the dump side must post again
+  if (long(posts_.size()) > posts_before && chance(0.15)) {
+    dropped_posts_++;
+  } else if (long(posts_.size()) > posts_before) {
     const int edge = n + 2;
     s.aligned_from = edge;
     s.next_dump = edge + s.interval - 1;
@@ -638,8 +651,10 @@ int Test::run(int rounds) {
   std::printf("  apply_markers          %ld\n", applies_);
   std::printf("  interval_commits       %ld\n", research_);
   std::printf("  declared_on_noise      %ld\n", noise_declared_);
+  std::printf("  dropped_posts          %ld\n", dropped_posts_);
   std::printf("  longest_burst_cycles   %d\n", longest_burst_);
-  if (declared_bit_ == 0 || declared_sec_ == 0 || failed_ == 0 || aligned_edges_ == 0) {
+  if (declared_bit_ == 0 || declared_sec_ == 0 || failed_ == 0 || aligned_edges_ == 0 ||
+      dropped_posts_ == 0) {
     fail("a sync outcome was never reached");
   }
   if (errors_) {
