@@ -167,9 +167,8 @@ starts a bit or the secondary code. The post is made from a sync dump only
 (never from a dump marked last), and once per run unless it is lost. A post
 that took effect leaves exactly one more sync dump (``n + 1``). When a second
 sync dump after the post arrives, the entry was dropped (missed or of another
-generation), and that dump instead counts as the first of a new wait for an
-edge: the unit posts again from the next dump that meets the rule above. It
-carries:
+generation). The unit then posts again from the first sync dump that meets
+the rule above, that second dump included. A post carries:
 
 .. list-table::
    :header-rows: 1
