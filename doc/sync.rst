@@ -313,5 +313,5 @@ Every post is therefore made long before its target block as long as the
 loop unit takes entries within its own budget.
 
 Synthesized alone at the slow corner (``make synth SYNTH_TOPS=csl_sync``),
-the unit meets the 2,604 ps clock with 134 ps to spare by the layout estimate.
+the unit meets the 2,604 ps clock with 113 ps to spare by the layout estimate.
 Its latest path is the add of the target block into the post.

@@ -38,7 +38,7 @@ module csl_sync
   localparam int unsigned GROUPS = 8;
   localparam int unsigned GROUP_BITS = CSL_SEC_MAX / GROUPS;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_BITS + 1);
-  localparam int unsigned RANK_GROUPS = 3;
+  localparam int unsigned RANK_GROUPS = CSL_BINS / 4;
   localparam logic [CSL_BLOCK_INDEX_W-1:0] POST_DELAY = CSL_BLOCK_INDEX_W'(128);
 
   // What each entry carries down the pipeline
@@ -335,7 +335,7 @@ module csl_sync
     end
   end
 
-  // Stage 2: three levels of the bin ranking, and the code mismatches
+  // Stage 2: two levels of the bin ranking, and the code mismatches
   rank_t [RANK_GROUPS-1:0] rank_next_s2;
   rank_t [RANK_GROUPS-1:0] rank_s3;
   logic [CSL_SEC_MAX-1:0] mismatch_next_s2;
@@ -346,7 +346,6 @@ module csl_sync
   always_comb begin
     rank_t [  CSL_BINS-1:0] leaf;
     rank_t [CSL_BINS/2-1:0] level1;
-    rank_t [CSL_BINS/4-1:0] level2;
 
     for (int bin = 0; bin < CSL_BINS; bin++) begin
       leaf[bin] = '{top: state_s2.histogram[bin], index: CSL_BIN_INDEX_W'(bin), second: '0};
@@ -354,12 +353,9 @@ module csl_sync
     for (int node = 0; node < CSL_BINS / 2; node++) begin
       level1[node] = rank_merge(leaf[2*node], leaf[2*node+1]);
     end
-    for (int node = 0; node < CSL_BINS / 4; node++) begin
-      level2[node] = rank_merge(level1[2*node], level1[2*node+1]);
+    for (int node = 0; node < RANK_GROUPS; node++) begin
+      rank_next_s2[node] = rank_merge(level1[2*node], level1[2*node+1]);
     end
-    rank_next_s2[0] = rank_merge(level2[0], level2[1]);
-    rank_next_s2[1] = rank_merge(level2[2], level2[3]);
-    rank_next_s2[2] = level2[4];
   end
 
   assign mismatch_next_s2 = (state_s2.signs ^ code_s2) & window_s2;
@@ -373,15 +369,18 @@ module csl_sync
     end
   end
 
-  // Stage 3: ranking finished, mismatches counted in groups
-  rank_t rank_next_s3;
-  rank_t rank_s4;
+  // Stage 3: two more levels of the ranking, mismatches counted in groups
+  rank_t [1:0] rank_next_s3;
+  rank_t [1:0] rank_s4;
   logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_next_s3;
   logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_s4;
   csl_sync_state_t state_s4;
   step_t step_s4;
 
-  assign rank_next_s3 = rank_merge(rank_merge(rank_s3[0], rank_s3[1]), rank_s3[2]);
+  assign rank_next_s3[0] = rank_merge(
+      rank_merge(rank_s3[0], rank_s3[1]), rank_merge(rank_s3[2], rank_s3[3])
+  );
+  assign rank_next_s3[1] = rank_s3[4];
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
@@ -402,12 +401,15 @@ module csl_sync
     end
   end
 
-  // Stage 4: mismatch total
+  // Stage 4: ranking finished, mismatch total
+  rank_t rank_next_s4;
   logic [CSL_SEC_LEN_W-1:0] mismatches_next_s4;
   logic [CSL_SEC_LEN_W-1:0] mismatches_s5;
   rank_t rank_s5;
   csl_sync_state_t state_s5;
   step_t step_s5;
+
+  assign rank_next_s4 = rank_merge(rank_s4[0], rank_s4[1]);
 
   always_comb begin
     mismatches_next_s4 = '0;
@@ -419,7 +421,7 @@ module csl_sync
   always_ff @(posedge clk) begin
     if (valid_stage[4]) begin
       mismatches_s5 <= mismatches_next_s4;
-      rank_s5       <= rank_s4;
+      rank_s5       <= rank_next_s4;
       state_s5      <= state_s4;
       step_s5       <= step_s4;
     end
@@ -549,6 +551,7 @@ module csl_sync
 
   // Stage 6: write back, post and hand over
   csl_sync_info_t info_s6;
+  csl_align_post_t post_entry_s6;
   logic post_s6;
   logic bit_event_s6;
   logic sec_event_s6;
@@ -557,8 +560,11 @@ module csl_sync
   always_ff @(posedge clk) begin
     if (valid_stage[5]) begin
       state_s6 <= state_next_s5;
-      step_s6  <= step_s5;
-      info_s6  <= info_next_s5;
+      step_s6 <= step_s5;
+      info_s6 <= info_next_s5;
+      post_entry_s6.target_block <= job_s5.block + POST_DELAY;
+      post_entry_s6.generation <= job_s5.generation;
+      post_entry_s6.align <= info_next_s5.align;
     end
   end
 
@@ -576,13 +582,7 @@ module csl_sync
     end
   end
 
-  always_comb begin
-    sync_track_align              = '0;
-    sync_track_align.target_block = job_stage[STAGES].block + POST_DELAY;
-    sync_track_align.generation   = job_stage[STAGES].generation;
-    sync_track_align.align        = info_s6.align;
-  end
-
+  assign sync_track_align         = post_entry_s6;
   assign sync_track_align_valid   = post_s6;
   assign sync_track_align_channel = job_stage[STAGES].channel;
   assign sync_host_event          = bit_event_s6 || sec_event_s6 || fail_event_s6;
