@@ -80,6 +80,10 @@ Weaknesses
   and the model do not yet follow the command struct and the 14-bit mask that
   the loop and sync setup words brought. Both fail the same way on the tree
   before the dump side was added. The host unit's dump-record checks pass.
+* ``make lint`` stops on four Verilator warnings: the loop and sync setup
+  words of a commit (272 bits) are neither driven by the lifecycle nor read by
+  stage 1 yet, as on the tree before the dump side. Both slang runs, the
+  header check and the elaboration check pass.
 * No top-level test exercises bit sync, secondary sync or alignment yet, and
   the model has no alignment, so those rules are checked only by
   ``unit/sync`` (dump side alone) and ``unit/track`` and ``unit/corr``
