@@ -295,9 +295,15 @@ Weaknesses
 * The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and
   the code memory read two flags today (only with their request or done), and
   the FIFO proof covers depths 16, 96 and 192 at reduced widths.
-* ``unit/host`` fails its command-image and ``ST_MASK`` checks, because its
-  testbench does not yet follow the command struct and the mask width that
-  the loop and sync setup words brought. Its dump-record checks pass.
+* ``unit/host`` fails its command-image and ``ST_MASK`` checks, and
+  ``top/reg_access`` fails its ``ST_MASK`` read-back, because the testbench
+  and the model do not yet follow the command struct and the 14-bit mask that
+  the loop and sync setup words brought. Both fail the same way on the tree
+  before the dump side was added. The host unit's dump-record checks pass.
+* ``make lint`` stops on four Verilator warnings: the loop and sync setup
+  words of a commit (272 bits) are neither driven by the lifecycle nor read by
+  stage 1 yet, as on the tree before the dump side. Both slang runs, the
+  header check and the elaboration check pass.
 * No top-level test exercises bit sync, secondary sync or alignment yet, and
   the model has no alignment, so those rules are checked only by
   ``unit/sync`` (dump side alone) and ``unit/track`` and ``unit/corr``
@@ -316,8 +322,8 @@ Weaknesses
   least one code period, and secondary alignment assumes that the pilot and
   data codes start at the same epoch.
 * An alignment entry posted before a commit of ``ST_INTERVAL`` can land after
-  it and align the channel on the old edge. The dump side then searches again
-  and posts nothing more for that run unless it declares sync again.
+  it and align the channel on the old edge while the dump side searches
+  again.
 * Posts keep to their target block only while the loop unit takes entries
   within its own budget, because the dump side holds at most eight entries
   ahead of it.

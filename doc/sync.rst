@@ -163,8 +163,12 @@ sync dump at or after the declaration whose epoch is two before an edge:
    secondary:  (q(n) + 2) mod K == 0
 
 Epoch ``n + 1`` is then the last epoch before the edge, and epoch ``n + 2``
-starts a bit or the secondary code. The post is made once per run, from a
-sync dump only (never from a dump marked last). It carries:
+starts a bit or the secondary code. The post is made from a sync dump only
+(never from a dump marked last), and once per run unless it is lost. A post
+that took effect leaves exactly one more sync dump (``n + 1``). When a second
+sync dump after the post arrives, the entry was dropped (missed or of another
+generation). The unit then posts again from the first sync dump that meets
+the rule above, that second dump included. A post carries:
 
 .. list-table::
    :header-rows: 1
@@ -309,5 +313,5 @@ Every post is therefore made long before its target block as long as the
 loop unit takes entries within its own budget.
 
 Synthesized alone at the slow corner (``make synth SYNTH_TOPS=csl_sync``),
-the unit meets the 2,604 ps clock with 134 ps to spare by the layout estimate.
+the unit meets the 2,604 ps clock with 113 ps to spare by the layout estimate.
 Its latest path is the add of the target block into the post.
