@@ -21,20 +21,19 @@ module csl_acq_unit_tb
     input  logic [CSL_CODE_DATA_W-1:0] track_acq_code_rdata,
 
     // Handover commands
-    output logic                           acq_track_cmd_valid,
-    output logic [                    2:0] out_cmd_op,
-    output logic [      CSL_CHANNEL_W-1:0] out_cmd_channel,
-    output logic [         CSL_FIELDS-1:0] out_cmd_mask,
-    output logic [  CSL_BLOCK_INDEX_W-1:0] out_cmd_start_block,
-    output logic [        CSL_PHASE_W-1:0] out_cmd_carr_phase,
-    output logic [         CSL_FREQ_W-1:0] out_cmd_carr_freq,
-    output logic [         CSL_RATE_W-1:0] out_cmd_code_rate,
-    output logic [         CSL_FRAC_W-1:0] out_cmd_code_frac,
-    output logic [         CSL_CHIP_W-1:0] out_cmd_code_chip,
-    output logic [$bits(csl_setup_t)-1:0]  out_cmd_setup,
-    output logic [                   15:0] out_setup_bits,
-    input  logic                           track_acq_cmd_done,
-    input  logic [                    2:0] in_cmd_result,
+    output logic                          acq_track_cmd_valid,
+    output logic [                   2:0] out_cmd_op,
+    output logic [     CSL_CHANNEL_W-1:0] out_cmd_channel,
+    output logic [ CSL_BLOCK_INDEX_W-1:0] out_cmd_start_block,
+    output logic [       CSL_PHASE_W-1:0] out_cmd_carr_phase,
+    output logic [        CSL_FREQ_W-1:0] out_cmd_carr_freq,
+    output logic [        CSL_RATE_W-1:0] out_cmd_code_rate,
+    output logic [        CSL_FRAC_W-1:0] out_cmd_code_frac,
+    output logic [        CSL_CHIP_W-1:0] out_cmd_code_chip,
+    output logic [$bits(csl_setup_t)-1:0] out_cmd_setup,
+    output logic [                  15:0] out_setup_bits,
+    input  logic                          track_acq_cmd_done,
+    input  logic [                   2:0] in_cmd_result,
 
     // Register window
     input  logic        host_acq_win_valid,
@@ -63,7 +62,6 @@ module csl_acq_unit_tb
 
   assign out_cmd_op = acq_track_cmd.op;
   assign out_cmd_channel = acq_track_cmd.channel;
-  assign out_cmd_mask = acq_track_cmd.mask;
   assign out_cmd_start_block = acq_track_cmd.image.start_block;
   assign out_cmd_carr_phase = acq_track_cmd.image.carr_phase;
   assign out_cmd_carr_freq = acq_track_cmd.image.carr_freq;

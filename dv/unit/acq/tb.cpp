@@ -195,6 +195,7 @@ class Bench {
   uint64_t code_reads = 0;
   uint64_t done_pulses = 0;
 
+  int setup_width() const { return dut_->out_setup_bits; }
   bool code_req() const { return dut_->acq_track_code_req; }
   bool cmd_valid() const { return dut_->acq_track_cmd_valid; }
   bool aborting_seen = false;
@@ -1137,6 +1138,7 @@ int main(int argc, char **argv) {
 
   try {
     bench.reset(5);
+    bench.check_eq("width of csl_setup_t", bench.setup_width(), setup_bits());
     if (!options.only_targets) {
       register_checks(bench);
       first_cycle_after_reset(bench);
