@@ -73,10 +73,10 @@ Weaknesses
   macros rather than three.
 * On the acquisition model alone, 20 seeded C/A trials at 35 dB-Hz with
   1 ms coherent, 10 noncoherent and five 500 Hz bins locate the signal in 16
-  (``unit/acqmodel +trials=20`` in ``make test-long``), below the target
-  of 18. The 2-bit
-  snapshot, the half-chip grid and the Doppler bin loss leave little margin
-  at this C/N0, so the target may be missed by the design as specified.
+  and detect it there in 13 with ``THR`` 3.0 (``unit/acqmodel +trials=20``
+  in ``make test-long``), below the target of 18. The 2-bit snapshot, the
+  half-chip grid and the Doppler bin loss leave little margin at this C/N0,
+  so the design as specified may miss the target.
 * ``pd.py`` leaves the quantization and resampler losses out of its
   detection probability, so the expected detections it prints are an upper
   estimate.

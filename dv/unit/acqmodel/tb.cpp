@@ -221,11 +221,14 @@ int main(int argc, char **argv) {
 
   // The 35 dB-Hz search on the model alone, printed without a pass mark
   int located = 0;
+  int detected = 0;
   for (int t = 0; t < trials; ++t) {
     Trial trial = search_trial(100 + uint64_t(t), 35.0, 10, -1000.0 + 97.0 * t, true);
-    located += trial.detected && trial.located;
+    located += trial.located;
+    detected += trial.detected && trial.located;
   }
-  std::printf("model alone at 35 dB-Hz: %d of %d detected at the signal\n", located, trials);
+  std::printf("model alone at 35 dB-Hz: located %d of %d, detected and located %d\n", located,
+              trials, detected);
 
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
