@@ -107,7 +107,6 @@ std::vector<std::pair<std::string, std::vector<uint32_t>>> expected_setup(const 
 }
 
 struct Command {
-  bool seen = false;
   uint64_t cycle = 0;
   int op = 0;
   uint32_t channel = 0;
@@ -198,7 +197,6 @@ class Bench {
   int setup_width() const { return dut_->out_setup_bits; }
   bool code_req() const { return dut_->acq_track_code_req; }
   bool cmd_valid() const { return dut_->acq_track_cmd_valid; }
-  bool aborting_seen = false;
 
   // Clock
 
@@ -586,7 +584,6 @@ class Bench {
     }
     if (cmd_pending_ < 0 && dut_->acq_track_cmd_valid && !in_reset_) {
       Command command;
-      command.seen = true;
       command.cycle = cycle;
       command.op = dut_->out_cmd_op;
       command.channel = dut_->out_cmd_channel;
