@@ -42,6 +42,14 @@ Targets not measured
   plus or minus 5 kHz search budget run only in ``make test-long``
   (``dv/tests/units_long.txt``). ``make test`` runs ``unit/acq`` with one
   trial and no budget run.
+* The acquisition detection target is missed. In 20 seeded trials at
+  35 dB-Hz, 1 ms coherent and 10 noncoherent over plus or minus 1 kHz, the
+  design located the signal within half a chip and one bin in 13 (target
+  18), and detected it there with ``THR`` 3.0 in 10, against 11.9 expected
+  from the search's statistics. Every result matched the model bit for bit,
+  so the shortfall lies in the specified search (2-bit snapshot, half-chip
+  grid, 500 Hz bins), not in its implementation. This run
+  (``acq +targets +trials=20`` in ``make test-long``) fails and stays in.
 * The acquisition handover has no top-level test yet: capture, search and
   handover into a channel that then tracks, a handover to a busy channel,
   and code SRAM contention of tracking, acquisition and host together are
