@@ -21,8 +21,7 @@ Features not built
 Targets not measured
 --------------------
 
-* Phase jitter, dynamics, acquisition and discriminator targets need the
-  loop and acquisition units.
+* Phase jitter, dynamics and discriminator targets need the loop units.
 * The NB-DPD experiment and the comparison of pre- and post-correlator
   compensation are not printed, for the same reason.
 * Line and branch coverage, formal proofs of the protocols and layout are not

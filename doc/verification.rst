@@ -290,6 +290,7 @@ Not yet run
 -----------
 
 Line and branch coverage, formal proofs, synthesis of the full design and
-layout are not part of the checks yet. The requirements' jitter, dynamics,
-acquisition and discriminator targets need the loop and acquisition units and
-are not measured.
+layout are not part of the checks yet. The requirements' jitter, dynamics
+and discriminator targets need the loop units and are not measured. The
+acquisition targets are measured at the unit level only, in ``make
+test-long``.
