@@ -488,7 +488,7 @@ AcqResult AcqModel::search(const AcqJob &job, uint64_t snap_start, const SampleS
   result.floor = floor;
   const u128 left = u128(result.peaks[0].power) * count * 256;
   const u128 right = u128(job.detect_threshold) * floor;
-  result.detected = left >= right;
+  result.detected = left >= right && floor != 0;
   return result;
 }
 
