@@ -128,8 +128,9 @@ generator's delay and Doppler, never from the design.
        the position out of range, and without a detection
    * - Queue and abort
      - One running job and 16 queued, the 17th refused as full, an abort in
-       mid-search that posts no result, a multiplexed code refused, and an
-       abort during a capture that empties the snapshot
+       mid-search that posts no result, a multiplexed code refused, an
+       abort during a capture that empties the snapshot, and a search of the
+       empty snapshot that neither detects nor hands over
    * - Abort during a fill
      - An abort while a code SRAM read is held for 200 cycles, and a push
        meanwhile refused as aborting

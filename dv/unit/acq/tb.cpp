@@ -943,6 +943,17 @@ void queue_cases(Bench &bench) {
   bench.read(acq::kStatus);
   bench.run(20000);
   bench.check_eq("results after the abort of a capture", bench.done_pulses, pulses);
+
+  // A search of the empty snapshot reads zeros and must not detect or hand over
+  AcqJob empty = acqenv::ca_job(9, 0.0, 0.0, 500.0, 1, 1);
+  empty.new_snapshot = false;
+  empty.handover = true;
+  empty.channel = 5;
+  empty.period = 2400;
+  Outcome outcome = bench.run_job(empty, "search of the empty snapshot");
+  if (outcome.done && (outcome.detected || !outcome.expected.short_snapshot)) {
+    bench.fail("search of the empty snapshot detected or was not short");
+  }
 }
 
 // Abort of a memory-code fill with a slow code SRAM: pushes meanwhile are refused
