@@ -68,7 +68,8 @@ First review
      - high
      - Start block ``B = B0 + N P`` and a position needing one conditional
        add or subtract of ``L``
-     - not built (acquisition)
+     - ``unit/acq`` handover cases, start commands compared with the model
+       (no top-level handover test yet)
    * - DR-7
      - Two adaptive notches need 16 multiplies per sample against 10 cycles
      - high
@@ -87,7 +88,7 @@ First review
      - medium
      - The budget counts from the first snapshot read; capture and search
        cycles are reported apart
-     - not built (acquisition)
+     - ``unit/acq`` budget run on a stored snapshot (``make test-long``)
    * - DR-10
      - A burst of 96 dumps with a slow bus drops records
      - medium
@@ -153,7 +154,7 @@ Second review
      - high
      - BOC(1,1) jobs search subcarrier half-chips at two samples per
        half-chip
-     - not built (acquisition)
+     - ``unit/acq`` BOC(1,1) case, peak within a quarter chip of the delay
    * - R2-5
      - The PCPC step correction adds about twice the phase that the sum saw
      - medium
