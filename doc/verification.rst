@@ -94,9 +94,9 @@ every ten cycles, as 256 times the 4-bit value (DC removal off), and sends
 the block index after the sixteenth sample of each block. Sample counts start
 200,000 below 2^32, so snapshot starts cross into the upper word. The harness
 answers the code SRAM port from its own copy of the memory after 1 to 3
-cycles (1 to 120 for the BOC job, as behind tracking and host, 30 and 200
-in the reset and abort cases), and the
-start command port after five cycles with the result the case chooses.
+cycles (1 to 120 for the BOC job, as behind tracking and host, and 30 and
+200 in the reset and abort cases), and the start command port after five
+cycles with the result the case chooses.
 Window requests are one cycle long with an idle cycle after each done, and
 every read is compared with the model under its read mask.
 
@@ -123,9 +123,10 @@ generator's delay and Doppler, never from the design.
      - A 45 dB-Hz C/A signal at 1,250 Hz, on the edge of the 1,000 and
        1,500 Hz bins, with 5% of the samples blanked and a requantizer
        threshold that some snapshot sums meet exactly. The peak must be in
-       one of the two bins and within half a chip of the delay. Jobs on the same snapshot hand over to a responder
-       that accepts, answers busy, late or bad field, with a period that puts
-       the position out of range, and without a detection
+       one of the two bins and within half a chip of the delay. Jobs on the
+       same snapshot hand over to a responder that accepts, answers busy,
+       late or bad field, with a period that puts the position out of range,
+       and without a detection
    * - Queue and abort
      - One running job and 16 queued, the 17th refused as full, an abort in
        mid-search that posts no result, a multiplexed code refused, an
@@ -147,7 +148,7 @@ generator's delay and Doppler, never from the design.
        window answers in the first cycle after reset
    * - Detection trials
      - C/A at 35 dB-Hz, 1 ms coherent and 10 noncoherent, five 500 Hz bins
-       over plus or minus 1 kHz, ``THR`` of 3.0. A trial is located when the
+       over plus or minus 1 kHz, ``THR`` of 768 (3.0). A trial is located when the
        strongest cell is within half a chip and one bin of the truth. The
        target is 18 of 20. ``pd.py`` prints the expected detections beside
        the measured ones
