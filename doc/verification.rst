@@ -135,9 +135,9 @@ every ten cycles, as 256 times the 4-bit value (DC removal off), and sends
 the block index after the sixteenth sample of each block. Sample counts start
 200,000 below 2^32, so snapshot starts cross into the upper word. The harness
 answers the code SRAM port from its own copy of the memory after 1 to 3
-cycles (1 to 120 for the BOC job, as behind tracking and host, 30 and 200
-in the reset and abort cases), and the
-start command port after five cycles with the result the case chooses.
+cycles (1 to 120 for the BOC job, as behind tracking and host, and 30 and
+200 in the reset and abort cases), and the start command port after five
+cycles with the result the case chooses.
 Window requests are one cycle long with an idle cycle after each done, and
 every read is compared with the model under its read mask.
 
@@ -164,13 +164,15 @@ generator's delay and Doppler, never from the design.
      - A 45 dB-Hz C/A signal at 1,250 Hz, on the edge of the 1,000 and
        1,500 Hz bins, with 5% of the samples blanked and a requantizer
        threshold that some snapshot sums meet exactly. The peak must be in
-       one of the two bins and within half a chip of the delay. Jobs on the same snapshot hand over to a responder
-       that accepts, answers busy, late or bad field, with a period that puts
-       the position out of range, and without a detection
+       one of the two bins and within half a chip of the delay. Jobs on the
+       same snapshot hand over to a responder that accepts, answers busy,
+       late or bad field, with a period that puts the position out of range,
+       and without a detection
    * - Queue and abort
      - One running job and 16 queued, the 17th refused as full, an abort in
-       mid-search that posts no result, a multiplexed code refused, and an
-       abort during a capture that empties the snapshot
+       mid-search that posts no result, a multiplexed code refused, an
+       abort during a capture that empties the snapshot, and a search of the
+       empty snapshot that neither detects nor hands over
    * - Abort during a fill
      - An abort while a code SRAM read is held for 200 cycles, and a push
        meanwhile refused as aborting
@@ -187,7 +189,7 @@ generator's delay and Doppler, never from the design.
        window answers in the first cycle after reset
    * - Detection trials
      - C/A at 35 dB-Hz, 1 ms coherent and 10 noncoherent, five 500 Hz bins
-       over plus or minus 1 kHz, ``THR`` of 3.0. A trial is located when the
+       over plus or minus 1 kHz, ``THR`` of 768 (3.0). A trial is located when the
        strongest cell is within half a chip and one bin of the truth. The
        target is 18 of 20. ``pd.py`` prints the expected detections beside
        the measured ones
@@ -505,3 +507,7 @@ layout are not part of the checks yet. The acquisition target needs the
 acquisition unit and is not measured. The jitter and dynamics targets are
 measured on the loop unit alone (``unit/loop``), not yet over 50 ms at the
 top level.
+layout are not part of the checks yet. The requirements' jitter, dynamics
+and discriminator targets need the loop units and are not measured. The
+acquisition targets are measured at the unit level only, in ``make
+test-long``.

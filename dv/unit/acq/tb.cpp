@@ -107,7 +107,6 @@ std::vector<std::pair<std::string, std::vector<uint32_t>>> expected_setup(const 
 }
 
 struct Command {
-  bool seen = false;
   uint64_t cycle = 0;
   int op = 0;
   uint32_t channel = 0;
@@ -195,9 +194,9 @@ class Bench {
   uint64_t code_reads = 0;
   uint64_t done_pulses = 0;
 
+  int setup_width() const { return dut_->out_setup_bits; }
   bool code_req() const { return dut_->acq_track_code_req; }
   bool cmd_valid() const { return dut_->acq_track_cmd_valid; }
-  bool aborting_seen = false;
 
   // Clock
 
@@ -585,7 +584,6 @@ class Bench {
     }
     if (cmd_pending_ < 0 && dut_->acq_track_cmd_valid && !in_reset_) {
       Command command;
-      command.seen = true;
       command.cycle = cycle;
       command.op = dut_->out_cmd_op;
       command.channel = dut_->out_cmd_channel;
@@ -945,6 +943,17 @@ void queue_cases(Bench &bench) {
   bench.read(acq::kStatus);
   bench.run(20000);
   bench.check_eq("results after the abort of a capture", bench.done_pulses, pulses);
+
+  // A search of the empty snapshot reads zeros and must not detect or hand over
+  AcqJob empty = acqenv::ca_job(9, 0.0, 0.0, 500.0, 1, 1);
+  empty.new_snapshot = false;
+  empty.handover = true;
+  empty.channel = 5;
+  empty.period = 2400;
+  Outcome outcome = bench.run_job(empty, "search of the empty snapshot");
+  if (outcome.done && (outcome.detected || !outcome.expected.short_snapshot)) {
+    bench.fail("search of the empty snapshot detected or was not short");
+  }
 }
 
 // Abort of a memory-code fill with a slow code SRAM: pushes meanwhile are refused
@@ -1137,6 +1146,7 @@ int main(int argc, char **argv) {
 
   try {
     bench.reset(5);
+    bench.check_eq("width of csl_setup_t", bench.setup_width(), setup_bits());
     if (!options.only_targets) {
       register_checks(bench);
       first_cycle_after_reset(bench);
