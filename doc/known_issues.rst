@@ -94,6 +94,9 @@ Weaknesses
   ``interval_epochs`` and ``one_bit`` and every marker field from the channel
   model's context, because the channel model makes no markers. At the top
   level the dump queue fills them, and they are not compared there yet.
+* ``mode_switch`` covers DR-11 at 1 ms only. A change of the interval length
+  (1 ms to 20 ms) on a locked channel is not tested, because the testbench
+  commits only the carrier word, the loop words and the input mode.
 * ``unit/loop`` drops ``host_loop_ready`` only in ``restart``. A stale update
   of an earlier generation can never be pending at a restart with 1 ms
   intervals, so the generation check of the update file is not reached from

@@ -223,6 +223,10 @@ The test calls the script at run time and reads its printed values.
      - PCPC at 1,250.5 Hz from an NCO at 1,250.0 Hz, FLL steps inside the
        intervals (DR-3)
      - NCO frequency within 0.1 Hz (a test tolerance)
+   * - ``mode_switch``
+     - PCPC on, PCPC off, then 2-bit to 1-bit input on a locked channel at
+       1 ms, through apply markers (DR-11)
+     - Bit for bit, measured phase within a quarter cycle
    * - ``burst96``
      - 96 channels closing in one block, four times, blocks pulsed every
        160 cycles

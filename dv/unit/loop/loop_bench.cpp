@@ -157,6 +157,14 @@ void Bench::commit_loop(int channel, uint8_t word_mask, const std::array<uint32_
   t.commit_mask |= uint16_t(word_mask) << csl::kLoopFieldFirst;
 }
 
+void Bench::commit_input_mode(int channel, bool one_bit) {
+  csl::Channel &ch = model.channel_context(channel);
+  ch.commit.pending = true;
+  ch.commit.mask |= 0x10;
+  ch.commit.one_bit = one_bit;
+  channels_[channel].commit_mask |= 0x10;
+}
+
 void Bench::feed_block() {
   std::vector<int> samples_i, samples_q;
   generator.generate(csl::kBlockSamples, samples_i, samples_q);

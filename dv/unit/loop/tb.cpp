@@ -695,6 +695,34 @@ void test_pcpc_fraction() {
   check(s.max_deg < 180.0, "pcpc_fraction: cycle slip");
 }
 
+// PCPC on and off and 2-bit to 1-bit on a locked channel (DR-11)
+void test_mode_switch() {
+  Harness h(24, "mode_switch");
+  Loop loop = pcpc_loop(1e-3, 10.0);
+  loop.pcpc = false;
+  loop.pll = pll_design(10.0, 1e-3, 3);
+  Signal sig = static_signal(45.0);
+  sig.data_bits.clear();
+  h.bench.add(0, sig, loop_start(loop));
+  h.run_dumps(0, 150);
+
+  Loop pcpc = loop;
+  pcpc.pcpc = true;
+  h.bench.commit_loop(0, 0x01, pcpc.words());
+  h.run_dumps(0, 150);
+  h.bench.commit_loop(0, 0x01, loop.words());
+  h.run_dumps(0, 150);
+  h.bench.commit_input_mode(0, true);
+  h.run_dumps(0, 150);
+  h.finish();
+
+  const Stats s = statistics(h.bench.tracking(0), 100, 500, 1.0);
+  std::printf("mode_switch: PCPC on, off, then 1-bit input: measured phase RMS %.2f deg, max %.2f deg, "
+              "largest epoch-to-epoch step %.2f deg at epoch %zu\n",
+              s.rms_deg, s.max_deg, s.largest_step_deg, s.largest_step_index);
+  check(s.max_deg < 90.0, "mode_switch: slip or discontinuous measured phase at a mode change");
+}
+
 void test_burst() {
   Harness h(22, "burst96");
   Loop loop;
@@ -764,7 +792,7 @@ int main(int argc, char **argv) {
       {"poles", test_poles},             {"jitter", test_jitter},
       {"dynamics", test_dynamics},       {"pcpc_compare", test_pcpc_compare},
       {"pcpc_wrap", test_pcpc_wrap},     {"pcpc_fraction", test_pcpc_fraction},
-      {"pcpc_ramp", test_pcpc_ramp},
+      {"pcpc_ramp", test_pcpc_ramp},     {"mode_switch", test_mode_switch},
   };
   for (const auto &t : tests) {
     if (!only.empty() && only != t.name) continue;
