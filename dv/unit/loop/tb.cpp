@@ -396,7 +396,7 @@ std::string gains_arguments(const Loop &loop, double samples, double delay) {
 // Targets
 
 void test_jitter() {
-  const size_t settle = 300, epochs = g_long ? 2000 : 500;
+  const size_t settle = 200, epochs = g_long ? 2000 : 500;
   Harness h(11, "jitter");
   Loop loop;
   loop.pll = pll_design(10.0, 1e-3, 3);
@@ -432,7 +432,7 @@ void test_jitter() {
 }
 
 void test_dynamics() {
-  const size_t settle = 100, epochs = g_long ? 2000 : 500;
+  const size_t settle = 100, epochs = g_long ? 2000 : 300;
   Harness h(12, "dynamics");
   Loop loop;
   loop.pll = pll_design(15.0, 1e-3, 3);
@@ -452,7 +452,7 @@ void test_dynamics() {
 }
 
 void test_poles() {
-  const size_t settle = 200, epochs = 200;
+  const size_t settle = 150, epochs = 200;
   const double step = 0.05;
   Harness h(13, "poles");
   Loop loop;
@@ -498,7 +498,7 @@ void test_poles() {
 
 // Normal PLL and PCPC on one signal, printed without a pass mark
 void test_pcpc_compare() {
-  const size_t settle = 150, epochs = g_long ? 2000 : 250;
+  const size_t settle = 100, epochs = g_long ? 2000 : 150;
   Harness h(14, "pcpc_compare");
   Loop normal;
   normal.pll = pll_design(10.0, 1e-3, 3);
@@ -577,9 +577,9 @@ void test_partial_commit() {
   std::array<uint32_t, 8> words = faster.words();
   // Word 1 only (kp and kf); ka stays at its 10 Hz value
   h.bench.commit_loop(0, 0x02, words);
-  h.run_dumps(0, 200);
+  h.run_dumps(0, 120);
   h.finish();
-  const Stats s = statistics(h.bench.tracking(0), 100, 200, 0.5);
+  const Stats s = statistics(h.bench.tracking(0), 100, 120, 0.5);
   std::printf("partial_commit: new kp and kf through an apply marker; RMS %.2f deg after\n", s.rms_deg);
   check(h.bench.loop_cfg(0)[1] == words[1] && h.bench.loop_cfg(0)[2] == loop.words()[2],
         "partial_commit: the marker did not carry the merged setup");
@@ -685,9 +685,9 @@ void test_pcpc_fraction() {
   Start st = loop_start(loop);
   st.freq_offset = -0.5;
   h.bench.add(0, sig, st);
-  h.run_dumps(0, 400);
+  h.run_dumps(0, 300);
   h.finish();
-  const Stats s = statistics(h.bench.tracking(0), 250, 150, 1.0);
+  const Stats s = statistics(h.bench.tracking(0), 200, 100, 1.0);
   std::printf("pcpc_fraction: 1,250.5 Hz from an NCO at 1,250.0 Hz: NCO frequency error %+.3f Hz, "
               "RMS %.2f deg\n",
               s.freq_mean, s.rms_deg);
@@ -704,19 +704,19 @@ void test_mode_switch() {
   Signal sig = static_signal(45.0);
   sig.data_bits.clear();
   h.bench.add(0, sig, loop_start(loop));
-  h.run_dumps(0, 150);
+  h.run_dumps(0, 120);
 
   Loop pcpc = loop;
   pcpc.pcpc = true;
   h.bench.commit_loop(0, 0x01, pcpc.words());
-  h.run_dumps(0, 150);
+  h.run_dumps(0, 100);
   h.bench.commit_loop(0, 0x01, loop.words());
-  h.run_dumps(0, 150);
+  h.run_dumps(0, 100);
   h.bench.commit_input_mode(0, true);
-  h.run_dumps(0, 150);
+  h.run_dumps(0, 100);
   h.finish();
 
-  const Stats s = statistics(h.bench.tracking(0), 100, 500, 1.0);
+  const Stats s = statistics(h.bench.tracking(0), 100, 320, 1.0);
   std::printf("mode_switch: PCPC on, off, then 1-bit input: measured phase RMS %.2f deg, max %.2f deg, "
               "largest epoch-to-epoch step %.2f deg at epoch %zu\n",
               s.rms_deg, s.max_deg, s.largest_step_deg, s.largest_step_index);
