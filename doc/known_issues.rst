@@ -23,14 +23,14 @@ Targets not measured
 
 * ``unit/loop`` needs the loop unit's RTL (``rtl/loop``). Until that is
   merged the test does not build, so it is listed in
-  ``dv/tests/known_failures.txt``. Against the loop RTL two tests fail.
+  ``dv/tests/known_failures.txt``. Against the loop RTL three tests fail.
   In ``pcpc_compare`` (and in the long run of ``pcpc_ramp``) the design's
   PCPC carrier word differs from the model by one or two LSB after a few
   hundred dumps (the H1/H2 and FLL path; the published residual and all other
-  fields agree). ``pcpc_wrap`` fails on the residual
-  wrap below, with the design and the model in agreement.
-* The CI run of ``unit/loop`` measures ``jitter`` and ``dynamics`` over 500
-  epochs. The requirements' 2,000 epochs run in ``make test-long``
+  fields agree). ``pcpc_wrap`` and ``mode_switch`` fail on the
+  residual wraps below, with the design and the model in agreement.
+* The CI run of ``unit/loop`` measures ``jitter`` over 500 epochs and
+  ``dynamics`` over 300. The requirements' 2,000 epochs run in ``make test-long``
   (``+long``), about 80 s each.
 
 * The acquisition target needs the acquisition unit. The phase jitter and
@@ -94,6 +94,10 @@ Weaknesses
   ``interval_epochs`` and ``one_bit`` and every marker field from the channel
   model's context, because the channel model makes no markers. At the top
   level the dump queue fills them, and they are not compared there yet.
+* A PCPC entry publishes its first residual with no cycle reference, so a
+  residual just below zero reads as 0.99 cycle. ``mode_switch`` fails on it:
+  the measured phase jumps by 341 degrees at the entry and stays one cycle
+  off (DR-11 is not met), with the design and the model in agreement.
 * ``mode_switch`` covers DR-11 at 1 ms only. A change of the interval length
   (1 ms to 20 ms) on a locked channel is not tested, because the testbench
   commits only the carrier word, the loop words and the input mode.

@@ -235,8 +235,8 @@ The test calls the script at run time and reads its printed values.
      - Reads and writes of the loop register range
      - Every access answered with an error
 
-``make test UNITS=loop`` runs short variants: 500 epochs for ``jitter`` and
-``dynamics``, and shorter runs of the PCPC tests. ``make test-long`` runs
+``make test UNITS=loop`` runs short variants: 500 epochs for ``jitter``, 300
+for ``dynamics``, and shorter runs of the PCPC tests. ``make test-long`` runs
 the same binary with ``+long``, which gives the requirements' 2,000 epochs.
 A single test runs with ``+test=name``, another noise seed with ``+seed=n``.
 
