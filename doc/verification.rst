@@ -254,15 +254,15 @@ quantization losses), that is 1.472 degrees.
      - ``make test-long``
      - Result
    * - ``jitter``
-     - 500 epochs: RMS 1.209, mean -0.443 degrees
-     - 2,000 epochs: RMS 1.164, mean -0.255 degrees
+     - 500 epochs: RMS 1.203, mean -0.384 degrees
+     - 2,000 epochs: RMS 1.152, mean -0.148 degrees
      - met
    * - ``dynamics``
-     - 500 epochs: largest error 53.0 degrees
+     - 300 epochs: largest error 53.0 degrees
      - 2,000 epochs: largest error 53.0, RMS 12.4 degrees
      - met
    * - ``poles``
-     - RMS difference 1.25% of the step
+     - RMS difference 1.15% of the step
      -
      - met
    * - ``burst96``
@@ -270,11 +270,11 @@ quantization losses), that is 1.472 degrees.
      -
      - met
    * - ``pcpc_compare``
-     - 250 epochs: normal PLL RMS 1.11, PCPC 3.42 degrees
-     - 2,000 epochs: normal PLL RMS 1.15, PCPC 4.17 degrees
+     - 150 epochs: normal PLL RMS 1.23, PCPC 3.78 degrees
+     - 2,000 epochs: normal PLL RMS 1.13, PCPC 4.19 degrees
      - fails bit for bit (PCPC carrier word)
    * - ``pcpc_fraction``
-     - NCO frequency error -0.027 Hz
+     - NCO frequency error +0.041 Hz
      -
      - met
    * - ``pcpc_ramp``
@@ -285,6 +285,10 @@ quantization losses), that is 1.472 degrees.
      - Measured phase 315 degrees off in the interval closing at epoch 869
      - The same
      - fails (DR-2)
+   * - ``mode_switch``
+     - Measured phase 341 degrees off from the PCPC entry on
+     -
+     - fails (DR-11)
 
 Invariants and corner cases
 ---------------------------
