@@ -386,6 +386,10 @@ The test calls the script at run time and reads its printed values.
      - PCPC at 1,250.5 Hz from an NCO at 1,250.0 Hz, FLL steps inside the
        intervals (DR-3)
      - NCO frequency within 0.1 Hz (a test tolerance)
+   * - ``mode_switch``
+     - PCPC on, PCPC off, then 2-bit to 1-bit input on a locked channel at
+       1 ms, through apply markers (DR-11)
+     - Bit for bit, measured phase within a quarter cycle
    * - ``burst96``
      - 96 channels closing in one block, four times, blocks pulsed every
        160 cycles
@@ -394,8 +398,8 @@ The test calls the script at run time and reads its printed values.
      - Reads and writes of the loop register range
      - Every access answered with an error
 
-``make test UNITS=loop`` runs short variants: 500 epochs for ``jitter`` and
-``dynamics``, and shorter runs of the PCPC tests. ``make test-long`` runs
+``make test UNITS=loop`` runs short variants: 500 epochs for ``jitter``, 300
+for ``dynamics``, and shorter runs of the PCPC tests. ``make test-long`` runs
 the same binary with ``+long``, which gives the requirements' 2,000 epochs.
 A single test runs with ``+test=name``, another noise seed with ``+seed=n``.
 
@@ -413,15 +417,15 @@ quantization losses), that is 1.472 degrees.
      - ``make test-long``
      - Result
    * - ``jitter``
-     - 500 epochs: RMS 1.209, mean -0.443 degrees
-     - 2,000 epochs: RMS 1.164, mean -0.255 degrees
+     - 500 epochs: RMS 1.203, mean -0.384 degrees
+     - 2,000 epochs: RMS 1.152, mean -0.148 degrees
      - met
    * - ``dynamics``
-     - 500 epochs: largest error 53.0 degrees
+     - 300 epochs: largest error 53.0 degrees
      - 2,000 epochs: largest error 53.0, RMS 12.4 degrees
      - met
    * - ``poles``
-     - RMS difference 1.25% of the step
+     - RMS difference 1.15% of the step
      -
      - met
    * - ``burst96``
@@ -429,11 +433,11 @@ quantization losses), that is 1.472 degrees.
      -
      - met
    * - ``pcpc_compare``
-     - 250 epochs: normal PLL RMS 1.11, PCPC 3.42 degrees
-     - 2,000 epochs: normal PLL RMS 1.15, PCPC 4.17 degrees
+     - 150 epochs: normal PLL RMS 1.23, PCPC 3.78 degrees
+     - 2,000 epochs: normal PLL RMS 1.13, PCPC 4.19 degrees
      - fails bit for bit (PCPC carrier word)
    * - ``pcpc_fraction``
-     - NCO frequency error -0.027 Hz
+     - NCO frequency error +0.041 Hz
      -
      - met
    * - ``pcpc_ramp``
@@ -444,6 +448,10 @@ quantization losses), that is 1.472 degrees.
      - Measured phase 315 degrees off in the interval closing at epoch 869
      - The same
      - fails (DR-2)
+   * - ``mode_switch``
+     - Measured phase 341 degrees off from the PCPC entry on
+     -
+     - fails (DR-11)
 
 Invariants and corner cases
 ---------------------------
