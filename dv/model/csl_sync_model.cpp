@@ -139,6 +139,10 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
     }
   }
 
+  // A post that took effect leaves one more sync dump. A second one means the
+  // entry was dropped, and the rule is tried again from that dump.
+  if (state.posted && ++state.after_post >= 2) state.posted = false;
+
   // Alignment post two epochs before an edge
   if (!state.posted && !state.sync_fail) {
     bool due = false;
@@ -150,6 +154,7 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
       align.sec_valid = entry.align == 2;
       align.sec_index = 0;
       state.posted = true;
+      state.after_post = 0;
     }
   }
 

@@ -50,6 +50,7 @@ class SyncModel : public DumpSide {
     uint32_t edge = 0;
     uint32_t code_index = 0;
     bool posted = false;
+    uint32_t after_post = 0;  // sync dumps since the post
   };
 
   const ChannelState &channel(int index) const { return channels_[index]; }
