@@ -55,13 +55,21 @@ void test_bit_histogram() {
   // Signs + then bits of four epochs starting at n = 1
   int declared_at = -1;
   int posted_at = -1;
+  int first_post = -1;
   for (int n = 0; n < 30; ++n) {
     const bool negative = n >= 1 && ((n - 1) / 4) % 2 == 0;
     const csl::SyncResult result = sync.process(sync_dump(4, 100 + n, negative, 1), post, align);
     if (result.sync_event && declared_at < 0) declared_at = n;
     if (post) {
-      expect(posted_at < 0, "bit sync posts once");
+      // Dumps that stay unaligned show that the entry was dropped: the
+      // unit posts again four dumps later, at the same bit position
+      if (posted_at >= 0) {
+        expect(n == posted_at + 4, "repost on dump " + std::to_string(n) + " after " + std::to_string(posted_at));
+        posted_at = n;
+        continue;
+      }
       posted_at = n;
+      first_post = n;
       expect(align.valid && !align.sec_valid && align.sec_index == 0, "bit alignment fields");
       expect(result.align.valid, "the post travels with its dump");
     }
@@ -70,7 +78,8 @@ void test_bit_histogram() {
   // Changes at n = 1, 5, 9: bin 1 reaches 3 at n = 9
   expect(declared_at == 9, "bit sync declared on dump " + std::to_string(declared_at) + ", expected 9");
   expect(sync.channel(4).edge == 1, "bit edge position");
-  expect(posted_at == 11, "alignment posted from dump " + std::to_string(posted_at) + ", expected 11");
+  expect(first_post == 11, "alignment posted from dump " + std::to_string(first_post) + ", expected 11");
+  expect(posted_at == 27, "last repost on dump " + std::to_string(posted_at) + ", expected 27");
   expect(sync.count_bit == 1, "SYNC_COUNT.BIT");
 
   // Two bins that take turns never lead by the margin
@@ -112,7 +121,7 @@ void test_secondary_search() {
     entry.sums[2][0] = (received != replica) ? -100 : 100;
     const csl::SyncResult result = sync.process(entry, post, align);
     if (result.sync_event && declared_at < 0) declared_at = n;
-    if (post) {
+    if (post && posted_at < 0) {
       posted_at = n;
       expect(align.valid && align.sec_valid && align.sec_index == 0, "secondary alignment fields");
     }
