@@ -1,4 +1,5 @@
 // Self-tests of the dump-side model and the alignment it drives in the channel model
+#include <algorithm>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -243,6 +244,95 @@ void test_alignment_in_channel() {
   expect(aligned >= 5, "aligned intervals: " + std::to_string(aligned));
 }
 
+// Random commits of ST_INTERVAL and ST_SYNC on six channels: every dump
+// integrates exactly the samples since the previous boundary of its run
+void test_alignment_soak() {
+  csl::Model model;
+  csl::SyncModel sync;
+  model.units.plumbing = true;
+  model.units.sync = true;
+  model.dump_side = &sync;
+  model.keep_chain = true;
+  model.reset();
+
+  const uint32_t rate = 0x60000000;
+  const int channels = 6;
+  std::vector<std::vector<int8_t>> chips;
+  for (int n = 0; n < channels; ++n) {
+    chips.push_back(csl::codes::chip_sequence(csl::codes::gps_ca(n + 1), false, 1023));
+  }
+  uint64_t fed = 0;
+  uint32_t random = 12345;
+  auto next = [&](uint32_t range) {
+    random = random * 1103515245u + 12345u;
+    return (random >> 8) % range;
+  };
+  auto feed_to = [&](uint64_t samples) {
+    while (fed < samples) {
+      int value = 0;
+      for (int n = 0; n < channels; ++n) {
+        const uint64_t chip = (uint64_t(n) * 97 * (uint64_t(1) << 32) + fed * rate) >> 32;
+        const uint64_t epoch = chip / 1023 + uint64_t(n);
+        value += chips[size_t(n)][chip % 1023] * (((epoch / 4) * 2654435761u >> 7) & 1 ? -1 : 1);
+      }
+      model.sample(std::max(-8, std::min(7, value)), 0);
+      ++fed;
+    }
+  };
+  auto at = [&](int64_t block) {
+    feed_to(uint64_t(block + 1) * 16);
+    csl::Position when{fed, block, csl::kChannels};
+    model.advance(when);
+    return when;
+  };
+
+  csl::Position p = at(0);
+  model.write(csl::reg::kSyncWindow + csl::sync_reg::kBit, 2 | (1u << 8), p);
+  model.write(csl::reg::kSyncWindow + csl::sync_reg::kTimeout, 30, p);
+  for (int n = 0; n < channels; ++n) {
+    for (const auto &w : csl::codes::staging_writes(csl::codes::gps_ca(n + 1).setup)) model.write(w.first, w.second, p);
+    const uint64_t start = 4;
+    const uint64_t position = (uint64_t(n) * 97 * (uint64_t(1) << 32) + 16 * start * uint64_t(rate)) %
+                              (uint64_t(1023) << 32);
+    model.write(csl::reg::kStInterval, (1 + next(6)) | (next(3) << 8), p);
+    model.write(csl::reg::kStSync, next(7), p);
+    model.write(csl::reg::kStCodeRate, rate, p);
+    model.write(csl::reg::kStCodeChip, uint32_t(position >> 32), p);
+    model.write(csl::reg::kStCodeFrac, uint32_t(position), p);
+    model.write(csl::reg::kStStartLo, uint32_t(start), p);
+    model.write(csl::reg::kCmd, uint32_t(n) | (1u << 8), p);
+  }
+
+  int commits = 0;
+  for (int64_t block = 1; block < 200 * 2728 / 16; block += 500 + int64_t(next(3000))) {
+    p = at(block);
+    const int channel = int(next(channels));
+    model.write(csl::reg::kStInterval, (1 + next(8)) | (next(3) << 8), p);
+    model.write(csl::reg::kStSync, next(7), p);
+    model.write(csl::reg::kStMask, (next(2) ? csl::field::kInterval : 0) | (next(2) ? csl::field::kSync : 0), p);
+    model.write(csl::reg::kCmd, uint32_t(channel), p);
+    ++commits;
+  }
+  at(200 * 2728 / 16 + 10);
+
+  std::vector<uint64_t> previous(channels, 0);
+  std::vector<bool> seen(channels, false);
+  int dumps = 0;
+  int aligned = 0;
+  for (const auto &link : model.chain) {
+    const csl::QueueEntry &e = link.entry;
+    if (e.marker()) continue;
+    ++dumps;
+    aligned += e.aligned;
+    expect(e.samples == e.boundary - e.opened, "soak: a dump integrates its span once");
+    if (seen[size_t(e.channel)]) expect(e.opened == previous[size_t(e.channel)], "soak: intervals tile");
+    seen[size_t(e.channel)] = true;
+    previous[size_t(e.channel)] = e.boundary;
+  }
+  std::printf("alignment soak: %d commits, %d dumps, %d aligned\n", commits, dumps, aligned);
+  expect(dumps > 300 && aligned > 0, "soak ran aligned and unaligned intervals");
+}
+
 }  // namespace
 
 void test_sync_model(int &checks, int &failures) {
@@ -250,6 +340,7 @@ void test_sync_model(int &checks, int &failures) {
   test_secondary_search();
   test_failure_and_markers();
   test_alignment_in_channel();
+  test_alignment_soak();
   checks += sync_checks;
   failures += sync_failures;
 }
