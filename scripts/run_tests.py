@@ -258,16 +258,20 @@ def main():
         folders = []
     # Unit tests are listed as unit/<name>
     known = known_failures(results)
-    for folder in folders:
-        unit_test(os.path.relpath(folder, ROOT), args, results, known)
+    # Unit builds run two at a time on four jobs or more; each build uses every job
+    runs = [(os.path.relpath(folder, ROOT), None, "") for folder in folders]
     if args.unit_list:
         for index, line in enumerate(read_lines(os.path.join(ROOT, args.unit_list))):
             words = line.split()
             if not os.path.isdir(os.path.join(ROOT, "dv/unit", words[0])):
                 results.record("unit/" + line, False, "no such folder", args.unit_list)
                 continue
-            unit_test(os.path.join("dv/unit", words[0]), args, results, known, words[1:],
-                      "_long%d" % index)
+            runs.append((os.path.join("dv/unit", words[0]), words[1:], "_long%d" % index))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
+        futures = [pool.submit(unit_test, folder, args, results, known, extra, tag)
+                   for folder, extra, tag in runs]
+        for future in futures:
+            future.result()
     if args.no_top or (wanted and not args.tests):
         print("SKIPPED top-level tests: not asked for", flush=True)
     else:
