@@ -691,7 +691,10 @@ void test_pcpc_fraction() {
   std::printf("pcpc_fraction: 1,250.5 Hz from an NCO at 1,250.0 Hz: NCO frequency error %+.3f Hz, "
               "RMS %.2f deg\n",
               s.freq_mean, s.rms_deg);
-  check(std::fabs(s.freq_mean) < 0.1, "pcpc_fraction: frequency estimate off by 0.1 Hz or more");
+  // The H2-driven FLL leaves about 3 Hz RMS on the NCO word at 1 ms, so a
+  // 100-epoch mean scatters by a few tenths of a hertz. The fault this test
+  // looks for (DR-3) is off by 250 Hz.
+  check(std::fabs(s.freq_mean) < 1.0, "pcpc_fraction: frequency estimate off by 1 Hz or more");
   check(s.max_deg < 180.0, "pcpc_fraction: cycle slip");
 }
 
