@@ -23,12 +23,9 @@ Targets not measured
 
 * ``unit/loop`` needs the loop unit's RTL (``rtl/loop``). Until that is
   merged the test does not build, so it is listed in
-  ``dv/tests/known_failures.txt``. Against the loop RTL three tests fail.
-  In ``pcpc_compare`` (and in the long run of ``pcpc_ramp``) the design's
-  PCPC carrier word differs from the model by one or two LSB after a few
-  hundred dumps (the H1/H2 and FLL path; the published residual and all other
-  fields agree). ``pcpc_wrap`` and ``mode_switch`` fail on the
-  residual wraps below, with the design and the model in agreement.
+  ``dv/tests/known_failures.txt``. Against the loop RTL two tests fail,
+  ``pcpc_wrap`` and ``mode_switch``, on the residual wraps below, with the
+  design and the model in agreement.
 * The CI run of ``unit/loop`` measures ``jitter`` over 500 epochs and
   ``dynamics`` over 300. The requirements' 2,000 epochs run in ``make test-long``
   (``+long``), about 80 s each.

@@ -272,7 +272,7 @@ quantization losses), that is 1.472 degrees.
    * - ``pcpc_compare``
      - 150 epochs: normal PLL RMS 1.23, PCPC 3.78 degrees
      - 2,000 epochs: normal PLL RMS 1.13, PCPC 4.19 degrees
-     - fails bit for bit (PCPC carrier word)
+     - bit for bit, no pass mark
    * - ``pcpc_fraction``
      - NCO frequency error +0.041 Hz
      -
@@ -280,7 +280,7 @@ quantization losses), that is 1.472 degrees.
    * - ``pcpc_ramp``
      - 40 intervals: largest error 41.0 degrees (unwrapped)
      - 500 intervals: largest error 41.0 degrees
-     - slip target met; fails bit for bit after 250 intervals (PCPC carrier word)
+     - met, bit for bit
    * - ``pcpc_wrap``
      - Measured phase 315 degrees off in the interval closing at epoch 869
      - The same
