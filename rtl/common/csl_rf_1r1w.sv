@@ -13,8 +13,9 @@ module csl_rf_1r1w #(
 );
 
   csl_rf_1r1w_mask #(
-      .WORDS(WORDS),
-      .WIDTH(WIDTH)
+      .WORDS (WORDS),
+      .WIDTH (WIDTH),
+      .MASKED(1'b0)
   ) u_rf (
       .clk       (clk),
       .write     (write),

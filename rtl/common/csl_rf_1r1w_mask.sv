@@ -2,8 +2,10 @@
 module csl_rf_1r1w_mask
   import csl_ram_pkg::*;
 #(
-    parameter int unsigned WORDS = 64,
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WORDS  = 64,
+    parameter int unsigned WIDTH  = 32,
+    // 0 when every write is whole, so flops are written as one array
+    parameter bit          MASKED = 1'b1
 ) (
     input  logic                     clk,
     input  logic                     write,
@@ -27,13 +29,24 @@ module csl_rf_1r1w_mask
 
     logic [WIDTH-1:0] mem[WORDS];
 
-    // Each word keeps its own bits where the mask is clear, so a write needs
-    // no read of the array and an address past the end writes nothing
-    always_ff @(posedge clk) begin
-      for (int word = 0; word < WORDS; word++) begin
-        if (write && (write_addr == ADDR_W'(word))) begin
-          mem[word] <= (mem[word] & ~wmask) | (wdata & wmask);
+    // With a mask each word keeps its own bits where the mask is clear, so a
+    // write needs no read of the array and an address past the end writes
+    // nothing
+    if (MASKED) begin : g_masked_write
+      always_ff @(posedge clk) begin
+        for (int word = 0; word < WORDS; word++) begin
+          if (write && (write_addr == ADDR_W'(word))) begin
+            mem[word] <= (mem[word] & ~wmask) | (wdata & wmask);
+          end
         end
+      end
+    end else begin : g_whole_write
+      // Whole writes leave the mask unread
+      logic unused_mask;
+      assign unused_mask = ^wmask;
+
+      always_ff @(posedge clk) begin
+        if (write) mem[write_addr] <= wdata;
       end
     end
 
