@@ -32,61 +32,60 @@ uint64_t Bits::get(int lsb, int count) const {
   return value;
 }
 
-// csl_dump_t from its last field up
+// csl_dump_t from one_bit up; the dump side's fields below it stay 0
 Bits pack_dump(const csl::DumpEntry &e) {
   Bits b(kDumpBits);
-  b.set(0, 1, e.one_bit);
-  b.set(1, 5, e.interval_epochs);
-  b.set(6, 32, e.code_rate);
-  b.set(38, 32, e.carr_freq);
-  b.set(70, 32, e.start_phase);
+  b.set(kDumpLow + 0, 1, e.one_bit);
+  b.set(kDumpLow + 1, 5, e.interval_epochs);
+  b.set(kDumpLow + 6, 32, e.code_rate);
+  b.set(kDumpLow + 38, 32, e.carr_freq);
+  b.set(kDumpLow + 70, 32, e.start_phase);
   for (int c = 0; c < csl::kLoopCorrelators; ++c) {
-    b.set(102 + 48 * c, 24, uint32_t(e.sums[size_t(c)].q));
-    b.set(102 + 48 * c + 24, 24, uint32_t(e.sums[size_t(c)].i));
+    b.set(kDumpLow + 102 + 48 * c, 24, uint32_t(e.sums[size_t(c)].q));
+    b.set(kDumpLow + 102 + 48 * c + 24, 24, uint32_t(e.sums[size_t(c)].i));
   }
-  b.set(390, 64, e.boundary);
-  b.set(454, 1, e.freq_committed);
-  b.set(455, 1, e.saturated);
-  b.set(456, 1, e.first);
-  b.set(457, 1, e.last);
-  b.set(458, 1, e.setup_version);
-  b.set(459, 2, e.generation);
-  b.set(461, 7, e.channel);
-  b.set(468, 1, e.apply_marker);
-  b.set(469, 1, e.start_marker);
+  b.set(kDumpLow + 390, 64, e.boundary);
+  b.set(kDumpLow + 454, 1, e.freq_committed);
+  b.set(kDumpLow + 455, 1, e.saturated);
+  b.set(kDumpLow + 456, 1, e.first);
+  b.set(kDumpLow + 457, 1, e.last);
+  b.set(kDumpLow + 458, 1, e.setup_version);
+  b.set(kDumpLow + 459, 2, e.generation);
+  b.set(kDumpLow + 461, 7, e.channel);
+  b.set(kDumpLow + 468, 1, e.apply_marker);
+  b.set(kDumpLow + 469, 1, e.start_marker);
   return b;
 }
 
 csl::DumpEntry unpack_dump(const Bits &b) {
   auto sext24 = [](uint64_t v) { return int32_t(uint32_t(v << 8)) >> 8; };
   csl::DumpEntry e;
-  e.one_bit = b.get(0, 1);
-  e.interval_epochs = uint8_t(b.get(1, 5));
-  e.code_rate = uint32_t(b.get(6, 32));
-  e.carr_freq = uint32_t(b.get(38, 32));
-  e.start_phase = uint32_t(b.get(70, 32));
+  e.one_bit = b.get(kDumpLow + 0, 1);
+  e.interval_epochs = uint8_t(b.get(kDumpLow + 1, 5));
+  e.code_rate = uint32_t(b.get(kDumpLow + 6, 32));
+  e.carr_freq = uint32_t(b.get(kDumpLow + 38, 32));
+  e.start_phase = uint32_t(b.get(kDumpLow + 70, 32));
   for (int c = 0; c < csl::kLoopCorrelators; ++c) {
-    e.sums[size_t(c)].q = sext24(b.get(102 + 48 * c, 24));
-    e.sums[size_t(c)].i = sext24(b.get(102 + 48 * c + 24, 24));
+    e.sums[size_t(c)].q = sext24(b.get(kDumpLow + 102 + 48 * c, 24));
+    e.sums[size_t(c)].i = sext24(b.get(kDumpLow + 102 + 48 * c + 24, 24));
   }
-  e.boundary = b.get(390, 64);
-  e.freq_committed = b.get(454, 1);
-  e.saturated = b.get(455, 1);
-  e.first = b.get(456, 1);
-  e.last = b.get(457, 1);
-  e.setup_version = b.get(458, 1);
-  e.generation = uint8_t(b.get(459, 2));
-  e.channel = uint8_t(b.get(461, 7));
-  e.apply_marker = b.get(468, 1);
-  e.start_marker = b.get(469, 1);
+  e.boundary = b.get(kDumpLow + 390, 64);
+  e.freq_committed = b.get(kDumpLow + 454, 1);
+  e.saturated = b.get(kDumpLow + 455, 1);
+  e.first = b.get(kDumpLow + 456, 1);
+  e.last = b.get(kDumpLow + 457, 1);
+  e.setup_version = b.get(kDumpLow + 458, 1);
+  e.generation = uint8_t(b.get(kDumpLow + 459, 2));
+  e.channel = uint8_t(b.get(kDumpLow + 461, 7));
+  e.apply_marker = b.get(kDumpLow + 468, 1);
+  e.start_marker = b.get(kDumpLow + 469, 1);
   return e;
 }
 
 uint32_t pack_sync(const csl::SyncInfo &s) {
-  return uint32_t(s.align.aligned) | (uint32_t(s.align.sec_index & 0x7F) << 1) |
-         (uint32_t(s.align.sec_valid) << 8) | (uint32_t(s.align.interval_count & 0x1F) << 9) |
-         (uint32_t(s.align.valid) << 14) | (uint32_t(s.sync_event) << 15) |
-         (uint32_t(s.sync_fail) << 16) | (uint32_t(s.sec_sync) << 17) | (uint32_t(s.bit_sync) << 18);
+  return uint32_t(s.align.sec_index & 0x7F) | (uint32_t(s.align.sec_valid) << 7) |
+         (uint32_t(s.align.valid) << 8) | (uint32_t(s.sync_event) << 9) |
+         (uint32_t(s.sync_fail) << 10) | (uint32_t(s.sec_sync) << 11) | (uint32_t(s.bit_sync) << 12);
 }
 
 csl::LoopUpdate unpack_update(const Bits &b) {

@@ -19,8 +19,11 @@ struct Bits {
   std::vector<uint32_t> words;
 };
 
-constexpr int kDumpBits = 470;
-constexpr int kSyncBits = 19;
+// csl_dump_t: the dump side's align, aligned, sec_code, sec_len and sec_index
+// take the 146 bits below one_bit
+constexpr int kDumpLow = 146;
+constexpr int kDumpBits = 616;
+constexpr int kSyncBits = 13;
 constexpr int kResBits = 64;
 constexpr int kUpdateBits = 275;
 
