@@ -1,5 +1,7 @@
 #include "csl_model.h"
 
+#include "csl_acq_model.h"
+
 #include <algorithm>
 #include <cstdlib>
 #include <stdexcept>
@@ -193,6 +195,7 @@ void Model::reset() {
   chain.clear();
   if (dump_side) dump_side->reset();
   if (loop_unit) loop_unit->reset();
+  if (acq_window) acq_window->reset();
   pps_samples.clear();
   last_read_mask = 0;
   last_resp_exact = true;
@@ -1358,6 +1361,9 @@ Resp Model::write(uint16_t addr, uint32_t data, Position when, uint8_t wstrb) {
     if (addr >= reg::kSyncWindow && addr < reg::kSyncWindow + 0x40 && dump_side) {
       return dump_side->write_reg(addr - reg::kSyncWindow, data);
     }
+    if (addr >= reg::kAcqWindow && addr < reg::kAcqWindow + 0x100 && acq_window) {
+      return acq_window->write(uint16_t(addr - reg::kAcqWindow), data) ? Resp::SlvErr : Resp::Okay;
+    }
     switch (addr) {
       case reg::kIcNotch1Ctrl: notch_[0].ctrl = data & 0xF73; return Resp::Okay;
       case reg::kIcNotch2Ctrl: notch_[1].ctrl = data & 0xF73; return Resp::Okay;
@@ -1565,6 +1571,12 @@ Resp Model::read(uint16_t addr, uint32_t &data, Position when) {
       case reg::kIcBlankThresh: data = blank_thresh_; return Resp::Okay;
       case reg::kIcBlankCount: data = blank_count_; return Resp::Okay;
       default: break;
+    }
+    if (addr >= reg::kAcqWindow && addr < reg::kAcqWindow + 0x100 && acq_window) {
+      const bool error = acq_window->read(uint16_t(addr - reg::kAcqWindow), data);
+      last_read_mask = acq_window->last_read_mask;
+      if (error) data = 0;
+      return error ? Resp::SlvErr : Resp::Okay;
     }
     if (addr >= reg::kSyncWindow && addr < reg::kSyncWindow + 0x40 && dump_side) {
       const Resp resp = dump_side->read_reg(addr - reg::kSyncWindow, data, last_read_mask);

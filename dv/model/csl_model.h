@@ -9,6 +9,8 @@
 
 namespace csl {
 
+class AcqModel;
+
 constexpr int kChannels = 96;
 constexpr int kCorrelators = 6;
 constexpr int kBlockSamples = 16;
@@ -595,6 +597,8 @@ class Model {
   // Models of the units behind the dump queue, not owned. Without one, the
   // unit's results are 0 and it posts nothing, as in a design without it.
   DumpSide *dump_side = nullptr;
+  // Register window of acquisition; its searches are not modelled here
+  AcqModel *acq_window = nullptr;
   LoopUnit *loop_unit = nullptr;
   // Every dump and marker in queue order, with the dump side's results, for
   // tests that look at the chain. Tests clear it as they like.

@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "csl_model.h"
+#include "csl_acq_model.h"
 #include "csl_sync_model.h"
 
 class Vcsl_baseband;
@@ -333,6 +334,7 @@ class Harness {
   std::mt19937_64 rng;
   csl::Model model;
   csl::SyncModel sync_model;
+  csl::AcqModel acq_model;
   std::unique_ptr<csl::LoopUnit> loop_link;
   AxilMaster axil;
   AxiMemory mem;
