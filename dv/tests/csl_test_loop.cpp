@@ -1,0 +1,572 @@
+// Closed carrier and code loops through the full design
+#include <algorithm>
+#include <cmath>
+
+#include "csl_test_util.h"
+
+namespace csl_tb {
+namespace {
+
+// C/A chips on a fast code clock, one epoch in 2,728 samples (71 us)
+constexpr uint32_t kFastRate = 0x60000000;
+constexpr uint64_t kEpoch = 2728;
+constexpr uint64_t kSpan = 1023ull << 32;
+
+constexpr uint32_t kCarrEn = 1u << 0;
+constexpr uint32_t kCodeEn = 1u << 1;
+constexpr uint32_t kThird = 1u << 2;
+constexpr uint32_t kFllEn = 1u << 3;
+constexpr uint32_t kCostas = 1u << 4;
+constexpr uint32_t kFllData = 1u << 7;
+constexpr uint32_t kPcpc = 1u << 9;
+
+Component fast_sat(int prn, double doppler, uint64_t seed) {
+  Component c;
+  c.chips = ca_chips(prn);
+  c.code_rate = kFastRate;
+  c.code_pos0 = (seed * 0x9E3779B97F4A7C15ull) % kSpan;
+  c.carr_freq = freq_word(doppler);
+  c.carr_phase0 = static_cast<uint32_t>(seed * 2654435761u);
+  c.amplitude = 2.5;
+  c.bit_epochs = 20;
+  c.bit_seed = static_cast<uint32_t>(seed);
+  return c;
+}
+
+// Coefficient word with the smallest shift, K = m * 2^(s - 48)
+uint16_t gain_word(double value) {
+  for (int shift = 0; shift < 64; ++shift) {
+    const double mantissa = std::round(value * std::ldexp(1.0, 48 - shift));
+    if (mantissa < 1024) return static_cast<uint16_t>((shift << 10) | static_cast<int>(mantissa));
+  }
+  return 0;
+}
+
+struct LoopDesign {
+  double pll_bandwidth = 500.0;
+  double dll_bandwidth = 200.0;
+  double fll_fraction = 0.05;
+  int epochs = 1;
+  bool carrier = true;
+  bool code = true;
+  bool pcpc = false;
+  double pcpc_bandwidth = 300.0;
+};
+
+// Third-order PLL with FLL assist and a first-order DLL, no aiding because
+// the fast code clock is not tied to the carrier
+std::array<uint32_t, 8> loop_words(const LoopDesign &d) {
+  const double samples = static_cast<double>(d.epochs * kEpoch);
+  const double interval = samples / kSampleRate;
+  const double w0 = d.pll_bandwidth / 0.7845;
+  std::array<uint32_t, 8> w{};
+  w[0] = (d.carrier ? kCarrEn : 0) | (d.code ? kCodeEn : 0) | kThird | kFllEn | kCostas | kFllData |
+         (d.pcpc ? kPcpc : 0) | (3u << 12) | (4u << 16) | (16u << 20) | (24u << 26);
+  const uint16_t kp = gain_word(2.4 * w0 / kSampleRate);
+  const uint16_t kf = gain_word(1.1 * w0 * w0 * interval / kSampleRate);
+  const uint16_t ka = gain_word(w0 * w0 * w0 * interval * interval / kSampleRate);
+  const uint16_t kff = gain_word(d.fll_fraction / samples);
+  w[1] = kp | (static_cast<uint32_t>(kf) << 16);
+  w[2] = ka | (static_cast<uint32_t>(kff) << 16);
+
+  // The power discriminator has a slope of about 2.667 per chip
+  const uint16_t kdp = gain_word(2.0 * 4.0 * d.dll_bandwidth * interval / (2.667 * samples));
+  w[3] = static_cast<uint32_t>(kdp) << 16;
+  const int16_t offset = static_cast<int16_t>(std::lround(-10.0 * std::log10(interval) * 256.0));
+  w[4] = static_cast<uint32_t>(static_cast<uint16_t>(offset)) << 16;
+  w[5] = 2u << 24;
+  const double wp = d.pcpc_bandwidth / 0.53;
+  w[6] = gain_word(1.414 * wp * interval) | (static_cast<uint32_t>(gain_word(wp * wp * interval * interval)) << 16);
+  return w;
+}
+
+Image loop_image(const Image &base, const std::array<uint32_t, 8> &words) {
+  Image image = base;
+  for (int w = 0; w < 8; ++w) image.loop[w] = words[w];
+  return image;
+}
+
+// Start words off the signal by a frequency, a phase and a code offset
+Image offset_image(Image image, double hertz, double cycles, double chips) {
+  image.carr_freq -= freq_word(hertz);
+  image.carr_phase -= static_cast<uint32_t>(static_cast<int64_t>(std::llround(cycles * 4294967296.0)));
+  const uint64_t position = (static_cast<uint64_t>(image.code_chip) << 32) | image.code_frac;
+  const int64_t shift = std::llround(chips * 4294967296.0);
+  set_position(image, static_cast<uint64_t>((static_cast<int64_t>(position) + shift + static_cast<int64_t>(kSpan)) %
+                                            static_cast<int64_t>(kSpan)));
+  return image;
+}
+
+// First sample at which the code position reaches e code lengths
+uint64_t epoch_sample(const Image &image, uint64_t e) {
+  const unsigned __int128 a0 = (static_cast<unsigned __int128>(image.code_chip) << 32) | image.code_frac;
+  const unsigned __int128 target = static_cast<unsigned __int128>(e) * (static_cast<uint64_t>(image.code_len) << 32);
+  const unsigned __int128 travel = target > a0 ? target - a0 : 0;
+  const uint64_t steps = static_cast<uint64_t>((travel + image.code_rate - 1) / image.code_rate);
+  return 16 * image.start_block + steps;
+}
+
+// Periodic measurement strobe, so the measurement records carry loop fields
+void strobe_every(Harness &h, uint32_t period) {
+  const uint64_t first = h.samples() + 4000;
+  h.write(reg::STB_CMP_LO, static_cast<uint32_t>(first));
+  h.write(reg::STB_CMP_HI, static_cast<uint32_t>(first >> 32));
+  h.write(reg::STB_PERIOD, period);
+  h.write(reg::STB_CTRL, CMP_ARM | CMP_PERIODIC);
+}
+
+// CH_LOOP of a channel now and then while the run goes on
+void run_reading(Harness &h, const std::vector<int> &channels, uint64_t cycles, uint64_t every = 40000) {
+  const uint64_t end = h.cycle() + cycles;
+  while (h.cycle() < end) {
+    h.run(std::min<uint64_t>(every, end - h.cycle()));
+    for (int channel : channels) {
+      clear_of_slot(h, channel);
+      h.read(static_cast<uint16_t>(reg::CH_LOOP + 4 * channel));
+    }
+  }
+}
+
+// Truth of one dump: carrier frequency and phase error against the signal
+struct Truth {
+  uint64_t boundary = 0;
+  double freq_hz = 0.0;
+  double phase = 0.0;  // cycles, folded to a half cycle for Costas
+  double phase_err = 0.0;
+  double code_err = 0.0;
+  bool committed = false;
+  bool version = false;
+  uint32_t carr_freq = 0;
+};
+
+double signed_cycles(uint32_t word) { return static_cast<int32_t>(word) / 4294967296.0; }
+
+std::vector<Truth> truth_of(Harness &h, int channel, const Component &sat, int generation = -1) {
+  std::vector<Truth> out;
+  for (const auto &link : h.model.chain) {
+    const csl::QueueEntry &e = link.entry;
+    if (e.channel != channel || e.marker()) continue;
+    if (generation >= 0 && e.generation != generation) continue;
+    Truth t;
+    t.boundary = e.boundary;
+    t.freq_hz = signed_cycles(e.carr_freq - sat.carr_freq) * kSampleRate;
+    const uint32_t error = sat.phase(e.opened) - e.start_phase;
+    double folded = signed_cycles(error << 1) / 2.0;
+    t.phase = folded;
+    t.phase_err = static_cast<int16_t>(link.loop.phase_err) / 65536.0;
+    t.code_err = static_cast<int16_t>(link.loop.code_err) / 32768.0;
+    t.committed = e.freq_committed;
+    t.version = e.setup_version;
+    t.carr_freq = e.carr_freq;
+    out.push_back(t);
+  }
+  return out;
+}
+
+double mean_abs(const std::vector<Truth> &v, size_t from, size_t to, double Truth::*field) {
+  double sum = 0.0;
+  size_t count = 0;
+  for (size_t n = from; n < to && n < v.size(); ++n, ++count) sum += std::fabs(v[n].*field);
+  return count ? sum / static_cast<double>(count) : 0.0;
+}
+
+void check_pull_in(Harness &h, const std::vector<Truth> &truth, double start_hz) {
+  const size_t n = truth.size();
+  if (!h.check(n >= 12, "only %zu dumps of the tracked channel", n)) return;
+  for (size_t k = 0; k < n; k += std::max<size_t>(1, n / 8)) {
+    h.note("dump %zu: freq error %.1f Hz, phase error %.4f cycle, e_p %.4f, e_c %.4f", k, truth[k].freq_hz,
+           truth[k].phase, truth[k].phase_err, truth[k].code_err);
+  }
+  const double early_phase = mean_abs(truth, 0, 4, &Truth::phase);
+  const double late_phase = mean_abs(truth, n - 4, n, &Truth::phase);
+  const double early_code = mean_abs(truth, 0, 4, &Truth::code_err);
+  const double late_code = mean_abs(truth, n - 4, n, &Truth::code_err);
+  const double late_freq = mean_abs(truth, n - 4, n, &Truth::freq_hz);
+  h.check(late_phase < 0.6 * early_phase,
+          "carrier phase error %.4f cycle over the last dumps, %.4f over the first: the PLL does not pull in", late_phase,
+          early_phase);
+  h.check(late_freq < start_hz, "carrier frequency still %.1f Hz off at the end, %.1f at the start", late_freq,
+          start_hz);
+  h.check(late_code < 0.7 * early_code, "code error %.4f over the last dumps, %.4f over the first: the DLL does not pull in",
+          late_code, early_code);
+}
+
+uint32_t err_status(Harness &h) { return h.read(reg::ERR_STATUS); }
+
+}  // namespace
+
+// Pull-in from 40 Hz, a tenth of a cycle and a quarter chip off
+CSL_TEST(loop_track, 1200000) {
+  bring_up(h);
+  h.model.keep_chain = true;
+  Composite signal(h.options.seed ^ 0x1007, 2.0);
+  Component sat = fast_sat(7, 1200.0, 3 + h.options.seed);
+  signal.add(sat);
+  h.source = signal.source();
+
+  const int channel = 11;
+  Image image = offset_image(aligned(ca_image(7, sat, 0), sat, block_ahead(h, 20)), 40.0, 0.1, 0.25);
+  image = loop_image(image, loop_words(LoopDesign{}));
+  start_channel(h, channel, image);
+  strobe_every(h, 20011);
+  run_reading(h, {channel}, 620000);
+  h.write(reg::STB_CTRL, 0);
+  finish(h);
+
+  check_pull_in(h, truth_of(h, channel, sat), 40.0);
+  h.check((err_status(h) & ERR_LOOP_LATE) == 0, "LOOP_LATE set with one channel");
+  h.check(h.meas.records > 0, "no measurement record");
+}
+
+// A data bit flips inside an interval of two epochs while the loops are closed
+CSL_TEST(loop_data_flip, 1200000) {
+  bring_up(h);
+  h.model.keep_chain = true;
+  Composite signal(h.options.seed ^ 0xF11B, 2.0);
+  Component sat = fast_sat(5, -800.0, 17 + h.options.seed);
+  sat.bit_epochs = 0;
+  signal.add(sat);
+  h.source = signal.source();
+
+  const int channel = 40;
+  LoopDesign design;
+  design.epochs = 2;
+  design.pll_bandwidth = 250.0;
+  design.dll_bandwidth = 100.0;
+  Image image = offset_image(aligned(ca_image(5, sat, 0), sat, block_ahead(h, 20)), 20.0, 0.05, 0.1);
+  image = loop_image(image, loop_words(design));
+  image.interval = 2;
+  start_channel(h, channel, image);
+
+  // Flip the sign 5/8 into the seventh interval, after the loop has settled
+  const uint64_t arm = epoch_sample(image, 1);
+  const uint64_t flip = arm + 6 * 2 * kEpoch + kEpoch + kEpoch / 4;
+  signal.parts[0].flip_from = flip;
+  run_reading(h, {channel}, 700000);
+  finish(h);
+
+  const std::vector<Truth> truth = truth_of(h, channel, sat);
+  size_t across = truth.size();
+  for (size_t n = 0; n < truth.size(); ++n) {
+    if (truth[n].boundary > flip && truth[n].boundary - flip < 2 * kEpoch) across = n;
+  }
+  if (!h.check(across + 3 < truth.size(), "no interval holds the flip with dumps after it (%zu dumps)", truth.size())) {
+    return;
+  }
+  h.note("flip at sample %llu in dump %zu", static_cast<unsigned long long>(flip), across);
+  const double after = mean_abs(truth, across + 1, truth.size(), &Truth::phase);
+  h.check(after < 0.05, "carrier phase error %.4f cycle after the flip: the PLL lost the carrier", after);
+}
+
+// Host carrier frequency commit applied in the slot that closes an interval
+CSL_TEST(loop_commit_race, 1600000) {
+  bring_up(h);
+  h.model.keep_chain = true;
+  Composite signal(h.options.seed ^ 0xC0, 2.0);
+  Component sat = fast_sat(12, 600.0, 29 + h.options.seed);
+  signal.add(sat);
+  h.source = signal.source();
+
+  const int channel = 23;
+  Image image = aligned(ca_image(12, sat, 0), sat, block_ahead(h, 20));
+  image = loop_image(image, loop_words(LoopDesign{}));
+  start_channel(h, channel, image);
+  wait_state(h, channel, STATE_RUNNING, 200000);
+  h.run(60000);
+
+  // Aim the commit at the slot of the block holding the next boundary, a
+  // cycle earlier, on it and a cycle later
+  const int64_t latency = write_latency(h);
+  std::vector<uint32_t> committed;
+  for (int attempt = 0; attempt < 3; ++attempt) {
+    uint64_t boundary = 0;
+    for (auto it = h.model.chain.rbegin(); it != h.model.chain.rend(); ++it) {
+      if (it->entry.channel == channel && !it->entry.marker()) {
+        boundary = it->entry.boundary;
+        break;
+      }
+    }
+    uint64_t next = boundary + kEpoch;
+    while (next / 16 <= h.current_block() + 3) next += kEpoch;
+    const uint32_t word = sat.carr_freq + freq_word(15.0 * (attempt + 1));
+    h.write(reg::ST_CARR_FREQ, word);
+    h.write(reg::ST_MASK, MASK_CARR_FREQ);
+    const int64_t slot = h.predict_sweep(static_cast<int64_t>(next / 16)) + channel;
+    const int64_t offset = write_at(h, reg::CMD, cmd_word(channel, OP_COMMIT), slot + attempt - 1, latency);
+    h.note("commit of %.0f Hz aimed %d cycles from the slot of block %llu, landed %lld off", 15.0 * (attempt + 1),
+           attempt - 1, static_cast<unsigned long long>(next / 16), static_cast<long long>(offset));
+    committed.push_back(word);
+    h.run(5 * kEpoch * kSampleCycles);
+  }
+  finish(h);
+
+  // Each commit shows in one dump, and the dump after it runs on the committed word
+  const std::vector<Truth> truth = truth_of(h, channel, sat);
+  size_t seen = 0;
+  for (size_t n = 0; n + 1 < truth.size(); ++n) {
+    if (!truth[n].committed) continue;
+    if (seen < committed.size()) {
+      h.check(truth[n + 1].carr_freq == committed[seen],
+              "dump after FREQ_COMMIT %zu ran on 0x%08x, the commit wrote 0x%08x: an older update was applied", seen,
+              truth[n + 1].carr_freq, committed[seen]);
+    }
+    ++seen;
+  }
+  h.check(seen == committed.size(), "%zu dumps with FREQ_COMMIT, %zu commits", seen, committed.size());
+}
+
+// Every channel closes an interval in the same block; all updates must be on time
+CSL_TEST(loop_burst_96, 2000000) {
+  BenchSetup setup;
+  setup.meas_ring = false;
+  bring_up(h, setup);
+  Composite signal(h.options.seed ^ 0x96, 2.0);
+  Component sat = fast_sat(19, 2500.0, 41 + h.options.seed);
+  signal.add(sat);
+  h.source = signal.source();
+
+  const uint64_t start = block_ahead(h, 400);
+  const Image image = loop_image(aligned(ca_image(19, sat, 0), sat, start), loop_words(LoopDesign{}));
+  for (int channel = 0; channel < kChannels; ++channel) start_channel(h, channel, image);
+  h.check(h.current_block() < start, "the 96 starts ran past the start block");
+  run_reading(h, {0, 95}, 4 * kEpoch * kSampleCycles + 60000, 30000);
+  finish(h);
+
+  const uint32_t errors = err_status(h);
+  h.check((errors & ERR_LOOP_LATE) == 0, "ERR_STATUS 0x%08x: LOOP_LATE after a burst of 96 dumps", errors);
+  h.check(h.dump.records >= 3u * kChannels, "only %llu dump records", static_cast<unsigned long long>(h.dump.records));
+}
+
+// Commit of some loop words only; the new setup applies from the next interval
+CSL_TEST(loop_partial_commit, 1600000) {
+  bring_up(h);
+  h.model.keep_chain = true;
+  Composite signal(h.options.seed ^ 0x9C, 2.0);
+  Component sat = fast_sat(3, -1500.0, 53 + h.options.seed);
+  signal.add(sat);
+  h.source = signal.source();
+
+  const int channel = 60;
+  Image image = offset_image(aligned(ca_image(3, sat, 0), sat, block_ahead(h, 20)), 30.0, 0.05, 0.1);
+  image = loop_image(image, loop_words(LoopDesign{}));
+  start_channel(h, channel, image);
+  wait_state(h, channel, STATE_RUNNING, 200000);
+  h.run(80000);
+
+  // Narrower PLL and DLL: words 1 to 3
+  LoopDesign narrow;
+  narrow.pll_bandwidth = 200.0;
+  narrow.dll_bandwidth = 50.0;
+  const std::array<uint32_t, 8> words = loop_words(narrow);
+  Image change = image;
+  for (int w = 1; w <= 3; ++w) change.loop[w] = words[w];
+  change.mask = (MASK_LOOP_WORD0 << 1) | (MASK_LOOP_WORD0 << 2) | (MASK_LOOP_WORD0 << 3);
+  h.stage(change);
+  h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "commit of loop words 1 to 3 refused");
+  run_reading(h, {channel}, 100000);
+
+  // Carrier loop opened by word 0 alone
+  change.loop[0] &= ~kCarrEn;
+  change.mask = MASK_LOOP_WORD0;
+  h.stage(change);
+  h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "commit of loop word 0 refused");
+  run_reading(h, {channel}, 120000);
+  finish(h);
+
+  // Markers carry the words after each commit
+  int applies = 0;
+  for (const auto &link : h.model.chain) {
+    const csl::QueueEntry &e = link.entry;
+    if (e.channel != channel || !e.apply_marker) continue;
+    ++applies;
+    h.check(e.loop_cfg[1] == words[1] && e.loop_cfg[3] == words[3] && e.loop_cfg[4] == image.loop[4],
+            "apply marker %d does not carry the merged loop words", applies);
+  }
+  h.check(applies == 2, "%d apply markers, 2 expected", applies);
+
+  // With the carrier loop open the frequency stays put from the second dump of the new version
+  const std::vector<Truth> truth = truth_of(h, channel, sat);
+  size_t first_open = truth.size();
+  int flips = 0;
+  for (size_t n = 1; n < truth.size(); ++n) {
+    if (truth[n].version != truth[n - 1].version && ++flips == 2) first_open = n;
+  }
+  if (!h.check(first_open + 3 < truth.size(), "too few dumps after the second commit (%zu of %zu)", first_open,
+               truth.size())) {
+    return;
+  }
+  for (size_t n = first_open + 2; n < truth.size(); ++n) {
+    h.check(truth[n].carr_freq == truth[first_open + 1].carr_freq,
+            "carrier word moved to 0x%08x at dump %zu with the carrier loop open", truth[n].carr_freq, n);
+  }
+}
+
+// Stop, then start on another PRN within 128 blocks of the last dump
+CSL_TEST(loop_restart, 1600000) {
+  bring_up(h);
+  h.model.keep_chain = true;
+  Composite signal(h.options.seed ^ 0x3E, 2.0);
+  signal.add(fast_sat(5, 3200.0, 61 + h.options.seed));
+  signal.add(fast_sat(17, -1500.0, 67 + h.options.seed));
+  signal.parts[1].amplitude = 2.0;
+  h.source = signal.source();
+
+  const int channel = 9;
+  Image old_image = offset_image(aligned(ca_image(5, signal.parts[0], 0), signal.parts[0], block_ahead(h, 20)), 30.0,
+                                 0.05, 0.1);
+  old_image = loop_image(old_image, loop_words(LoopDesign{}));
+  start_channel(h, channel, old_image);
+  wait_state(h, channel, STATE_RUNNING, 200000);
+  run_reading(h, {channel}, 120000);
+  const int old_generation = status_generation(channel_status(h, channel));
+
+  h.check(h.command(channel, OP_STOP) == RESULT_ACCEPTED, "stop refused");
+  wait_state(h, channel, STATE_STOPPED, 100000);
+  uint64_t last_boundary = 0;
+  for (const auto &link : h.model.chain) {
+    if (link.entry.channel == channel && !link.entry.marker()) last_boundary = link.entry.boundary;
+  }
+
+  LoopDesign second;
+  second.pll_bandwidth = 300.0;
+  Image new_image = ca_image(17, signal.parts[1], block_ahead(h, 6));
+  new_image = loop_image(new_image, loop_words(second));
+  h.stage(new_image, true);
+  h.check(h.command(channel, OP_START) == RESULT_ACCEPTED, "restart refused");
+  const int64_t gap = static_cast<int64_t>(new_image.start_block) - static_cast<int64_t>(last_boundary / 16);
+  h.note("restart %lld blocks after the last dump", static_cast<long long>(gap));
+  h.check(gap > 0 && gap < 128, "restart %lld blocks after the last dump, not within 128", static_cast<long long>(gap));
+  run_reading(h, {channel}, 160000);
+  finish(h);
+
+  // The new run starts from its own words and state
+  const int new_generation = (old_generation + 1) & 3;
+  const std::vector<Truth> truth = truth_of(h, channel, signal.parts[1], new_generation);
+  if (!h.check(truth.size() >= 4, "only %zu dumps of the new run", truth.size())) return;
+  h.check(truth[0].carr_freq == new_image.carr_freq,
+          "first dump of the new run on carrier word 0x%08x, the start wrote 0x%08x", truth[0].carr_freq,
+          new_image.carr_freq);
+  for (size_t n = 0; n < truth.size(); ++n) {
+    h.note("new run dump %zu: carrier %.1f Hz off, phase error %.4f cycle", n, truth[n].freq_hz, truth[n].phase);
+  }
+  const double drift = mean_abs(truth, 0, truth.size(), &Truth::freq_hz);
+  h.check(drift < 40.0, "new run %.1f Hz off its signal on average: an update of the old run reached it", drift);
+  for (const auto &link : h.model.chain) {
+    const csl::QueueEntry &e = link.entry;
+    if (e.channel != channel || e.marker() || e.generation != new_generation) continue;
+    h.check(!e.first || link.loop.cn0 == 0, "first dump of the new run reports C/N0 %u", link.loop.cn0);
+  }
+}
+
+// PCPC entered and left by commits of word 0 with the loops closed
+CSL_TEST(loop_pcpc_short, 1600000) {
+  bring_up(h);
+  h.model.keep_chain = true;
+  Composite signal(h.options.seed ^ 0x9C9C, 2.0);
+  Component sat = fast_sat(22, 900.0, 71 + h.options.seed);
+  signal.add(sat);
+  h.source = signal.source();
+
+  const int channel = 77;
+  LoopDesign design;
+  design.epochs = 2;
+  design.pll_bandwidth = 250.0;
+  Image image = aligned(ca_image(22, sat, 0), sat, block_ahead(h, 20));
+  image = loop_image(image, loop_words(design));
+  image.interval = 2;
+  start_channel(h, channel, image);
+  wait_state(h, channel, STATE_RUNNING, 200000);
+  strobe_every(h, 20011);
+  h.run(60000);
+
+  Image change = image;
+  change.loop[0] |= kPcpc;
+  change.mask = MASK_LOOP_WORD0;
+  h.stage(change);
+  h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "PCPC entry commit refused");
+  run_reading(h, {channel}, 300000);
+
+  change.loop[0] &= ~kPcpc;
+  h.stage(change);
+  h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "PCPC exit commit refused");
+  run_reading(h, {channel}, 100000);
+  h.write(reg::STB_CTRL, 0);
+  finish(h);
+
+  int pcpc_dumps = 0;
+  for (const auto &link : h.model.chain) {
+    if (link.entry.channel == channel && !link.entry.marker() && (link.loop.flags & (1u << 6)) != 0) ++pcpc_dumps;
+  }
+  h.check(pcpc_dumps >= 4, "only %d dumps ran in PCPC mode", pcpc_dumps);
+  const std::vector<Truth> truth = truth_of(h, channel, sat);
+  if (h.check(truth.size() >= 4, "only %zu dumps", truth.size())) {
+    const double end = mean_abs(truth, truth.size() - 3, truth.size(), &Truth::phase);
+    h.check(end < 0.05, "carrier phase error %.4f cycle after leaving PCPC", end);
+  }
+}
+
+// PCPC on a 100 Hz/s Doppler ramp at 20 ms intervals, real C/A code rate
+CSL_TEST(loop_pcpc_ramp, 45000000) {
+  bring_up(h);
+  h.model.keep_chain = true;
+  Composite noise(h.options.seed ^ 0x7A, 2.0);
+  Component sat;
+  sat.chips = ca_chips(8);
+  sat.code_rate = rate_word(1.023e6);
+  sat.code_pos0 = (h.options.seed * 0x9E3779B97F4A7C15ull) % kSpan;
+  sat.carr_freq = freq_word(-300.0);
+  sat.amplitude = 1.5;
+  const double ramp = 100.0 / (kSampleRate * kSampleRate);  // cycles per sample squared
+  const double f0 = signed_cycles(sat.carr_freq);
+  h.source = [&](uint64_t n, int &i, int &q) {
+    noise.sample(n, i, q);
+    const double x = static_cast<double>(n);
+    const double cycles = f0 * x + 0.5 * ramp * x * x;
+    const double angle = 2.0 * M_PI * (cycles - std::floor(cycles));
+    const uint64_t chip = static_cast<uint64_t>(sat.position(n) >> 32);
+    const double value = sat.amplitude * sat.chips[chip];
+    i = std::clamp(i + static_cast<int>(std::lround(value * std::cos(angle))), -8, 7);
+    q = std::clamp(q + static_cast<int>(std::lround(value * std::sin(angle))), -8, 7);
+  };
+
+  const int channel = 2;
+  const uint64_t start = block_ahead(h, 20);
+  LoopDesign design;
+  design.epochs = 20;
+  design.pll_bandwidth = 10.0;
+  design.dll_bandwidth = 1.0;
+  design.pcpc = true;
+  design.pcpc_bandwidth = 10.0;
+  design.fll_fraction = 0.25;
+  Image image = ca_image(8, sat, start);
+  const double first = static_cast<double>(16 * start);
+  image.carr_freq = freq_word((f0 + ramp * first) * kSampleRate);
+  const double phase = f0 * first + 0.5 * ramp * first * first;
+  image.carr_phase = static_cast<uint32_t>(std::llround((phase - std::floor(phase)) * 4294967296.0));
+  image = loop_image(image, loop_words(design));
+  image.interval = 20 | (ALIGN_CODE << 8);
+  start_channel(h, channel, image);
+  run_reading(h, {channel}, 40000000, 1000000);
+  finish(h);
+
+  // The first-order FLL lags the ramp by 100 Hz/s x 20 ms / 0.25 = 8 Hz, and
+  // the residual loop carries that lag, so the phase error stays small
+  std::vector<double> errors;
+  std::vector<double> phases;
+  for (const auto &link : h.model.chain) {
+    const csl::QueueEntry &e = link.entry;
+    if (e.channel != channel || e.marker()) continue;
+    const double middle = static_cast<double>(e.opened) + 0.5 * static_cast<double>(e.samples);
+    const double truth = (f0 + ramp * middle) * kSampleRate;
+    errors.push_back(signed_cycles(e.carr_freq) * kSampleRate - truth);
+    phases.push_back(static_cast<int16_t>(link.loop.phase_err) / 65536.0);
+    h.note("dump at %llu: carrier %.2f Hz from the ramp, e_p %.4f cycle", static_cast<unsigned long long>(e.boundary),
+           errors.back(), phases.back());
+  }
+  if (h.check(errors.size() >= 4, "only %zu dumps on the ramp", errors.size())) {
+    h.check(std::fabs(errors.back()) < 15.0, "carrier %.2f Hz off the ramp at the end", errors.back());
+    h.check(std::fabs(phases.back()) < 0.1, "PCPC phase error %.4f cycle at the end", phases.back());
+  }
+}
+
+}  // namespace csl_tb
