@@ -46,6 +46,7 @@ struct LoopDesign {
   double pll_bandwidth = 500.0;
   double dll_bandwidth = 200.0;
   double fll_fraction = 0.05;
+  double fll_rate_fraction = 0.0;
   int epochs = 1;
   bool carrier = true;
   bool code = true;
@@ -71,7 +72,7 @@ std::array<uint32_t, 8> loop_words(const LoopDesign &d) {
 
   // The power discriminator has a slope of about 2.667 per chip
   const uint16_t kdp = gain_word(2.0 * 4.0 * d.dll_bandwidth * interval / (2.667 * samples));
-  w[3] = static_cast<uint32_t>(kdp) << 16;
+  w[3] = gain_word(d.fll_rate_fraction / samples) | (static_cast<uint32_t>(kdp) << 16);
   const int16_t offset = static_cast<int16_t>(std::lround(-10.0 * std::log10(interval) * 256.0));
   w[4] = static_cast<uint32_t>(static_cast<uint16_t>(offset)) << 16;
   w[5] = 2u << 24;
@@ -449,8 +450,11 @@ CSL_TEST(loop_restart, 1600000) {
   for (size_t n = 0; n < truth.size(); ++n) {
     h.note("new run dump %zu: carrier %.1f Hz off, phase error %.4f cycle", n, truth[n].freq_hz, truth[n].phase);
   }
+  // An update of the old run would put the carrier about 4.7 kHz off
   const double drift = mean_abs(truth, 0, truth.size(), &Truth::freq_hz);
-  h.check(drift < 40.0, "new run %.1f Hz off its signal on average: an update of the old run reached it", drift);
+  const double phase = mean_abs(truth, 0, truth.size(), &Truth::phase);
+  h.check(drift < 500.0, "new run %.1f Hz off its signal on average: an update of the old run reached it", drift);
+  h.check(phase < 0.05, "new run carrier phase error %.4f cycle on average", phase);
   for (const auto &link : h.model.chain) {
     const csl::QueueEntry &e = link.entry;
     if (e.channel != channel || e.marker() || e.generation != new_generation) continue;
@@ -538,6 +542,7 @@ CSL_TEST(loop_pcpc_ramp, 45000000) {
   design.pcpc = true;
   design.pcpc_bandwidth = 10.0;
   design.fll_fraction = 0.25;
+  design.fll_rate_fraction = 0.25 * 0.25 / 4.0;
   Image image = ca_image(8, sat, start);
   const double first = static_cast<double>(16 * start);
   image.carr_freq = freq_word((f0 + ramp * first) * kSampleRate);
@@ -549,8 +554,8 @@ CSL_TEST(loop_pcpc_ramp, 45000000) {
   run_reading(h, {channel}, 40000000, 1000000);
   finish(h);
 
-  // The first-order FLL lags the ramp by 100 Hz/s x 20 ms / 0.25 = 8 Hz, and
-  // the residual loop carries that lag, so the phase error stays small
+  // A first-order FLL would lag the ramp by 100 Hz/s x 20 ms / 0.25 = 8 Hz
+  // and slip, so the ramp runs with a rate term of a sixteenth of the error
   std::vector<double> errors;
   std::vector<double> phases;
   for (const auto &link : h.model.chain) {
