@@ -291,6 +291,35 @@ Top-level tests
      - ``IRQ_STATUS`` bits 16 to 18 and their enables, ``SYNC_EVENT`` from a
        sync failure, reset during a search and record traffic with accesses
        to the new registers in the first cycle after reset
+   * - ``loop_track``
+     - A C/A signal with 20-epoch data bits on the fast code clock (71 us
+       epochs), tracked by a 500 Hz third-order Costas PLL with FLL assist
+       and a 200 Hz DLL from 40 Hz, 0.1 cycle and a quarter chip off.
+       Records, measurement records and ``CH_LOOP`` are compared bit for
+       bit, and the model's dumps, set against the signal, must show the
+       carrier phase, carrier frequency and code errors shrinking
+   * - ``loop_data_flip``
+     - A sign flip inside a 2-epoch interval with the loops closed, and the
+       carrier phase error still small after it
+   * - ``loop_commit_race``
+     - Carrier frequency commits aimed at the slot that closes an interval.
+       The dump after each ``FREQ_COMMIT`` dump runs on the committed word,
+       so no update from before the commit was applied
+   * - ``loop_burst_96``
+     - 96 channels closing an interval in the same block, three times, with
+       no ``LOOP_LATE`` and every record bit for bit
+   * - ``loop_partial_commit``
+     - Commits of loop words 1 to 3, then of word 0 alone. The apply markers
+       carry the merged words. Once the carrier loop is opened, the carrier
+       word stops moving after the first dump of the new setup version
+   * - ``loop_restart``
+     - Stop and restart on another PRN and Doppler within 128 blocks of the
+       last dump. The new run starts on its own carrier word and tracks its
+       own signal in phase, with no trace of the old run's updates (4.7 kHz
+       away)
+   * - ``loop_pcpc_short``
+     - PCPC entered and left by commits of word 0 while the loops are
+       closed, with measurement records carrying the residual
 
 The tests that integrate 20 ms at the top level take about ten minutes each
 in the simulator, so they run in ``make test-long`` (``dv/tests/tests_long.txt``)
@@ -313,6 +342,12 @@ rather than in CI:
      - L5 with I5 on NH10 and Q5 on NH20 on the fast code clock,
        synchronised on the pilot, then 20-epoch pilot intervals that open on
        the NH20 edge
+   * - ``loop_pcpc_ramp``
+     - PCPC from the start on a 100 Hz/s Doppler ramp at the C/A code rate,
+       20 ms intervals over 104 ms of signal (40 million cycles), with the
+       FLL rate term ``KFA`` at a sixteenth of the error per interval. The
+       carrier word must end within 15 Hz of the ramp and the phase error
+       after rotation within 0.1 cycle
 
 Loop unit
 ---------
