@@ -31,7 +31,7 @@ First review
        updates and status with another generation are discarded
      - ``restart_other_prn``, ``random_ram_start``, ``stop_start``; the
        dump side's histogram by ``sync_restart_prn`` once the dump side is
-       merged; the loop-side reset is not built
+       merged; the loop side by ``loop_restart``
    * - DR-2
      - Status and PCPC phase seen by a measurement depend on how far the loop
        units have got through a burst of dumps
@@ -100,8 +100,8 @@ First review
      - high
      - Setup version in every dump; coefficients double-buffered in the loop
        unit
-     - setup version in dump records by ``commit_race``; the loop side is
-       not built
+     - setup version in dump records by ``commit_race``; the loop side by
+       ``loop_partial_commit``
    * - DR-12
      - An AXI error or reset with bursts outstanding corrupts the ring or
        leaves a transaction unanswered
@@ -134,14 +134,15 @@ Second review
      - high
      - An update whose setup version differs from the channel's drops the
        frequency that the applied commit wrote
-     - rule in the update file, ``unit/track``; the loop units are not built
+     - rule in the update file, ``unit/track``; with the loops closed by
+       ``loop_commit_race``
    * - R2-2
      - A partial commit switches the loops to a coefficient buffer with stale
        or unwritten fields
      - high
      - Each apply builds the new buffer as a full copy of the active one with
        the written fields replaced
-     - not built (loop units)
+     - ``loop_partial_commit``
    * - R2-3
      - Rounding every segment sum half up biases the carrier phase of 20 ms
        integrations by several degrees
