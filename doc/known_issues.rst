@@ -64,8 +64,9 @@ until their units reach the main line, because they fail without them.
   side, and ``sync_sec_l5`` (for ``make test-long``) too.
 * ``cond_cw_notch``, ``cond_notch_moving``, ``cond_pulse_blank`` and
   ``cond_change_midrun`` need the notch filters and the blanker.
-* No test yet covers ``LOOP_EVENT``, ``ACQ_DONE`` or a loop status in
-  ``CH_LOOP`` and the measurement record. ``cond_cw_notch`` prints no C/N0,
+* No test yet checks ``LOOP_EVENT`` or ``ACQ_DONE``. Loop status in
+  ``CH_LOOP`` and the measurement record is compared with the model by
+  ``loop_track`` and ``loop_pcpc_short``. ``cond_cw_notch`` prints no C/N0,
   because that needs the loop unit.
 
 Targets not measured
@@ -117,6 +118,10 @@ Targets not measured
   handover into a channel that then tracks, a handover to a busy channel,
   and code SRAM contention of tracking, acquisition and host together are
   checked only at the unit level against a responder.
+* ``loop_pcpc_ramp`` (``make test-long``) is written but has not been run,
+  so its 100 Hz/s ramp result at 20 ms intervals is not known. It takes about
+  40 million cycles. Its ``KFA`` gain is a plain choice (a sixteenth of the
+  error per interval), not a tuned design.
 
 Weaknesses
 ----------
@@ -179,6 +184,20 @@ Weaknesses
   reads ``cur``, so ``unit/acq`` accepts any block index sent in the 2,000
   cycles before the start command. A start block that is one period off for
   that reason would not be caught.
+* The closed-loop top-level tests run on the fast code clock (71 us epochs)
+  to keep CI short, so the loops run with wide bandwidths (500 Hz PLL,
+  200 Hz DLL) and carrier aiding of the DLL is off, because the fast code is
+  not tied to the carrier. Aiding and 1 ms to 20 ms intervals with narrow
+  loops are checked only by ``unit/loop`` and by the unrun
+  ``loop_pcpc_ramp``.
+* The pull-in checks of ``loop_track`` compare the errors of the first and
+  last four dumps. They show that the loops close with the right sign, not
+  that the design reaches its designed bandwidth, which is left to
+  ``unit/loop``.
+* ``loop_commit_race`` places the commit on the cycle of the slot read of
+  the block that holds the next boundary, and one cycle either side, three
+  commits in one seed. It does not sweep every offset as ``commit_race``
+  does for the tracking path.
 * The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
   about two standard errors of the mean from zero, so an unbiased design
   still fails a small share of seeds by chance.
