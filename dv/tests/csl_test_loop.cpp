@@ -549,7 +549,8 @@ CSL_TEST(loop_pcpc_ramp, 45000000) {
   const double phase = f0 * first + 0.5 * ramp * first * first;
   image.carr_phase = static_cast<uint32_t>(std::llround((phase - std::floor(phase)) * 4294967296.0));
   image = loop_image(image, loop_words(design));
-  image.interval = 20 | (ALIGN_CODE << 8);
+  // Shift the sums by 2 so that 20 ms of signal stays inside 24 bits
+  image.interval = 20 | (2u << 12);
   start_channel(h, channel, image);
   run_reading(h, {channel}, 40000000, 1000000);
   finish(h);
