@@ -190,6 +190,12 @@ Weaknesses
   not tied to the carrier. Aiding and 1 ms to 20 ms intervals with narrow
   loops are checked only by ``unit/loop`` and by the unrun
   ``loop_pcpc_ramp``.
+* On the fast code clock the code error of ``loop_track`` moves in steps
+  (about -0.55 for the first eleven dumps, then about -0.29 in seeds 1 and
+  2) rather than decaying smoothly. The likely cause, not confirmed, is that
+  the generator holds each chip for whole samples at 0.375 chip per sample,
+  so the code offset is seen on a coarse grid. The DLL check passes, but it
+  says little about the DLL's gain.
 * The pull-in checks of ``loop_track`` compare the errors of the first and
   last four dumps. They show that the loops close with the right sign, not
   that the design reaches its designed bandwidth, which is left to
