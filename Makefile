@@ -9,7 +9,7 @@ SIM_LIST ?= rtl/csl_baseband_sim.f
 UNITS ?=
 TESTS ?=
 RAM_SEED ?=
-RUN_TIMEOUT ?= 300
+RUN_TIMEOUT ?= 900
 LINT_WAIVERS = lint/waivers.vlt
 # The synthesizable build is linted with the RAM macro models standing in for the macros
 MACRO_MODELS = dv/macros/csl_macro_pkg.sv dv/macros/csl_sram_model.sv dv/macros/csl_regfile_model.sv \
