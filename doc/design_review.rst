@@ -38,9 +38,10 @@ First review
      - high
      - Status and residual travel in the pending update and take effect at
        block ``b + 128``; the residual is a phase and a rate evaluated at the
-       strobe sample
-     - not built (loop units); the update file's target-block rule in
-       ``unit/track``
+       strobe sample, and its whole cycles are added to ``CARR_CYCLES`` so
+       the measured phase stays continuous over a residual wrap
+     - ``unit/loop`` (``pcpc_wrap``); the update file's target-block rule and
+       the residual's cycles in ``unit/track``
    * - DR-3
      - The thesis's beginning-phase correction gives a frequency estimate off
        by hundreds of hertz when ``f T`` is not whole, because our NCO is

@@ -1526,7 +1526,8 @@ A stopped or armed channel's record has only its header and strobe fields.
      - ``F``
    * - 40 to 44
      - ``CARR_CYCLES``
-     - ``c_k``, 40 bits
+     - ``c_k`` plus the whole cycles of the PCPC residual at ``n``, 40 bits
+       (``doc/numerics.rst``, Measurement)
    * - 45 to 47
      - 
      - reserved
@@ -1538,9 +1539,9 @@ A stopped or armed channel's record has only its header and strobe fields.
      - Lock and slip flags as in the dump record's ``LOCK``
    * - 52 to 55
      - ``RESIDUAL``
-     - PCPC residual phase at the strobe sample ``n``, 2^-32 cycle:
-       ``residual_phase + residual_rate * (n - 16 t) mod 2^32`` for the
-       update in effect with target block ``t``, 0 outside PCPC
+     - Fraction of the PCPC residual phase at the strobe sample ``n``,
+       2^-32 cycle: ``residual_phase + residual_rate * (n - 16 t) mod 2^32``
+       for the update in effect with target block ``t``, 0 outside PCPC
    * - 56 to 59
      - ``STROBE_INDEX``
      - The strobe's index

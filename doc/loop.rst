@@ -487,7 +487,9 @@ publication. ``x`` is valid when ``RES_VALID`` is set and
 and ``residual_rate = rate``, and ``RES_PHASE``, ``RES_RATE`` and
 ``RES_TARGET`` take ``phase``, ``rate`` and ``t`` with ``RES_VALID = 1``.
 Measurement evaluates the residual at strobe sample ``n`` as
-``residual_phase + residual_rate * (n - 16 t) mod 2^32``.
+``residual_phase + residual_rate * (n - 16 t)`` and adds its whole cycles to
+the reported cycle count, so the measured phase does not jump when the
+residual crosses a cycle between two updates.
 
 Entering and leaving
 ~~~~~~~~~~~~~~~~~~~~

@@ -465,14 +465,29 @@ The loop fields come from the channel's loop status: the status of the last
 loop update that carried one (``status_valid``) and merged at a target block
 ``B_u`` at or before the strobe's block. A channel that has not had such an
 update since its start reports 0 in all three fields. ``CN0`` and ``STATUS``
-are the update's ``cn0`` and ``flags``, and the residual is evaluated at the
-strobe sample:
+are the update's ``cn0`` and ``flags``. The residual is evaluated at the
+strobe sample as a signed value with whole cycles, and those cycles are added
+to the NCO cycle count:
 
 .. code-block:: none
 
-   RESIDUAL = (residual_phase + residual_rate x (n - 16 B_u)) mod 2^32
+   E           = (n - 16 B_u) mod 2^32                        (unsigned)
+   X           = residual_phase + s32(residual_rate) x E      (signed 64-bit)
+   RESIDUAL    = X mod 2^32
+   CARR_CYCLES = (c_k + (X >>> 32)) mod 2^40
 
-Only the low 32 bits of ``n - 16 B_u`` matter, so the hardware keeps the low
-28 bits of ``B_u``. For example, an update with ``residual_phase``
-0x40000000 and ``residual_rate`` 0x00100000 merged at block 1,000 gives, for
-a strobe at sample 16,005, ``0x40000000 + 5 x 0x00100000 = 0x40500000``.
+The measured carrier phase ``CARR_CYCLES x 2^32 + CARR_PHASE + RESIDUAL`` is
+then continuous between updates, because the residual never wraps on its own.
+At an update's target block the loop's ``cycle_step`` moves the NCO cycle
+count by the whole cycles that the previous residual had built up, so the
+path carries on across updates as well (``doc/loop.rst``). Only the low 32
+bits of ``n - 16 B_u`` matter, so the hardware keeps the low 28 bits of
+``B_u``. Outside PCPC both residual words are 0, so ``CARR_CYCLES`` is
+``c_k``.
+
+For example, an update with ``residual_phase`` 0x40000000 and
+``residual_rate`` 0x00100000 merged at block 1,000 gives, for a strobe at
+sample 16,005, ``0x40000000 + 5 x 0x00100000 = 0x40500000`` and no carry. A
+rate of 0xFFF00000 (a negative rate) from ``residual_phase`` 0x00200000 gives
+``X = 0x00200000 - 5 x 0x00100000 = -0x00300000``, so ``RESIDUAL`` is
+0xFFD00000 and ``CARR_CYCLES`` is ``c_k - 1``.
