@@ -2,7 +2,9 @@
 // The sweep that carries a strobe writes one entry per channel, in channel
 // order, and the host side reads them back in the same order while the sweep
 // is still writing. On the way in, the loop status is read and the PCPC
-// residual is evaluated at the strobe sample over four stages. The buffer
+// residual is evaluated at the strobe sample over four stages, with its whole
+// cycles added to the carrier cycle count so that the measured phase never
+// wraps between two updates. The buffer
 // frees itself when the host has taken the last channel, and the front end
 // holds back the next strobe until then.
 module csl_meas_buffer
@@ -135,11 +137,13 @@ module csl_meas_buffer
   logic   [                 31:0] phase_s2;
   logic   [                 31:0] rate_s2;
   logic   [                 31:0] product_low_s3;
-  logic   [                 15:0] product_cross_a_s3;
-  logic   [                 15:0] product_cross_b_s3;
+  logic   [                 31:0] product_cross_a_s3;
+  logic   [                 31:0] product_cross_b_s3;
+  logic   [                 31:0] product_high_s3;
   logic   [                 31:0] phase_s3;
-  logic   [                 31:0] partial_s4;
-  logic   [                 15:0] cross_s4;
+  logic   [                 32:0] partial_s4;
+  logic   [                 32:0] cross_s4;
+  logic   [                 32:0] residual_sum_s4;
   logic                           write_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,38 +172,48 @@ module csl_meas_buffer
     end
   end
 
-  // The 32 x 32 product modulo 2^32 takes three 16 x 16 multiplies
+  // Full product from four 16 x 16 multiplies. The rate is signed and the
+  // elapsed count is not, so a negative rate takes the elapsed count off the
+  // cycles here, beside the multiplies.
   always_ff @(posedge clk) begin
     if (write_stage[1]) begin
-      entry_s3           <= entry_s2;
-      channel_s3         <= channel_s2;
-      strobe_sample_s3   <= strobe_sample_s2;
-      strobe_index_s3    <= strobe_index_s2;
-      product_low_s3     <= elapsed_s2[15:0] * rate_s2[15:0];
-      product_cross_a_s3 <= 16'(elapsed_s2[15:0] * rate_s2[31:16]);
-      product_cross_b_s3 <= 16'(elapsed_s2[31:16] * rate_s2[15:0]);
-      phase_s3           <= phase_s2;
+      entry_s3             <= entry_s2;
+      entry_s3.carr_cycles <= entry_s2.carr_cycles - (rate_s2[31] ? CSL_CYCLES_W'(elapsed_s2) : '0);
+      channel_s3           <= channel_s2;
+      strobe_sample_s3     <= strobe_sample_s2;
+      strobe_index_s3      <= strobe_index_s2;
+      product_low_s3       <= elapsed_s2[15:0] * rate_s2[15:0];
+      product_cross_a_s3   <= elapsed_s2[15:0] * rate_s2[31:16];
+      product_cross_b_s3   <= elapsed_s2[31:16] * rate_s2[15:0];
+      product_high_s3      <= elapsed_s2[31:16] * rate_s2[31:16];
+      phase_s3             <= phase_s2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (write_stage[2]) begin
-      entry_s4         <= entry_s3;
-      channel_s4       <= channel_s3;
-      strobe_sample_s4 <= strobe_sample_s3;
-      strobe_index_s4  <= strobe_index_s3;
-      partial_s4       <= phase_s3 + product_low_s3;
-      cross_s4         <= product_cross_a_s3 + product_cross_b_s3;
+      entry_s4             <= entry_s3;
+      entry_s4.carr_cycles <= entry_s3.carr_cycles + CSL_CYCLES_W'(product_high_s3);
+      channel_s4           <= channel_s3;
+      strobe_sample_s4     <= strobe_sample_s3;
+      strobe_index_s4      <= strobe_index_s3;
+      partial_s4           <= 33'(phase_s3) + 33'(product_low_s3);
+      cross_s4             <= 33'(product_cross_a_s3) + 33'(product_cross_b_s3);
     end
   end
 
+  // Fraction into the residual, whole cycles into the count
+  assign residual_sum_s4 = 33'(partial_s4[31:0]) + 33'({cross_s4[15:0], 16'd0});
+
   always_ff @(posedge clk) begin
     if (write_stage[3]) begin
-      entry_s5          <= entry_s4;
-      entry_s5.residual <= partial_s4 + {cross_s4, 16'd0};
-      channel_s5        <= channel_s4;
-      strobe_sample_s5  <= strobe_sample_s4;
-      strobe_index_s5   <= strobe_index_s4;
+      entry_s5             <= entry_s4;
+      entry_s5.residual    <= residual_sum_s4[31:0];
+      entry_s5.carr_cycles <= entry_s4.carr_cycles + CSL_CYCLES_W'(cross_s4[32:16]) +
+          CSL_CYCLES_W'(partial_s4[32]) + CSL_CYCLES_W'(residual_sum_s4[32]);
+      channel_s5           <= channel_s4;
+      strobe_sample_s5     <= strobe_sample_s4;
+      strobe_index_s5      <= strobe_index_s4;
     end
   end
 
