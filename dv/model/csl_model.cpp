@@ -1008,6 +1008,16 @@ void Model::emit_dump(Channel &ch, int index, uint64_t boundary, bool last, int6
   dump_records.push_back(record);
 }
 
+MeasuredCarrier measured_carrier(uint32_t residual_phase, uint32_t residual_rate, uint64_t since,
+                                 uint64_t nco_cycles) {
+  const uint32_t elapsed = uint32_t(since);
+  const int64_t residual = int64_t(residual_phase) + int64_t(int32_t(residual_rate)) * int64_t(elapsed);
+  MeasuredCarrier out;
+  out.residual = uint32_t(residual);
+  out.cycles = (nco_cycles + uint64_t(residual >> 32)) & kCyclesMask;
+  return out;
+}
+
 void Model::emit_meas(const Channel &ch, int index, ChannelState state, bool full,
                       const uint64_t *position, const uint32_t *phase,
                       const uint64_t *cycles, uint32_t epoch_count) {
@@ -1031,12 +1041,13 @@ void Model::emit_meas(const Channel &ch, int index, ChannelState state, bool ful
     put(b, 28, ch.code_rate, 4);
     put(b, 32, *phase, 4);
     put(b, 36, ch.carr_freq, 4);
-    put(b, 40, *cycles, 5);
     const LoopStatusWord &status = ch.loop_status;
     const uint64_t since = strobe_.sample - kBlockSamples * ch.status_block;
+    const MeasuredCarrier carrier = measured_carrier(status.residual_phase, status.residual_rate, since, *cycles);
+    put(b, 40, carrier.cycles, 5);
     put(b, 48, status.cn0, 2);
     put(b, 50, status.flags, 2);
-    put(b, 52, uint32_t(status.residual_phase + uint64_t(status.residual_rate) * since), 4);
+    put(b, 52, carrier.residual, 4);
   }
   meas_records.push_back(record);
 }

@@ -373,6 +373,16 @@ struct LoopStatusWord {
   uint32_t residual_rate = 0;
 };
 
+// RESIDUAL and CARR_CYCLES of a measurement record. The residual's whole
+// cycles go into the carrier cycle count, so only its fraction is reported.
+struct MeasuredCarrier {
+  uint32_t residual = 0;
+  uint64_t cycles = 0;
+};
+
+MeasuredCarrier measured_carrier(uint32_t residual_phase, uint32_t residual_rate, uint64_t since,
+                                 uint64_t nco_cycles);
+
 // Loop results of one dump, record bytes 56 to 63 (csl_loop_res_t)
 struct LoopOutput {
   uint16_t phase_err = 0;
