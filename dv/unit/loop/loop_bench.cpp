@@ -213,13 +213,19 @@ double Bench::nco_cycles(int channel, uint64_t sample) const {
   return value;
 }
 
-// PCPC residual in effect at a sample, as measurement evaluates it
-double Bench::residual_cycles(int channel, uint64_t sample, bool wrap) const {
+// PCPC residual in effect at a sample, either as the measurement record
+// carries it (cycles moved into CARR_CYCLES plus RESIDUAL) or extrapolated here
+double Bench::residual_cycles(int channel, uint64_t sample, bool as_measured) const {
   const Tracked &t = channels_[channel];
   if (!t.status_valid) return 0.0;
   const int64_t elapsed = int64_t(sample) - 16 * int64_t(t.status_target);
+  if (as_measured) {
+    const csl::MeasuredCarrier c = csl::measured_carrier(t.status.residual_phase, t.status.residual_rate, uint64_t(elapsed), 0);
+    const int64_t whole = int64_t(c.cycles << 24) >> 24;
+    return double(whole) + double(c.residual) / kTwo32;
+  }
   const int64_t phase = int64_t(t.status.residual_phase) + int64_t(int32_t(t.status.residual_rate)) * elapsed;
-  return double(wrap ? int64_t(uint32_t(phase)) : phase) / kTwo32;
+  return double(phase) / kTwo32;
 }
 
 void Bench::measure(int channel, uint64_t sample) {

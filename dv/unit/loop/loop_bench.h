@@ -52,7 +52,7 @@ struct BlockEntries {
 struct Tracking {
   uint64_t boundary = 0;
   double phase_error = 0.0;  // cycles, signal minus NCO and residual as measured
-  double phase_error_unwrapped = 0.0;  // the same with the residual extrapolated without wrap
+  double phase_error_unwrapped = 0.0;  // the same with the bench's own extrapolation of the residual
   double code_error = 0.0;   // chips, signal minus NCO
   double freq_error = 0.0;   // Hz at the boundary
 };
@@ -129,7 +129,7 @@ class Bench {
   void after_slot(int channel, BlockEntries &out, size_t dumps_before, size_t markers_before);
   void measure(int channel, uint64_t sample);
   double nco_cycles(int channel, uint64_t sample) const;
-  double residual_cycles(int channel, uint64_t sample, bool wrap) const;
+  double residual_cycles(int channel, uint64_t sample, bool as_measured) const;
   csl::Position position(int64_t block, int slot) const;
 
   std::array<Tracked, csl::kChannels> channels_;

@@ -107,6 +107,7 @@ module csl_track_tb
     output logic [15:0] meas_cn0,
     output logic [15:0] meas_status,
     output logic [31:0] meas_residual,
+    output logic [39:0] meas_carr_cycles,
 
     // Bank ports
     output logic [1:0] probe_ctx_en,
@@ -315,6 +316,7 @@ module csl_track_tb
   assign meas_cn0                     = meas.cn0;
   assign meas_status                  = meas.status;
   assign meas_residual                = meas.residual;
+  assign meas_carr_cycles             = meas.carr_cycles;
   assign dump_last                    = dump.last;
   assign dump_setup_version           = dump.setup_version;
   assign dump_freq_committed          = dump.freq_committed;

@@ -158,6 +158,8 @@ struct Meas {
   int channel = 0, state = 0;
   uint16_t cn0 = 0, status = 0;
   uint32_t residual = 0;
+  uint64_t carr_cycles = 0;
+  bool carried = false;
 };
 
 struct Inputs {
@@ -471,11 +473,21 @@ class Model {
         const LoopStatus& st = ch[slot_channel].status;
         const bool measured = slot.state == kWaitEpoch || slot.state == kRunning ||
                               slot.state == kStopping;
+        if (measured) {
+          // NCO cycles at the strobe sample, from the block's first sample
+          __int128 phi = ((__int128)slot.ctx.cycles << 32) | slot.ctx.phase;
+          phi += (__int128)sweep_strobe_sample * (int32_t)slot.ctx.freq;
+          m.carr_cycles = uint64_t(phi >> 32) & kCycleMask;
+        }
         if (measured && st.known) {
           const uint64_t n = (block_index << 4) + sweep_strobe_sample;
+          const uint32_t elapsed = uint32_t(n - (st.block << 4));
+          const int64_t residual = int64_t(st.phase) + int64_t(int32_t(st.rate)) * int64_t(elapsed);
           m.cn0 = st.cn0;
           m.status = st.flags;
-          m.residual = st.phase + st.rate * uint32_t(n - (st.block << 4));
+          m.residual = uint32_t(residual);
+          m.carr_cycles = (m.carr_cycles + uint64_t(residual >> 32)) & kCycleMask;
+          m.carried = (residual >> 32) != 0;
         }
         meas.push_back(m);
       }
@@ -1086,8 +1098,10 @@ class Bench {
     expect_eq(t, "meas.cn0", dut->meas_cn0, m.cn0);
     expect_eq(t, "meas.status", dut->meas_status, m.status);
     expect_eq(t, "meas.residual", dut->meas_residual, m.residual);
+    expect_eq(t, "meas.carr_cycles", dut->meas_carr_cycles, m.carr_cycles);
     meas_records++;
     if (m.cn0 || m.status || m.residual) meas_with_status++;
+    if (m.carried) meas_carried++;
   }
 
   static bool same_marker(const Dump& a, const Dump& b) {
@@ -1313,7 +1327,7 @@ class Bench {
   Command acq_hold;
   std::map<int, int> acq_results;
   int acq_decided = 0, apply_markers = 0, loop_reads_known = 0;
-  long meas_records = 0, meas_with_status = 0;
+  long meas_records = 0, meas_with_status = 0, meas_carried = 0;
   std::string phase;
   int errors = 0;
   int applies = 0, arms_seen = 0, readbacks = 0, missed_count = 0;
@@ -1885,11 +1899,11 @@ int main(int argc, char** argv) {
   for (auto& r : b.results) std::printf(" %d:%d", r.first, r.second);
   std::printf("\nacquisition results:");
   for (auto& r : b.acq_results) std::printf(" %d:%d", r.first, r.second);
-  std::printf("\ndumps %zu, apply markers %d, measurement records %ld (%ld with status), "
-              "known status reads %d\n",
+  std::printf("\ndumps %zu, apply markers %d, measurement records %ld (%ld with status, %ld with "
+              "residual cycles), known status reads %d\n",
               b.seen_dumps.size(), b.apply_markers, b.meas_records, b.meas_with_status,
-              b.loop_reads_known);
-  if (b.apply_markers == 0 || b.meas_with_status == 0 || b.loop_reads_known == 0 ||
+              b.meas_carried, b.loop_reads_known);
+  if (b.apply_markers == 0 || b.meas_with_status == 0 || b.meas_carried == 0 || b.loop_reads_known == 0 ||
       b.acq_decided == 0) {
     std::printf("FAIL: a new feature was never exercised\n");
     b.errors++;
