@@ -373,6 +373,7 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
     s.raw_valid = false;
     s.step_valid = false;
     s.res_valid = false;
+    s.a = 0;
     s.v = uint64_t(dump.carr_freq) << 32;
   }
 
@@ -423,17 +424,19 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
     s.theta = uint32_t(int64_t(s.theta) + int64_t(int32_t(s.omega)) + asr(int64_t(term(e_p, e.k1)), 32));
     s.raw_prev = raw;
     s.raw_valid = true;
-    s.a = 0;
 
     if (dump.freq_committed || !e.carr_en) {
       s.v = uint64_t(dump.carr_freq) << 32;
+      s.a = 0;
       f_new = dump.carr_freq;
       if (dump.freq_committed) {
         s.f_ref = dump.carr_freq;
         s.vc = uint64_t(dump.code_rate) << 32;
       }
     } else {
-      s.v += term(asr(int32_t(s.g), 16), e.kff);
+      const int64_t g_high = asr(int32_t(s.g), 16);
+      s.a += term(g_high, e.kfa);
+      s.v += s.a + term(g_high, e.kff);
       f_new = round_high(s.v);
       carr_posted = true;
     }
