@@ -84,8 +84,10 @@ Targets not measured
   In ``pcpc_compare`` (and in the long run of ``pcpc_ramp``) the design's
   PCPC carrier word differs from the model by one or two LSB after a few
   hundred dumps (the H1/H2 and FLL path; the published residual and all other
-  fields agree). ``pcpc_wrap`` fails on the residual
-  wrap below, with the design and the model in agreement.
+  fields agree). In the current tree the loop RTL posts no update at all in
+  any test of ``unit/loop`` (the cause has not been found), so every test
+  but ``window`` fails bit for bit against the model. The PCPC figures of
+  ``pcpc_wrap`` and ``pcpc_ramp`` were therefore taken with ``+model_only``.
 * The CI run of ``unit/loop`` measures ``jitter`` and ``dynamics`` over 500
   epochs. The requirements' 2,000 epochs run in ``make test-long``
   (``+long``), about 80 s each.
@@ -182,10 +184,14 @@ Weaknesses
 * The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
   about two standard errors of the mean from zero, so an unbiased design
   still fails a small share of seeds by chance.
-* With ``KFA`` at 0 the PCPC FLL is of first order, and PCPC at 20 ms
-  intervals slips through a 100 Hz/s Doppler ramp (``pcpc_ramp`` of the loop
-  unit test). The ``KFA`` rate
-  term is meant for ramps but has no tuned gains and no test yet.
+* With ``KFA`` at 0 the PCPC FLL is of first order and its NCO lags a
+  100 Hz/s ramp at 20 ms intervals by about 8 Hz, which the residual loop
+  carries (``pcpc_ramp`` of the loop unit test, run on the model only). The
+  ``KFA`` rate term removes the lag, but no gain has been found that also
+  keeps the phase error as low as at ``KFA`` 0, so the test runs with
+  ``KFA`` at 0. The loop model had left ``KFA`` out of PCPC mode and now
+  follows the specification, but no test runs PCPC with a non-zero
+  ``KFA``.
 * In PCPC mode the loop's own carrier step is corrected only in the interval
   in which it lands. It leaves ``STEP * D^2 / (2N)`` in the next interval's H1
   difference (0.3% of the corrected term at 1 ms), and the H3/H4 residual loop
@@ -193,12 +199,6 @@ Weaknesses
 * The PCPC residual rate uses a 16-bit reciprocal of the interval length. At
   20 ms intervals the reciprocal has 12 significant bits, so the rate is off
   by up to 2.4e-4 of itself.
-* The measured PCPC residual is evaluated modulo one cycle between updates,
-  while its whole cycles are folded into the cycle count only at update
-  blocks. When the extrapolated residual crosses a cycle boundary inside an
-  interval, the measured carrier phase jumps by one cycle until the next
-  update's ``cycle_step``, unless measurement carries the wrap into the cycle
-  count itself.
 * The C/N0 window wipes data with the sign of each prompt's own I, which
   biases the estimate upward for noise-only prompts (weak signals).
 * The channel model's 1 ms prompt sums show about 1.7 dB less C/N0 than the
@@ -221,13 +221,14 @@ Weaknesses
   of an earlier generation can never be pending at a restart with 1 ms
   intervals, so the generation check of the update file is not reached from
   that test.
-* The PCPC residual that measurement evaluates wraps modulo one cycle between
-  updates, so the measured carrier phase jumps by one cycle until the next
-  update folds the wrap into the cycle count. ``pcpc_wrap`` fails on it: the
-  interval closing at epoch 869 has its mean measured phase 315 degrees off
-  (DR-2 is not met). ``pcpc_ramp`` at 20 ms shows jumps of up to 102 degrees
-  in an interval's mean, so its slips are judged on the residual extrapolated
-  without wrap.
+* Measurement adds the whole cycles of the evaluated PCPC residual to
+  ``CARR_CYCLES``. The record has no flag for it, so host software that
+  tracked ``CARR_CYCLES`` as the NCO count alone must now read it as the
+  measured carrier's cycle count.
+* The carry is checked bit for bit against the model in ``unit/track`` only,
+  with random residual words. No top-level test runs PCPC, so the
+  measurement record's ``CARR_CYCLES`` with a non-zero residual is not
+  compared at the top level.
 * ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
   ``mixed_96`` correlate against noise only, so their sums are checked bit for
   bit but not for a correlation peak.
