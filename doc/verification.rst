@@ -487,6 +487,17 @@ quantization losses), that is 1.472 degrees.
      - Measured phase 341 degrees off from the PCPC entry on
      -
      - fails (DR-11)
+     - Model only (``+model_only``), 40 intervals: largest error of the
+       measured phase 41.0, RMS 23.8 degrees
+     - Model only, 500 intervals: largest error 41.0, RMS 5.0 degrees, NCO
+       lag 8.0 Hz
+     - slip target met on the model, RTL not compared
+   * - ``pcpc_wrap``
+     - Model only (``+model_only``), 900 epochs over 4 cycle steps: largest
+       error 7.9, largest epoch-to-epoch step 0.78 degrees
+     - Model only, 2,000 epochs over 6 cycle steps: largest error 7.9,
+       largest step 1.08 degrees
+     - met on the model (DR-2), RTL not compared
 
 Invariants and corner cases
 ---------------------------
