@@ -1,7 +1,5 @@
 #include "csl_model.h"
 
-#include "csl_acq_model.h"
-
 #include <algorithm>
 #include <cstdlib>
 #include <stdexcept>
@@ -1373,7 +1371,7 @@ Resp Model::write(uint16_t addr, uint32_t data, Position when, uint8_t wstrb) {
       return dump_side->write_reg(addr - reg::kSyncWindow, data);
     }
     if (addr >= reg::kAcqWindow && addr < reg::kAcqWindow + 0x100 && acq_window) {
-      return acq_window->write(uint16_t(addr - reg::kAcqWindow), data) ? Resp::SlvErr : Resp::Okay;
+      return acq_window->write(uint16_t(addr - reg::kAcqWindow), data);
     }
     switch (addr) {
       case reg::kIcNotch1Ctrl: notch_[0].ctrl = data & 0xF73; return Resp::Okay;
@@ -1584,10 +1582,7 @@ Resp Model::read(uint16_t addr, uint32_t &data, Position when) {
       default: break;
     }
     if (addr >= reg::kAcqWindow && addr < reg::kAcqWindow + 0x100 && acq_window) {
-      const bool error = acq_window->read(uint16_t(addr - reg::kAcqWindow), data);
-      last_read_mask = acq_window->last_read_mask;
-      if (error) data = 0;
-      return error ? Resp::SlvErr : Resp::Okay;
+      return acq_window->read(uint16_t(addr - reg::kAcqWindow), data, last_read_mask);
     }
     if (addr >= reg::kSyncWindow && addr < reg::kSyncWindow + 0x40 && dump_side) {
       const Resp resp = dump_side->read_reg(addr - reg::kSyncWindow, data, last_read_mask);

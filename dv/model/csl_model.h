@@ -9,8 +9,6 @@
 
 namespace csl {
 
-class AcqModel;
-
 constexpr int kChannels = 96;
 constexpr int kCorrelators = 6;
 constexpr int kBlockSamples = 16;
@@ -565,6 +563,14 @@ struct Strobe {
   uint32_t index = 0;
 };
 
+// A unit's register window modelled outside this class, at byte offsets
+struct RegisterWindow {
+  virtual ~RegisterWindow() = default;
+  virtual void reset() = 0;
+  virtual Resp write(uint16_t offset, uint32_t data) = 0;
+  virtual Resp read(uint16_t offset, uint32_t &data, uint32_t &mask) = 0;
+};
+
 class Model {
  public:
   Model();
@@ -608,7 +614,7 @@ class Model {
   // unit's results are 0 and it posts nothing, as in a design without it.
   DumpSide *dump_side = nullptr;
   // Register window of acquisition; its searches are not modelled here
-  AcqModel *acq_window = nullptr;
+  RegisterWindow *acq_window = nullptr;
   LoopUnit *loop_unit = nullptr;
   // Every dump and marker in queue order, with the dump side's results, for
   // tests that look at the chain. Tests clear it as they like.

@@ -45,6 +45,21 @@ struct TestAbort {
   std::string why;
 };
 
+// The acquisition model's register window, for the top-level model
+struct AcqWindow : csl::RegisterWindow {
+  csl::AcqModel model;
+  void reset() override { model.reset(); }
+  csl::Resp write(uint16_t offset, uint32_t data) override {
+    return model.write(offset, data) ? csl::Resp::SlvErr : csl::Resp::Okay;
+  }
+  csl::Resp read(uint16_t offset, uint32_t &data, uint32_t &mask) override {
+    const bool error = model.read(offset, data);
+    mask = model.last_read_mask;
+    if (error) data = 0;
+    return error ? csl::Resp::SlvErr : csl::Resp::Okay;
+  }
+};
+
 class Harness;
 
 // AXI4-Lite transactions
@@ -334,7 +349,7 @@ class Harness {
   std::mt19937_64 rng;
   csl::Model model;
   csl::SyncModel sync_model;
-  csl::AcqModel acq_model;
+  AcqWindow acq_window;
   std::unique_ptr<csl::LoopUnit> loop_link;
   AxilMaster axil;
   AxiMemory mem;

@@ -70,7 +70,7 @@ Harness::Harness(const Options &opts)
     begin = end + 1;
   }
   model.dump_side = &sync_model;
-  model.acq_window = &acq_model;
+  model.acq_window = &acq_window;
   loop_link = csl::loop_model_unit();
   model.loop_unit = loop_link.get();
   if (model.units.loop && !loop_link) throw TestAbort{"the loop unit is built but its model is not"};

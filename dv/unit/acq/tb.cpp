@@ -750,6 +750,21 @@ void handover_cases(Bench &bench) {
   bench.run_job(job, "handover refused");
   bench.cmd_result = ACCEPTED;
 
+  // Centre one bin lower, so the peak sits above the centre bin and the
+  // handover adds the bin offset to the carrier
+  AcqJob above = acqenv::ca_job(prn, acqenv::kCaChipRate * doppler / acqenv::kL1, 500.0, 500.0,
+                                3, 1);
+  above.new_snapshot = false;
+  above.thresh = job.thresh;
+  above.handover = true;
+  above.channel = 42;
+  above.period = 2400;
+  above.detect_threshold = job.detect_threshold;
+  Outcome high = bench.run_job(above, "handover above the centre bin");
+  if (high.done && high.peak_bin != 2) {
+    bench.fail("above the centre: peak in bin " + std::to_string(high.peak_bin) + ", 2 expected");
+  }
+
   // A period that does not fit the code puts the position out of range
   job.period = 24000;
   job.channel = 3;
