@@ -17,6 +17,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 # Survivors proved equivalent, each with its miter in dv/mutants/equiv/<id>.sby
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
+# Survivors waived with a reason, at most two
+WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
+WAIVED_MAX = 2
 EQUIV_DIR = os.path.join(ROOT, "dv", "mutants", "equiv")
 PROOF_TIMEOUT = 120
 WORK = os.path.join(ROOT, "build", "mutants")
@@ -304,6 +307,10 @@ def run(args):
         print("no mutants selected")
         return 1
     equivalent = {row["id"]: row for row in read_table(EQUIVALENT)}
+    waived = {row["id"]: row for row in read_table(WAIVED)}
+    if len(waived) > WAIVED_MAX:
+        print("%d mutants waived, at most %d allowed" % (len(waived), WAIVED_MAX))
+        return 1
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         def timed(row):
@@ -313,13 +320,15 @@ def run(args):
         futures = [pool.submit(timed, row) for row in selected]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, reason, seconds = future.result()
+            if verdict == "survived" and row["id"] in waived:
+                verdict, reason = "waived", reason + "; waived: " + waived[row["id"]]["reason"]
             counts[verdict] = counts.get(verdict, 0) + 1
             print("%s %s (%s, %s, %.0f s): %s -> %s" % (row["id"], verdict.upper(), row["test"],
                                                        reason, seconds, row["old"], row["new"]),
                   flush=True)
     print("mutants: " + ", ".join("%d %s" % (count, verdict)
                                   for verdict, count in sorted(counts.items())))
-    return 0 if set(counts) <= {"killed", "equivalent"} else 1
+    return 0 if set(counts) <= {"killed", "equivalent", "waived"} else 1
 
 
 def prove_only(args):
