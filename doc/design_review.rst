@@ -30,8 +30,8 @@ First review
        the whole context and sends a start marker through the dump queue;
        updates and status with another generation are discarded
      - ``restart_other_prn``, ``random_ram_start``, ``stop_start``; the
-       dump side's histogram by ``sync_restart_prn`` once the dump side is
-       merged; the loop side by ``loop_restart``
+       dump side's histogram by ``sync_restart_prn``; the loop side by
+       ``loop_restart`` and ``unit/loop`` (``restart``)
    * - DR-2
      - Status and PCPC phase seen by a measurement depend on how far the loop
        units have got through a burst of dumps
@@ -49,7 +49,8 @@ First review
      - high
      - The beginning-phase term is zero; only the FLL's own step inside an
        interval is corrected
-     - not built (loop units)
+     - ``unit/loop`` (``pcpc_fraction``: 1,250.5 Hz against an NCO at
+       1,250.0 Hz with FLL steps inside intervals)
    * - DR-4
      - A start merged after its block never applies or applies late, a start
        to a running channel lands mid-interval, and a stop merged with a
@@ -57,7 +58,8 @@ First review
      - high
      - Lifecycle states with the acceptance table of the interface
        specification, refusals with status, counter and sticky error
-     - ``start_timing``, ``stop_start``, ``abort_cases``; handover not built
+     - ``start_timing``, ``stop_start``, ``abort_cases``; a handover to a
+       busy channel and a late handover in ``unit/acq``
    * - DR-5
      - A commit that races the multi-cycle apply is lost or applied twice
      - medium
@@ -103,7 +105,8 @@ First review
      - Setup version in every dump; coefficients double-buffered in the loop
        unit
      - setup version in dump records by ``commit_race``; the loop side by
-       ``loop_partial_commit``
+       ``loop_partial_commit``, ``loop_pcpc_short`` and ``unit/loop``
+       (``partial_commit``; ``mode_switch`` fails, see the known issues)
    * - DR-12
      - An AXI error or reset with bursts outstanding corrupts the ring or
        leaves a transaction unanswered
@@ -162,7 +165,8 @@ Second review
      - The PCPC step correction adds about twice the phase that the sum saw
      - medium
      - Add the mean extra phase ``step x M^2 / (2N)``
-     - not built (loop units)
+     - ``unit/loop`` (``pcpc_fraction``, ``pcpc_compare``, design and model
+       bit for bit)
    * - R2-6
      - A channel armed for a far block, or waiting with rate 0, can be neither
        stopped nor restarted without a block reset

@@ -76,10 +76,9 @@ written in the test from the specification.
        after a rate change, strobe values
    * - ``unit/codegen``
      - NCO, code generator and code SRAM: C/A, L5, L2C with short cycles,
-       memory codes, secondary codes, BOC, every offset, the SRAM priority of
-       tracking, acquisition reads and host accesses
        memory codes, secondary codes and their restart by an alignment, BOC,
-       every offset
+       every offset, the SRAM priority of tracking, acquisition reads and host
+       accesses
    * - ``unit/corr``
      - Wipe-off, correlation, segment split, rounding ties, saturation,
        intervals, arm and stop, dump queue and measurement buffer
@@ -89,9 +88,7 @@ written in the test from the specification.
        sync words through starts and commits, start and apply markers with
        their contents, the loop status store with its measurement residual
        and host port timing, acquisition commands against host commands and
-       busy banks
-       commit against apply, update and alignment merge rules, 1-epoch
-       intervals until aligned, context read-back
+       busy banks, alignment merge rules and 1-epoch intervals until aligned
    * - ``unit/sync``
      - Dump side: bit sync, secondary sync on NH10, NH20 and a 25-chip code,
        failures on noise, restarts and commits, stale generations, alignment
@@ -101,8 +98,6 @@ written in the test from the specification.
        results, markers dropped, ring writer under backpressure and bus
        errors, interrupts including the unit events and handover refusals,
        register windows, ``CH_LOOP`` timing
-     - Registers, SLVERR cases, command pulses, record bytes, ring writer
-       under backpressure and bus errors, interrupts
    * - ``unit/loopdisc``
      - Discriminator datapath: every field bit for bit against the integer
        definition and within 1 LSB of double precision over sign and ratio
@@ -531,9 +526,6 @@ Invariants and corner cases
      - ``unit/loopmodel`` checks the model's corner outputs; the design's
        corner sweep is in the discriminator unit's own test
    * - Acquisition peak on a Doppler-bin edge
-     - Not built; this comes with the acquisition unit
-     - Not built; this comes with the loop units
-   * - Acquisition peak on a Doppler-bin edge
      - ``unit/acq``, bin edge case
 
 Every test starts from random RAM contents (``+csl_ram_seed``).
@@ -551,17 +543,14 @@ the units listed in ``dv/mutants/ci_units.txt``. A mutant that survives its
 test and is listed in ``dv/mutants/equivalent.txt`` gets a SymbiYosys proof
 (``dv/mutants/equiv``): a miter of the original and the mutated module from
 one shared reset, proved by k-induction. It counts as equivalent only when the
-proof passes.
+proof passes. At most two survivors may be waived, each with its reason in
+``dv/mutants/waived.txt``.
 
 Not yet run
 -----------
 
-Line and branch coverage, formal proofs, synthesis of the full design and
-layout are not part of the checks yet. The acquisition target needs the
-acquisition unit and is not measured. The jitter and dynamics targets are
-measured on the loop unit alone (``unit/loop``), not yet over 50 ms at the
-top level.
-layout are not part of the checks yet. The requirements' jitter, dynamics
-and discriminator targets need the loop units and are not measured. The
+Line and branch coverage, formal proofs of the protocols and layout are not
+part of the checks yet. The jitter and dynamics targets are measured on the
+loop unit alone (``unit/loop``), not over 50 ms at the top level. The
 acquisition targets are measured at the unit level only, in ``make
-test-long``.
+test-long``. There is no top-level acquisition test.
