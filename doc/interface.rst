@@ -1574,6 +1574,11 @@ space, every write response returns within 12,000 cycles of its burst's last
 W beat, AW and W handshakes complete within 16 cycles, and at most 96 dump
 records and one strobe arrive in any 384,000 cycles.
 
+The loop unit takes up to 213 cycles per dump, so dump traffic must average
+no more than one dump per 320 cycles (half a dump per block), and a burst of
+dumps must fit the 192-entry dump queue. Faster traffic can overflow the queue,
+and those dumps are lost before they reach the ring.
+
 A strobe's 96 measurement records wait in the measurement buffer until they
 are written. The buffer is free again when each of them has had its OKAY
 response or has been dropped, and that sets ``IRQ_STATUS.MEAS_DONE``. With the
