@@ -6,8 +6,9 @@ namespace {
 
 constexpr uint32_t kFastRate = 0x60000000;
 
-// Channels on short codes at the fastest code clock; an epoch every
-// code_len / 6 blocks, so count dumps per code_len * 10 / 6 cycles with interval 1
+// Channels on short codes at the fastest code clock. Every channel dumps once per
+// code_len * interval / 6 blocks of 160 cycles, and count * 12 <= code_len * interval
+// keeps the total under half a dump per block, the rate the loop unit keeps up with.
 void traffic(Harness &h, int first, int count, uint32_t code_len, int interval) {
   const uint64_t span = static_cast<uint64_t>(code_len) << 32;
   for (int n = 0; n < count; ++n) {
@@ -35,14 +36,15 @@ CSL_TEST(ring_full_wrap, 900000) {
   bring_up(h, setup);
   h.write(reg::DUMP_RING + reg::RING_WATERMARK, 32);
   h.write(reg::DUMP_RING + reg::RING_TIMEOUT, 50);
-  traffic(h, 0, 16, 64, 1);
-  h.run(20000);
+  traffic(h, 0, 16, 256, 1);
+  h.run(30000);
 
   // Reader stops: the ring fills, then the FIFO, then dumps are dropped
   for (int round = 0; round < 2; ++round) {
     h.write(reg::IRQ_STATUS, IRQ_DUMP_WATERMARK | IRQ_DUMP_TIMEOUT);
+    // About 210 dumps arrive, more than the ring and the 96-record FIFO hold
     h.dump.quiet_for_timing();
-    h.run(40000);
+    h.run(90000);
     const uint32_t status = h.read(reg::IRQ_STATUS);
     h.check((status & IRQ_DUMP_WATERMARK) != 0, "DUMP_WATERMARK not set with the ring full");
     h.check((status & IRQ_DUMP_TIMEOUT) != 0, "DUMP_TIMEOUT not set after 50 sweeps without pointer movement");
@@ -51,7 +53,7 @@ CSL_TEST(ring_full_wrap, 900000) {
             (wr - h.dump.rd_ptr) & 127);
     h.check((h.read(reg::ERR_STATUS) & ERR_DUMP_DROP) != 0, "DUMP_DROP not set with the FIFO overflowing");
     h.dump.paused = false;
-    h.run(30000);
+    h.run(40000);
   }
   finish(h);
   h.check(h.dump.max_fill == 64, "ring never seen full (largest fill %u)", h.dump.max_fill);
@@ -122,10 +124,11 @@ CSL_TEST(axi_errors, 900000) {
   BenchSetup setup;
   setup.dump_log2 = 8;
   bring_up(h, setup);
-  h.mem.policy.b_min = 400;
-  h.mem.policy.b_max = 400;
+  // Responses slower than eight dump intervals keep all eight bursts outstanding
+  h.mem.policy.b_min = 4000;
+  h.mem.policy.b_max = 4000;
   h.mem.inject(0, 30, BusResp::SlvErr);
-  traffic(h, 0, 48, 64, 1);
+  traffic(h, 0, 16, 256, 1);
 
   // SLVERR in the middle of a full set of outstanding bursts
   h.wait_until([&] { return h.mem.errors_answered >= 1; }, 300000, "the injected SLVERR");
@@ -142,6 +145,8 @@ CSL_TEST(axi_errors, 900000) {
   h.check((h.read(reg::ERR_STATUS) & ERR_DUMP_AXI) != 0, "DUMP_AXI not set");
   const uint32_t slot = static_cast<uint32_t>((failed - kDumpBase) / 64);
   h.check((h.read(reg::DUMP_RING + reg::RING_WR_PTR) & 0xFF) == slot, "WR_PTR not at the failed record %u", slot);
+  h.mem.policy.b_min = 400;
+  h.mem.policy.b_max = 400;
   h.run(20000);
 
   // ENABLE clears ERROR once the responses are back
@@ -184,7 +189,7 @@ CSL_TEST(error_after_enable, 400000) {
   bring_up(h, setup);
   h.mem.policy.b_min = 100;
   h.mem.policy.b_max = 100;
-  traffic(h, 0, 16, 64, 1);
+  traffic(h, 0, 16, 256, 1);
   h.run(20000);
 
   h.mem.inject(0, h.mem.ring_bursts(0) + 20, BusResp::SlvErr);
@@ -223,7 +228,7 @@ CSL_TEST(ring_disable, 900000) {
   bring_up(h);
   h.mem.policy.b_min = 50;
   h.mem.policy.b_max = 300;
-  traffic(h, 0, 32, 256, 1);
+  traffic(h, 0, 16, 256, 1);
   h.run(30000);
 
   // Disable under traffic: geometry stays locked while quiescing
@@ -269,10 +274,11 @@ CSL_TEST(ring_disable, 900000) {
 
 CSL_TEST(reset_traffic, 900000) {
   bring_up(h);
-  h.mem.policy.b_min = 20;
-  h.mem.policy.b_max = 200;
+  // Slow responses keep two or more bursts outstanding at the sparser dump rate
+  h.mem.policy.b_min = 400;
+  h.mem.policy.b_max = 2000;
   h.mem.policy.w_stall = 0.4;
-  traffic(h, 0, 32, 64, 1);
+  traffic(h, 0, 16, 256, 1);
   h.run(20000);
 
   for (int round = 0; round < 2; ++round) {
@@ -314,7 +320,7 @@ CSL_TEST(reset_traffic, 900000) {
       h.check(status_state(channel_status(h, channel)) == STATE_STOPPED, "channel %d not stopped after reset",
               channel);
     }
-    traffic(h, 0, 32, 64, 1);
+    traffic(h, 0, 16, 256, 1);
     arm_strobe(h, 500);
     h.run(30000);
   }
