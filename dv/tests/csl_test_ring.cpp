@@ -226,8 +226,10 @@ CSL_TEST(error_after_enable, 400000) {
 
 CSL_TEST(ring_disable, 900000) {
   bring_up(h);
-  h.mem.policy.b_min = 50;
-  h.mem.policy.b_max = 300;
+
+  // Slow responses so that bursts are still owed when the ring is disabled
+  h.mem.policy.b_min = 2000;
+  h.mem.policy.b_max = 3000;
   traffic(h, 0, 16, 256, 1);
   h.run(30000);
 
@@ -247,6 +249,8 @@ CSL_TEST(ring_disable, 900000) {
   }
   h.note("quiesce: BUSY %d before and %d after the BASE_LO write", busy_before, busy_after);
   h.dump.disable_and_wait();
+  h.mem.policy.b_min = 50;
+  h.mem.policy.b_max = 300;
   h.run(20000);
 
   // Re-enable at another base, between sweeps so the first record is exact
