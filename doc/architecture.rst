@@ -187,7 +187,8 @@ occupancy. A channel in 1-bit mode uses the signs alone, with a sign-only
 carrier replica. Two adaptive complex notch filters and a pulse blanker sit
 between DC removal and requantization. Each notch filters a sample in one
 cycle with a prediction prepared during the previous sample, and its own
-multiplier forms the next prediction over four of the ten cycles. Notch 2
+two-stage multiplier forms the next prediction over five of the ten cycles,
+with the prediction ready nine cycles after the accept. Notch 2
 works on notch 1's output of the same sample. The blanker zeroes a sample
 whose ``|I| + |Q|`` reaches a threshold, and a programmed number of samples
 after it, and marks them in the block's blank mask. Every conditioned sample

@@ -3,7 +3,7 @@ module csl_ic_notch_chk (
     input logic       clk,
     input logic       rst_n,
     input logic       front_notch_valid,
-    input logic [2:0] phase
+    input logic [3:0] phase
 );
 
   // A sample never arrives while the products of the last one are formed
@@ -11,9 +11,12 @@ module csl_ic_notch_chk (
   assert property (@(posedge clk) disable iff (!rst_n) front_notch_valid |-> phase == '0);
 
   sequence_runs_through :
-  assert property (@(posedge clk) disable iff (!rst_n) phase != '0 |=> phase == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) phase != '0 && phase != 4'd8 |=> phase == $past(
       phase
-  ) + 3'd1);
+  ) + 4'd1);
+
+  sequence_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) phase == 4'd8 |=> phase == '0);
 
 endmodule
 

@@ -1,8 +1,9 @@
 // One adaptive complex notch of input conditioning.
 // A sample is filtered in one cycle with the prediction w that the previous
 // sample left, the AR state and the estimate z are updated in the next two,
-// and one multiplier then forms the four real products of the next w over
-// four cycles. The whole pass takes eight cycles, inside the ten of a sample.
+// and a two-stage multiplier then forms the four real products of the next w
+// over five cycles. The whole pass takes nine cycles, inside the ten of a
+// sample.
 module csl_ic_notch
   import csl_pkg::*;
 (
@@ -28,7 +29,12 @@ module csl_ic_notch
   localparam int unsigned TERM_W = CSL_COND_W + 2;
   localparam int unsigned PRODUCT_W = Z_W + STATE_W;
   localparam int unsigned Z_FRAC = 14;
-  localparam int unsigned PHASE_W = 3;
+  localparam int unsigned PHASE_W = 4;
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(8);
+  localparam int unsigned LOW_W = 10;
+  localparam int unsigned HIGH_W = STATE_W - LOW_W;
+  localparam int unsigned HIGH_PART_W = Z_W + HIGH_W;
+  localparam int unsigned LOW_PART_W = Z_W + LOW_W + 1;
 
   function automatic logic signed [CSL_COND_W-1:0] saturate_out(
       input logic signed [DIFF_W-1:0] value);
@@ -160,56 +166,77 @@ module csl_ic_notch
 
   // Product sequence
   // Phase 1 follows the filter cycle and phase 2 updates the estimate. Phases
-  // 3 to 6 then issue z_r a_i, z_i a_q, z_r a_q and z_i a_i.
+  // 3 to 6 then issue z_r a_i, z_i a_q, z_r a_q and z_i a_i, each product
+  // taking two cycles.
   logic        [  PHASE_W-1:0] phase;
+  logic        [  PHASE_W-1:0] phase_next;
+  logic                        pick_z_i;
+  logic                        pick_state_q;
   logic signed [      Z_W-1:0] factor_z;
   logic signed [  STATE_W-1:0] factor_state;
+  logic signed [   HIGH_W-1:0] state_high;
+  logic signed [      LOW_W:0] state_low;
+  logic signed [ HIGH_PART_W-1:0] partial_high;
+  logic signed [  LOW_PART_W-1:0] partial_low;
   logic signed [PRODUCT_W-1:0] product;
   logic signed [PRODUCT_W-1:0] first_product;
   logic                        issue;
+  logic                        sum;
 
+  always_comb begin
+    if (front_notch_valid && front_notch_enable) begin
+      phase_next = PHASE_W'(1);
+    end else if (phase == PHASE_LAST) begin
+      phase_next = '0;
+    end else if (phase != '0) begin
+      phase_next = phase + 1'b1;
+    end else begin
+      phase_next = '0;
+    end
+  end
+
+  // The operand selects are registered from the next phase so that the
+  // multiplier sees a plain two-input mux and no phase decode.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase <= '0;
-    end else if (front_notch_valid && front_notch_enable) begin
-      phase <= PHASE_W'(1);
-    end else if (phase != '0) begin
-      phase <= phase + 1'b1;
+      pick_z_i <= 1'b0;
+      pick_state_q <= 1'b0;
+    end else begin
+      phase <= phase_next;
+      pick_z_i <= phase_next == PHASE_W'(4) || phase_next == PHASE_W'(6);
+      pick_state_q <= phase_next == PHASE_W'(4) || phase_next == PHASE_W'(5);
     end
   end
 
   assign issue = phase >= PHASE_W'(3) && phase <= PHASE_W'(6);
+  assign sum = phase >= PHASE_W'(4) && phase <= PHASE_W'(7);
+  assign factor_z = pick_z_i ? z_i : z_r;
+  assign factor_state = pick_state_q ? state_q : state_i;
 
-  always_comb begin
-    unique case (phase)
-      PHASE_W'(4): begin
-        factor_z = z_i;
-        factor_state = state_q;
-      end
-      PHASE_W'(5): begin
-        factor_z = z_r;
-        factor_state = state_q;
-      end
-      PHASE_W'(6): begin
-        factor_z = z_i;
-        factor_state = state_i;
-      end
-      default: begin
-        factor_z = z_r;
-        factor_state = state_i;
-      end
-    endcase
-  end
+  // Split multiply
+  // The 16x20 product is too deep for one cycle, so the state is cut into a
+  // signed high part and an unsigned low part and the two partial products
+  // are added in the next cycle.
+  assign state_high = factor_state[STATE_W-1:LOW_W];
+  assign state_low = {1'b0, factor_state[LOW_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      product <= PRODUCT_W'(factor_z) * PRODUCT_W'(factor_state);
+      partial_high <= HIGH_PART_W'(factor_z) * HIGH_PART_W'(state_high);
+      partial_low <= LOW_PART_W'(factor_z) * LOW_PART_W'(state_low);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum) begin
+      product <= (PRODUCT_W'(partial_high) <<< LOW_W) + PRODUCT_W'(partial_low);
     end
   end
 
   // Prediction, one component every two products
   always_ff @(posedge clk) begin
-    if (phase == PHASE_W'(4) || phase == PHASE_W'(6)) begin
+    if (phase == PHASE_W'(5) || phase == PHASE_W'(7)) begin
       first_product <= product;
     end
   end
@@ -221,9 +248,9 @@ module csl_ic_notch
     end else if (clear) begin
       w_i <= '0;
       w_q <= '0;
-    end else if (phase == PHASE_W'(5)) begin
+    end else if (phase == PHASE_W'(6)) begin
       w_i <= W_W'(((PRODUCT_W + 1)'(first_product) - (PRODUCT_W + 1)'(product)) >>> Z_FRAC);
-    end else if (phase == PHASE_W'(7)) begin
+    end else if (phase == PHASE_LAST) begin
       w_q <= W_W'(((PRODUCT_W + 1)'(first_product) + (PRODUCT_W + 1)'(product)) >>> Z_FRAC);
     end
   end
