@@ -89,6 +89,47 @@ module csl_sync
     return merged;
   endfunction
 
+  // Largest and runner-up of four bins, the lower index winning a tie. Every
+  // pair is compared at once instead of as two rank_merge levels in series,
+  // which were too deep for one cycle. The result is the same.
+  function automatic rank_t rank_four(input csl_bin_t [3:0] value,
+                                      input logic [CSL_BIN_INDEX_W-1:0] base);
+    logic [3:0][3:0] ahead;
+    logic [3:0] winner;
+    logic [3:0] runner;
+    rank_t ranked;
+
+    for (int k = 0; k < 4; k++) begin
+      for (int j = 0; j < 4; j++) begin
+        if (j < k) begin
+          ahead[k][j] = value[k] > value[j];
+        end else if (j > k) begin
+          ahead[k][j] = value[k] >= value[j];
+        end else begin
+          ahead[k][j] = 1'b1;
+        end
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      winner[k] = &ahead[k];
+    end
+    for (int k = 0; k < 4; k++) begin
+      runner[k] = !winner[k] && &(ahead[k] | winner);
+    end
+
+    ranked = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (winner[k]) begin
+        ranked.top   = ranked.top | value[k];
+        ranked.index = ranked.index | (base + CSL_BIN_INDEX_W'(k));
+      end
+      if (runner[k]) begin
+        ranked.second = ranked.second | value[k];
+      end
+    end
+    return ranked;
+  endfunction
+
   function automatic csl_bin_t bin_increment(input csl_bin_t bin);
     return (bin == '1) ? bin : bin + 1'b1;
   endfunction
@@ -335,7 +376,7 @@ module csl_sync
     end
   end
 
-  // Stage 2: two levels of the bin ranking, and the code mismatches
+  // Stage 2: bins ranked in groups of four, and the code mismatches
   rank_t [RANK_GROUPS-1:0] rank_next_s2;
   rank_t [RANK_GROUPS-1:0] rank_s3;
   logic [CSL_SEC_MAX-1:0] mismatch_next_s2;
@@ -344,17 +385,10 @@ module csl_sync
   step_t step_s3;
 
   always_comb begin
-    rank_t [  CSL_BINS-1:0] leaf;
-    rank_t [CSL_BINS/2-1:0] level1;
-
-    for (int bin = 0; bin < CSL_BINS; bin++) begin
-      leaf[bin] = '{top: state_s2.histogram[bin], index: CSL_BIN_INDEX_W'(bin), second: '0};
-    end
-    for (int node = 0; node < CSL_BINS / 2; node++) begin
-      level1[node] = rank_merge(leaf[2*node], leaf[2*node+1]);
-    end
     for (int node = 0; node < RANK_GROUPS; node++) begin
-      rank_next_s2[node] = rank_merge(level1[2*node], level1[2*node+1]);
+      rank_next_s2[node] = rank_four(
+          state_s2.histogram[4*node+:4], CSL_BIN_INDEX_W'(4 * node)
+      );
     end
   end
 
