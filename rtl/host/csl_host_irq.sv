@@ -53,6 +53,7 @@ module csl_host_irq
   logic [ ErrorW-1:0] error_set;
   logic [       31:0] refuse_count;
   logic [        3:0] refuse_step;
+  logic [        3:0] refuse_step_held;
   logic               error_any;
   logic               acq_late;
   logic               acq_busy;
@@ -95,16 +96,20 @@ module csl_host_irq
       4'(regs_irq_cmd_refused) + 4'(front_irq_pps_refused) + 4'(front_irq_stb_refused) +
       4'(front_irq_strobe_refused) + 4'(acq_late) + 4'(acq_busy) + 4'(acq_refused);
 
-  // A set in the cycle of a clear wins, so no event is lost
+  // A set in the cycle of a clear wins, so no event is lost. The refusals are
+  // counted one cycle after they arrive, because the strobe arm check that
+  // raises one leaves no time for the 32-bit add in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status <= '0;
       error <= '0;
+      refuse_step_held <= '0;
       refuse_count <= '0;
     end else begin
       status <= (status & ~regs_irq_status_clear) | status_set;
       error <= (error & ~regs_irq_error_clear) | error_set;
-      refuse_count <= refuse_count + 32'(refuse_step);
+      refuse_step_held <= refuse_step;
+      refuse_count <= refuse_count + 32'(refuse_step_held);
     end
   end
 
