@@ -51,13 +51,17 @@ module csl_acq_mul
     end
   end
 
+  // A moves down one digit per issue so that the multiplier always takes its
+  // low digit and no digit select sits in front of it.
   always_ff @(posedge clk) begin
     if (mul_start) begin
       a          <= mul_a;
       b          <= mul_b;
       last_digit <= mul_last_digit;
+    end else if (issuing) begin
+      a <= a >> DIGIT_W;
     end
-    partial <= a[DIGIT_W*issue_digit+:DIGIT_W] * b;
+    partial <= a[DIGIT_W-1:0] * b;
   end
 
   // Accumulation, one result digit per cycle
