@@ -234,10 +234,25 @@ module csl_loop_cordic #(
     logic                    clockwise;
     logic signed [WIDTH-1:0] x_step;
     logic signed [WIDTH-1:0] y_step;
+    cordic_vec_t             clockwise_vec;
+    cordic_vec_t             counter_vec;
+    cordic_vec_t             pick_clockwise;
 
     assign clockwise = ctl_it[i].rotate ? vec_it[i].z[WIDTH-1] : !vec_it[i].y[WIDTH-1];
     assign x_step = vec_it[i].x >>> i;
     assign y_step = vec_it[i].y >>> i;
+
+    // Both directions are added in parallel and the direction only picks the
+    // result, because it fans out to all 96 bits and would otherwise sit in
+    // front of the carry chains. The pick is an AND-OR rather than a mux so
+    // that synthesis does not fold the two adders back into one add-subtract.
+    assign clockwise_vec.x = vec_it[i].x + y_step;
+    assign clockwise_vec.y = vec_it[i].y - x_step;
+    assign clockwise_vec.z = vec_it[i].z + ANGLE[i];
+    assign counter_vec.x = vec_it[i].x - y_step;
+    assign counter_vec.y = vec_it[i].y + x_step;
+    assign counter_vec.z = vec_it[i].z - ANGLE[i];
+    assign pick_clockwise = {$bits(cordic_vec_t){clockwise}};
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -252,9 +267,7 @@ module csl_loop_cordic #(
         ctl_it[i+1]   <= ctl_it[i];
         shift_it[i+1] <= shift_it[i];
         zero_it[i+1]  <= zero_it[i];
-        vec_it[i+1].x <= clockwise ? vec_it[i].x + y_step : vec_it[i].x - y_step;
-        vec_it[i+1].y <= clockwise ? vec_it[i].y - x_step : vec_it[i].y + x_step;
-        vec_it[i+1].z <= clockwise ? vec_it[i].z + ANGLE[i] : vec_it[i].z - ANGLE[i];
+        vec_it[i+1]   <= (clockwise_vec & pick_clockwise) | (counter_vec & ~pick_clockwise);
       end
     end
   end
