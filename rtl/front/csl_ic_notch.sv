@@ -76,6 +76,8 @@ module csl_ic_notch
   // Filter
   // The output is x - (w >>> POLE); the new AR state adds w to that one cycle
   // later, so no stage holds two adds in series.
+  logic signed [    W_W-1:0] w_shift_i;
+  logic signed [    W_W-1:0] w_shift_q;
   logic signed [ DIFF_W-1:0] diff_i;
   logic signed [ DIFF_W-1:0] diff_q;
   logic                      filtered;
@@ -85,8 +87,16 @@ module csl_ic_notch
   logic                      clear;
   logic        [        3:0] step_f;
 
-  assign diff_i = DIFF_W'(front_notch_x_i) - DIFF_W'(w_i >>> front_notch_pole);
-  assign diff_q = DIFF_W'(front_notch_x_q) - DIFF_W'(w_q >>> front_notch_pole);
+  // The shifted prediction is registered every cycle, so the filter cycle
+  // starts its subtract from a flop. This holds because the pole is latched
+  // and w is final at least one cycle before the sample (see the checker).
+  always_ff @(posedge clk) begin
+    w_shift_i <= w_i >>> front_notch_pole;
+    w_shift_q <= w_q >>> front_notch_pole;
+  end
+
+  assign diff_i = DIFF_W'(front_notch_x_i) - DIFF_W'(w_shift_i);
+  assign diff_q = DIFF_W'(front_notch_x_q) - DIFF_W'(w_shift_q);
   assign clear  = front_notch_valid && !front_notch_enable;
 
   always_ff @(posedge clk) begin
