@@ -28,6 +28,7 @@ module csl_ic_blank
   logic [            MAG_W-1:0] magnitude;
   logic                         above;
   logic                         blank;
+  logic                         blanked;
   logic [                  7:0] holdoff;
   logic [CSL_BLOCK_SAMPLES-1:0] fill;
   logic [CSL_BLOCK_SAMPLES-1:0] fill_next;
@@ -61,11 +62,17 @@ module csl_ic_blank
     end
   end
 
+  // A blanked sample is counted one cycle later, because the decision leaves
+  // no time for the 32-bit increment in its own cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      blanked <= 1'b0;
       blank_host_count <= '0;
-    end else if (front_blank_valid && blank) begin
-      blank_host_count <= blank_host_count + 1'b1;
+    end else begin
+      blanked <= front_blank_valid && blank;
+      if (blanked) begin
+        blank_host_count <= blank_host_count + 1'b1;
+      end
     end
   end
 
