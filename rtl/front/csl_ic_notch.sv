@@ -159,6 +159,27 @@ module csl_ic_notch
   end
 
   // Estimate
+  logic signed [Z_W-1:0] z_r_step;
+  logic signed [Z_W-1:0] z_i_step;
+  logic signed [Z_W-1:0] z_r_next;
+  logic signed [Z_W-1:0] z_i_next;
+
+  assign z_r_step = saturate_z((Z_W + 1)'(z_r) + (Z_W + 1)'(term_r >>> step_f));
+  assign z_i_step = saturate_z((Z_W + 1)'(z_i) + (Z_W + 1)'(term_i >>> step_f));
+
+  always_comb begin
+    if (clear) begin
+      z_r_next = '0;
+      z_i_next = '0;
+    end else if (adapt_t) begin
+      z_r_next = z_r_step;
+      z_i_next = z_i_step;
+    end else begin
+      z_r_next = z_r;
+      z_i_next = z_i;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       z_r <= '0;
@@ -167,8 +188,8 @@ module csl_ic_notch
       z_r <= '0;
       z_i <= '0;
     end else if (adapt_t) begin
-      z_r <= saturate_z((Z_W + 1)'(z_r) + (Z_W + 1)'(term_r >>> step_f));
-      z_i <= saturate_z((Z_W + 1)'(z_i) + (Z_W + 1)'(term_i >>> step_f));
+      z_r <= z_r_step;
+      z_i <= z_i_step;
     end
   end
 
@@ -205,24 +226,26 @@ module csl_ic_notch
     end
   end
 
-  // The operand selects are registered from the next phase so that the
-  // multiplier sees a plain two-input mux and no phase decode.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase <= '0;
-      pick_z_i <= 1'b0;
-      pick_state_q <= 1'b0;
     end else begin
       phase <= phase_next;
-      pick_z_i <= phase_next == PHASE_W'(4) || phase_next == PHASE_W'(6);
-      pick_state_q <= phase_next == PHASE_W'(4) || phase_next == PHASE_W'(5);
     end
   end
 
+  assign pick_z_i = phase_next == PHASE_W'(4) || phase_next == PHASE_W'(6);
+  assign pick_state_q = phase_next == PHASE_W'(4) || phase_next == PHASE_W'(5);
   assign issue = phase >= PHASE_W'(3) && phase <= PHASE_W'(6);
   assign sum = phase >= PHASE_W'(4) && phase <= PHASE_W'(7);
-  assign factor_z = pick_z_i ? z_i : z_r;
-  assign factor_state = pick_state_q ? state_q : state_i;
+
+  // The operands are registered for the phase ahead, so the multiplier starts
+  // from flops. The estimate is taken as it is being written, because phase
+  // 3 needs the z that phase 2 updates.
+  always_ff @(posedge clk) begin
+    factor_z <= pick_z_i ? z_i_next : z_r_next;
+    factor_state <= pick_state_q ? state_q : state_i;
+  end
 
   // Split multiply
   // The 16x20 product is too deep for one cycle, so the state is cut into a
