@@ -213,6 +213,8 @@ module csl_ic_notch
   logic signed [PRODUCT_W-1:0] first_product;
   logic                        issue;
   logic                        sum;
+  logic                        load_w_i;
+  logic                        load_w_q;
 
   always_comb begin
     if (front_notch_valid && front_notch_enable) begin
@@ -226,11 +228,17 @@ module csl_ic_notch
     end
   end
 
+  // The prediction loads are decoded a cycle ahead, so the 36-bit adds into
+  // w see a flop as their enable.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase <= '0;
+      load_w_i <= 1'b0;
+      load_w_q <= 1'b0;
     end else begin
       phase <= phase_next;
+      load_w_i <= phase_next == PHASE_W'(6);
+      load_w_q <= phase_next == PHASE_LAST;
     end
   end
 
@@ -281,9 +289,9 @@ module csl_ic_notch
     end else if (clear) begin
       w_i <= '0;
       w_q <= '0;
-    end else if (phase == PHASE_W'(6)) begin
+    end else if (load_w_i) begin
       w_i <= W_W'(((PRODUCT_W + 1)'(first_product) - (PRODUCT_W + 1)'(product)) >>> Z_FRAC);
-    end else if (phase == PHASE_LAST) begin
+    end else if (load_w_q) begin
       w_q <= W_W'(((PRODUCT_W + 1)'(first_product) + (PRODUCT_W + 1)'(product)) >>> Z_FRAC);
     end
   end
