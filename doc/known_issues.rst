@@ -100,21 +100,45 @@ Targets not measured
   compensation are not printed, for the same reason.
 * Line and branch coverage, formal proofs of the protocols and layout are not
   part of the checks yet.
-* Timing is known only from synthesis (``make synth``). Its estimate of the
-  layout met 2,604 ps with 40 ps to spare, but static timing of the
-  unbuffered netlist missed by 148 ps, from ``m_axi_bvalid`` into the dump
-  ring's room flag, and by 78 ps in the 40-bit cycle-count add of the NCO
-  stage. The write response is now registered and the cycle-count add split
-  over two stages. Since then only ``csl_host`` and ``csl_track`` have been
-  synthesized alone (``make synth SYNTH_TOPS="csl_host csl_track"
-  SYNTH_REACH=0``): the estimate meets the clock by 28 ps and 12 ps. The
-  static slack of ``csl_host`` is -74 ps, from the input port
-  ``track_host_meas_valid`` (given 30 % of the period as input delay) into
-  the measurement ring's room flag, and that of ``csl_track`` is far negative
-  on the unbuffered fan-out of the command valid into the 1,344 commit mask
-  flops. Neither path had been named before, ``m_axi_bvalid`` now only feeds
-  two flops, and the full design has not been synthesized again. Hold is not
-  timed, and the RAM macros have typical-corner timing only.
+* Timing is known only from synthesis (``make synth``). The last run of the
+  full design (``make synth SYNTH_TOPS=csl_baseband SYNTH_REACH=0``) meets
+  2,604 ps by the estimate of the layout with 14 ps to spare, but static
+  timing of the unbuffered netlist still misses by 149 ps. The remaining
+  paths are listed below. Hold is not timed, and the RAM macros have
+  typical-corner timing only.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Unit
+       - Failing endpoints
+       - Worst slack (ps)
+       - Path
+     * - ``csl_host``
+       - 1
+       - -149
+       - ``m_axi_wready`` into the dump ring's room flag
+     * - ``csl_track``
+       - 31
+       - -148
+       - two code generator steps per stage (``gen_s3`` to ``gen_s4``)
+     * - ``csl_loop``
+       - 2
+       - -47
+       - ``u_rotated`` numerator after the sign flag
+     * - ``csl_sync``
+       - 1
+       - -45
+       - pending update entry built in stage 6
+
+  The static results of units whose RTL did not change moved by up to about
+  100 ps between runs (``csl_track`` had between 31 and 1,402 failing
+  endpoints over four runs), so one run is not enough to call a path closed.
+* ``unit/loop`` fails 20 of its 197 checks (``restart``, ``freq_commit``,
+  ``partial_commit``, ``data_flip``, ``poles``, ``jitter``, ``dynamics`` and
+  five PCPC tests), more than the three named in
+  ``dv/tests/known_failures.txt``. The run log is the same line for line on
+  the tree before the CORDIC change.
 * ``csl_track`` alone now has 87,213 registers, against 87,582 for the whole
   design before the loop and dump-side words were added. Those words,
   carried down the slot pipeline (next entry), are the likely main cause,
