@@ -11,19 +11,22 @@ flops.
 
 .. code-block:: none
 
-   fe_i/fe_q/fe_valid                                    AXI4-Lite slave
-         |                                                      |
-    [csl_front] --block + strobe--> [csl_track] <--commands-- [csl_host]
-     conditioning      |             stage 1: context, setup,     |  ^
-     time base, PPS    |                      commits, lifecycle  |  |
-         |             |             NCO -> code generator ->     |  |
-      pps_out          |             correlator + integration     |  |
-                       |                 |            |           |  |
-                       |            dump queue   measurement -----+  |
-                       |                 |          buffer           |
-                       |                 +--------------------> ring writer
-                       |                                            |
-                                                           AXI4 master, irq
+   fe_i/fe_q/fe_valid                                        AXI4-Lite slave
+         |                                                          |
+    [csl_front] --block + strobe--> [csl_track] <----commands---- [csl_host]
+     conditioning,     |             stage 1: context, setup,   ^    |   ^
+     notches, blanker, |                      commits, updates  |    |   |
+     time base, PPS    |             NCO -> code generator ->   |    |   |
+         |             |             correlator + integration   |    |   |
+      pps_out          |                 |            |         |    |   |
+                       |            dump queue   measurement ---+----+   |
+                       |                 |          buffer      |        |
+                       |            [csl_sync] dump side -------+ align  |
+                       |                 |                      |        |
+                       |            [csl_loop] loop unit -------+ update |
+                       |                 +------------------> ring writer
+                       +--> [csl_acq] acquisition                   |
+                               handover starts ---> csl_track  AXI4 master, irq
 
 Block schedule
 --------------
@@ -97,9 +100,9 @@ split that closes intervals later, so no LFSR ever has to jump. Firmware and
 acquisition handover both start channels this way.
 
 The start also sends a start marker down the dump queue in channel order,
-carrying the generation and the NCO words. The loop units will initialise
-every piece of the channel's state from it before its first dump, and any loop
-update or status carrying an older generation is discarded.
+carrying the generation and the NCO words. The dump side and the loop unit
+initialise every piece of the channel's state from it before its first dump,
+and any loop update or status carrying an older generation is discarded.
 
 A stop ends the channel at its next interval boundary with a dump marked last.
 An abort stops it at its next slot without a dump, whatever its state, which
@@ -227,16 +230,22 @@ Storage
      - 96 records
    * - Measurement buffer
      - 96 entries, one strobe
+   * - Dump-side state
+     - One word per channel in ``csl_sync``, single-port RAM
+   * - Loop state and setup buffers
+     - One state word and two setup buffers per channel in ``csl_loop``,
+       single-port RAM
+   * - Acquisition snapshot, code buffer, noncoherent sums and job queue
+     - Single-port RAMs and a register file in ``csl_acq``
 
 Every RAM sits behind the wrappers in ``rtl/common``. Arrays of 4,096 bits or
 less are flops; larger ones map to the ASAP7 fakeram and fakeregfile macros.
 
-Planned units
--------------
+Rules across units
+------------------
 
-The loop units, acquisition, notch filters and blanking are not built yet. The
-rules below are fixed now because the built units and the specification
-already depend on them.
+These rules tie the tracking path to the loop unit and acquisition. Their
+details are in :doc:`loop` and :doc:`acquisition`.
 
 * A commit that writes the carrier frequency or code rate marks the channel,
   and a loop update computed from a dump before that commit keeps its status

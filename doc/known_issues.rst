@@ -1,200 +1,80 @@
 Known issues
 ============
 
-Each line is a feature not yet built, a target not yet met or measured, a
+Each line is a feature not yet built, a target missed or not measured, a
 failing test, or a weakness found by a test, a probe or by reasoning.
 
 Features not built
 ------------------
 
-* Discriminators, lock detection and loop filters, including PCPC and NB-DPD,
-  are not built. Channels run open loop on the frequencies the host commits.
-  The top level passes the tracking path's dumps straight to the host with
-  the loop results at 0, and nothing posts loop updates, so ``CH_LOOP`` and
-  the loop fields of measurement records stay 0 outside the unit tests.
-  are not built. Channels run open loop on the frequencies the host commits,
-  and the loop fields of dump and measurement records are 0.
-* The loop unit (``csl_loop``) is built but not yet wired into
-  ``csl_baseband``, and it needs the discriminator unit's package
-  (``csl_loop_disc_pkg``) to compile.
-* Bit synchronization, secondary-code synchronization and interval alignment
-  to bit or secondary epochs are not built. The ``align`` field is stored, and
-  intervals count code epochs from the arm epoch.
-* Acquisition, its job queue and handover are not built. The tracking path's
-  handover command and code-memory ports are tied off at the top level, and
-  its register window answers SLVERR.
-  are not built. Channels run open loop on the frequencies the host commits,
-  and the loop fields of dump and measurement records are 0.
-* The host has no window for the dump-side settings (0x0300 to 0x033F) and
-  no input for the sync event yet, so the dump side runs with the reset
-  values of ``SYNC_BIT``, ``SYNC_SEC`` and ``SYNC_TIMEOUT`` and
-  ``IRQ_STATUS.SYNC_EVENT`` never sets. ``ST_SYNC`` is not staged and
-  markers carry no setup yet, so every channel syncs on the pilot prompt with
-  20-epoch bits. The dump side's sync info reaches neither the loop unit nor
-  the records until the loop unit is built.
-* Acquisition, its job queue and handover are not built. Its register range
-  answers SLVERR.
-* The acquisition unit (``csl_acq``) is built but not yet connected in
-  ``csl_baseband``, so its register range still answers SLVERR at the top
-  level and no top-level test runs it.
-* The adaptive notch filters and the pulse blanker are not built. Samples
-  pass from DC removal to requantization unchanged, and every blank bit is 0.
-  Their register window answers SLVERR, as do the windows of the dump side and
-  the loop unit.
-* The host does not route 0x0120 to 0x013F to the front end's register
-  window yet, so the notch and blanker registers answer SLVERR at the bus and
-  both notches and the blanker stay in bypass. The acquisition tap is not
-  read until acquisition is built. Their top-level tests are not written.
+* Acquisition has no top-level test. Capture, search and handover into a
+  channel that then tracks, a handover to a busy channel, a job queue filled
+  to 16 and one more, an abort in mid-search, the block reset in mid-job and
+  code SRAM contention of tracking, acquisition and host together are checked
+  only in ``unit/acq``, against a responder for the code SRAM and the start
+  command. The top-level model answers the acquisition registers from
+  ``csl::AcqModel`` but does not run its searches.
+* Layout (``make pnr``), line and branch coverage and formal proofs of the
+  protocols are not set up.
 
-* The discriminator datapath (``csl_loop_disc``) is built and passes its
-  unit test, but nothing instantiates it until the loop unit lands, so it is
-  not part of the top-level build, the top-level tests or synthesis yet.
+Targets missed or not measured
+------------------------------
 
-Tests waiting for their units
------------------------------
-
-These top-level tests are written but left out of ``dv/tests/tests.txt``
-until their units reach the main line, because they fail without them.
-
-* ``plumb_staging``, ``plumb_windows``, ``plumb_irq`` and ``plumb_reset``
-  need the loop and sync staging registers, ``CH_LOOP``, the unit windows and
-  the new status bits.
-* ``sync_bit_ca``, ``sync_bit_flip``, ``sync_sec_short``,
-  ``sync_restart_prn``, ``sync_fail_noise`` and ``sync_soak`` need the dump
-  side, and ``sync_sec_l5`` (for ``make test-long``) too.
-* ``cond_cw_notch``, ``cond_notch_moving``, ``cond_pulse_blank`` and
-  ``cond_change_midrun`` need the notch filters and the blanker.
-* No test yet checks ``LOOP_EVENT`` or ``ACQ_DONE``. Loop status in
-  ``CH_LOOP`` and the measurement record is compared with the model by
-  ``loop_track`` and ``loop_pcpc_short``. ``cond_cw_notch`` prints no C/N0,
-  because that needs the loop unit.
-
-Targets not measured
---------------------
-
-* Phase jitter, dynamics, acquisition and discriminator targets need the
-  loop and acquisition units.
-* The comparison of pre- and post-correlator compensation is not printed,
-  for the same reason. The NB-DPD experiment is printed by ``unit/loopdisc``
+* Acquisition detection: in 20 seeded trials at 35 dB-Hz, 1 ms coherent and
+  10 noncoherent over plus or minus 1 kHz, the design located the signal
+  within half a chip and one bin in 13 (target 18), every result bit for bit
+  with the model (``unit/acq +targets +trials=20``, ``make test-long``,
+  which fails and stays in). The model alone locates 16 (``unit/acqmodel``).
+  The losses of the 2-bit snapshot, the half-chip grid and the 500 Hz bins
+  leave too little margin at this C/N0. This was the first of two attempts;
+  the second attempt's figure is in ``doc/verification.rst`` if it was
+  reached.
+* Static timing at the slow corner misses 384 MHz. The synthesis estimate of
+  the layout meets the clock for every unit and the full design, but static
+  timing of the unbuffered full netlist missed by 416.6 ps at the first
+  attempt (the notch product and the CORDIC) and, after those paths were
+  pipelined, by 149.2 ps at the second (``make synth``): the port path from
+  ``m_axi_wready`` into the dump ring's room flag (-149 ps), the code
+  generator's ``gen_s3`` to ``gen_s4`` step (-148 ps, 31 endpoints), the
+  rotated prompt in the discriminators (-47 ps) and the dump side's post
+  entry (-45 ps). Results move by up to about 100 ps between runs of the
+  same RTL. Hold is not timed, and the RAM macros have typical-corner timing
   only.
-* The discriminator target is measured in ``unit/loopdisc`` only. The
-  datapath has not been synthesized, so its 384 MHz timing is not known.
-* ``unit/loop`` needs the loop unit's RTL (``rtl/loop``). Until that is
-  merged the test does not build, so it is listed in
-  ``dv/tests/known_failures.txt``. Against the loop RTL two tests fail,
-  ``pcpc_wrap`` and ``mode_switch``, on the residual wraps below, with the
-  design and the model in agreement.
-* The CI run of ``unit/loop`` measures ``jitter`` over 500 epochs and
-  ``dynamics`` over 300. The requirements' 2,000 epochs run in ``make test-long``
-  ``dv/tests/known_failures.txt``. Against the loop RTL two tests fail.
-  In ``pcpc_compare`` (and in the long run of ``pcpc_ramp``) the design's
-  PCPC carrier word differs from the model by one or two LSB after a few
-  hundred dumps (the H1/H2 and FLL path; the published residual and all other
-  fields agree). In the current tree the loop RTL posts no update at all in
-  any test of ``unit/loop`` (the cause has not been found), so every test
-  but ``window`` fails bit for bit against the model. The PCPC figures of
-  ``pcpc_wrap`` and ``pcpc_ramp`` were therefore taken with ``+model_only``.
-* The CI run of ``unit/loop`` measures ``jitter`` and ``dynamics`` over 500
-  epochs. The requirements' 2,000 epochs run in ``make test-long``
-  (``+long``), about 80 s each.
-
-* The acquisition target needs the acquisition unit. The phase jitter and
-  dynamics targets are measured on the loop unit alone (``unit/loop``), not
-  yet over 50 ms at the top level.
-* The comparison of pre- and post-correlator compensation is printed by
-  ``unit/loop`` (``pcpc_compare``), not at the top level.
-* Phase jitter, dynamics and discriminator targets need the loop units.
-* The NB-DPD experiment and the comparison of pre- and post-correlator
-  compensation are not printed, for the same reason.
-* Line and branch coverage, formal proofs of the protocols and layout are not
-  part of the checks yet.
-* Timing is known only from synthesis (``make synth``). The last run of the
-  full design (``make synth SYNTH_TOPS=csl_baseband SYNTH_REACH=0``) meets
-  2,604 ps by the estimate of the layout with 14 ps to spare, but static
-  timing of the unbuffered netlist still misses by 149 ps. The remaining
-  paths are listed below. Hold is not timed, and the RAM macros have
-  typical-corner timing only.
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Unit
-       - Failing endpoints
-       - Worst slack (ps)
-       - Path
-     * - ``csl_host``
-       - 1
-       - -149
-       - ``m_axi_wready`` into the dump ring's room flag
-     * - ``csl_track``
-       - 31
-       - -148
-       - two code generator steps per stage (``gen_s3`` to ``gen_s4``)
-     * - ``csl_loop``
-       - 2
-       - -47
-       - ``u_rotated`` numerator after the sign flag
-     * - ``csl_sync``
-       - 1
-       - -45
-       - pending update entry built in stage 6
-
-  The static results of units whose RTL did not change moved by up to about
-  100 ps between runs (``csl_track`` had between 31 and 1,402 failing
-  endpoints over four runs), so one run is not enough to call a path closed.
-* ``unit/loop`` fails 20 of its 197 checks (``restart``, ``freq_commit``,
-  ``partial_commit``, ``data_flip``, ``poles``, ``jitter``, ``dynamics`` and
-  five PCPC tests), more than the three named in
-  ``dv/tests/known_failures.txt``. The run log is the same line for line on
-  the tree before the CORDIC change.
-* ``csl_track`` alone now has 87,213 registers, against 87,582 for the whole
-  design before the loop and dump-side words were added. Those words,
-  carried down the slot pipeline (next entry), are the likely main cause,
-  but the growth has not been broken down.
-* The three top-level tests that integrate 20 ms take about ten minutes each
-  in the simulator and run only in ``make test-long``, not in CI. The
-  saturation and rounding rules they exercise are also covered in CI by
-  ``unit/corr``.
-* The acquisition target runs are long, because a 10 ms capture takes 3.84
-  million cycles in real time. The 20 seeded trials at 35 dB-Hz and the full
-  plus or minus 5 kHz search budget run only in ``make test-long``
-  (``dv/tests/units_long.txt``). ``make test`` runs ``unit/acq`` with one
-  trial and no budget run.
-* The acquisition detection target is missed. In 20 seeded trials at
-  35 dB-Hz, 1 ms coherent and 10 noncoherent over plus or minus 1 kHz, the
-  design located the signal within half a chip and one bin in 13 (target
-  18), and detected it there with ``THR`` 3.0 in 10, against 11.9 expected
-  from the search's statistics. Every result matched the model bit for bit,
-  so the shortfall lies in the specified search (2-bit snapshot, half-chip
-  grid, 500 Hz bins), not in its implementation. This run
-  (``acq +targets +trials=20`` in ``make test-long``) fails and stays in.
-* The acquisition handover has no top-level test yet: capture, search and
-  handover into a channel that then tracks, a handover to a busy channel,
-  and code SRAM contention of tracking, acquisition and host together are
-  checked only at the unit level against a responder.
-* ``loop_pcpc_ramp`` (``make test-long``) is written but has not been run,
-  so its 100 Hz/s ramp result at 20 ms intervals is not known. It takes about
-  40 million cycles. Its ``KFA`` gain is a plain choice (a sixteenth of the
-  error per interval), not a tuned design.
+* The phase jitter and dynamics targets are measured on the loop unit alone
+  (``unit/loop``), not over 50 ms at the top level, because the full design
+  simulates at about 5,000 to 20,000 cycles a second.
+* ``loop_pcpc_ramp`` and ``sync_sec_l5`` (``make test-long``) are written but
+  have not been run. ``loop_pcpc_ramp`` takes about 40 million cycles, and its
+  ``KFA`` gain is a plain choice, not a tuned design.
 
 Failing tests
 -------------
 
-* ``reg_access`` fails at the top level because the reference model does not
-  yet know the new bits: it reads ``IRQ_ENABLE`` bits 18:16 and ``ST_MASK``
-  bits 13:5 as 0, where the design keeps what was written. It is listed in
-  ``dv/tests/known_failures.txt`` until the model follows the register
-  tables.
+* ``mode_switch`` of ``unit/loop`` fails (DR-11): a PCPC entry publishes its
+  first residual with no cycle reference, so a residual just below zero reads
+  as 0.99 cycle and the measured phase jumps by about 340 degrees at the
+  entry, with the design and the model in agreement. The loop unit test
+  reports it as a known failure and fails on any other test.
+* ``sync_restart_prn`` fails on its own check of the reference model: the
+  model keeps two histogram counts of the old run across a restart. The
+  records of the design and the model agree.
+* ``cond_cw_notch`` fails on its check that the channel under a notched CW
+  interferer shows its correlation peak. The records of the design and the
+  model agree. The cause (notch setting, signal level against the
+  interferer in 4-bit input, or the check itself) has not been traced.
+* The 20 acquisition trials of ``make test-long`` fail, as above.
 
 Weaknesses
 ----------
 
-* A commit that names only ``ST_SYNC`` restarts the dump side but leaves the
-  channel aligned, so the restarted search never gets a sync dump.
-* The dump side and the tracking path assume a code period of at least 1 ms.
-  With a shorter code, a later post replaces one still pending, and the
-  alignment lands later than two epochs before the edge.
+Tracking path and host
+~~~~~~~~~~~~~~~~~~~~~~
 
+* Dump traffic above about one dump per 320 cycles overflows the dump queue,
+  because the loop unit takes up to about 200 cycles a dump. Intervals of at
+  least 1 ms keep far below that, but the field limits allow 16-chip codes,
+  and an overflow loses dumps with only the queue checker's assertion to show
+  it. The ring tests were retuned to stay within the rate.
 * Under multiplexing, an LFSR with ``epoch_reset`` is reloaded at the epoch
   wrap rather than at its first own chip of the epoch. The two differ only
   when that LFSR has a mask on the other stream, which no supported signal
@@ -204,200 +84,149 @@ Weaknesses
   first chips. C/A is checked against the published first chips of all 32
   PRNs.
 * ``csl_rf_1r1w`` returns the old word on a read and write of one address in
-  one cycle. The flop form does so by construction; for the register-file
-  macros this rests on the simulation models, because the macro views do not
-  state it. The commit file relies on it.
+  one cycle, and the masked register file of the pending commits relies on
+  the macro's bit mask. Both rest on our simulation models, because the macro
+  views state neither.
 * Sample counts beyond 2^32 are covered by small proofs of the counter and
   compare arithmetic in the front end's unit folder, not by simulation, and
-  those proofs are not run in CI.
+  those proofs are not run in CI. ``TIME_HI`` is never non-zero in
+  simulation.
 * With ``ON_PPS`` set and a PPS period below 16 samples, only the first PPS in
   a block gives a strobe. This is not tested.
-* A dump ring that is left disabled while channels run drops every dump and
-  keeps ``ERR_STATUS.DUMP_DROP``, and so ``IRQ_STATUS.ERROR``, set.
-* The context word is 869 bits, so each context bank takes four 64x256
-  macros rather than three.
-* The loop and dump-side setup words (272 bits) travel with every slot down
-  the whole slot pipeline, because the writeback of an applied commit stores
-  the whole setup word and the marker is pushed at the pipeline's end. That
-  costs several thousand flops. A small delay register file beside the
-  pipeline would carry them for less.
-* The pending commit file keeps its loop and sync words in one register file
-  with a write mask, so a commit that names only some words relies on the
-  macro's bit mask. The simulation models implement the mask; the macro views
-  have not been checked for it.
+* A dump ring left disabled while channels run drops every dump and keeps
+  ``ERR_STATUS.DUMP_DROP``, and so ``IRQ_STATUS.ERROR``, set.
+* The loop and dump-side setup words (272 bits) travel down the whole slot
+  pipeline, because the writeback of an applied commit stores the whole setup
+  word and the marker is pushed at the pipeline's end. ``csl_track`` now has
+  about 87,000 registers, as many as the whole design had before. A small
+  delay register file beside the pipeline would carry the words for less.
+* The context word is 869 bits and the setup word has grown by 272, so each
+  context bank takes four 64x256 macros and so does each setup bank.
 * An acquisition start waits until the bank of its channel is free, which
-  during the overlap of reads and writebacks in a sweep (cycles 31 to 95) is
-  not before the sweep ends. A handover decided there can turn late when its
-  block ``B`` is the next block.
-* The status store's host copy (96 x 32 flops) duplicates C/N0 and flags so
-  that host reads never wait for measurement. A single register file with
-  arbitration would save the flops at the cost of a variable read latency.
+  during the overlap of reads and writebacks in a sweep is not before the
+  sweep ends. A handover decided there can turn late when its block is the
+  next one.
+* The host keeps a 96 x 32 flop copy of the loop status so that its reads
+  never wait for measurement.
 * The split of the host register block was checked by the host unit test and
   the top-level tests, not by an equivalence check.
-* On the acquisition model alone, 20 seeded C/A trials at 35 dB-Hz with
-  1 ms coherent, 10 noncoherent and five 500 Hz bins locate the signal in 16
-  and detect it there in 13 with ``THR`` 3.0 (``unit/acqmodel +trials=20``
-  in ``make test-long``), below the target of 18. The 2-bit snapshot, the
-  half-chip grid and the Doppler bin loss leave little margin at this C/N0,
-  so the design as specified may miss the target.
-* ``pd.py`` leaves the quantization and resampler losses out of its
-  detection probability, so the expected detections it prints are an upper
-  estimate.
-* The acquisition specification does not pin the cycle in which a handover
-  reads ``cur``, so ``unit/acq`` accepts any block index sent in the 2,000
-  cycles before the start command. A start block that is one period off for
-  that reason would not be caught.
-* The closed-loop top-level tests run on the fast code clock (71 us epochs)
-  to keep CI short, so the loops run with wide bandwidths (500 Hz PLL,
-  200 Hz DLL) and carrier aiding of the DLL is off, because the fast code is
-  not tied to the carrier. Aiding and 1 ms to 20 ms intervals with narrow
-  loops are checked only by ``unit/loop`` and by the unrun
-  ``loop_pcpc_ramp``.
-* On the fast code clock the code error of ``loop_track`` moves in steps
-  (about -0.55 for the first eleven dumps, then about -0.29 in seeds 1 and
-  2) rather than decaying smoothly. The likely cause, not confirmed, is that
-  the generator holds each chip for whole samples at 0.375 chip per sample,
-  so the code offset is seen on a coarse grid. The DLL check passes, but it
-  says little about the DLL's gain.
-* The pull-in checks of ``loop_track`` compare the errors of the first and
-  last four dumps. They show that the loops close with the right sign, not
-  that the design reaches its designed bandwidth, which is left to
-  ``unit/loop``.
-* ``loop_commit_race`` places the commit on the cycle of the slot read of
-  the block that holds the next boundary, and one cycle either side, three
-  commits in one seed. It does not sweep every offset as ``commit_race``
-  does for the tracking path.
+* ``ring_disable`` checks that a ring geometry write is refused only while
+  ``BUSY`` reads 1, so a change of bus timing could skip that check without
+  failing.
 * The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
   about two standard errors of the mean from zero, so an unbiased design
   still fails a small share of seeds by chance.
-* With ``KFA`` at 0 the PCPC FLL is of first order and its NCO lags a
+* The L5 and L2C channels of ``mixed_96`` correlate against noise only, so
+  their sums are checked bit for bit but not for a correlation peak.
+
+Dump side
+~~~~~~~~~
+
+* A commit that names only ``ST_SYNC`` restarts the dump side's search but
+  leaves the channel aligned, so the restarted search never gets a sync dump.
+* An alignment posted just before a commit of ``ST_INTERVAL`` can land after
+  it and align the channel on the old edge.
+* The dump side and the tracking path assume a code period of at least 1 ms.
+  With a shorter code, a later post replaces one still pending.
+* The count-and-margin rule of bit sync can declare sync on noise when the
+  time-out is long, because every bin keeps growing: ``unit/sync`` saw two
+  false declarations on noise channels over seeds 1 to 6.
+* Secondary sync assumes that data symbols start on code edges, and
+  secondary alignment assumes that the pilot and data codes start at the
+  same epoch.
+* Posts reach the tracking path before their target block only while the loop
+  unit takes entries within its budget, because the dump side holds at most
+  eight entries ahead of it.
+* No test runs a channel with a bit length of 1, so the first of the two
+  wrap subtractions of the edge position is untested (mutant ``m42``, waived).
+
+Loop unit
+~~~~~~~~~
+
+* With ``KFA`` at 0 the PCPC FLL is of first order, and its NCO lags a
   100 Hz/s ramp at 20 ms intervals by about 8 Hz, which the residual loop
-  carries (``pcpc_ramp`` of the loop unit test, run on the model only). The
-  ``KFA`` rate term removes the lag, but no gain has been found that also
-  keeps the phase error as low as at ``KFA`` 0, so the test runs with
-  ``KFA`` at 0. The loop model had left ``KFA`` out of PCPC mode and now
-  follows the specification, but no test runs PCPC with a non-zero
-  ``KFA``.
+  carries. No ``KFA`` gain tried kept the phase error as low, so the tests run
+  with ``KFA`` at 0 and no test runs PCPC with a non-zero ``KFA``.
 * In PCPC mode the loop's own carrier step is corrected only in the interval
-  in which it lands. It leaves ``STEP * D^2 / (2N)`` in the next interval's H1
+  in which it lands. It leaves ``STEP x D^2 / (2N)`` in the next interval's H1
   difference (0.3% of the corrected term at 1 ms), and the H3/H4 residual loop
-  sees each step as a disturbance, because nothing feeds the step forward.
-* The PCPC residual rate uses a 16-bit reciprocal of the interval length. At
-  20 ms intervals the reciprocal has 12 significant bits, so the rate is off
-  by up to 2.4e-4 of itself.
-* The C/N0 window wipes data with the sign of each prompt's own I, which
-  biases the estimate upward for noise-only prompts (weak signals).
-* The channel model's 1 ms prompt sums show about 1.7 dB less C/N0 than the
-  nominal C/N0 less the closed-form 2-bit and replica losses (41.7 to
-  42.6 dB-Hz against 43.6 at 45 dB-Hz). With only noise the sums' variance is
-  about 1.5 times that of independent samples, while the generator's own
-  samples are white. The jitter bound uses the nominal figure, so
-  ``jitter`` has little margin, and the test prints the sigma at the C/N0
-  measured from the sums beside it.
-* The ``poles`` tolerance (5% of the step) and the ``pcpc_fraction``
-  tolerance (1 Hz) are the tests' own, because the requirements give no
-  figure. ``pcpc_fraction`` first had 0.1 Hz, which a second seed missed
-  (-0.383 Hz), because the PCPC FLL leaves about 3 Hz RMS on the NCO word. The third-order design of the loop specification has a slow
-  complex pole pair (radius 0.998 at 10 Hz and 1 ms), so a step needs several
-  hundred epochs to settle.
-* The testbench fills the dumps' ``carr_freq``, ``code_rate``,
-  ``interval_epochs`` and ``one_bit`` and every marker field from the channel
-  model's context, because the channel model makes no markers. At the top
-  level the dump queue fills them, and they are not compared there yet.
-* A PCPC entry publishes its first residual with no cycle reference, so a
-  residual just below zero reads as 0.99 cycle. ``mode_switch`` fails on it:
-  the measured phase jumps by 341 degrees at the entry and stays one cycle
-  off (DR-11 is not met), with the design and the model in agreement.
-* ``mode_switch`` covers DR-11 at 1 ms only. A change of the interval length
-  (1 ms to 20 ms) on a locked channel is not tested, because the testbench
-  commits only the carrier word, the loop words and the input mode.
-* ``unit/loop`` drops ``host_loop_ready`` only in ``restart``. A stale update
-  of an earlier generation can never be pending at a restart with 1 ms
-  intervals, so the generation check of the update file is not reached from
-  that test.
+  sees each step as a disturbance.
+* The PCPC residual rate uses a 16-bit reciprocal of the interval length, so
+  at 20 ms intervals it is off by up to 2.4e-4 of itself.
 * Measurement adds the whole cycles of the evaluated PCPC residual to
-  ``CARR_CYCLES``. The record has no flag for it, so host software that
-  tracked ``CARR_CYCLES`` as the NCO count alone must now read it as the
-  measured carrier's cycle count.
-* The carry is checked bit for bit against the model in ``unit/track`` only,
-  with random residual words. No top-level test runs PCPC, so the
-  measurement record's ``CARR_CYCLES`` with a non-zero residual is not
-  compared at the top level.
-* ``TIME_HI`` is never non-zero in simulation, and the L5 and L2C channels of
-  ``mixed_96`` correlate against noise only, so their sums are checked bit for
-  bit but not for a correlation peak.
-* The rotated prompt (``prompt_i``, ``prompt_q``) is exact only to about
-  5 parts per million of its magnitude, because the rotation can leave up to
-  0.02 LSB of angle and the gain constant has 16 bits. The angle outputs do
-  not depend on it.
+  ``CARR_CYCLES`` with no flag in the record. This carry is compared bit for
+  bit in ``unit/track`` and through the loop unit test's measured phase, not
+  in a top-level PCPC run.
+* The C/N0 window wipes data with the sign of each prompt's own I, which
+  biases the estimate upward on weak signals.
+* The channel model's 1 ms prompt sums show about 1.7 dB less C/N0 than the
+  nominal figure less the closed-form quantization losses, and the cause has
+  not been found. The jitter bound uses the nominal figure, so ``jitter`` has
+  a thin margin, and the test prints the sigma at the measured C/N0 beside
+  it.
+* The tolerances of ``poles`` (5% of the step) and ``pcpc_fraction`` (1 Hz)
+  are the tests' own, because the requirements give none. ``pcpc_fraction``
+  first had 0.1 Hz, which a second seed missed (-0.383 Hz) because the PCPC
+  FLL leaves about 3 Hz RMS on the NCO word. The fault it looks for (DR-3) is
+  250 Hz off.
+* ``unit/loop`` fills the dumps' NCO words, interval length, input mode and
+  marker fields from the channel model's context, because the channel model
+  makes no markers of the loop bench's own setup. ``mode_switch`` covers
+  DR-11 at 1 ms only; no test changes the interval length on a locked
+  channel, and no test reaches the update file's generation check from the
+  loop side.
+* The closed-loop top-level tests run on a fast code clock (71 us epochs)
+  to keep CI short, so their loops are wide (500 Hz PLL, 200 Hz DLL) and code
+  aiding is off. Their pull-in checks compare the first and last four dumps,
+  and ``loop_commit_race`` tries three commit offsets in one seed. Narrow loops
+  at 1 ms to 20 ms are checked only by ``unit/loop``. No test checks
+  ``LOOP_EVENT`` with a real lock loss, or ``ACQ_DONE`` at the top level.
+* The rotated prompt is exact only to about 5 parts per million of its
+  magnitude, because the rotation can leave up to 0.02 LSB of angle and the
+  gain constant has 16 bits. The angle outputs do not depend on it.
 * At -20 dB SNR on 1-bit input, NB-DPD reads about 21 degrees for a true
-  17 degrees (the printed experiment), because noise turns the 1-bit
-  correlation shapes into sines. It is unbiased only at multiples of 45
-  degrees.
-* The discriminator datapath has no output backpressure. The loop unit must
-  take every result in the cycle that ``disc_core_valid`` is asserted.
-* The notches and the blanker are checked in ``unit/front`` only, against
-  a model in that test. With two tones in 4-bit input, notch 2 settled about
-  0.005 cycle per sample from its tone there, so the unit test only bounds the
-  estimate at 0.01 cycle per sample as a sanity check.
-* The blanker forms ``|I| + |Q|``, compares and selects in one cycle, and
-  the notch filter stage adds and saturates 24-bit values in one cycle.
-  Neither has been through synthesis.
-* The front end now needs seven cycles per sample, so the threshold servo's
-  step lands nine cycles after the accept of a window's last sample. With
-  the ten-cycle sample spacing this leaves no spare cycle, and a longer
-  pipeline would need the servo step moved.
-* No mutant rows are drawn from ``rtl/loop`` yet, because
-  ``scripts/mutants.py`` maps no unit test to that folder.
-* The acquisition's four peaks are the four strongest cells, with no
-  separation between them, so a strong signal fills them with its own
-  neighbouring cells and a second signal in the same job is not reported.
-* Acquisition searches only unmultiplexed codes and applies no secondary code,
-  so an L2C search is refused and a coherent length longer than one secondary
-  chip (1 ms on L5) loses the correlation at each secondary sign change.
-* An acquisition job that reuses a snapshot must have the capturing job's rate
-  and BOC flag. Nothing checks this, and a mismatch gives wrong powers without
-  a flag.
-* Acquisition results are not queued. A result that firmware has not read
-  before the next job posts is overwritten, and only the result count in
-  ``RES_STATUS`` shows it.
-* The handover starts its channel 64 blocks (10,240 cycles) ahead of the
-  block being swept. That assumes the start path decides the command within
-  that time, which no test of the connected design has shown yet.
-* The acquisition job queue keeps 16 jobs of about 560 bits in a register
-  file that maps to nine 64-word macros, most of whose words are unused.
+  17 degrees in the printed experiment, because noise turns the 1-bit
+  correlation shapes into sines.
+* The discriminator datapath has no output backpressure, and a stalled host
+  ready stalls the loop unit after its update is posted.
+
+Acquisition
+~~~~~~~~~~~
+
+* The four peaks are the four strongest cells with no separation, so a strong
+  signal fills them with its own neighbouring cells.
+* Acquisition searches only unmultiplexed codes and applies no secondary
+  code, so an L2C search is refused and coherent lengths past one secondary
+  chip lose correlation at its sign changes.
+* A job that reuses a snapshot must have the capturing job's rate and BOC
+  flag, and nothing checks it. Results are not queued, so an unread result is
+  overwritten.
+* The handover starts its channel 64 blocks ahead of the block being swept,
+  which assumes the start path decides within that time. The specification
+  does not pin the cycle in which a handover reads the current block, so
+  ``unit/acq`` accepts any block index sent in the 2,000 cycles before the
+  start command.
+* The job queue keeps 16 jobs of about 560 bits in nine 64-word macros.
+* ``pd.py`` leaves the quantization and resampler losses out, so the expected
+  detections it prints are an upper estimate.
+
+Input conditioning
+~~~~~~~~~~~~~~~~~~
+
+* The notches and the blanker are checked bit for bit in ``unit/front`` and
+  at the top level. With two tones in 4-bit input, notch 2 settled about
+  0.005 cycle per sample from its tone, so the unit test bounds its estimate
+  at 0.01 cycle per sample only. The notch estimate never reaches saturation
+  in the tests (mutant ``m46``, waived).
+* The notch prediction is ready nine cycles after a sample's accept, and
+  the threshold servo's step lands nine cycles after the accept of a
+  window's last sample, so the ten-cycle sample spacing has one cycle to
+  spare and a longer pipeline would need both moved.
+* ``REFUSE_COUNT`` and ``IC_BLANK_COUNT`` move one cycle after their event.
+
+Mutants
+~~~~~~~
+
 * The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and
   the code memory read two flags today (only with their request or done), and
   the FIFO proof covers depths 16, 96 and 192 at reduced widths.
-* ``unit/host`` fails its command-image and ``ST_MASK`` checks, and
-  ``top/reg_access`` fails its ``ST_MASK`` read-back, because the testbench
-  and the model do not yet follow the command struct and the 14-bit mask that
-  the loop and sync setup words brought. Both fail the same way on the tree
-  before the dump side was added. The host unit's dump-record checks pass.
-* ``make lint`` stops on four Verilator warnings: the loop and sync setup
-  words of a commit (272 bits) are neither driven by the lifecycle nor read by
-  stage 1 yet, as on the tree before the dump side. Both slang runs, the
-  header check and the elaboration check pass.
-* No top-level test exercises bit sync, secondary sync or alignment yet, and
-  the model has no alignment, so those rules are checked only by
-  ``unit/sync`` (dump side alone) and ``unit/track`` and ``unit/corr``
-  (interval rule and alignment entries) and ``unit/codegen`` (restart of the
-  replica's secondary codes).
-* The dump's ``sec_index`` is the generator's index at the closing slot. It
-  names the epoch that opens at the boundary because the generator runs eight
-  chips ahead of the block's first prompt chip. The code generator's checker
-  asserts this for codes of 32 chips or more only.
-* The bit-sync rule (largest bin against a count and a margin) can declare on
-  noise when ``SYNC_TIMEOUT`` is long, because all bins keep growing. With a
-  timeout of 700 and a count and margin of 8 and 5, then 4 and 6,
-  ``unit/sync`` declared on noise twice in its runs of seeds 1 to 6 (seed 1 at
-  1,500 epochs, the others at 3,000), out of about 16 noise channels a run.
-* Secondary sync assumes that data symbols start on code edges and last at
-  least one code period, and secondary alignment assumes that the pilot and
-  data codes start at the same epoch.
-* An alignment entry posted before a commit of ``ST_INTERVAL`` can land after
-  it and align the channel on the old edge while the dump side searches
-  again.
-* Posts keep to their target block only while the loop unit takes entries
-  within its own budget, because the dump side holds at most eight entries
-  ahead of it.
