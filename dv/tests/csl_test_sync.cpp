@@ -381,7 +381,13 @@ CSL_TEST(sync_restart_prn, 3000000) {
   other.interval = image.interval;
   other.sync = image.sync;
   start_channel(h, channel, other);
-  h.run(2000);
+
+  // The start marker exists only once the channel arms, and the model runs its
+  // slots only when the host or a ring moves it on, so we wait two blocks past
+  // the arm and advance the model before reading it. The first sync dump of
+  // the new run is an epoch away.
+  h.wait_until([&] { return h.samples() > 16 * other.start_block + 32; }, 20000, "the arm of the second run");
+  h.model.advance(h.position_at(h.cycle()));
   const auto &state = h.sync_model.channel(channel);
   uint32_t total = 0;
   for (uint32_t bin : state.bins) total += bin;
