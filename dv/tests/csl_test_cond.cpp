@@ -101,7 +101,8 @@ CSL_TEST(cond_cw_notch, 1500000) {
   signal.add(sat);
   signal.add(tone(offset, 4.0, h.random32()));
   h.source = signal.source();
-  start_channel(h, 5, aligned(ca_image(6, sat, 0), sat, block_ahead(h, 20)));
+  const Image image = aligned(ca_image(6, sat, 0), sat, block_ahead(h, 20));
+  start_channel(h, 5, image);
 
   h.run(40 * kFastEpoch * kSampleCycles);
   const double estimate = estimate_cycles(paused_read(h, reg::IC_NOTCH1_EST));
@@ -116,7 +117,15 @@ CSL_TEST(cond_cw_notch, 1500000) {
          offset / 1e6, suppression, ratio, stats.dumps);
   h.note("C/N0 of the channel needs the loop unit and is not printed");
   h.check(stats.dumps >= 30, "only %d dumps of channel 5", stats.dumps);
-  h.check(ratio > 6.0, "the channel does not see its satellite through the notch");
+
+  // Very early leads prompt by d2/32 chip and keeps 1 - d2/32 of its amplitude
+  // on the correlation triangle, so the reset d2 of 8 allows at most 2.5 dB
+  // even without noise. We accept 0.5 dB below that for the noise and the
+  // tone left after the notch, while a lost satellite would give about 0 dB.
+  const double lead = static_cast<double>((image.corr >> 8) & 0x1F) / 32.0;
+  const double triangle = -20.0 * std::log10(1.0 - lead);
+  h.check(ratio > triangle - 0.5, "the channel does not see its satellite through the notch (%.1f dB, triangle %.1f dB)",
+          ratio, triangle);
 }
 
 // The interferer steps up in frequency and the notch follows each step
