@@ -55,13 +55,6 @@ Failing tests
   as 0.99 cycle and the measured phase jumps by about 340 degrees at the
   entry, with the design and the model in agreement. The loop unit test
   reports it as a known failure and fails on any other test.
-* ``sync_restart_prn`` fails on its own check of the reference model: the
-  model keeps two histogram counts of the old run across a restart. The
-  records of the design and the model agree.
-* ``cond_cw_notch`` fails on its check that the channel under a notched CW
-  interferer shows its correlation peak. The records of the design and the
-  model agree. The cause (notch setting, signal level against the
-  interferer in 4-bit input, or the check itself) has not been traced.
 * The 20 acquisition trials of ``make test-long`` fail, as above.
 
 Weaknesses
@@ -223,6 +216,10 @@ Input conditioning
   window's last sample, so the ten-cycle sample spacing has one cycle to
   spare and a longer pipeline would need both moved.
 * ``REFUSE_COUNT`` and ``IC_BLANK_COUNT`` move one cycle after their event.
+* ``cond_cw_notch`` shows that the channel keeps its correlation peak (prompt
+  over very early at least 2.0 dB, against 2.5 dB at most for its spacing)
+  with one seed and 0.3 dB of margin. It does not show that the notch is
+  needed, because the satellite would likely show without the notch too.
 
 Mutants
 ~~~~~~~
