@@ -798,7 +798,7 @@ int main(int argc, char **argv) {
       {"pcpc_ramp", test_pcpc_ramp},     {"mode_switch", test_mode_switch},
   };
   // Failing tests listed in doc/known_issues.rst; they are reported but do not fail the run
-  const std::vector<std::string> known = {"pcpc_wrap", "mode_switch"};
+  const std::vector<std::string> known = {"mode_switch"};
   int unexpected = 0;
   for (const auto &t : tests) {
     if (!only.empty() && only != t.name) continue;
