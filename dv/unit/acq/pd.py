@@ -22,6 +22,30 @@ def detection_probability(cn0_dbhz, coherent_s, noncoherent, loss_db, threshold)
     return float(stats.ncx2.sf(threshold * degrees, degrees, noncentrality))
 
 
+def quantizer_loss_db(levels, thresholds):
+    """SNR loss of a symmetric quantizer on a unit Gaussian, for a weak signal.
+
+    levels are the outputs from zero upward and thresholds the inputs where
+    each next level begins, so the efficiency is E[x q(x)]^2 / E[q(x)^2].
+    """
+    edges = [0.0] + list(thresholds) + [math.inf]
+    correlation = 0.0
+    power = 0.0
+    for level, low, high in zip(levels, edges[:-1], edges[1:]):
+        correlation += 2.0 * level * (stats.norm.pdf(low) - stats.norm.pdf(high))
+        power += 2.0 * level * level * (stats.norm.cdf(high) - stats.norm.cdf(low))
+    return -10.0 * math.log10(correlation * correlation / power)
+
+
+def input_loss_db(sigma_lsb):
+    """Loss of the 4-bit input, rounded to -8 to 7 at a noise sigma in LSB."""
+    # Clipped at +-7 on both sides; the extra level at -8 changes the loss by
+    # far less than the figure is printed to.
+    levels = list(range(8))
+    thresholds = [(k + 0.5) / sigma_lsb for k in range(7)]
+    return quantizer_loss_db(levels, thresholds)
+
+
 def count_distribution(probabilities):
     """Distribution of the number of successes of independent trials."""
     distribution = np.array([1.0])
@@ -39,13 +63,27 @@ def main():
                         help="detection ratio of peak to the floor's mean")
     parser.add_argument("--loss-db", type=float, nargs="+", required=True,
                         help="signal loss of each trial in dB")
+    parser.add_argument("--requant-sigmas", type=float, default=None,
+                        help="2-bit snapshot threshold in standard deviations of a snapshot sum")
+    parser.add_argument("--input-sigma-lsb", type=float, default=None,
+                        help="noise sigma per component at the 4-bit input, in LSB")
     parser.add_argument("--needed", type=int, required=True, help="successes the target asks for")
     parser.add_argument("--measured", type=int, required=True, help="successes seen")
     args = parser.parse_args()
 
     coherent_s = args.coherent_ms * 1e-3
-    probabilities = [detection_probability(args.cn0, coherent_s, args.noncoherent, loss,
-                                           args.threshold) for loss in args.loss_db]
+    common_loss = 0.0
+    if args.requant_sigmas is not None:
+        requant = quantizer_loss_db([1.0, 3.0], [args.requant_sigmas])
+        print("2-bit snapshot loss %.2f dB" % requant)
+        common_loss += requant
+    if args.input_sigma_lsb is not None:
+        quantization = input_loss_db(args.input_sigma_lsb)
+        print("4-bit input loss %.2f dB" % quantization)
+        common_loss += quantization
+    probabilities = [detection_probability(args.cn0, coherent_s, args.noncoherent,
+                                           loss + common_loss, args.threshold)
+                     for loss in args.loss_db]
     distribution = count_distribution(probabilities)
     expected = sum(probabilities)
     trials = len(probabilities)

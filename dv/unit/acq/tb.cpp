@@ -1086,11 +1086,18 @@ void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
 
   // Expected detections from the search's statistics
   if (!losses.empty()) {
+    // Magnitude threshold of a snapshot sum in its own standard deviations,
+    // for the generator's noise at the 4-bit input
+    const double input_sigma = bench.generator().sigma * bench.generator().scale;
+    const double inputs = acqenv::kSampleRate / acqenv::snapshot_rate(job);
+    const double requant_sigmas = job.thresh * std::sqrt(inputs) / (256.0 * input_sigma);
     const char *script = std::getenv("CSL_ACQ_PD");
     std::string command = "python3 " + std::string(script ? script : "dv/unit/acq/pd.py") +
                           " --cn0 35 --coherent-ms 1" +
                           " --noncoherent 10 --threshold " +
-                          std::to_string(job.detect_threshold / 256.0) + " --needed " +
+                          std::to_string(job.detect_threshold / 256.0) +
+                          " --requant-sigmas " + std::to_string(requant_sigmas) +
+                          " --input-sigma-lsb " + std::to_string(input_sigma) + " --needed " +
                           std::to_string(needed) + " --measured " +
                           std::to_string(detected_located) + " --loss-db";
     for (double loss : losses) command += " " + std::to_string(loss);
