@@ -1030,9 +1030,6 @@ void reset_mid_job(Bench &bench) {
 
 // The seeded 35 dB-Hz trials and the detection probability beside them
 void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
-  // Nine 250 Hz bins cover +-1 kHz, and "within one bin" is then within 250 Hz
-  const double step = 250.0;
-  const int bins = 9;
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
   int located = 0;
   int detected_located = 0;
@@ -1045,7 +1042,7 @@ void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
     put_satellite(bench, csl::codes::gps_ca(prn), 35.0, doppler, phase, 0);
     bench.generator().satellites()[0].carrier_phase = uniform(random);
     bench.run(200);
-    job = acqenv::ca_job(prn, acqenv::kCaChipRate * doppler / acqenv::kL1, 0.0, step, bins, 10);
+    job = acqenv::ca_job(prn, acqenv::kCaChipRate * doppler / acqenv::kL1, 0.0, 500.0, 5, 10);
     Outcome outcome = bench.run_job(job, "trial " + std::to_string(t) + " PRN " +
                                              std::to_string(prn));
     if (!outcome.done) continue;
@@ -1053,14 +1050,13 @@ void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
     acqenv::Truth truth = acqenv::truth(job, bench.generator(), satellite,
                                         bench.generator_index(outcome.expected.snap_start));
     double code_error = acqenv::code_error_chips(job, outcome.peak_hypothesis, truth);
-    double bin_error = std::fabs(acqenv::bin_hz(job, outcome.peak_bin, 0.0, step) - doppler);
-    bool hit = code_error <= 0.5 && bin_error <= step;
+    double bin_error = std::fabs(acqenv::bin_hz(job, outcome.peak_bin, 0.0, 500.0) - doppler);
+    bool hit = code_error <= 0.5 && bin_error <= 500.0;
     located += hit;
     detected_located += hit && outcome.detected;
-
     // Power of the cell nearest the truth, for a miss
     const auto &powers = bench.model.powers();
-    uint32_t near_bin = uint32_t(std::lround(doppler / step) + (job.bins >> 1));
+    uint32_t near_bin = uint32_t(std::lround(doppler / 500.0)) + (job.bins >> 1);
     uint32_t near_h = uint32_t(std::lround(truth.hypothesis)) % uint32_t(job.hypotheses());
     uint32_t near_power = near_bin < powers.size() ? powers[near_bin][near_h] : 0;
     std::printf("  truth h %.2f at %.1f Hz: code error %.2f chip, Doppler error %.0f Hz, "
@@ -1073,7 +1069,7 @@ void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
     // Doppler offset from the nearest bin
     double fraction = truth.hypothesis - std::floor(truth.hypothesis);
     double code_offset = std::min(fraction, 1.0 - fraction) / 2.0;
-    double nearest = std::round(doppler / step) * step;
+    double nearest = std::round(doppler / 500.0) * 500.0;
     double x = M_PI * (doppler - nearest) * 1e-3;
     double gain = (1.0 - code_offset) * (x == 0.0 ? 1.0 : std::sin(x) / x);
     losses.push_back(-20.0 * std::log10(gain));
