@@ -199,11 +199,18 @@ generator's delay and Doppler, never from the design.
 
 ``pd.py`` treats the true cell's noncoherent power, in units of the noise
 variance per component, as noncentral chi-square with 20 degrees of freedom
-and noncentrality ``2 x 10 x (C/N0) x 1 ms``, reduced by the loss of the
-nearest cell (code offset from the half-chip grid and the Doppler sinc). The
-detection probability is the chance that it passes ``THR / 256`` times the
-noise mean of 20. It leaves out the 4-bit and 2-bit quantization and the
-boxcar resampler, so it is an upper estimate.
+and noncentrality ``2 x 10 x (C/N0) x 1 ms``. The signal is reduced by the
+loss of the nearest cell (code offset from the half-chip grid and the Doppler
+sinc) and by the quantization, which it computes as the efficiency of each
+quantizer on Gaussian noise. The 4-bit input at a noise sigma of 2 LSB costs
+0.09 dB, and the 2-bit snapshot at the trials' threshold (118, about one
+standard deviation of a snapshot sum) costs 0.55 dB. The boxcar resampler
+needs no term of its own. The replica is constant over each snapshot
+sample, so the search's sum is the correlation of the input with a replica
+whose chip edges sit on the half-chip grid, and the grid term already holds
+that loss. The detection probability is the chance that the true cell passes
+``THR / 256`` times the noise mean of 20. Note that this is not the located
+count, which asks that the strongest of all cells lies near the truth.
 
 A capture takes real time (10 ms of signal is 3.84 million cycles), so
 ``make test`` runs the unit test with one trial and no budget run. ``make
