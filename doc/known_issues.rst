@@ -132,10 +132,25 @@ Targets not measured
   35 dB-Hz, 1 ms coherent and 10 noncoherent over plus or minus 1 kHz, the
   design located the signal within half a chip and one bin in 13 (target
   18), and detected it there with ``THR`` 3.0 in 10, against 11.9 expected
-  from the search's statistics. Every result matched the model bit for bit,
-  so the shortfall lies in the specified search (2-bit snapshot, half-chip
-  grid, 500 Hz bins), not in its implementation. This run
+  from the search's statistics before ``pd.py`` counted the quantization.
+  Every result matched the model bit for bit, so the shortfall lies in the
+  specified search, not in its implementation. This run
   (``acq +targets +trials=20`` in ``make test-long``) fails and stays in.
+* The specified search cannot reach 18 of 20 at this C/N0 by test settings
+  alone. Computed from the chi-square statistics of 20 degrees of freedom,
+  the true cell of a lossless search beats all 10,230 noise cells of the
+  five bins only about 96 % of the time. The 2-bit snapshot costs 0.55 dB,
+  the half-chip grid 0.6 dB on average (2.5 dB at a quarter chip) and the
+  500 Hz bins 0.3 dB on average, and the same computation then expects about
+  15 of 20. The magnitude threshold already sits at the 2-bit optimum, and
+  the boxcar resampler adds no loss beyond the grid. Nine 250 Hz bins were
+  tried and did not help, because with 1 ms coherent the peak often lands in
+  a bin more than 250 Hz from the truth. With its bin step changed to 250 Hz
+  and nine bins, ``unit/acqmodel +trials=20`` located 14 of its 20 trials
+  instead of 16. Recovering the grid loss needs a design change, such as
+  quarter-chip hypotheses (twice the search time, past the 1.9 million cycle
+  budget) or ranking the sum of two neighbouring hypotheses, which would
+  recover only part of it.
 * The acquisition handover has no top-level test yet: capture, search and
   handover into a channel that then tracks, a handover to a busy channel,
   and code SRAM contention of tracking, acquisition and host together are
@@ -204,9 +219,8 @@ Weaknesses
   in ``make test-long``), below the target of 18. The 2-bit snapshot, the
   half-chip grid and the Doppler bin loss leave little margin at this C/N0,
   so the design as specified may miss the target.
-* ``pd.py`` leaves the quantization and resampler losses out of its
-  detection probability, so the expected detections it prints are an upper
-  estimate.
+* ``pd.py`` estimates detection on the true cell, not the located count,
+  which depends on the strongest of all noise cells.
 * The acquisition specification does not pin the cycle in which a handover
   reads ``cur``, so ``unit/acq`` accepts any block index sent in the 2,000
   cycles before the start command. A start block that is one period off for
