@@ -131,8 +131,8 @@ Targets not measured
 * The acquisition detection target is missed. In 20 seeded trials at
   35 dB-Hz, 1 ms coherent and 10 noncoherent over plus or minus 1 kHz, the
   design located the signal within half a chip and one bin in 13 (target
-  18), and detected it there with ``THR`` 3.0 in 10, against 11.9 expected
-  from the search's statistics before ``pd.py`` counted the quantization.
+  18), and detected it there with ``THR`` 3.0 in 10, against 8.8 expected
+  from the search's statistics with the quantization losses included.
   Every result matched the model bit for bit, so the shortfall lies in the
   specified search, not in its implementation. This run
   (``acq +targets +trials=20`` in ``make test-long``) fails and stays in.
