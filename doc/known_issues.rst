@@ -20,15 +20,23 @@ Features not built
 Targets missed or not measured
 ------------------------------
 
-* Acquisition detection: in 20 seeded trials at 35 dB-Hz, 1 ms coherent and
-  10 noncoherent over plus or minus 1 kHz, the design located the signal
-  within half a chip and one bin in 13 (target 18), every result bit for bit
-  with the model (``unit/acq +targets +trials=20``, ``make test-long``,
-  which fails and stays in). The model alone locates 16 (``unit/acqmodel``).
-  The losses of the 2-bit snapshot, the half-chip grid and the 500 Hz bins
-  leave too little margin at this C/N0. This was the first of two attempts;
-  the second attempt's figure is in ``doc/verification.rst`` if it was
-  reached.
+* Acquisition detection misses its target after two attempts. In 20 seeded
+  trials at 35 dB-Hz, 1 ms coherent and 10 noncoherent over plus or minus
+  1 kHz in five 500 Hz bins, the design located the signal within half a
+  chip and one bin in 13 (target 18) and detected it there in 10, every
+  result bit for bit with the model (``unit/acq +targets +trials=20``,
+  ``make test-long``, which fails and stays in). The model alone locates 16
+  (``unit/acqmodel``). The second attempt tried nine 250 Hz bins (no gain,
+  because with 1 ms coherent neighbouring bins respond almost equally), other
+  snapshot thresholds and refining from the four peaks, none of which helped.
+  The losses are the 2-bit snapshot (0.55 dB), the half-chip hypothesis grid
+  (about 0.6 dB on average, 2.5 dB at worst), the 500 Hz bins (0.3 dB on
+  average) and the 4-bit input (0.09 dB). With them the search's statistics
+  expect about 15 of 20, and even a lossless search would locate only about
+  96% of the time, because the true cell must beat all 10,230 noise cells.
+  Recovering the grid loss needs a design change: quarter-chip hypotheses
+  would break the 1.9 million cycle budget, and summing neighbouring
+  hypotheses recovered only part of it in a model study.
 * Static timing at the slow corner misses 384 MHz. The synthesis estimate of
   the layout meets the clock for every unit and the full design, but static
   timing of the unbuffered full netlist missed by 416.6 ps at the first
