@@ -208,8 +208,10 @@ Acquisition
   ``unit/acq`` accepts any block index sent in the 2,000 cycles before the
   start command.
 * The job queue keeps 16 jobs of about 560 bits in nine 64-word macros.
-* ``pd.py`` leaves the quantization and resampler losses out, so the expected
-  detections it prints are an upper estimate.
+* ``pd.py`` estimates the chance that the true cell passes the threshold,
+  not the located count, which needs the strongest of all cells near the
+  truth. The 20-trial runs do not see the same noise across settings, so two
+  settings cannot be compared trial by trial.
 
 Input conditioning
 ~~~~~~~~~~~~~~~~~~
