@@ -63,6 +63,12 @@ Failing tests
   as 0.99 cycle and the measured phase jumps by about 340 degrees at the
   entry, with the design and the model in agreement. The loop unit test
   reports it as a known failure and fails on any other test.
+* ``sync_soak`` fails on its first run against the design: a channel that it
+  stops does not reach the stopped state within the test's wait of 100,000
+  cycles. The records of the design and the model agree up to that point.
+  Whether the wait is too short for the interval in force (a stop ends at
+  the next interval boundary) or the design holds the channel has not been
+  traced.
 * The 20 acquisition trials of ``make test-long`` fail, as above.
 
 Weaknesses
