@@ -240,6 +240,15 @@ Input conditioning
 Mutants
 ~~~~~~~
 
+* The mutant rows of the loop unit (``m31`` to ``m34``) and of acquisition
+  (``m38`` to ``m41``) are not in CI, although both units' own tests pass,
+  because three of them survive and both waivers are taken. ``m33`` and
+  ``m41`` change the reset value of a flop that no output can see before it
+  is loaded (the reciprocal's step count and the multiplier's digit index),
+  and ``m31`` swaps which half of a split product the loop unit's rate
+  multiply issues first. All three look equivalent by reasoning but have no
+  proof yet. ``m32``, ``m38``, ``m39`` and ``m40`` are killed by their tests.
+
 * The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and
   the code memory read two flags today (only with their request or done), and
   the FIFO proof covers depths 16, 96 and 192 at reduced widths.
