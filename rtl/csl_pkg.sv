@@ -488,8 +488,9 @@ package csl_pkg;
     logic                          blank;
   } csl_cond_sample_t;
 
-  // Register window of a unit behind the host: one request at a time,
-  // answered by a done pulse. The address is the byte offset in the window
+  // Register window of a unit behind the host: one request at a time, its
+  // valid high for one cycle, answered by a done pulse in a later cycle. The
+  // address is the byte offset in the window
   typedef struct packed {
     logic        write;
     logic [9:0]  addr;
