@@ -128,6 +128,23 @@ ready handshake:
 #. The host unit builds one 64-byte record per dump and writes it to the dump
    ring.
 
+The units behind the queue keep up with one dump per channel every 128
+blocks. The loop unit, the slowest of them, takes up to about 200 cycles a
+dump, and 96 x 200 cycles fit into 128 x 160. Starts and commits are checked
+against that rate by multiplication (the shortest interval the channel can run
+must reach 2,176 samples, which leaves room for the loop to raise the code
+rate by 6.25%), and a command that fails is refused with ``TOO_FAST``. The
+check sits in the command decision, which keeps the code length and the
+last checked rate and interval of every channel in flops.
+
+If the dump ring stalls anyway, the queue drops dumps rather than stall the
+slots. Dumps may take only 96 of its 192 entries, and the rest is kept for
+markers, so a setup change is never lost behind a backlog of dumps. Every
+drop goes to the host as an event with the channel number, and the channel's
+next dump carries a ``GAP`` flag so the loop unit reseeds its history. An
+apply waits for a later boundary while the queue holds more than 160
+entries, which keeps room for every marker already in the pipeline.
+
 The pending update file keeps an alignment entry beside each channel's loop
 update, so the two units post independently and both posts from one dump
 take effect at the same block. A dump marked last, and every marker, posts
@@ -225,7 +242,7 @@ Storage
      - 4,096 words of 32 bits, single port, tracking before acquisition
        before host
    * - Dump queue
-     - 192 entries, 1R1W
+     - 192 entries, 1R1W, of which dumps may fill 96
    * - Record FIFO
      - 96 records
    * - Measurement buffer

@@ -1236,13 +1236,14 @@ late start sets ``START_LATE``, a busy start ``START_BUSY``, and the others
      - channel below 96
      - ``BAD_CHANNEL`` (1)
    * - start
-     - stopped, no abort pending, every field legal, and the sweep of ``B``
-       has not started
+     - stopped, no abort pending, every field legal, the shortest interval
+       within the dump rate, and the sweep of ``B`` has not started
      - ``BUSY`` (2) if not stopped or abort pending, else ``BAD_FIELD`` (5),
-       else ``LATE`` (3)
+       else ``TOO_FAST`` (7), else ``LATE`` (3)
    * - commit
-     - armed, waiting or running, and the named fields legal
-     - ``NOT_RUNNING`` (4), ``BAD_FIELD`` (5)
+     - armed, waiting or running, the named fields legal, and the shortest
+       interval within the dump rate
+     - ``NOT_RUNNING`` (4), else ``BAD_FIELD`` (5), else ``TOO_FAST`` (7)
    * - stop
      - running
      - ``NOT_RUNNING`` (4)
@@ -1258,6 +1259,58 @@ each secondary ``len`` at most 128 with ``init`` below it (or both 0),
 zero ``mask_data`` on LFSR 0 and a zero ``mask_pilot`` on LFSR 1 (each LFSR
 then feeds only its own stream). A start checks every field; a commit checks
 the fields it names.
+
+Dump rate check
+~~~~~~~~~~~~~~~
+
+The dump path behind the tracking path (dump queue, dump side, loop unit and
+record writer) keeps up with every channel dumping once per 128 blocks
+(2,048 samples). The loop unit takes up to about 200 cycles a dump, and 96
+dumps of 200 cycles fit into 128 blocks of 160 cycles. A start or a commit
+that would let a channel dump faster is refused with ``TOO_FAST`` (7), which
+sets ``ERR_STATUS.CMD_REFUSED`` like the other refusals.
+
+The check takes the shortest interval the channel can run. That is
+``interval_epochs`` code periods with ``align`` 0 (code), and a single code
+period with ``align`` 1 or 2, because an unaligned channel runs 1-epoch
+intervals and a commit can clear its alignment. With ``E`` that number of
+epochs, ``L`` the code length and ``R`` the code rate, the command is refused
+when::
+
+   E x L x 2^32 < 2176 x R
+
+that is, when the shortest interval is below 2,176 samples (136 blocks). The
+extra 128 samples leave the loop 6.25% of room to raise the code rate after
+the check, since loop updates are not checked. A code rate of 0 always passes.
+The check multiplies and never divides.
+
+A start checks its staged ``code_len``, ``code_rate``, ``interval_epochs`` and
+``align``. A commit is checked only when it names the code rate or
+``ST_INTERVAL``. It uses the values it names, and for the others the
+channel's values as its start and the commits accepted since left them (a
+pending commit counts, a loop update does not). A commit of loop words or
+``ST_SYNC`` alone is never refused for the rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Channel
+     - ``code_rate``
+     - ``E``
+     - Outcome
+   * - GPS C/A, 1,023 chips at 1.023 Mchip/s
+     - 0x06D1EB85
+     - 1
+     - accepted (38,400 samples)
+   * - 16 chips at the maximum rate 0x60000000
+     - 0x60000000
+     - 20
+     - refused (853 samples, 51 epochs needed)
+   * - 64 chips at 0x02000000
+     - 0x02000000
+     - 1
+     - accepted (8,192 samples)
 
 Start
 ~~~~~
@@ -1299,6 +1352,12 @@ pending for the next boundary, so a commit is never lost and never applied
 twice. The samples of the boundary block after the boundary belong to the new
 interval but use the old values.
 
+An applied commit that names ``ST_INTERVAL`` or ``ST_SYNC`` clears the
+channel's alignment and any alignment waiting for a boundary. The channel
+runs 1-epoch intervals again from its next epoch until the dump side posts a
+new alignment, so a restarted bit or secondary search sees sync dumps and
+runs to a result.
+
 Every applied commit flips the channel's setup version. A dump carries the
 setup version under which its interval closed, and the first dump after an
 applied commit that wrote the carrier frequency or the code rate carries the
@@ -1339,6 +1398,17 @@ a dump marked ``LAST``, and the channel is stopped from that slot on. A commit
 still pending at the stop stays pending, and the next start clears it. Firmware
 stops a channel, waits for the stopped state, then starts it again.
 
+A stop therefore takes effect at the end of the interval that is open when it
+is decided, and no interval is longer than ``interval_epochs`` code periods.
+For a stop decided in cycle ``a + 2`` the channel shows stopped at the latest
+``T x 10 + 160 + 40 + 95 + 32`` cycles later, where ``T`` is
+``interval_epochs x code_len x 2^32 / code_rate`` samples at the channel's
+current code rate (one code period while it is unaligned with ``align`` 1 or
+2). For example, a GPS C/A channel with 20-epoch intervals is stopped within
+about 7.7 million cycles (20 ms), and with 1-epoch intervals within about
+384,000 cycles. A channel whose code rate is 0 never reaches an epoch, so it
+never stops, and abort is the way out.
+
 An accepted abort sets the channel's abort pending flag. In the channel's next
 slot read after cycle ``a + 2`` the channel is stopped: its open interval is
 discarded without a dump, and its pending commit and pending update are
@@ -1364,6 +1434,38 @@ record report from the update's target block on.
 The dump side's alignment entries follow the same generation and target-block
 rules and set the same error bit. Their effect on intervals is given in
 ``doc/sync.rst``.
+
+Dump queue overflow
+~~~~~~~~~~~~~~~~~~~
+
+The dump queue holds 192 entries. Dumps may fill only the first 96 of them,
+and the other 96 are kept for start and apply markers, because a marker
+carries a setup change that the units behind the queue must never miss.
+
+A dump that finds 96 or more entries in the queue when it is pushed is
+dropped whole. The tracking path still closes the interval and restarts its
+accumulators as usual, so only the record is lost. Every drop sends one drop
+event with the channel number to the host (``track_host_queue_drop``), which
+sets ``ERR_STATUS.QUEUE_DROP``, counts the drop and keeps the channel of the
+first drop since the error bit was cleared. The channel's next dump that
+enters the queue carries the ``GAP`` flag, so the loop unit knows that its
+history does not reach back to the previous dump. A drop of a ``LAST`` dump
+leaves the flag set for the next generation's first dump, which also carries
+``FIRST``.
+
+An apply never meets a full queue. While the queue holds more than 160
+entries in the cycle of the channel's slot read, a commit waiting for its
+apply stays pending, exactly as if the block held no boundary, and is applied
+after a later boundary. At most 31 slots are in flight, so the 31 entries
+left above 160 take every marker already on its way. A start marker is not
+held back, because a start names its block. It finds the queue full only when
+more than 96 markers pile up behind a stalled dump ring, which takes many
+restarts of channels while the ring does not drain. Such a marker is dropped
+and reported like a dump, and the channel's dumps of the new generation are
+then ignored behind the queue until its next start.
+
+Under the dump rate check and a dump ring that drains, no dump is ever
+dropped.
 
 Meeting points
 --------------
@@ -1439,7 +1541,8 @@ Dump record
      - ``FLAGS``
      - [1:0] generation, [2] setup version, [3] ``LAST``, [4] ``SAT``
        (accumulator saturated), [5] ``FREQ_COMMIT``, [6] ``FIRST`` (first
-       interval after a start)
+       interval after a start), [7] ``GAP`` (an earlier dump of the channel
+       was dropped)
    * - 3
      - 
      - reserved
