@@ -137,8 +137,8 @@ rate by 6.25%), and a command that fails is refused with ``TOO_FAST``. The
 check sits in the command decision, which keeps the code length and the
 last checked rate and interval of every channel in flops.
 
-If the dump ring stalls anyway, the queue drops dumps rather than stall the
-slots. Dumps may take only 96 of its 192 entries, and the rest is kept for
+If the loop unit falls behind anyway, the queue drops dumps rather than stall
+the slots. Dumps may take only 96 of its 192 entries, and the rest is kept for
 markers, so a setup change is never lost behind a backlog of dumps. Every
 drop goes to the host as an event with the channel number, and the channel's
 next dump carries a ``GAP`` flag so the loop unit reseeds its history. An

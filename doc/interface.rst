@@ -1459,13 +1459,14 @@ apply stays pending, exactly as if the block held no boundary, and is applied
 after a later boundary. At most 31 slots are in flight, so the 31 entries
 left above 160 take every marker already on its way. A start marker is not
 held back, because a start names its block. It finds the queue full only when
-more than 96 markers pile up behind a stalled dump ring, which takes many
-restarts of channels while the ring does not drain. Such a marker is dropped
-and reported like a dump, and the channel's dumps of the new generation are
-then ignored behind the queue until its next start.
+more markers arrive than the loop unit can take, which takes dozens of
+channels restarted every few blocks. Such a marker is dropped and reported
+like a dump, and the channel's dumps of the new generation are then ignored
+behind the queue until its next start.
 
-Under the dump rate check and a dump ring that drains, no dump is ever
-dropped.
+The record writer never holds up the queue, because it drops a record that
+finds the ring's FIFO full. The queue therefore drains at the pace of the dump
+side and the loop unit, and under the dump rate check no dump is dropped.
 
 Meeting points
 --------------
