@@ -183,7 +183,10 @@ module csl_slot_prep
         slot_s1.setup.interval_epochs = commit_slot_fields_s1.interval_epochs;
         slot_s1.setup.align           = commit_slot_fields_s1.align;
         slot_s1.setup.sum_shift       = commit_slot_fields_s1.sum_shift;
-        slot_s1.ctx.codegen           = align_cleared(slot_s1.ctx.codegen);
+      end
+      // A new interval or sync setup restarts the search on 1-epoch intervals
+      if (read_mask_s1[CSL_FIELD_INTERVAL] || read_mask_s1[CSL_FIELD_SYNC]) begin
+        slot_s1.ctx.codegen = align_cleared(slot_s1.ctx.codegen);
       end
       if (read_mask_s1[CSL_FIELD_INPUT_MODE]) begin
         slot_s1.setup.one_bit = commit_slot_fields_s1.one_bit;

@@ -233,6 +233,7 @@ NcoResult advance_block(Ctx& ctx, uint32_t code_len, bool waiting) {
 
 class Model {
  public:
+  int sync_realigns = 0;
   Channel ch[kChannels];
   std::vector<Dump> dumps;
   uint64_t cycle = 0;
@@ -346,6 +347,11 @@ class Model {
             s.interval_epochs = c.commit.interval_epochs;
             s.align = c.commit.align;
             s.sum_shift = c.commit.sum_shift;
+          }
+          if (m & (kFieldInterval | kFieldSync)) {
+            if ((m & kFieldSync) && !(m & kFieldInterval) && (x.aligned || x.align_pending)) {
+              sync_realigns++;
+            }
             x.aligned = false;
             x.align_pending = false;
           }
@@ -1694,6 +1700,43 @@ void phase_updates(Bench& b) {
   b.paused_readbacks({channel});
 }
 
+// An ST_SYNC commit on an aligned channel brings back 1-epoch intervals
+void phase_sync_commit(Bench& b) {
+  b.phase = "sync commit";
+  const int channel = 21;
+  if (b.model.ch[channel].state != kStopped) {
+    b.issue(b.simple(kAbort, channel));
+    b.wait_state(channel, kStopped, 400);
+  }
+  Command c = b.fast_start(channel, b.next_block + 1);
+  c.align = 1;
+  c.interval_epochs = 3;
+  b.issue(c);
+  b.require_state(channel, kRunning, 3000);
+  for (int round = 0; round < 3; round++) {
+    b.run_to_block_valid();
+    Inputs in = b.next_inputs();
+    in.update_valid = true;
+    in.update.channel = channel;
+    in.update.target = b.next_block + 1;
+    in.update.generation = b.model.ch[channel].generation;
+    in.update.setup_version = b.model.ch[channel].setup_version;
+    in.update.flags = kUpdAlign;
+    b.tick(in);
+    int guard = 0;
+    while (!b.model.ch[channel].ctx.aligned && guard++ < 20000) b.tick(b.next_inputs());
+    b.run(2000);
+    b.issue(b.commit(channel, round == 2 ? kFieldSync | kFieldLoop : kFieldSync));
+    guard = 0;
+    while (b.model.ch[channel].commit_mask != 0 && guard++ < 5000) b.tick(b.next_inputs());
+    b.run(2000);
+  }
+  if (b.model.sync_realigns == 0) {
+    std::printf("FAIL: no ST_SYNC commit met an aligned channel\n");
+    b.errors++;
+  }
+}
+
 // Random commands, updates and read-backs over a few channels
 void phase_random(Bench& b, int cycles) {
   b.phase = "random";
@@ -1880,6 +1923,7 @@ int main(int argc, char** argv) {
   phase_commit_vs_apply(b);
   phase_stop_abort(b);
   phase_updates(b);
+  phase_sync_commit(b);
   phase_readback_in_sweep(b);
   phase_acq(b);
   phase_status(b);
@@ -1892,9 +1936,10 @@ int main(int argc, char** argv) {
   b.run(200);
   b.compare_dumps();
 
-  std::printf("cycles %llu, bank writes %llu, applies %d, arms %d, read-backs %d, missed %d\n",
+  std::printf("cycles %llu, bank writes %llu, applies %d, arms %d, read-backs %d, missed %d, "
+              "sync realigns %d\n",
               (unsigned long long)b.model.cycle, (unsigned long long)b.bank_writes, b.applies,
-              b.arms_seen, b.readbacks, b.missed_count);
+              b.arms_seen, b.readbacks, b.missed_count, b.model.sync_realigns);
   std::printf("results:");
   for (auto& r : b.results) std::printf(" %d:%d", r.first, r.second);
   std::printf("\nacquisition results:");
