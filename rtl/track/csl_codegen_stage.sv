@@ -236,7 +236,9 @@ module csl_codegen_stage
   assign step_count[7] = steps_s3;
 
   for (genvar step = 0; step < STEPS; step++) begin : g_step
-    csl_codegen_step u_step (
+    csl_codegen_step #(
+        .PREMASKED(step >= 2)
+    ) u_step (
         .setup       (step_setup[step]),
         .enable      (steps_t'(step) < step_count[step]),
         .gen_in      (gen_step_in[step]),
@@ -245,6 +247,23 @@ module csl_codegen_stage
         .word_sel_out(word_sel_step_out[step]),
         .chip_out    (chip_chain[step])
     );
+  end
+
+  // The LFSR words leave stage 1 cut to their stages, which takes the stage
+  // decode and its fanout off the later steps. The cut words are also what
+  // the writeback stores, and every reader cuts them again.
+  csl_slot_t slot_cut_in;
+
+  always_comb begin
+    slot_cut_in = slot_in;
+    for (int unsigned g = 0; g < 2; g++) begin
+      logic [CSL_LFSR_W-1:0] stage_mask;
+      stage_mask = csl_codegen_stage_mask(slot_in.setup.lfsr[g].stages);
+      slot_cut_in.setup.lfsr[g].taps       = slot_in.setup.lfsr[g].taps & stage_mask;
+      slot_cut_in.setup.lfsr[g].init       = slot_in.setup.lfsr[g].init & stage_mask;
+      slot_cut_in.setup.lfsr[g].mask_pilot = slot_in.setup.lfsr[g].mask_pilot & stage_mask;
+      slot_cut_in.setup.lfsr[g].mask_data  = slot_in.setup.lfsr[g].mask_data & stage_mask;
+    end
   end
 
   // Stage 1
@@ -258,7 +277,7 @@ module csl_codegen_stage
 
   always_ff @(posedge clk) begin
     if (slot_in.valid) begin
-      slot_s1        <= slot_in;
+      slot_s1        <= slot_cut_in;
       active_s1      <= active_in;
       arm_s1         <= arm_in;
       preview_s1     <= preview_in;

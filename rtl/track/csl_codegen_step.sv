@@ -4,7 +4,10 @@
 module csl_codegen_step
   import csl_pkg::*;
   import csl_codegen_pkg::*;
-(
+#(
+    // Set when the LFSR words of the setup are already cut to their stages
+    parameter bit PREMASKED = 1'b0
+) (
     // The correlator and interval fields of the setup are not used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  csl_setup_t        setup,
@@ -23,6 +26,7 @@ module csl_codegen_step
   logic             [     CSL_CHIP_W-1:0] number;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             [     CSL_CHIP_W-1:0] chip_next;
+  logic             [     CSL_CHIP_W-1:0] chip_last;
   logic                                   dual;
   logic                                   epoch_end;
   logic                                   word_end;
@@ -39,7 +43,10 @@ module csl_codegen_step
   assign dual = setup.pilot_mem && setup.data_mem;
   assign word_end = dual ? (number[3:0] == 4'hF) : (number[4:0] == 5'h1F);
   assign chip_next = gen_in.chip + CSL_CHIP_W'(1);
-  assign epoch_end = chip_next == setup.code_len;
+
+  // Compare against the setup side so the increment stays off the step chain
+  assign chip_last = setup.code_len - CSL_CHIP_W'(1);
+  assign epoch_end = gen_in.chip == chip_last;
 
   // LFSR outputs and steps
   for (genvar g = 0; g < 2; g++) begin : g_lfsr
@@ -50,7 +57,7 @@ module csl_codegen_step
     logic [CSL_LFSR_W-1:0] stepped;
     logic                  short_reload;
 
-    assign stage_mask = csl_codegen_stage_mask(setup.lfsr[g].stages);
+    assign stage_mask = PREMASKED ? '1 : csl_codegen_stage_mask(setup.lfsr[g].stages);
     assign taps = setup.lfsr[g].taps & stage_mask;
     assign init = setup.lfsr[g].init & stage_mask;
     assign state = gen_in.lfsr[g];
