@@ -1291,26 +1291,12 @@ channel's values as its start and the commits accepted since left them (a
 pending commit counts, a loop update does not). A commit of loop words or
 ``ST_SYNC`` alone is never refused for the rate.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Channel
-     - ``code_rate``
-     - ``E``
-     - Outcome
-   * - GPS C/A, 1,023 chips at 1.023 Mchip/s
-     - 0x06D1EB85
-     - 1
-     - accepted (38,400 samples)
-   * - 16 chips at the maximum rate 0x60000000
-     - 0x60000000
-     - 20
-     - refused (853 samples, 51 epochs needed)
-   * - 64 chips at 0x02000000
-     - 0x02000000
-     - 1
-     - accepted (8,192 samples)
+For example, a GPS C/A channel (1,023 chips at 1.023 Mchip/s, ``code_rate``
+0x06D1EB85) has a code period of 38,400 samples and passes with any interval.
+A 64-chip code at 0x02000000 has a period of 8,192 samples and also passes
+with 1-epoch intervals. A 16-chip code at the maximum rate 0x60000000 has a
+period of about 43 samples and would need 51 epochs, so it is refused even
+with 20-epoch intervals.
 
 Start
 ~~~~~
