@@ -128,14 +128,16 @@ ready handshake:
 #. The host unit builds one 64-byte record per dump and writes it to the dump
    ring.
 
-The units behind the queue keep up with one dump per channel every 128
-blocks. The loop unit, the slowest of them, takes up to about 200 cycles a
-dump, and 96 x 200 cycles fit into 128 x 160. Starts and commits are checked
-against that rate by multiplication (the shortest interval the channel can run
-must reach 2,176 samples, which leaves room for the loop to raise the code
-rate by 6.25%), and a command that fails is refused with ``TOO_FAST``. The
-check sits in the command decision, which keeps the code length and the
-last checked rate and interval of every channel in flops.
+The units behind the queue take one entry at a time, and the loop unit, the
+slowest of them, takes up to 213 cycles an entry. We budget two entries per
+channel and interval (its dump and at most one apply marker), so 96 channels
+need 40,896 cycles per interval, which fits into 256 blocks. Starts and
+commits are checked against that by multiplication: the shortest interval the
+channel can run must reach 4,352 samples (272 blocks), and a command that
+fails is refused with ``TOO_FAST``. The extra 16 blocks cover a loop that
+raises the code rate by up to 6.25%, which is as far as the loop unit's clamp
+lets it go. The check sits in the command decision, which keeps a few bits of
+code length, checked rate and interval of every channel in flops.
 
 If the loop unit falls behind anyway, the queue drops dumps rather than stall
 the slots. Dumps may take only 96 of its 192 entries, and the rest is kept for

@@ -1264,11 +1264,14 @@ Dump rate check
 ~~~~~~~~~~~~~~~
 
 The dump path behind the tracking path (dump queue, dump side, loop unit and
-record writer) keeps up with every channel dumping once per 128 blocks
-(2,048 samples). The loop unit takes up to about 200 cycles a dump, and 96
-dumps of 200 cycles fit into 128 blocks of 160 cycles. A start or a commit
-that would let a channel dump faster is refused with ``TOO_FAST`` (7), which
-sets ``ERR_STATUS.CMD_REFUSED`` like the other refusals.
+record writer) takes one entry at a time, and the loop unit is the slowest
+stage at up to 213 cycles an entry, markers included. We budget two entries
+per channel and interval, the dump and one apply marker, because a channel
+can apply at most one commit per boundary. 96 channels then need
+192 x 213 = 40,896 cycles per interval, which fits into 256 blocks
+(40,960 cycles). A start or a commit that would let a channel close intervals
+faster is refused with ``TOO_FAST`` (7), which sets ``ERR_STATUS.CMD_REFUSED``
+like the other refusals.
 
 The check takes the shortest interval the channel can run. That is
 ``interval_epochs`` code periods with ``align`` 0 (code), and a single code
@@ -1277,12 +1280,19 @@ intervals and a commit can clear its alignment. With ``E`` that number of
 epochs, ``L`` the code length and ``R`` the code rate, the command is refused
 when::
 
-   E x L x 2^32 < 2176 x R
+   E x L x 2^32 < 4352 x R
 
-that is, when the shortest interval is below 2,176 samples (136 blocks). The
-extra 128 samples leave the loop 6.25% of room to raise the code rate after
-the check, since loop updates are not checked. A code rate of 0 always passes.
-The check multiplies and never divides.
+that is, when the shortest interval is below 4,352 samples (272 blocks). A
+code rate of 0 always passes, and the check multiplies and never divides.
+
+The extra 16 blocks over 256 leave the loop room to raise the code rate by
+6.25% after the check. The loop unit therefore clamps the code rate it posts
+to ``R + (R >> 4)``, where ``R`` is the code rate carried by the channel's
+start marker or by its latest apply marker whose mask names the code rate.
+An apply marker that names the code rate carries exactly the committed rate,
+because a loop update merged in the same slot was computed before the commit
+and loses its rate. Real code Doppler is a few parts per million, so the
+clamp only binds on a loop that has lost its signal.
 
 A start checks its staged ``code_len``, ``code_rate``, ``interval_epochs`` and
 ``align``. A commit is checked only when it names the code rate or
@@ -1295,8 +1305,14 @@ For example, a GPS C/A channel (1,023 chips at 1.023 Mchip/s, ``code_rate``
 0x06D1EB85) has a code period of 38,400 samples and passes with any interval.
 A 64-chip code at 0x02000000 has a period of 8,192 samples and also passes
 with 1-epoch intervals. A 16-chip code at the maximum rate 0x60000000 has a
-period of about 43 samples and would need 51 epochs, so it is refused even
+period of about 43 samples and would need 102 epochs, so it is refused even
 with 20-epoch intervals.
+
+The budget holds on average. A burst in which all 96 channels close in the
+same block also needs every loop update on time for block ``b + 128``, and
+that requires the loop unit to take at most 208 cycles an entry (96 x 208
+cycles from the first dump's arrival, about 77 cycles after the sweep starts,
+end 435 cycles before block ``b + 128`` is handed over).
 
 Start
 ~~~~~
@@ -1344,6 +1360,13 @@ runs 1-epoch intervals again from its next epoch until the dump side posts a
 new alignment, so a restarted bit or secondary search sees sync dumps and
 runs to a result.
 
+The loop filters those 1-epoch dumps with the channel's own coefficients.
+Gains designed for a 20-epoch interval are too strong at one epoch (a
+third-order PLL designed for 20 ms becomes unstable), so firmware that
+commits ``ST_INTERVAL`` or ``ST_SYNC`` on an aligned channel must commit loop
+words with gains for one epoch in the same commit, and restore the long-interval
+gains once dumps carry ``ALIGNED`` again.
+
 Every applied commit flips the channel's setup version. A dump carries the
 setup version under which its interval closed, and the first dump after an
 applied commit that wrote the carrier frequency or the code rate carries the
@@ -1386,14 +1409,20 @@ stops a channel, waits for the stopped state, then starts it again.
 
 A stop therefore takes effect at the end of the interval that is open when it
 is decided, and no interval is longer than ``interval_epochs`` code periods.
-For a stop decided in cycle ``a + 2`` the channel shows stopped at the latest
-``T x 10 + 160 + 40 + 95 + 32`` cycles later, where ``T`` is
-``interval_epochs x code_len x 2^32 / code_rate`` samples at the channel's
-current code rate (one code period while it is unaligned with ``align`` 1 or
-2). For example, a GPS C/A channel with 20-epoch intervals is stopped within
-about 7.7 million cycles (20 ms), and with 1-epoch intervals within about
-384,000 cycles. A channel whose code rate is 0 never reaches an epoch, so it
-never stops, and abort is the way out.
+Counted in samples, the closing epoch comes at most ``T`` samples after the
+stop is decided, where ``T`` is ``interval_epochs x code_len x 2^32 /
+code_rate`` at the channel's code rate (one code period while it is
+unaligned with ``align`` 1 or 2). The block that holds that epoch is complete
+at most 16 samples later, and the channel shows stopped 40 + 95 + 32 cycles
+after that block is handed to the tracking path. With the input running at
+one sample every ten cycles, a GPS C/A channel with 20-epoch intervals is
+stopped within about 7.7 million cycles (20 ms), and with 1-epoch intervals
+within about 384,000 cycles.
+
+The bound counts samples, so a paused input (``CONTROL.INPUT_EN`` cleared)
+stretches it in cycles. A loop update that lowers the code rate after the stop
+stretches it too, and a channel whose code rate is or becomes 0 never reaches
+an epoch and never stops. Abort is the way out in both cases.
 
 An accepted abort sets the channel's abort pending flag. In the channel's next
 slot read after cycle ``a + 2`` the channel is stopped: its open interval is
@@ -1452,7 +1481,8 @@ behind the queue until its next start.
 
 The record writer never holds up the queue, because it drops a record that
 finds the ring's FIFO full. The queue therefore drains at the pace of the dump
-side and the loop unit, and under the dump rate check no dump is dropped.
+side and the loop unit, and under the dump rate check and the loop unit's
+rate clamp no dump is dropped.
 
 Meeting points
 --------------
@@ -1531,8 +1561,8 @@ Dump record
        interval after a start), [7] ``GAP`` (an earlier dump of the channel
        was dropped)
    * - 3
-     - 
-     - reserved
+     - ``SYNC_FLAGS``
+     - [0] ``ALIGNED`` (``align`` is 1 or 2 and the interval ran aligned)
    * - 4 to 7
      - ``SEQ``
      - Dump ring sequence number
@@ -1665,10 +1695,8 @@ space, every write response returns within 12,000 cycles of its burst's last
 W beat, AW and W handshakes complete within 16 cycles, and at most 96 dump
 records and one strobe arrive in any 384,000 cycles.
 
-The loop unit takes up to 213 cycles per dump, so dump traffic must average
-no more than one dump per 320 cycles (half a dump per block), and a burst of
-dumps must fit the 192-entry dump queue. Faster traffic can overflow the queue,
-and those dumps are lost before they reach the ring.
+The traffic that reaches the ring is bounded by the dump rate check, and the
+dump queue drops what the loop unit cannot take (see Dump queue overflow).
 
 A strobe's 96 measurement records wait in the measurement buffer until they
 are written. The buffer is free again when each of them has had its OKAY

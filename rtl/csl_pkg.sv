@@ -79,8 +79,8 @@ package csl_pkg;
   localparam int unsigned CSL_GENERATION_W = 2;
 
   // Dump rate: the shortest interval must reach this many samples at the
-  // checked code rate, 2,048 plus room for the loop to raise the rate
-  localparam int unsigned CSL_MIN_INTERVAL_SAMPLES = 2176;
+  // checked code rate, room for two queue entries plus the loop's 6.25%
+  localparam int unsigned CSL_MIN_INTERVAL_SAMPLES = 4352;
 
   // Queues and records
   localparam int unsigned CSL_DUMP_QUEUE_DEPTH = 192;
@@ -217,6 +217,51 @@ package csl_pkg;
     csl_loop_cfg_t              loop_cfg;
     logic [CSL_SYNC_CFG_W-1:0]  sync_cfg;
   } csl_setup_t;
+
+  // Loop and dump-side words of a channel, which stay out of the slot pipeline
+  typedef struct packed {
+    logic [CSL_SYNC_CFG_W-1:0] sync_cfg;
+    csl_loop_cfg_t             loop_cfg;
+  } csl_cfg_words_t;
+
+  localparam int unsigned CSL_CFG_W = $bits(csl_cfg_words_t);
+
+  // The setup as the slots and the setup banks carry it: csl_setup_t without
+  // its last two fields, so a slice of the upper bits converts one to the other
+  typedef struct packed {
+    csl_lfsr_setup_t [1:0]      lfsr;
+    logic                       pilot_mem;
+    logic                       data_mem;
+    logic                       mux;
+    logic [CSL_BOC_W-1:0]       boc_log2;
+    logic [CSL_CODE_ADDR_W-1:0] mem_base_pilot;
+    logic [CSL_CODE_ADDR_W-1:0] mem_base_data;
+    logic [CSL_CHIP_W-1:0]      code_len;
+    logic [CSL_SEC_MAX-1:0]     sec_pilot;
+    logic [CSL_SEC_LEN_W-1:0]   sec_pilot_len;
+    logic [CSL_SEC_INDEX_W-1:0] sec_pilot_init;
+    logic [CSL_SEC_MAX-1:0]     sec_data;
+    logic [CSL_SEC_LEN_W-1:0]   sec_data_len;
+    logic [CSL_SEC_INDEX_W-1:0] sec_data_init;
+    logic [CSL_OFFSET_W-1:0]    offset_early;
+    logic [CSL_OFFSET_W-1:0]    offset_very_early;
+    logic [CSL_INTERVAL_W-1:0]  interval_epochs;
+    csl_align_e                 align;
+    logic [CSL_SHIFT_W-1:0]     sum_shift;
+    logic                       one_bit;
+  } csl_slot_setup_t;
+
+  // The loop and sync words are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic csl_slot_setup_t csl_slot_setup(input csl_setup_t setup);
+    return csl_slot_setup_t'(setup[$bits(csl_setup_t)-1:CSL_CFG_W]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic csl_setup_t csl_full_setup(input csl_slot_setup_t setup,
+                                                input csl_cfg_words_t words);
+    return csl_setup_t'({setup, words.loop_cfg, words.sync_cfg});
+  endfunction
 
   // Channel context, one word of a bank
   typedef logic signed [CSL_ACC_W-1:0] csl_acc_t;
@@ -389,17 +434,15 @@ package csl_pkg;
     logic                         last_interval;
     csl_block_t                   block;
     csl_strobe_t                  strobe;
-    csl_setup_t                   setup;
+    csl_slot_setup_t              setup;
     csl_ctx_t                     ctx;
     csl_nco_res_t                 nco;
     csl_replica_t                 replica;
     logic                         interval_closed;
   } csl_slot_t;
 
-  // Dump queue entry. A start or apply marker carries a csl_marker_t in its
-  // sums. The gap flag leads so that the older fields keep their bit positions
+  // Dump queue entry. A start or apply marker carries a csl_marker_t in its sums
   typedef struct packed {
-    logic                           gap;
     logic                           start_marker;
     logic                           apply_marker;
     logic [CSL_CHANNEL_W-1:0]       channel;
@@ -409,6 +452,7 @@ package csl_pkg;
     logic                           first;
     logic                           saturated;
     logic                           freq_committed;
+    logic                           gap;
     logic [CSL_SAMPLE_COUNT_W-1:0]  boundary;
     csl_sum_t [CSL_CORRELATORS-1:0] sums;
     logic [CSL_PHASE_W-1:0]         start_phase;

@@ -6,7 +6,7 @@ module csl_codegen_replica
 (
     // Only the offsets and the BOC ratio of the setup are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  csl_setup_t                             setup,
+    input  csl_slot_setup_t                        setup,
     /* verilator lint_on UNUSEDSIGNAL */
     input  csl_code_pos_t [ CSL_BLOCK_SAMPLES-1:0] code_pos,
     input  csl_chip_t     [CSL_CODEGEN_WINDOW-1:0] window_pilot,

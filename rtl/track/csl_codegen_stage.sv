@@ -38,6 +38,9 @@ module csl_codegen_stage
   logic                                     valid_s5;
   logic                                     valid_s6;
   csl_slot_t                                slot_s1;
+  logic               [     CSL_CHIP_W-1:0] code_last_s1;
+  logic               [     CSL_CHIP_W-1:0] code_last_s2;
+  logic               [     CSL_CHIP_W-1:0] code_last_s3;
   csl_slot_t                                slot_s2;
   csl_slot_t                                slot_s3;
   csl_slot_t                                slot_s4;
@@ -217,14 +220,29 @@ module csl_codegen_stage
   assign word_sel_step_in[6] = word_sel_s3;
   assign word_sel_step_in[7] = word_sel_step_out[6];
 
-  assign step_setup[0] = slot_in.setup;
-  assign step_setup[1] = slot_in.setup;
-  assign step_setup[2] = slot_s1.setup;
-  assign step_setup[3] = slot_s1.setup;
-  assign step_setup[4] = slot_s2.setup;
-  assign step_setup[5] = slot_s2.setup;
-  assign step_setup[6] = slot_s3.setup;
-  assign step_setup[7] = slot_s3.setup;
+  // The step takes the whole setup type, and reads none of the loop words.
+  // After stage 1 its code_len is the last chip index, see PREMASKED.
+  csl_slot_setup_t step_last_s1;
+  csl_slot_setup_t step_last_s2;
+  csl_slot_setup_t step_last_s3;
+
+  always_comb begin
+    step_last_s1 = slot_s1.setup;
+    step_last_s2 = slot_s2.setup;
+    step_last_s3 = slot_s3.setup;
+    step_last_s1.code_len = code_last_s1;
+    step_last_s2.code_len = code_last_s2;
+    step_last_s3.code_len = code_last_s3;
+  end
+
+  assign step_setup[0] = csl_full_setup(slot_in.setup, '0);
+  assign step_setup[1] = csl_full_setup(slot_in.setup, '0);
+  assign step_setup[2] = csl_full_setup(step_last_s1, '0);
+  assign step_setup[3] = csl_full_setup(step_last_s1, '0);
+  assign step_setup[4] = csl_full_setup(step_last_s2, '0);
+  assign step_setup[5] = csl_full_setup(step_last_s2, '0);
+  assign step_setup[6] = csl_full_setup(step_last_s3, '0);
+  assign step_setup[7] = csl_full_setup(step_last_s3, '0);
 
   assign step_count[0] = steps_in;
   assign step_count[1] = steps_in;
@@ -278,6 +296,7 @@ module csl_codegen_stage
   always_ff @(posedge clk) begin
     if (slot_in.valid) begin
       slot_s1        <= slot_cut_in;
+      code_last_s1   <= slot_in.setup.code_len - CSL_CHIP_W'(1);
       active_s1      <= active_in;
       arm_s1         <= arm_in;
       preview_s1     <= preview_in;
@@ -303,6 +322,7 @@ module csl_codegen_stage
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       slot_s2        <= slot_s1;
+      code_last_s2   <= code_last_s1;
       active_s2      <= active_s1;
       arm_s2         <= arm_s1;
       preview_s2     <= preview_s1;
@@ -328,6 +348,7 @@ module csl_codegen_stage
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       slot_s3        <= slot_s2;
+      code_last_s3   <= code_last_s2;
       active_s3      <= active_s2;
       arm_s3         <= arm_s2;
       preview_s3     <= preview_s2;

@@ -6,6 +6,7 @@ module csl_codegen_step
   import csl_codegen_pkg::*;
 #(
     // Set when the LFSR words of the setup are already cut to their stages
+    // and code_len holds the last chip index, code_len - 1
     parameter bit PREMASKED = 1'b0
 ) (
     // The correlator and interval fields of the setup are not used here
@@ -26,7 +27,6 @@ module csl_codegen_step
   logic             [     CSL_CHIP_W-1:0] number;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             [     CSL_CHIP_W-1:0] chip_next;
-  logic             [     CSL_CHIP_W-1:0] chip_last;
   logic                                   dual;
   logic                                   epoch_end;
   logic                                   word_end;
@@ -44,9 +44,12 @@ module csl_codegen_step
   assign word_end = dual ? (number[3:0] == 4'hF) : (number[4:0] == 5'h1F);
   assign chip_next = gen_in.chip + CSL_CHIP_W'(1);
 
-  // Compare against the setup side so the increment stays off the step chain
-  assign chip_last = setup.code_len - CSL_CHIP_W'(1);
-  assign epoch_end = gen_in.chip == chip_last;
+  // A premasked setup keeps the increment off the chain of steps
+  if (PREMASKED) begin : g_last_given
+    assign epoch_end = gen_in.chip == setup.code_len;
+  end else begin : g_last_counted
+    assign epoch_end = chip_next == setup.code_len;
+  end
 
   // LFSR outputs and steps
   for (genvar g = 0; g < 2; g++) begin : g_lfsr

@@ -15,6 +15,12 @@ module csl_corr_integ
     input logic rst_n,
     input csl_slot_t slot_in,
     output csl_slot_t slot_out,
+
+    // Loop and dump-side words, read a cycle ahead of the queue entry
+    output logic integ_cfg_read,
+    output logic [CSL_CHANNEL_W-1:0] integ_cfg_channel,
+    input csl_cfg_words_t store_integ_cfg,
+
     output logic integ_queue_push,
     output csl_dump_t integ_queue_dump
 );
@@ -219,7 +225,10 @@ module csl_corr_integ
   assign slot_held_s8 = slot_stage[STAGES-2];
   assign plan_s8 = plan_stage[STAGES-2];
   assign codegen_held_s8 = csl_codegen_state_t'(slot_held_s8.ctx.codegen);
-  assign sync_cfg_held_s8 = csl_sync_cfg_t'(slot_held_s8.setup.sync_cfg);
+  assign sync_cfg_held_s8 = csl_sync_cfg_t'(store_integ_cfg.sync_cfg);
+
+  assign integ_cfg_read = valid_stage[STAGES-3];
+  assign integ_cfg_channel = slot_stage[STAGES-3].channel;
 
   // An alignment waiting for this boundary takes effect in the interval it opens
   function automatic logic [CSL_CODEGEN_STATE_W-1:0] align_landed(
@@ -280,8 +289,8 @@ module csl_corr_integ
   always_comb begin
     marker_s8 = '0;
     marker_s8.mask = slot_held_s8.start_apply ? '1 : slot_held_s8.commit_mask;
-    marker_s8.sync_cfg = slot_held_s8.setup.sync_cfg;
-    marker_s8.loop_cfg = slot_held_s8.setup.loop_cfg;
+    marker_s8.sync_cfg = store_integ_cfg.sync_cfg;
+    marker_s8.loop_cfg = store_integ_cfg.loop_cfg;
   end
 
   always_comb begin

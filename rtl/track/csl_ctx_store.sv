@@ -1,7 +1,10 @@
-// Context and setup banks of the 96 channels, two of each by channel parity.
-// Slot reads and writebacks own their cycles by the sweep schedule. A start
-// image and a host context read-back wait for a cycle where the banks of the
-// channel's parity are idle, the start first.
+// Context and setup banks of the 96 channels, two of each by channel parity,
+// and the register file of the loop and dump-side words beside them.
+// Slot reads and writebacks own their bank cycles by the sweep schedule. A
+// start image and a host context read-back wait for a cycle where the banks of
+// the channel's parity are idle, the start first. The words are written by a
+// start and by a commit applied in stage 1, and read as the slot reaches the
+// queue.
 module csl_ctx_store
   import csl_pkg::*;
 (
@@ -13,14 +16,23 @@ module csl_ctx_store
     input  logic                             sched_store_bank,
     input  logic       [CSL_BANK_ADDR_W-1:0] sched_store_addr,
     output csl_ctx_t                         store_slot_ctx_s1,
-    output csl_setup_t                       store_slot_setup_s1,
+    output csl_slot_setup_t                  store_slot_setup_s1,
 
     // Writeback
     input logic                           wb_store_write,
     input logic                           wb_store_setup_write,
     input logic       [CSL_CHANNEL_W-1:0] wb_store_channel,
     input csl_ctx_t                       wb_store_ctx,
-    input csl_setup_t                     wb_store_setup,
+    input csl_slot_setup_t                wb_store_setup,
+
+    // Loop and dump-side words: commit apply and queue-side read
+    input  logic                           prep_cfg_write,
+    input  logic           [CSL_CHANNEL_W-1:0] prep_cfg_channel,
+    input  csl_cfg_words_t                     prep_cfg_words,
+    input  csl_cfg_words_t                     prep_cfg_mask,
+    input  logic                               integ_cfg_read,
+    input  logic           [CSL_CHANNEL_W-1:0] integ_cfg_channel,
+    output csl_cfg_words_t                     store_integ_cfg,
 
     // Start image
     input  logic                           life_store_start,
@@ -39,7 +51,7 @@ module csl_ctx_store
 );
 
   localparam int unsigned CTX_W = $bits(csl_ctx_t);
-  localparam int unsigned SETUP_W = $bits(csl_setup_t);
+  localparam int unsigned SETUP_W = $bits(csl_slot_setup_t);
 
   // Start buffer
   logic                             start_held;
@@ -68,7 +80,7 @@ module csl_ctx_store
   logic       [      CSL_BANKS-1:0] bank_setup_write;
   logic       [CSL_BANK_ADDR_W-1:0] bank_addr          [CSL_BANKS];
   csl_ctx_t                         bank_wdata         [CSL_BANKS];
-  csl_setup_t                       bank_setup_wdata   [CSL_BANKS];
+  csl_slot_setup_t                  bank_setup_wdata   [CSL_BANKS];
   logic       [          CTX_W-1:0] bank_rdata         [CSL_BANKS];
   logic       [        SETUP_W-1:0] bank_setup_rdata   [CSL_BANKS];
   logic                             slot_bank_s1;
@@ -88,7 +100,8 @@ module csl_ctx_store
   assign start_want         = start_held || life_store_start;
   assign start_want_channel = start_held ? start_held_channel : life_store_start_channel;
   assign start_want_image   = start_held ? start_held_image : life_store_start_image;
-  assign start_write        = start_want && !bank_busy[start_want_channel[0]];
+  // An apply owns the write port of the words, and a start then waits a cycle
+  assign start_write = start_want && !bank_busy[start_want_channel[0]] && !prep_cfg_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,7 +119,7 @@ module csl_ctx_store
   end
 
   // A start decided now would be written in this cycle
-  assign store_start_ready   = start_held ? '0 : ~bank_busy;
+  assign store_start_ready   = (start_held || prep_cfg_write) ? '0 : ~bank_busy;
   assign store_start_pending = start_held;
   assign store_start_channel = start_held_channel;
   assign store_start_written = start_write;
@@ -195,7 +208,8 @@ module csl_ctx_store
         bank_addr[bank] = readback_channel[CSL_BANK_ADDR_W:1];
       end
       bank_wdata[bank]       = start_here ? start_ctx : wb_store_ctx;
-      bank_setup_wdata[bank] = start_here ? start_want_image.setup : wb_store_setup;
+      bank_setup_wdata[bank] = start_here ? csl_slot_setup(start_want_image.setup) :
+          wb_store_setup;
     end
   end
 
@@ -234,6 +248,30 @@ module csl_ctx_store
   end
 
   assign store_slot_ctx_s1   = csl_ctx_t'(bank_rdata[slot_bank_s1]);
-  assign store_slot_setup_s1 = csl_setup_t'(bank_setup_rdata[slot_bank_s1]);
+  assign store_slot_setup_s1 = csl_slot_setup_t'(bank_setup_rdata[slot_bank_s1]);
+
+  // Loop and dump-side words
+  csl_cfg_words_t start_words;
+  csl_cfg_words_t cfg_wdata;
+  csl_cfg_words_t cfg_wmask;
+
+  assign start_words.loop_cfg = start_want_image.setup.loop_cfg;
+  assign start_words.sync_cfg = start_want_image.setup.sync_cfg;
+  assign cfg_wdata = prep_cfg_write ? prep_cfg_words : start_words;
+  assign cfg_wmask = prep_cfg_write ? prep_cfg_mask : '1;
+
+  csl_rf_1r1w_mask #(
+      .WORDS(CSL_CHANNELS),
+      .WIDTH(CSL_CFG_W)
+  ) u_words (
+      .clk       (clk),
+      .write     (prep_cfg_write || start_write),
+      .write_addr(prep_cfg_write ? prep_cfg_channel : start_want_channel),
+      .wdata     (cfg_wdata),
+      .wmask     (cfg_wmask),
+      .read      (integ_cfg_read),
+      .read_addr (integ_cfg_channel),
+      .rdata     (store_integ_cfg)
+  );
 
 endmodule

@@ -26,7 +26,7 @@ module csl_slot_prep
 
     // Read data
     input csl_ctx_t           store_slot_ctx_s1,
-    input csl_setup_t         store_slot_setup_s1,
+    input csl_slot_setup_t    store_slot_setup_s1,
     input csl_commit_fields_t commit_slot_fields_s1,
     input csl_update_t        update_slot_entry_s1,
     input csl_align_post_t    align_slot_entry_s1,
@@ -43,6 +43,12 @@ module csl_slot_prep
     output logic             [CSL_CHANNEL_W-1:0] prep_status_channel,
     output csl_loop_status_t                     prep_status,
     output logic         [CSL_STATUS_BLOCK_W-1:0] prep_status_block,
+
+    // Loop and dump-side words of an applied commit
+    output logic                               prep_cfg_write,
+    output logic           [CSL_CHANNEL_W-1:0] prep_cfg_channel,
+    output csl_cfg_words_t                     prep_cfg_words,
+    output csl_cfg_words_t                     prep_cfg_mask,
 
     output csl_slot_t prep_pad_slot_s5
 );
@@ -191,14 +197,6 @@ module csl_slot_prep
       if (read_mask_s1[CSL_FIELD_INPUT_MODE]) begin
         slot_s1.setup.one_bit = commit_slot_fields_s1.one_bit;
       end
-      for (int word = 0; word < CSL_LOOP_WORDS; word++) begin
-        if (read_mask_s1[CSL_FIELD_LOOP+word]) begin
-          slot_s1.setup.loop_cfg[word] = commit_slot_fields_s1.loop_cfg[word];
-        end
-      end
-      if (read_mask_s1[CSL_FIELD_SYNC]) begin
-        slot_s1.setup.sync_cfg = commit_slot_fields_s1.sync_cfg;
-      end
       slot_s1.ctx.setup_version = !store_slot_ctx_s1.setup_version;
       slot_s1.ctx.commit_wrote_carr = read_mask_s1[CSL_FIELD_CARR_FREQ];
       slot_s1.ctx.commit_wrote_rate = read_mask_s1[CSL_FIELD_CODE_RATE];
@@ -249,6 +247,20 @@ module csl_slot_prep
         ((slot_s1.state == CSL_CH_RUNNING) || (slot_s1.state == CSL_CH_STOPPING));
     prep_align_clear = live && (!generation_match || due || align_missed_s1);
   end
+
+  // The words go straight to their register file, which the marker reads later
+  always_comb begin
+    prep_cfg_mask = '0;
+    for (int word = 0; word < CSL_LOOP_WORDS; word++) begin
+      prep_cfg_mask.loop_cfg[word] = {32{read_mask_s1[CSL_FIELD_LOOP+word]}};
+    end
+    prep_cfg_mask.sync_cfg = {CSL_SYNC_CFG_W{read_mask_s1[CSL_FIELD_SYNC]}};
+  end
+
+  assign prep_cfg_write = read_valid_s1 && read_apply_s1 && (prep_cfg_mask != '0);
+  assign prep_cfg_channel = read_channel_s1;
+  assign prep_cfg_words.loop_cfg = commit_slot_fields_s1.loop_cfg;
+  assign prep_cfg_words.sync_cfg = commit_slot_fields_s1.sync_cfg;
 
   assign prep_life_arm = arm_s1;
   assign prep_channel  = read_channel_s1;

@@ -102,7 +102,7 @@ module csl_track
 
   // Banks and files
   csl_ctx_t                                   store_slot_ctx_s1;
-  csl_setup_t                                 store_slot_setup_s1;
+  csl_slot_setup_t                            store_slot_setup_s1;
   logic                                       store_start_pending;
   logic               [    CSL_CHANNEL_W-1:0] store_start_channel;
   logic                                       store_start_written;
@@ -124,6 +124,13 @@ module csl_track
   logic               [    CSL_CHANNEL_W-1:0] prep_status_channel;
   csl_loop_status_t                           prep_status;
   logic               [CSL_STATUS_BLOCK_W-1:0] prep_status_block;
+  logic                                       prep_cfg_write;
+  logic               [    CSL_CHANNEL_W-1:0] prep_cfg_channel;
+  csl_cfg_words_t                             prep_cfg_words;
+  csl_cfg_words_t                             prep_cfg_mask;
+  logic                                       integ_cfg_read;
+  logic               [    CSL_CHANNEL_W-1:0] integ_cfg_channel;
+  csl_cfg_words_t                             store_integ_cfg;
 
   // Status store
   logic                                       meas_status_read;
@@ -224,6 +231,13 @@ module csl_track
       .wb_store_channel        (corr_wb_slot.channel),
       .wb_store_ctx            (corr_wb_slot.ctx),
       .wb_store_setup          (corr_wb_slot.setup),
+      .prep_cfg_write          (prep_cfg_write),
+      .prep_cfg_channel        (prep_cfg_channel),
+      .prep_cfg_words          (prep_cfg_words),
+      .prep_cfg_mask           (prep_cfg_mask),
+      .integ_cfg_read          (integ_cfg_read),
+      .integ_cfg_channel       (integ_cfg_channel),
+      .store_integ_cfg         (store_integ_cfg),
       .life_store_start        (life_store_start),
       .life_store_start_channel(life_store_start_channel),
       .life_store_start_image  (life_store_start_image),
@@ -307,6 +321,10 @@ module csl_track
       .prep_status_channel     (prep_status_channel),
       .prep_status             (prep_status),
       .prep_status_block       (prep_status_block),
+      .prep_cfg_write          (prep_cfg_write),
+      .prep_cfg_channel        (prep_cfg_channel),
+      .prep_cfg_words          (prep_cfg_words),
+      .prep_cfg_mask           (prep_cfg_mask),
       .prep_pad_slot_s5        (prep_pad_slot_s5)
   );
 
@@ -360,6 +378,9 @@ module csl_track
       .rst_n           (rst_n),
       .slot_in         (codegen_corr_slot),
       .slot_out        (corr_wb_slot),
+      .integ_cfg_read   (integ_cfg_read),
+      .integ_cfg_channel(integ_cfg_channel),
+      .store_integ_cfg  (store_integ_cfg),
       .integ_queue_push(integ_queue_push),
       .integ_queue_dump(integ_queue_dump)
   );

@@ -129,8 +129,6 @@ module csl_corr_unit_tb
     slot_in.start_apply = in_start_apply;
     // Apply markers and marker words are left to the tracking test
     slot_in.commit_apply = 1'b0;
-    slot_in.setup.loop_cfg = '0;
-    slot_in.setup.sync_cfg = '0;
     slot_in.block.index = in_block_index;
     slot_in.block.sign_i = in_sign_i;
     slot_in.block.mag_i = in_mag_i;
@@ -179,11 +177,20 @@ module csl_corr_unit_tb
   csl_dump_t queue_host_dump;
   csl_meas_t buffer_host_meas;
 
+  // The loop and sync words read as zero here, as the marker words are
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                     integ_cfg_read;
+  logic [CSL_CHANNEL_W-1:0] integ_cfg_channel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   csl_corr_integ u_corr (
       .clk(clk),
       .rst_n(rst_n),
       .slot_in(slot_in),
       .slot_out(slot_out),
+      .integ_cfg_read(integ_cfg_read),
+      .integ_cfg_channel(integ_cfg_channel),
+      .store_integ_cfg('0),
       .integ_queue_push(integ_queue_push),
       .integ_queue_dump(integ_queue_dump)
   );

@@ -271,6 +271,7 @@ class Model {
     loop_prev = 0;
     for (auto& view : host_view) view = LoopStatus();
     align_posted_prev = -1;
+    words_apply_cycle = ~0ull;
   }
 
   // One cycle: expected outputs for the inputs of this cycle, then the state
@@ -337,6 +338,8 @@ class Model {
         if (read_apply) {
           slot.commit_apply = true;
           const int m = c.commit_mask;
+          // The apply writes the loop and sync words in the next cycle
+          if (m & ((0xFF * kFieldLoop) | kFieldSync)) words_apply_cycle = t + 1;
           if (m & kFieldCarr) x.freq = c.commit.freq;
           if (m & kFieldRate) x.rate = c.commit.rate;
           if (m & kFieldCorr) {
@@ -526,7 +529,9 @@ class Model {
     // command or a held start, once the bank of its channel is free
     Command eff = cmd;
     bool acq_now = false;
-    if (!cmd.valid && in.acq.valid && !start_pending && !busy[in.acq.channel & 1]) {
+    const bool words_busy = words_apply_cycle == t;
+    if (!cmd.valid && in.acq.valid && !start_pending && !busy[in.acq.channel & 1] &&
+        !words_busy) {
       acq_now = true;
       eff = in.acq;
       result = decide(eff);
@@ -540,7 +545,7 @@ class Model {
     if (start_pending || (accepted && eff.op == kStart)) {
       start_image = start_pending ? pending_image : eff;
       const int bank = start_image.channel & 1;
-      if (!busy[bank]) {
+      if (!busy[bank] && !words_busy) {
         start_now = true;
         BankOp& b = e.bank[bank];
         b.en = b.write = b.setup_en = b.setup_write = true;
@@ -851,6 +856,7 @@ class Model {
   std::deque<std::pair<uint64_t, Ctx>> readback_done;
   int posted_prev = -1;
   int align_posted_prev = -1;
+  uint64_t words_apply_cycle = ~0ull;
 };
 
 // Harness
