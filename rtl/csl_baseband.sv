@@ -102,6 +102,11 @@ module csl_baseband
   csl_meas_t      track_host_meas;
   logic [63:0]    track_host_meas_strobe_sample;
   logic [31:0]    track_host_meas_strobe_index;
+  // The host unit takes the drop events once its error bit and counter exist
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            track_host_queue_drop_valid;
+  csl_queue_drop_t track_host_queue_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Dump side outputs
   logic                     sync_track_ready;
@@ -262,6 +267,8 @@ module csl_baseband
       .track_host_dump_valid        (track_sync_valid),
       .track_host_dump              (track_sync_dump),
       .host_track_dump_ready        (sync_track_ready),
+      .track_host_queue_drop_valid  (track_host_queue_drop_valid),
+      .track_host_queue_drop        (track_host_queue_drop),
       .track_host_meas_valid        (track_host_meas_valid),
       .track_host_meas              (track_host_meas),
       .track_host_meas_strobe_sample(track_host_meas_strobe_sample),

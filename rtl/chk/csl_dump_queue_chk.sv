@@ -5,6 +5,13 @@ module csl_dump_queue_chk
     input logic      clk,
     input logic      rst_n,
     input logic      integ_queue_push,
+    // Only the marker flags of a pushed entry are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csl_dump_t integ_queue_dump,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      push_accept,
+    input logic      push_drop,
+    input logic      track_host_queue_drop_valid,
     input logic      queue_push_ready,
     input logic      queue_host_valid,
     input csl_dump_t queue_host_dump,
@@ -34,9 +41,17 @@ module csl_dump_queue_chk
     end
   end
 
-  // The slots cannot wait, so a full queue is a design error
+  // Only admitted entries reach the FIFO, and every drop is reported
   never_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n) integ_queue_push |-> queue_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) push_accept |-> queue_push_ready);
+
+  drop_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) push_drop |=> track_host_queue_drop_valid);
+
+  // The apply hold keeps room for every apply marker
+  apply_marker_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      integ_queue_push && integ_queue_dump.apply_marker |-> queue_push_ready);
 
   pops_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -54,6 +69,10 @@ bind csl_dump_queue csl_dump_queue_chk u_csl_dump_queue_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .integ_queue_push(integ_queue_push),
+    .integ_queue_dump(integ_queue_dump),
+    .push_accept     (push_accept),
+    .push_drop       (push_drop),
+    .track_host_queue_drop_valid(track_host_queue_drop_valid),
     .queue_push_ready(queue_push_ready),
     .queue_host_valid(queue_host_valid),
     .queue_host_dump (queue_host_dump),

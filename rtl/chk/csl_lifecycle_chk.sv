@@ -22,6 +22,7 @@ module csl_lifecycle_chk
     input logic                                 read_abort,
     input logic          [   CSL_CHANNEL_W-1:0] store_start_channel,
     input logic                                 host_track_cmd_valid,
+    input csl_cmd_t                             host_track_cmd,
     input logic                                 store_start_pending,
     input logic                                 store_start_written,
     input logic                                 acq_track_cmd_valid,
@@ -103,6 +104,11 @@ module csl_lifecycle_chk
       sched_slot_valid |-> life_read_live ==
       ((read_state != CSL_CH_STOPPED) && !read_abort && !read_starting));
 
+  // The rate check reads the command a cycle before its valid
+  host_cmd_held_before_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_track_cmd_valid |-> $stable(host_track_cmd));
+
   // The host waits for a start's answer before its next command
   no_command_while_start_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,6 +149,7 @@ bind csl_track csl_lifecycle_chk u_lifecycle_chk (
     .read_abort              (u_lifecycle.read_abort),
     .store_start_channel     (store_start_channel),
     .host_track_cmd_valid    (host_track_cmd_valid),
+    .host_track_cmd          (host_track_cmd),
     .store_start_pending     (store_start_pending),
     .store_start_written     (store_start_written),
     .acq_track_cmd_valid     (acq_track_cmd_valid),

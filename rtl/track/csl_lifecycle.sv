@@ -4,7 +4,8 @@
 // in the same cycle order, so none of them undoes a command decided after the
 // slot was read. Host and acquisition commands share one decision, the host
 // first, and an acquisition start waits for a cycle in which its image can go
-// straight into the banks.
+// straight into the banks. The dump rate check is worked out a cycle ahead
+// from the command fields, which the host holds for a cycle before its valid.
 module csl_lifecycle
   import csl_pkg::*;
 (
@@ -54,6 +55,9 @@ module csl_lifecycle
     output csl_ch_state_e                        life_read_state,
     output logic          [CSL_GENERATION_W-1:0] life_read_generation,
 
+    // Commits wait while the dump queue is nearly full
+    input logic queue_life_apply_hold,
+
     // Stage-1 arm
     input logic                     prep_life_arm,
     input logic [CSL_CHANNEL_W-1:0] prep_life_channel,
@@ -100,6 +104,8 @@ module csl_lifecycle
   logic                                 acq_start;
   csl_result_e                          cmd_result;
   logic                                 cmd_accepted;
+  logic                                 acq_checked_q;
+  logic                                 acq_stale_q;
 
   // Read fields
   csl_ch_state_e                        read_state;
@@ -116,7 +122,7 @@ module csl_lifecycle
   // decided or a start image is held, and until the bank of its channel is
   // free, so its start never needs the hold buffer and answers at once.
   assign acq_select = !host_track_cmd_valid && acq_track_cmd_valid && !store_start_pending &&
-      store_start_ready[acq_track_cmd.channel[0]];
+      store_start_ready[acq_track_cmd.channel[0]] && acq_checked_q && !acq_stale_q;
   assign cmd_valid = host_track_cmd_valid || acq_select;
   assign cmd = host_track_cmd_valid ? host_track_cmd : acq_track_cmd;
 
@@ -196,7 +202,8 @@ module csl_lifecycle
   // is refused rather than given a meaning.
   function automatic csl_result_e decide(csl_cmd_t command, csl_ch_state_e state_now,
                                          logic abort_now, logic swept_valid,
-                                         logic [CSL_BLOCK_INDEX_W-1:0] swept_index);
+                                         logic [CSL_BLOCK_INDEX_W-1:0] swept_index,
+                                         logic rate_fit);
     // Only the fields with limits are read
     /* verilator lint_off UNUSEDSIGNAL */
     csl_setup_t  setup;
@@ -236,6 +243,8 @@ module csl_lifecycle
             result = CSL_RESULT_BUSY;
           end else if (!start_fields_ok) begin
             result = CSL_RESULT_BAD_FIELD;
+          end else if (!rate_fit) begin
+            result = CSL_RESULT_TOO_FAST;
           end else if (swept_valid && (command.image.start_block <= swept_index)) begin
             result = CSL_RESULT_LATE;
           end
@@ -246,6 +255,8 @@ module csl_lifecycle
             result = CSL_RESULT_NOT_RUNNING;
           end else if (!commit_fields_ok) begin
             result = CSL_RESULT_BAD_FIELD;
+          end else if (!rate_fit) begin
+            result = CSL_RESULT_TOO_FAST;
           end
         end
         CSL_OP_STOP: begin
@@ -260,13 +271,166 @@ module csl_lifecycle
     return result;
   endfunction
 
+  // Dump rate check. A channel keeps the shortest interval it can run in
+  // epochs, its code length cut to what the check can need, and the chips
+  // that its checked rate must fit into that interval.
+  localparam int unsigned RATE_LENGTH_W = 11;
+  localparam int unsigned RATE_NEED_W = 13;
+  localparam int unsigned RATE_SCALED_W = CSL_RATE_W + RATE_NEED_W;
+
+  typedef struct packed {
+    logic [CSL_INTERVAL_W-1:0] epochs;
+    logic [RATE_LENGTH_W-1:0]  length;
+    logic [RATE_NEED_W-1:0]    need;
+  } rate_view_t;
+
+  // Each function reads a few fields of the command
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // need = ceil(CSL_MIN_INTERVAL_SAMPLES x rate / 2^32), at most 4,352
+  function automatic rate_view_t rate_view(csl_cmd_t command);
+    rate_view_t                 view;
+    logic [RATE_SCALED_W-1:0]   scaled;
+    logic [CSL_INTERVAL_W-1:0]  epochs;
+    logic [CSL_CHIP_W-1:0]      length;
+
+    epochs = command.image.setup.interval_epochs;
+    length = command.image.setup.code_len;
+    view.epochs = (command.image.setup.align == CSL_ALIGN_CODE) ? epochs : CSL_INTERVAL_W'(1);
+    view.length = (length > CSL_CHIP_W'({RATE_LENGTH_W{1'b1}})) ? '1 : length[RATE_LENGTH_W-1:0];
+    scaled = RATE_SCALED_W'(command.image.code_rate) * RATE_SCALED_W'(CSL_MIN_INTERVAL_SAMPLES);
+    view.need = scaled[RATE_SCALED_W-1:CSL_RATE_W] +
+        RATE_NEED_W'(scaled[CSL_RATE_W-1:0] != '0);
+    return view;
+  endfunction
+
+  // The view a channel has after the command: a start takes the image, a
+  // commit the fields it names
+  function automatic rate_view_t rate_merge(csl_cmd_t command, rate_view_t image,
+                                            rate_view_t stored);
+    rate_view_t merged;
+    merged = stored;
+    if (command.op == CSL_OP_START) begin
+      merged = image;
+    end else if (command.op == CSL_OP_COMMIT) begin
+      if (command.mask[CSL_FIELD_INTERVAL]) merged.epochs = image.epochs;
+      if (command.mask[CSL_FIELD_CODE_RATE]) merged.need = image.need;
+    end
+    return merged;
+  endfunction
+
+  function automatic logic rate_fits(rate_view_t view);
+    return (RATE_NEED_W + 3)'(view.epochs) * (RATE_NEED_W + 3)'(view.length) >=
+        (RATE_NEED_W + 3)'(view.need);
+  endfunction
+
+  // A commit that names neither the rate nor the interval is not checked
+  function automatic logic rate_checked(csl_cmd_t command);
+    return (command.op == CSL_OP_START) || ((command.op == CSL_OP_COMMIT) &&
+        (command.mask[CSL_FIELD_INTERVAL] || command.mask[CSL_FIELD_CODE_RATE]));
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rate_view_t                    rate_stored      [CSL_CHANNELS];
+  rate_view_t                    host_rate_image;
+  rate_view_t                    acq_rate_image;
+  rate_view_t                    host_rate_stored;
+  rate_view_t                    acq_rate_stored;
+  rate_view_t                    host_rate_image_q;
+  rate_view_t                    acq_rate_image_q;
+  rate_view_t                    cmd_rate_image;
+  logic                          host_rate_ok_now;
+  logic                          host_rate_alt_now;
+  logic                          acq_rate_ok_now;
+  logic                          host_rate_ok_q;
+  logic                          host_rate_alt_q;
+  logic                          host_after_acq_q;
+  logic                          acq_rate_ok_q;
+  logic                          host_rate_ok;
+  logic                          rate_write;
+
+  assign host_rate_image = rate_view(host_track_cmd);
+  assign acq_rate_image  = rate_view(acq_track_cmd);
+
+  always_comb begin
+    host_rate_stored = '0;
+    acq_rate_stored  = '0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      if (host_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
+        host_rate_stored = rate_stored[channel];
+      end
+      if (acq_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
+        acq_rate_stored = rate_stored[channel];
+      end
+    end
+  end
+
+  // The host's check is also worked out as if this cycle's acquisition
+  // command changed the host's channel, for the case where both meet
+  assign host_rate_ok_now = !rate_checked(host_track_cmd) || rate_fits(
+      rate_merge(host_track_cmd, host_rate_image, host_rate_stored)
+  );
+  assign host_rate_alt_now = !rate_checked(host_track_cmd) || rate_fits(
+      rate_merge(host_track_cmd, host_rate_image,
+                 rate_merge(acq_track_cmd, acq_rate_image, host_rate_stored))
+  );
+  assign acq_rate_ok_now = !rate_checked(acq_track_cmd) || rate_fits(
+      rate_merge(acq_track_cmd, acq_rate_image, acq_rate_stored)
+  );
+
+  always_ff @(posedge clk) begin
+    host_rate_image_q <= host_rate_image;
+    acq_rate_image_q  <= acq_rate_image;
+    host_rate_ok_q    <= host_rate_ok_now;
+    host_rate_alt_q   <= host_rate_alt_now;
+    acq_rate_ok_q     <= acq_rate_ok_now;
+  end
+
+  // An acquisition command is decided once its check has seen it for a cycle,
+  // and not right after a command that changed its channel's view
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_after_acq_q <= 1'b0;
+      acq_checked_q    <= 1'b0;
+      acq_stale_q      <= 1'b0;
+    end else begin
+      host_after_acq_q <= rate_write && acq_select &&
+          (acq_track_cmd.channel == host_track_cmd.channel);
+      acq_checked_q <= acq_track_cmd_valid && !track_acq_cmd_done;
+      acq_stale_q <= rate_write && (cmd_channel == acq_track_cmd.channel);
+    end
+  end
+
+  assign host_rate_ok = host_after_acq_q ? host_rate_alt_q : host_rate_ok_q;
+
+  // Views follow every accepted start and checked commit
+  assign rate_write = cmd_accepted && rate_checked(cmd);
+  assign cmd_rate_image = host_track_cmd_valid ? host_rate_image_q : acq_rate_image_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        rate_stored[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        if (rate_write && (cmd_channel == CSL_CHANNEL_W'(channel))) begin
+          rate_stored[channel] <= rate_merge(cmd, cmd_rate_image, rate_stored[channel]);
+        end
+      end
+    end
+  end
+
   // Each source is decided on its own and the results are selected after,
   // to keep the host's valid off the decision's inputs
   assign host_result = decide(
-      host_track_cmd, host_state, host_abort_pending, sched_swept_valid, sched_swept_index
+      host_track_cmd, host_state, host_abort_pending, sched_swept_valid, sched_swept_index,
+      host_rate_ok
   );
   assign acq_result = decide(
-      acq_track_cmd, acq_state, acq_abort_pending, sched_swept_valid, sched_swept_index
+      acq_track_cmd, acq_state, acq_abort_pending, sched_swept_valid, sched_swept_index,
+      acq_rate_ok_q
   );
   assign host_start = (host_track_cmd.op == CSL_OP_START) && (host_result == CSL_RESULT_ACCEPTED);
   assign acq_start = (acq_track_cmd.op == CSL_OP_START) && (acq_result == CSL_RESULT_ACCEPTED);
@@ -336,7 +500,7 @@ module csl_lifecycle
   assign life_read_abort = sched_slot_valid && read_abort;
   assign life_read_live = sched_slot_valid && live;
   assign life_read_apply = life_read_live && read_boundary && read_pending &&
-      (read_state != CSL_CH_ARMED);
+      (read_state != CSL_CH_ARMED) && !queue_life_apply_hold;
 
   // Per-channel flops, updated in the order command, arm, writeback, read
   always_ff @(posedge clk or negedge rst_n) begin

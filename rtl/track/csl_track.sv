@@ -61,6 +61,9 @@ module csl_track
     output csl_dump_t track_host_dump,
     input  logic      host_track_dump_ready,
 
+    output logic            track_host_queue_drop_valid,
+    output csl_queue_drop_t track_host_queue_drop,
+
     output logic             track_host_meas_valid,
     output csl_meas_t        track_host_meas,
     output logic      [63:0] track_host_meas_strobe_sample,
@@ -153,6 +156,7 @@ module csl_track
   logic                                       integ_queue_push;
   csl_dump_t                                  integ_queue_dump;
   logic                                       wb_write;
+  logic                                       queue_life_apply_hold;
 
   csl_sched u_sched (
       .clk                    (clk),
@@ -197,6 +201,7 @@ module csl_track
       .life_commit_mask         (life_commit_mask),
       .life_commit_fields       (life_commit_fields),
       .commit_life_pending      (commit_life_pending),
+      .queue_life_apply_hold    (queue_life_apply_hold),
       .sched_next_valid         (sched_next_valid),
       .sched_next_channel       (sched_next_channel),
       .sched_slot_valid         (sched_slot_valid),
@@ -413,7 +418,10 @@ module csl_track
       .integ_queue_dump(integ_queue_dump),
       .queue_host_valid(track_host_dump_valid),
       .queue_host_dump (track_host_dump),
-      .host_queue_ready(host_track_dump_ready)
+      .host_queue_ready(host_track_dump_ready),
+      .queue_life_apply_hold      (queue_life_apply_hold),
+      .track_host_queue_drop_valid(track_host_queue_drop_valid),
+      .track_host_queue_drop      (track_host_queue_drop)
   );
 
   csl_meas_buffer u_meas_buffer (

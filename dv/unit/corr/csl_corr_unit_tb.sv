@@ -83,6 +83,8 @@ module csl_corr_unit_tb
     // Queue host side
     output logic q_valid,
     input logic q_ready,
+    output logic q_drop_valid,
+    output logic [CSL_CHANNEL_W-1:0] q_drop_channel,
     output logic q_start_marker,
     output logic [CSL_CHANNEL_W-1:0] q_channel,
     output logic [CSL_GENERATION_W-1:0] q_generation,
@@ -177,6 +179,16 @@ module csl_corr_unit_tb
   csl_dump_t queue_host_dump;
   csl_meas_t buffer_host_meas;
 
+  // The apply hold is left to the tracking test, which fills the queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            queue_apply_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            queue_drop_valid;
+  csl_queue_drop_t queue_drop;
+
+  assign q_drop_valid = queue_drop_valid;
+  assign q_drop_channel = queue_drop.channel;
+
   // The loop and sync words read as zero here, as the marker words are
   /* verilator lint_off UNUSEDSIGNAL */
   logic                     integ_cfg_read;
@@ -202,7 +214,10 @@ module csl_corr_unit_tb
       .integ_queue_dump(integ_queue_dump),
       .queue_host_valid(queue_host_valid),
       .queue_host_dump(queue_host_dump),
-      .host_queue_ready(q_ready)
+      .host_queue_ready(q_ready),
+      .queue_life_apply_hold(queue_apply_hold),
+      .track_host_queue_drop_valid(queue_drop_valid),
+      .track_host_queue_drop(queue_drop)
   );
 
   csl_meas_buffer u_meas (

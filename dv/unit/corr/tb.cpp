@@ -20,7 +20,8 @@ constexpr int kChannels = 96;
 constexpr int kSamples = 16;
 constexpr int kCorrelators = 6;
 constexpr int kLatency = 9;
-constexpr int kQueueDepth = 192;
+constexpr size_t kQueueDepth = 192;
+constexpr size_t kQueueDumps = 96;
 constexpr int kAccBits = 24;
 constexpr int32_t kAccMax = (1 << (kAccBits - 1)) - 1;
 constexpr int32_t kAccMin = -(1 << (kAccBits - 1));
@@ -893,8 +894,11 @@ int Test::run(long blocks) {
       }
       Result res = reference(slot);
 
-      // The queue has no backpressure, so the test holds slots back instead
-      while (res.push && queue_.size() >= size_t(kQueueDepth)) {
+      // The queue has no backpressure and drops a dump that finds 96 entries,
+      // a marker one that finds it full. The test holds slots back instead,
+      // and the tracking test covers the drops.
+      const size_t room = res.dump.start_marker ? kQueueDepth : kQueueDumps;
+      while (res.push && queue_.size() >= room) {
         cover("queue_held_full");
         step(idle, Result());
       }
@@ -937,7 +941,7 @@ int Test::run(long blocks) {
   for (const auto& name : needed) {
     if (coverage[name] == 0) fail("coverage point not reached: " + name);
   }
-  if (max_queue_ < size_t(kQueueDepth)) fail("queue never reached its depth");
+  if (max_queue_ < size_t(kQueueDumps)) fail("queue never reached its dump limit");
   if (strobes_done_ < 3) fail("fewer than three strobes drained");
 
 #if VM_COVERAGE
@@ -957,7 +961,8 @@ int Test::run(long blocks) {
   return 0;
 }
 
-// The queue has no backpressure, so one push too many must trip the checker
+// The queue has no backpressure: a start marker that finds it full is dropped
+// and reported, with no assertion firing
 int Test::overflow_check() {
   context_ = std::make_unique<VerilatedContext>();
   context_->commandArgs(argc_, argv_);
@@ -979,27 +984,36 @@ int Test::overflow_check() {
   for (int i = 0; i < 5; i++) clock(idle);
   dut_->rst_n = 1;
 
-  std::printf("overflow check: one assertion failure on never_overflows is expected below\n");
-  std::fflush(stdout);
-  for (int n = 0; n <= kQueueDepth; n++) {
+  int drops = 0;
+  int drop_channel = -1;
+  for (size_t n = 0; n <= kQueueDepth; n++) {
     Slot s;
     s.valid = true;
-    s.channel = n % kChannels;
+    s.channel = int(n % kChannels);
     s.block = 5000 + uint64_t(n / kChannels);
     s.state = WAIT_EPOCH;
     s.start_apply = true;
     clock(s);
-    if (n + 1 == kQueueDepth) {
-      for (int i = 0; i < kLatency + 2; i++) clock(idle);
-      if (context_->gotError()) {
-        std::printf("FAIL an assertion fired before the queue was full\n");
-        return 1;
-      }
+    if (dut_->q_drop_valid) {
+      drops++;
+      drop_channel = dut_->q_drop_channel;
     }
   }
-  for (int i = 0; i < kLatency + 2; i++) clock(idle);
-  if (!context_->gotError()) {
-    std::printf("FAIL a push into the full queue went unnoticed\n");
+  for (int i = 0; i < kLatency + 2; i++) {
+    clock(idle);
+    if (dut_->q_drop_valid) {
+      drops++;
+      drop_channel = dut_->q_drop_channel;
+    }
+  }
+  const int last_channel = int(kQueueDepth % kChannels);
+  if (drops != 1 || drop_channel != last_channel) {
+    std::printf("FAIL %d drops reported (channel %d), one expected for channel %d\n", drops,
+                drop_channel, last_channel);
+    return 1;
+  }
+  if (context_->gotError()) {
+    std::printf("FAIL an assertion fired on the full queue\n");
     return 1;
   }
   std::printf("overflow check PASSED\n");

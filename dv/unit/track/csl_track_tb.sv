@@ -99,6 +99,9 @@ module csl_track_tb
     output logic       dump_last,
     output logic       dump_setup_version,
     output logic       dump_freq_committed,
+    output logic       dump_gap,
+    output logic       drop_valid,
+    output logic [6:0] drop_channel,
     input  logic       dump_ready,
 
     output logic        meas_valid,
@@ -164,6 +167,7 @@ module csl_track_tb
   csl_result_e    acq_result;
   csl_marker_t    marker;
   csl_meas_t      meas;
+  csl_queue_drop_t drop;
 
   always_comb begin
     block                              = '0;
@@ -272,6 +276,8 @@ module csl_track_tb
       .track_host_dump_valid        (dump_valid),
       .track_host_dump              (dump),
       .host_track_dump_ready        (dump_ready),
+      .track_host_queue_drop_valid  (drop_valid),
+      .track_host_queue_drop        (drop),
       .track_host_meas_valid        (meas_valid),
       .track_host_meas              (meas),
       .track_host_meas_strobe_sample(),
@@ -320,6 +326,8 @@ module csl_track_tb
   assign dump_last                    = dump.last;
   assign dump_setup_version           = dump.setup_version;
   assign dump_freq_committed          = dump.freq_committed;
+  assign dump_gap                     = dump.gap;
+  assign drop_channel                 = drop.channel;
 
   // Probes
   assign probe_ctx_en                 = u_dut.u_ctx_store.bank_en;

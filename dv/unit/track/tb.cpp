@@ -32,8 +32,14 @@ enum Result {
   kLate = 3,
   kNotRunning = 4,
   kBadField = 5,
-  kResultStopped = 6
+  kResultStopped = 6,
+  kTooFast = 7
 };
+// Dump rate check and queue limits of the interface specification
+constexpr uint64_t kMinIntervalSamples = 4352;
+constexpr int kQueueDepth = 192;
+constexpr int kQueueDumps = 96;
+constexpr int kApplyLimit = 160;
 enum Field {
   kFieldCarr = 1,
   kFieldRate = 2,
@@ -76,6 +82,9 @@ struct Command {
   uint32_t lfsr_mask = 0;
   uint32_t loop[kLoopWords] = {};
   uint32_t sync = 0;
+  // The bench raises the rate of an accepted start to the maximum with a
+  // loop update at its block, which the rate check does not see
+  bool boost = false;
 };
 
 struct Update {
@@ -121,6 +130,9 @@ struct Channel {
   Setup setup;
   bool ram_known = false;
   LoopStatus status;
+  // Values that the dump rate check uses, as the start and commits left them
+  int rate_epochs = 0, rate_align = 0;
+  uint32_t rate_length = 0, rate_value = 0;
 };
 
 struct SlotExpect {
@@ -145,6 +157,7 @@ struct Dump {
   bool start_marker = false, last = false, setup_version = false, freq_committed = false;
   uint64_t read_cycle = 0;
   bool optional = false;
+  bool gap = false, dropped = false;
   // Markers only
   bool apply_marker = false;
   uint64_t boundary = 0;
@@ -177,6 +190,8 @@ struct Inputs {
   bool ctx_req = false;
   int ctx_channel = 0;
   int status_channel = 0;
+  // Dump queue fill in this cycle, as the bench tracks it
+  int queue_count = 0;
 };
 
 struct BankOp {
@@ -234,6 +249,7 @@ NcoResult advance_block(Ctx& ctx, uint32_t code_len, bool waiting) {
 class Model {
  public:
   int sync_realigns = 0;
+  int applies_held = 0;
   Channel ch[kChannels];
   std::vector<Dump> dumps;
   uint64_t cycle = 0;
@@ -272,6 +288,8 @@ class Model {
     for (auto& view : host_view) view = LoopStatus();
     align_posted_prev = -1;
     words_apply_cycle = ~0ull;
+    acq_seen_prev = false;
+    stale_channel_prev = -1;
   }
 
   // One cycle: expected outputs for the inputs of this cycle, then the state
@@ -334,7 +352,11 @@ class Model {
           slot.start_apply = true;
           arms.push_back({t + 1, slot_channel});
         }
-        read_apply = c.boundary && c.commit_mask != 0 && c.state != kArmed;
+        read_apply = c.boundary && c.commit_mask != 0 && c.state != kArmed &&
+                     in.queue_count <= kApplyLimit;
+        if (c.boundary && c.commit_mask != 0 && c.state != kArmed && !read_apply) {
+          applies_held++;
+        }
         if (read_apply) {
           slot.commit_apply = true;
           const int m = c.commit_mask;
@@ -530,8 +552,9 @@ class Model {
     Command eff = cmd;
     bool acq_now = false;
     const bool words_busy = words_apply_cycle == t;
+    const bool acq_checked = acq_seen_prev && stale_channel_prev != in.acq.channel;
     if (!cmd.valid && in.acq.valid && !start_pending && !busy[in.acq.channel & 1] &&
-        !words_busy) {
+        !words_busy && acq_checked) {
       acq_now = true;
       eff = in.acq;
       result = decide(eff);
@@ -584,6 +607,21 @@ class Model {
     if (!missed.empty() && missed.front() == t) {
       e.missed = true;
       missed.pop_front();
+    }
+
+    // The acquisition's check needs its command for a cycle, and a command
+    // that changed its channel's rate values delays it one more
+    acq_seen_prev = in.acq.valid && !e.acq_done;
+    stale_channel_prev = -1;
+    if (accepted && rate_checked(eff)) {
+      Channel& c = ch[eff.channel];
+      if (eff.op == kStart || (eff.mask & kFieldInterval)) {
+        c.rate_epochs = eff.interval_epochs;
+        c.rate_align = eff.align;
+      }
+      if (eff.op == kStart) c.rate_length = eff.code_len;
+      if (eff.op == kStart || (eff.mask & kFieldRate)) c.rate_value = eff.rate;
+      stale_channel_prev = eff.channel;
     }
 
     // End of cycle: command, arm, writeback, read, in this order
@@ -760,6 +798,17 @@ class Model {
     return e;
   }
 
+  // The shortest interval the channel can run, against the samples two queue
+  // entries need at the loop unit's pace
+  static bool rate_fits(int align, int epochs, uint32_t code_len, uint32_t rate) {
+    const unsigned __int128 shortest = (align == 0 ? epochs : 1);
+    return (shortest * code_len << 32) >= (unsigned __int128)kMinIntervalSamples * rate;
+  }
+
+  static bool rate_checked(const Command& c) {
+    return c.op == kStart || (c.op == kCommit && (c.mask & (kFieldInterval | kFieldRate)));
+  }
+
   int decide(const Command& c) const {
     if (c.channel >= kChannels) return kBadChannel;
     const Channel& k = ch[c.channel];
@@ -777,6 +826,7 @@ class Model {
                    (c.sec_len == 0 && c.sec_init == 0)) &&
                   (c.lfsr_mask == 0 || (c.lfsr_stages >= 1 && c.lfsr_stages <= 27));
         if (!ok) return kBadField;
+        if (!rate_fits(c.align, c.interval_epochs, c.code_len, c.rate)) return kTooFast;
         if (swept_valid && c.start_block <= swept_index) return kLate;
         return kAccepted;
       }
@@ -786,7 +836,17 @@ class Model {
                   (!(c.mask & kFieldCorr) ||
                    (offset_ok(c.offset_early) && offset_ok(c.offset_very_early))) &&
                   (!(c.mask & kFieldInterval) || interval_ok(c));
-        return ok ? kAccepted : kBadField;
+        if (!ok) return kBadField;
+        if (rate_checked(c)) {
+          const bool named_interval = (c.mask & kFieldInterval) != 0;
+          const bool named_rate = (c.mask & kFieldRate) != 0;
+          if (!rate_fits(named_interval ? c.align : k.rate_align,
+                         named_interval ? c.interval_epochs : k.rate_epochs, k.rate_length,
+                         named_rate ? c.rate : k.rate_value)) {
+            return kTooFast;
+          }
+        }
+        return kAccepted;
       }
       case kStop:
         return k.state == kRunning ? kAccepted : kNotRunning;
@@ -857,6 +917,8 @@ class Model {
   int posted_prev = -1;
   int align_posted_prev = -1;
   uint64_t words_apply_cycle = ~0ull;
+  bool acq_seen_prev = false;
+  int stale_channel_prev = -1;
 };
 
 // Harness
@@ -893,6 +955,11 @@ class Bench {
     dut->rst_n = 1;
     model.reset();
     next_block_cycle = model.cycle + 5;
+    // Slots in flight never reach the queue, which restarts empty
+    queue_next = model.dumps.size();
+    queue_count = 0;
+    drop_expected = -1;
+    for (auto& flag : gap) flag = false;
   }
 
   void clear_inputs() {
@@ -958,12 +1025,16 @@ class Bench {
     dut->update_status_flags = u.status_flags;
     dut->update_residual_phase = u.residual_phase;
     dut->update_residual_rate = u.residual_rate;
+    dut->dump_ready = dump_ready;
     dut->clk = 0;
     dut->eval();
 
     const uint64_t t = model.cycle;
-    Expect e = model.step(in);
+    Inputs model_in = in;
+    model_in.queue_count = queue_count;
+    Expect e = model.step(model_in);
     check(e, t);
+    track_queue(t);
     collect_dump();
     collect_meas(t);
 
@@ -1074,8 +1145,44 @@ class Bench {
     }
   }
 
+  // The queue as the specification gives it: pushes from the model's slots,
+  // pops seen at the port. Dumps find room below 96 entries, markers below 192.
+  void track_queue(uint64_t t) {
+    // Drop event of the previous cycle's push
+    expect_eq(t, "drop_valid", dut->drop_valid, drop_expected >= 0);
+    if (drop_expected >= 0 && dut->drop_valid) {
+      expect_eq(t, "drop_channel", dut->drop_channel, drop_expected);
+    }
+    drop_expected = -1;
+    auto& want = model.dumps;
+    while (queue_next < want.size() && want[queue_next].read_cycle + kSlotLatency < t) {
+      queue_next++;
+    }
+    if (queue_next < want.size() && want[queue_next].read_cycle + kSlotLatency == t) {
+      Dump& d = want[queue_next++];
+      const bool marker = d.start_marker || d.apply_marker;
+      const bool room = marker ? queue_count < kQueueDepth : queue_count < kQueueDumps;
+      if (!room) {
+        d.dropped = true;
+        gap[d.channel] = true;
+        drop_expected = d.channel;
+        drops++;
+        if (marker) marker_drops++;
+      } else {
+        if (!marker) {
+          d.gap = gap[d.channel];
+          gap[d.channel] = false;
+          if (d.gap) gaps++;
+        }
+        queue_count++;
+      }
+    }
+    if (dut->dump_valid && dump_ready) queue_count--;
+    if (queue_count > queue_peak) queue_peak = queue_count;
+  }
+
   void collect_dump() {
-    if (!dut->dump_valid) return;
+    if (!dut->dump_valid || !dump_ready) return;
     Dump d;
     d.channel = dut->dump_channel;
     d.generation = dut->dump_generation;
@@ -1084,6 +1191,7 @@ class Bench {
     d.setup_version = dut->dump_setup_version;
     d.freq_committed = dut->dump_freq_committed;
     d.apply_marker = dut->dump_apply_marker;
+    d.gap = dut->dump_gap;
     if (d.start_marker || d.apply_marker) {
       d.boundary = dut->dump_boundary;
       d.carr_freq = dut->dump_carr_freq;
@@ -1131,10 +1239,15 @@ class Bench {
     while (i < seen_dumps.size() && j < want.size()) {
       const Dump& a = seen_dumps[i];
       const Dump& b = want[j];
+      if (b.dropped) {
+        j++;
+        continue;
+      }
       const bool same = a.channel == b.channel && a.generation == b.generation &&
                         a.start_marker == b.start_marker && a.last == b.last &&
                         a.setup_version == b.setup_version &&
-                        a.freq_committed == b.freq_committed && same_marker(a, b);
+                        a.freq_committed == b.freq_committed && a.gap == b.gap &&
+                        same_marker(a, b);
       if (same) {
         i++;
         j++;
@@ -1142,16 +1255,16 @@ class Bench {
         j++;
       } else {
         std::printf(
-            "FAIL dump %zu: got ch %d gen %d marker %d/%d last %d sv %d fc %d mask %x freq %x, "
-            "want ch %d gen %d marker %d/%d last %d sv %d fc %d mask %x freq %x\n",
+            "FAIL dump %zu: got ch %d gen %d marker %d/%d last %d sv %d fc %d gap %d mask %x "
+            "freq %x, want ch %d gen %d marker %d/%d last %d sv %d fc %d gap %d mask %x freq %x\n",
             i, a.channel, a.generation, a.start_marker, a.apply_marker, a.last, a.setup_version,
-            a.freq_committed, a.mask, a.carr_freq, b.channel, b.generation, b.start_marker,
-            b.apply_marker, b.last, b.setup_version, b.freq_committed, b.mask, b.carr_freq);
+            a.freq_committed, a.gap, a.mask, a.carr_freq, b.channel, b.generation, b.start_marker,
+            b.apply_marker, b.last, b.setup_version, b.freq_committed, b.gap, b.mask, b.carr_freq);
         errors++;
         return;
       }
     }
-    while (j < want.size() && want[j].optional) j++;
+    while (j < want.size() && (want[j].optional || want[j].dropped)) j++;
     if (i != seen_dumps.size() || j != want.size()) {
       fail(model.cycle, "dump count", seen_dumps.size(), want.size());
     }
@@ -1199,6 +1312,18 @@ class Bench {
     while (paused || model.cycle < next_block_cycle) tick(next_inputs());
   }
 
+  // Largest code rate that passes the dump rate check
+  static uint32_t rate_limit(int align, int epochs, uint32_t code_len) {
+    const unsigned __int128 shortest = (align == 0 ? epochs : 1);
+    const unsigned __int128 limit = (shortest * code_len << 32) / kMinIntervalSamples;
+    return limit > kRateMax ? kRateMax : uint32_t(limit);
+  }
+
+  uint32_t legal_rate(int align, int epochs, uint32_t code_len) {
+    const uint32_t limit = rate_limit(align, epochs, code_len);
+    return limit ? 1 + uint32_t(rng() % limit) : 0;
+  }
+
   Command legal_start(int channel, uint64_t block) {
     Command c;
     c.valid = true;
@@ -1225,17 +1350,19 @@ class Bench {
     c.lfsr_stages = 1 + rng() % 27;
     for (int w = 0; w < kLoopWords; w++) c.loop[w] = rng();
     c.sync = rng() & 0xFFFF;
+    c.rate = legal_rate(c.align, c.interval_epochs, c.code_len);
     return c;
   }
 
   // A start whose channel reaches an epoch every few blocks, with one epoch
-  // per interval
+  // per interval: a legal start, then a loop update to the maximum rate
   Command fast_start(int channel, uint64_t block) {
     Command c = legal_start(channel, block);
-    c.rate = kRateMax;
     c.code_len = 16;
     c.chip %= 16;
     c.interval_epochs = 1;
+    c.rate = rate_limit(c.align, c.interval_epochs, c.code_len);
+    c.boost = true;
     return c;
   }
 
@@ -1254,11 +1381,15 @@ class Bench {
     c.channel = channel;
     c.mask = mask;
     c.freq = rng();
-    c.rate = 0x08000000u + rng() % 0x58000000u;
     c.offset_early = 1 + rng() % 16;
     c.offset_very_early = 1 + rng() % 16;
     c.interval_epochs = 1 + rng() % 3;
     c.align = rng() % 3;
+    // A rate that passes against the channel's values
+    const Channel& k = model.ch[channel];
+    const bool named_interval = (mask & kFieldInterval) != 0;
+    c.rate = legal_rate(named_interval ? c.align : k.rate_align,
+                        named_interval ? c.interval_epochs : k.rate_epochs, k.rate_length);
     c.sum_shift = rng() % 3;
     c.one_bit = rng() & 1;
     for (int w = 0; w < kLoopWords; w++) c.loop[w] = rng();
@@ -1275,9 +1406,31 @@ class Bench {
     acq_hold = c;
   }
 
+  // The host holds a command's fields for a cycle before its valid, and the
+  // command is decided in the second cycle
   void issue(const Command& c) {
     Inputs in = next_inputs();
     in.cmd = c;
+    in.cmd.valid = false;
+    tick(in);
+    in = next_inputs();
+    in.cmd = c;
+    tick(in);
+    if (c.boost && c.op == kStart && model.ch[c.channel].last_result == kAccepted) boost(c);
+  }
+
+  // A loop update at the start block that sets the maximum code rate
+  void boost(const Command& c) {
+    int guard = 0;
+    while (model.start_pending && guard++ < 400) tick(next_inputs());
+    Inputs in = next_inputs();
+    in.update_valid = true;
+    in.update.channel = c.channel;
+    in.update.target = c.start_block;
+    in.update.generation = model.ch[c.channel].generation;
+    in.update.setup_version = false;
+    in.update.flags = kUpdRate;
+    in.update.rate = kRateMax;
     tick(in);
   }
 
@@ -1329,6 +1482,12 @@ class Bench {
   Model model;
   std::vector<Dump> seen_dumps;
   std::vector<int> watch = {0, 1, 2, 3, 12, 33, 46, 47, 48, 70, 93, 94, 95};
+  bool dump_ready = true;
+  int queue_count = 0, queue_peak = 0;
+  size_t queue_next = 0;
+  int drop_expected = -1;
+  bool gap[kChannels] = {};
+  int drops = 0, marker_drops = 0, gaps = 0;
   size_t status_rotation = 0;
   uint64_t next_block = 10;
   uint64_t next_block_cycle = 0;
@@ -1378,7 +1537,7 @@ void phase_start_window(Bench& b) {
       b.tick(b.next_inputs());  // block_valid of the block before B
       const uint64_t target = b.next_block;
       const uint64_t valid_cycle = b.next_block_cycle;
-      while (b.model.cycle < valid_cycle + offset) b.tick(b.next_inputs());
+      while (b.model.cycle + 1 < valid_cycle + offset) b.tick(b.next_inputs());
       b.issue(b.legal_start(channel, target));
       // The spec's own boundary, checked apart from the model
       const int want = offset <= 0 ? kAccepted : kLate;
@@ -1428,7 +1587,7 @@ void phase_start_busy_bank(Bench& b) {
     }
     b.run_to_block_valid();
     b.tick(b.next_inputs());
-    b.run(pair[1] - 1);
+    b.run(pair[1] - 2);
     b.issue(b.legal_start(channel, b.next_block));
     b.expect_eq(b.model.cycle, "start held for a free cycle", b.model.start_pending, 1);
     b.run(400);
@@ -1462,9 +1621,25 @@ void phase_refusals(Bench& b) {
     }
     b.issue(c);
   }
+  // The dump rate check at its limit, 20 epochs of 16 chips, checked apart
+  // from the model: one step above the limit is too fast
+  Command fast = b.legal_start(40, b.next_block + 5);
+  fast.align = 0;
+  fast.code_len = 16;
+  fast.chip = 0;
+  fast.interval_epochs = 20;
+  fast.rate = Bench::rate_limit(0, 20, 16) + 1;
+  b.issue(fast);
+  b.expect_eq(b.model.cycle, "start above the rate limit", b.model.ch[40].last_result, kTooFast);
+  fast.align = 1;
+  fast.rate = Bench::rate_limit(1, 20, 16) + 1;
+  b.issue(fast);
+  b.expect_eq(b.model.cycle, "unaligned start above the rate limit", b.model.ch[40].last_result,
+              kTooFast);
   // Legal edges
   Command edge = b.legal_start(41, b.next_block + 5);
-  edge.rate = kRateMax;
+  edge.align = 0;
+  edge.rate = Bench::rate_limit(0, 20, 16);
   edge.code_len = 16;
   edge.chip = 15;
   edge.interval_epochs = 20;
@@ -1475,7 +1650,26 @@ void phase_refusals(Bench& b) {
   edge.lfsr_mask = 1;
   edge.lfsr_stages = 27;
   b.issue(edge);
+  b.expect_eq(b.model.cycle, "start at the rate limit", b.model.ch[41].last_result, kAccepted);
   b.run(10);
+  // Commits against the channel's own values
+  Command rate_commit = b.commit(41, kFieldRate);
+  rate_commit.rate = Bench::rate_limit(0, 20, 16) + 1;
+  b.issue(rate_commit);
+  b.expect_eq(b.model.cycle, "commit above the rate limit", b.model.ch[41].last_result,
+              kTooFast);
+  Command interval_commit = b.commit(41, kFieldInterval);
+  interval_commit.interval_epochs = 19;
+  interval_commit.align = 0;
+  interval_commit.sum_shift = 0;
+  b.issue(interval_commit);
+  b.expect_eq(b.model.cycle, "shorter interval at the rate limit", b.model.ch[41].last_result,
+              kTooFast);
+  Command loop_commit = b.commit(41, kFieldLoop | kFieldSync);
+  loop_commit.rate = kRateMax;
+  b.issue(loop_commit);
+  b.expect_eq(b.model.cycle, "loop words are not rate checked", b.model.ch[41].last_result,
+              kAccepted);
   b.issue(b.legal_start(41, b.next_block + 5));  // busy
   b.issue(b.simple(kStop, 41));                  // armed is not running
   b.issue(b.simple(kStop, 42));
@@ -1523,7 +1717,7 @@ void phase_commit_vs_apply(Bench& b) {
     // Leave a pending entry from before, so the apply has something to take
     b.issue(b.commit(channel, kFieldCorr));
     const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
-    while (b.model.cycle < read_cycle + offset) b.tick(b.next_inputs());
+    while (b.model.cycle + 1 < read_cycle + offset) b.tick(b.next_inputs());
     b.issue(b.commit(channel, (offset & 1) ? kFieldCarr | kFieldInterval : kFieldRate));
     b.run(60);
   }
@@ -1552,7 +1746,7 @@ void phase_stop_abort(Bench& b) {
       b.tick(b.next_inputs());
     }
     const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
-    while (b.model.cycle < read_cycle + offset) b.tick(b.next_inputs());
+    while (b.model.cycle + 1 < read_cycle + offset) b.tick(b.next_inputs());
     b.issue(b.simple(kStop, channel));
     // A new start around the writeback that stops the channel: busy up to
     // that cycle, accepted after it
@@ -1561,7 +1755,7 @@ void phase_stop_abort(Bench& b) {
     const uint64_t stop_cycle = b.model.stopping_writeback(channel);
     if (stop_cycle != 0) {
       const uint64_t at = stop_cycle + (offset + 3) % 3 - 1;
-      while (b.model.cycle < at) b.tick(b.next_inputs());
+      while (b.model.cycle + 1 < at) b.tick(b.next_inputs());
       b.issue(b.legal_start(channel, b.next_block + 3));
       b.issue(b.legal_start(channel, b.next_block + 3));
       while (b.model.start_pending) b.tick(b.next_inputs());
@@ -1577,7 +1771,7 @@ void phase_stop_abort(Bench& b) {
     b.issue(c);
     b.run_to_block_valid();
     const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
-    while (b.model.cycle < read_cycle + offset) b.tick(b.next_inputs());
+    while (b.model.cycle + 1 < read_cycle + offset) b.tick(b.next_inputs());
     b.issue(b.simple(kAbort, channel));
     b.issue(b.simple(kAbort, channel));
     b.wait_state(channel, kStopped, 1000);
@@ -1595,7 +1789,7 @@ void phase_stop_abort(Bench& b) {
     b.run(2);
     b.issue(b.simple(kAbort, channel));
     const uint64_t read_cycle = b.next_block_cycle - kBlockCycles + 1 + channel;
-    while (b.model.cycle < read_cycle + offset) b.tick(b.next_inputs());
+    while (b.model.cycle + 1 < read_cycle + offset) b.tick(b.next_inputs());
     b.issue(b.legal_start(channel, b.next_block + 5));
     const int want = offset == 0 ? kBusy : kAccepted;
     b.expect_eq(b.model.cycle, "start at the abort read", b.model.ch[channel].last_result, want);
@@ -1613,7 +1807,8 @@ void phase_stop_abort(Bench& b) {
     b.require_state(channel, kRunning, 3000);
     b.run_to_block_valid();
     const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
-    while (b.model.cycle < read_cycle - 1) b.tick(b.next_inputs());
+    // Host commands are two cycles apart at the least
+    while (b.model.cycle + 1 < read_cycle - 2) b.tick(b.next_inputs());
     b.issue(b.simple(kAbort, channel));
     b.issue(b.simple(round ? kStop : kCommit, channel));
     b.run(300);
@@ -1743,31 +1938,82 @@ void phase_sync_commit(Bench& b) {
   }
 }
 
+// Dumps faster than the queue drains: drops and gap flags, applies held back
+// near the top, and start markers that meet a full queue
+void phase_queue_overflow(Bench& b) {
+  b.phase = "queue overflow";
+  auto stop_all = [&b]() {
+    for (int channel = 0; channel < kChannels; channel++) {
+      if (b.model.ch[channel].state != kStopped && !b.model.ch[channel].abort) {
+        b.issue(b.simple(kAbort, channel));
+      }
+    }
+    b.run(400);
+  };
+  stop_all();
+  b.dump_ready = false;
+  for (int channel = 0; channel < kChannels; channel += 2) {
+    b.issue(b.fast_start(channel, b.next_block + 2));
+  }
+  b.run(3000);
+  for (int round = 0; round < 3; round++) {
+    for (int channel = 0; channel < kChannels; channel += 2) {
+      if (b.model.ch[channel].state == kRunning) b.issue(b.commit(channel, kFieldCarr));
+    }
+    b.run(1500);
+  }
+  for (int channel = 1; channel < kChannels; channel += 2) {
+    b.issue(b.legal_start(channel, b.next_block + 2));
+    while (b.model.start_pending) b.tick(b.next_inputs());
+  }
+  b.run(1000);
+  b.dump_ready = true;
+  b.run(6000);
+  stop_all();
+  std::printf("queue overflow: peak %d, drops %d (%d markers), gaps %d, applies held %d\n",
+              b.queue_peak, b.drops, b.marker_drops, b.gaps, b.model.applies_held);
+  if (b.drops == 0 || b.marker_drops == 0 || b.gaps == 0 || b.model.applies_held == 0) {
+    std::printf("FAIL: the queue overflow phase missed a case\n");
+    b.errors++;
+  }
+}
+
 // Random commands, updates and read-backs over a few channels
 void phase_random(Bench& b, int cycles) {
   b.phase = "random";
   b.jitter = true;
   const int pool[] = {0, 1, 2, 3, 46, 47, 48, 93, 94, 95};
+  // A host command shows its fields a cycle before its valid
+  Command host_next;
+  bool host_held = false;
   for (int i = 0; i < cycles; i++) {
     Inputs in = b.next_inputs();
     const int channel = pool[b.rng() % 10];
     const unsigned pick = b.rng() % 100;
-    if (b.model.start_pending) {
+    Command host;
+    if (host_held) {
+      in.cmd = host_next;
+      host_held = false;
+    } else if (b.model.start_pending) {
       // The host sends nothing while a start waits for its image
     } else if (pick < 3) {
-      in.cmd = b.legal_start(channel, b.next_block + (b.rng() % 3));
-      if (b.rng() % 8 == 0) in.cmd.rate = 0;
+      host = b.legal_start(channel, b.next_block + (b.rng() % 3));
+      if (b.rng() % 8 == 0) host.rate = 0;
+      if (b.rng() % 8 == 0) host.rate = kRateMax;
     } else if (pick < 6) {
-      in.cmd = b.commit(channel, 1 + b.rng() % kFieldAll);
+      host = b.commit(channel, 1 + b.rng() % kFieldAll);
+      if (b.rng() % 8 == 0) host.rate = kRateMax;
     } else if (pick < 7) {
-      in.cmd = b.simple(kStop, channel);
+      host = b.simple(kStop, channel);
     } else if (pick < 8 && b.rng() % 3 == 0) {
-      in.cmd = b.simple(kAbort, channel);
+      host = b.simple(kAbort, channel);
     } else if (pick < 12 && !b.acq_hold.valid) {
       // This cycle loads the image, the command is held from the next
       in.acq_image = b.legal_start(channel, b.next_block + (b.rng() % 3));
       if (b.rng() % 6 == 0) in.acq_image.op = b.rng() % 4;
       if (b.rng() % 6 == 0) in.acq_image.code_len = 15;
+      if (b.rng() % 6 == 0) in.acq_image.rate = kRateMax;
+      if (in.acq_image.op == kCommit) in.acq_image.mask = 1 + b.rng() % kFieldAll;
       in.acq_load = true;
     } else if (pick < 14) {
       const Channel& k = b.model.ch[channel];
@@ -1786,9 +2032,17 @@ void phase_random(Bench& b, int cycles) {
       in.update.residual_phase = b.rng();
       in.update.residual_rate = b.rng();
     }
+    if (host.valid) {
+      in.cmd = host;
+      in.cmd.valid = false;
+      host_next = host;
+      host_held = true;
+    }
     b.tick(in);
     if (in.acq_load) b.acq_hold = in.acq_image;
-    if (b.rng() % 2000 == 0) b.paused_readbacks({pool[b.rng() % 10], pool[b.rng() % 10]});
+    if (!host_held && b.rng() % 2000 == 0) {
+      b.paused_readbacks({pool[b.rng() % 10], pool[b.rng() % 10]});
+    }
   }
   b.jitter = false;
 }
@@ -1807,14 +2061,12 @@ void phase_acq(Bench& b) {
     // Place the request anywhere in the sweep, where the banks are busy
     b.run((k * 11) % 150);
     b.start_acq(b.legal_start(channel, b.next_block + (k % 4 == 3 ? 0 : 1 + k % 3)));
-    Inputs in = b.next_inputs();
     switch (k % 4) {
-      case 0: in.cmd = b.legal_start(channel, b.next_block + 2); break;
-      case 1: in.cmd = b.commit(56 + k % 4, kFieldCarr | kFieldLoop); break;
-      case 2: in.cmd = b.simple(kAbort, 60); break;
-      default: break;
+      case 0: b.issue(b.legal_start(channel, b.next_block + 2)); break;
+      case 1: b.issue(b.commit(56 + k % 4, kFieldCarr | kFieldLoop)); break;
+      case 2: b.issue(b.simple(kAbort, 60)); break;
+      default: b.tick(b.next_inputs()); break;
     }
-    b.tick(in);
     int guard = 0;
     while (b.acq_hold.valid && guard++ < 400) b.tick(b.next_inputs());
     if (b.acq_hold.valid) b.fail(b.model.cycle, "acquisition command never decided", 0, 1);
@@ -1930,6 +2182,7 @@ int main(int argc, char** argv) {
   phase_stop_abort(b);
   phase_updates(b);
   phase_sync_commit(b);
+  phase_queue_overflow(b);
   phase_readback_in_sweep(b);
   phase_acq(b);
   phase_status(b);
@@ -1955,7 +2208,7 @@ int main(int argc, char** argv) {
               b.seen_dumps.size(), b.apply_markers, b.meas_records, b.meas_with_status,
               b.meas_carried, b.loop_reads_known);
   if (b.apply_markers == 0 || b.meas_with_status == 0 || b.meas_carried == 0 || b.loop_reads_known == 0 ||
-      b.acq_decided == 0) {
+      b.acq_decided == 0 || b.results[kTooFast] == 0) {
     std::printf("FAIL: a new feature was never exercised\n");
     b.errors++;
   }
