@@ -167,7 +167,15 @@ slot where a commit is applied. A marker slot never also closes an interval,
 because a commit applies in the block after a boundary and every code period
 is longer than two blocks, so one slot still pushes at most one entry. Each carries, in place of the sums, the
 channel's loop and dump-side setup words as they stand after the start or
-commit, and the field mask that the commit named (``csl_marker_t``). Because
+commit, and the field mask that the commit named (``csl_marker_t``).
+
+Those 272 bits of words never ride the slot pipeline. A start writes them
+into a register file beside the banks, stage 1 writes the words that an
+applied commit names in the cycle after the slot read, and the correlator
+stage reads the channel's words a cycle before its entry reaches the queue.
+Nothing else writes a live channel's words in between, because a start needs
+a stopped channel. The start image yields the register file's write port to
+an apply and waits a cycle, which only happens inside a sweep. Because
 the marker sits in channel order between the last dump of the old setup and
 the first dump of the new one, the units behind the queue switch setup at
 exactly the right dump. The dump itself carries its setup version, interval
@@ -228,9 +236,12 @@ Storage
      - Form
    * - Context (``csl_ctx_t``)
      - Two banks of 48 words, single-port RAM macros
-   * - Setup (``csl_setup_t``)
-     - Two banks of 48 words of 898 bits, four 64x256 single-port macros per
-       bank (the loop and dump-side words added the fourth)
+   * - Setup (``csl_slot_setup_t``)
+     - Two banks of 48 words of 626 bits, three 64x256 single-port macros per
+       bank
+   * - Loop and dump-side words (``csl_cfg_words_t``)
+     - 96 words of 272 bits on five 128x64 register files beside the banks,
+       written word by word through ``csl_rf_1r1w_mask``
    * - Pending commit and update files
      - Per channel, register files behind ``csl_rf_1r1w``. The loop and
        dump-side words of the commit file take five 128x64 register files,
@@ -238,8 +249,8 @@ Storage
    * - Channel loop status
      - 96 words of 124 bits on two 128x64 register files for measurement,
        a 96 x 32 flop copy for the host, and a reset flop per channel
-   * - Lifecycle, generation, pending flags
-     - Reset flops
+   * - Lifecycle, generation, pending flags, dump rate values
+     - Reset flops (the rate check keeps 29 bits per channel)
    * - Code memory
      - 4,096 words of 32 bits, single port, tracking before acquisition
        before host
