@@ -129,15 +129,16 @@ ready handshake:
    ring.
 
 The units behind the queue take one entry at a time, and the loop unit, the
-slowest of them, takes up to 213 cycles an entry. We budget two entries per
-channel and interval (its dump and at most one apply marker), so 96 channels
-need 40,896 cycles per interval, which fits into 256 blocks. Starts and
-commits are checked against that by multiplication: the shortest interval the
-channel can run must reach 4,352 samples (272 blocks), and a command that
-fails is refused with ``TOO_FAST``. The extra 16 blocks cover a loop that
+slowest of them, takes up to 213 cycles an entry. 96 dumps of 213 cycles fit
+into 128 blocks, so starts and commits are checked against one dump per
+channel every 128 blocks. The check multiplies: the shortest interval the
+channel can run must reach 2,176 samples (136 blocks), and a command that
+fails is refused with ``TOO_FAST``. The extra 8 blocks cover a loop that
 raises the code rate by up to 6.25%, which is as far as the loop unit's clamp
-lets it go. The check sits in the command decision, which keeps a few bits of
-code length, checked rate and interval of every channel in flops.
+lets it go. Markers are outside this budget, so commits at every interval on
+many channels can still outrun the loop unit. The check sits in the command
+decision, which keeps a few bits of code length, checked rate and interval of
+every channel in flops.
 
 If the loop unit falls behind anyway, the queue drops dumps rather than stall
 the slots. Dumps may take only 96 of its 192 entries, and the rest is kept for

@@ -1265,13 +1265,11 @@ Dump rate check
 
 The dump path behind the tracking path (dump queue, dump side, loop unit and
 record writer) takes one entry at a time, and the loop unit is the slowest
-stage at up to 213 cycles an entry, markers included. We budget two entries
-per channel and interval, the dump and one apply marker, because a channel
-can apply at most one commit per boundary. 96 channels then need
-192 x 213 = 40,896 cycles per interval, which fits into 256 blocks
-(40,960 cycles). A start or a commit that would let a channel close intervals
-faster is refused with ``TOO_FAST`` (7), which sets ``ERR_STATUS.CMD_REFUSED``
-like the other refusals.
+stage at up to 213 cycles an entry. 96 dumps of 213 cycles take 20,448
+cycles, which fits into 128 blocks (20,480 cycles), so every channel may dump
+once per 128 blocks (2,048 samples). A start or a commit that would let a
+channel close intervals faster is refused with ``TOO_FAST`` (7), which sets
+``ERR_STATUS.CMD_REFUSED`` like the other refusals.
 
 The check takes the shortest interval the channel can run. That is
 ``interval_epochs`` code periods with ``align`` 0 (code), and a single code
@@ -1280,12 +1278,12 @@ intervals and a commit can clear its alignment. With ``E`` that number of
 epochs, ``L`` the code length and ``R`` the code rate, the command is refused
 when::
 
-   E x L x 2^32 < 4352 x R
+   E x L x 2^32 < 2176 x R
 
-that is, when the shortest interval is below 4,352 samples (272 blocks). A
+that is, when the shortest interval is below 2,176 samples (136 blocks). A
 code rate of 0 always passes, and the check multiplies and never divides.
 
-The extra 16 blocks over 256 leave the loop room to raise the code rate by
+The extra 8 blocks over 128 leave the loop room to raise the code rate by
 6.25% after the check. The loop unit therefore clamps the code rate it posts
 to ``R + (R >> 4)``, where ``R`` is the code rate carried by the channel's
 start marker or by its latest apply marker whose mask names the code rate.
@@ -1305,11 +1303,19 @@ For example, a GPS C/A channel (1,023 chips at 1.023 Mchip/s, ``code_rate``
 0x06D1EB85) has a code period of 38,400 samples and passes with any interval.
 A 64-chip code at 0x02000000 has a period of 8,192 samples and also passes
 with 1-epoch intervals. A 16-chip code at the maximum rate 0x60000000 has a
-period of about 43 samples and would need 102 epochs, so it is refused even
-with 20-epoch intervals.
+period of about 43 samples and would need 51 epochs, so it is refused even
+with 20-epoch intervals. The fast C/A code of the top-level tests (1,023
+chips at the maximum rate, 2,728 samples) passes with 1-epoch intervals.
 
-The budget holds on average. A burst in which all 96 channels close in the
-same block also needs every loop update on time for block ``b + 128``, and
+The budget counts dumps, not markers. A start or an apply marker costs the
+loop unit an entry as well, and a channel can apply a commit at every
+boundary. Firmware that commits on many channels at every interval can
+therefore outrun the loop unit at the shortest intervals, and the queue then
+drops dumps and reports them (see Dump queue overflow). Commits at the pace
+of normal operation, a few per second per channel, leave the budget intact.
+
+The budget also holds only on average. A burst in which all 96 channels close
+in the same block needs every loop update on time for block ``b + 128``, and
 that requires the loop unit to take at most 208 cycles an entry (96 x 208
 cycles from the first dump's arrival, about 77 cycles after the sweep starts,
 end 435 cycles before block ``b + 128`` is handed over).
@@ -1481,8 +1487,8 @@ behind the queue until its next start.
 
 The record writer never holds up the queue, because it drops a record that
 finds the ring's FIFO full. The queue therefore drains at the pace of the dump
-side and the loop unit, and under the dump rate check and the loop unit's
-rate clamp no dump is dropped.
+side and the loop unit. Under the dump rate check, the loop unit's rate clamp
+and commits at a normal pace, no dump is dropped.
 
 Meeting points
 --------------
@@ -1519,8 +1525,7 @@ Meeting points
        bank of its channel is free, so a handover start answers in the cycle
        of its decision. It is decided no earlier than the second cycle in
        which it is presented, because its rate check takes a cycle, and it
-       waits one more cycle after a command that changed its channel's rate
-       values or an apply that writes loop or dump-side words. A refusal counts in ``REFUSE_COUNT``, sets the same
+       waits a cycle in which an apply writes loop or dump-side words. A refusal counts in ``REFUSE_COUNT``, sets the same
        ``ERR_STATUS`` bit as a host refusal, and shows in the channel's
        ``CH_STATUS`` result
    * - Context snapshot and slots

@@ -79,8 +79,8 @@ package csl_pkg;
   localparam int unsigned CSL_GENERATION_W = 2;
 
   // Dump rate: the shortest interval must reach this many samples at the
-  // checked code rate, room for two queue entries plus the loop's 6.25%
-  localparam int unsigned CSL_MIN_INTERVAL_SAMPLES = 4352;
+  // checked code rate, 2,048 plus the loop's 6.25% of rate
+  localparam int unsigned CSL_MIN_INTERVAL_SAMPLES = 2176;
 
   // Queues and records
   localparam int unsigned CSL_DUMP_QUEUE_DEPTH = 192;

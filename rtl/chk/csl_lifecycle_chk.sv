@@ -104,10 +104,10 @@ module csl_lifecycle_chk
       sched_slot_valid |-> life_read_live ==
       ((read_state != CSL_CH_STOPPED) && !read_abort && !read_starting));
 
-  // The rate check reads the command a cycle before its valid
-  host_cmd_held_before_valid :
+  // The rate check reads the staged image and mask a cycle before the valid
+  host_image_held_before_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_track_cmd_valid |-> $stable(host_track_cmd));
+      host_track_cmd_valid |-> $stable(host_track_cmd.image) && $stable(host_track_cmd.mask));
 
   // The host waits for a start's answer before its next command
   no_command_while_start_pending :

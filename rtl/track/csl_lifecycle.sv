@@ -4,8 +4,9 @@
 // in the same cycle order, so none of them undoes a command decided after the
 // slot was read. Host and acquisition commands share one decision, the host
 // first, and an acquisition start waits for a cycle in which its image can go
-// straight into the banks. The dump rate check is worked out a cycle ahead
-// from the command fields, which the host holds for a cycle before its valid.
+// straight into the banks. The image half of the dump rate check is worked
+// out a cycle ahead, since the staged image is held for a cycle before the
+// command's valid.
 module csl_lifecycle
   import csl_pkg::*;
 (
@@ -105,7 +106,6 @@ module csl_lifecycle
   csl_result_e                          cmd_result;
   logic                                 cmd_accepted;
   logic                                 acq_checked_q;
-  logic                                 acq_stale_q;
 
   // Read fields
   csl_ch_state_e                        read_state;
@@ -122,7 +122,7 @@ module csl_lifecycle
   // decided or a start image is held, and until the bank of its channel is
   // free, so its start never needs the hold buffer and answers at once.
   assign acq_select = !host_track_cmd_valid && acq_track_cmd_valid && !store_start_pending &&
-      store_start_ready[acq_track_cmd.channel[0]] && acq_checked_q && !acq_stale_q;
+      store_start_ready[acq_track_cmd.channel[0]] && acq_checked_q;
   assign cmd_valid = host_track_cmd_valid || acq_select;
   assign cmd = host_track_cmd_valid ? host_track_cmd : acq_track_cmd;
 
@@ -271,57 +271,94 @@ module csl_lifecycle
     return result;
   endfunction
 
-  // Dump rate check. A channel keeps the shortest interval it can run in
-  // epochs, its code length cut to what the check can need, and the chips
-  // that its checked rate must fit into that interval.
+  // Dump rate check, E x L >= need with need = ceil(2176 x R / 2^32). The
+  // image parts are worked out a cycle ahead, because the staged image is
+  // held while a command is decided, and the channel parts come from flops:
+  // the code length, the chips of the shortest interval (E x L) and the
+  // fewest epochs that cover the checked rate's need.
   localparam int unsigned RATE_LENGTH_W = 11;
-  localparam int unsigned RATE_NEED_W = 13;
+  localparam int unsigned RATE_NEED_W = 12;
   localparam int unsigned RATE_SCALED_W = CSL_RATE_W + RATE_NEED_W;
+  localparam int unsigned RATE_RECIP_SHIFT = 18;
+  localparam int unsigned RATE_RECIP_W = RATE_RECIP_SHIFT + 1;
+  localparam int unsigned RATE_EPOCHS_NEVER = CSL_INTERVAL_MAX + 1;
 
   typedef struct packed {
     logic [CSL_INTERVAL_W-1:0] epochs;
     logic [RATE_LENGTH_W-1:0]  length;
     logic [RATE_NEED_W-1:0]    need;
-  } rate_view_t;
+    logic [RATE_NEED_W-1:0]    length_need;
+    logic [RATE_NEED_W-1:0]    chips;
+    logic [CSL_INTERVAL_W-1:0] epochs_need;
+  } rate_image_t;
+
+  typedef struct packed {
+    logic [RATE_LENGTH_W-1:0]  length;
+    logic [RATE_NEED_W-1:0]    chips;
+    logic [CSL_INTERVAL_W-1:0] epochs_need;
+  } rate_channel_t;
+
+  function automatic logic [RATE_NEED_W-1:0] rate_chips(logic [CSL_INTERVAL_W-1:0] epochs,
+                                                         logic [RATE_LENGTH_W-1:0] length);
+    logic [CSL_INTERVAL_W+RATE_LENGTH_W-1:0] product;
+    product = (CSL_INTERVAL_W + RATE_LENGTH_W)'(epochs) *
+        (CSL_INTERVAL_W + RATE_LENGTH_W)'(length);
+    return (product > (CSL_INTERVAL_W + RATE_LENGTH_W)'({RATE_NEED_W{1'b1}})) ? '1 :
+        product[RATE_NEED_W-1:0];
+  endfunction
+
+  // Fewest epochs of this length that cover the need, by constant multiples
+  function automatic logic [CSL_INTERVAL_W-1:0] rate_epochs_need(
+      logic [RATE_LENGTH_W-1:0] length, logic [RATE_NEED_W-1:0] need);
+    logic [CSL_INTERVAL_W-1:0] epochs;
+    epochs = CSL_INTERVAL_W'(RATE_EPOCHS_NEVER);
+    for (int count = CSL_INTERVAL_MAX; count >= 1; count--) begin
+      if ((RATE_NEED_W + CSL_INTERVAL_W)'(length) * (RATE_NEED_W + CSL_INTERVAL_W)'(count) >=
+          (RATE_NEED_W + CSL_INTERVAL_W)'(need)) begin
+        epochs = CSL_INTERVAL_W'(count);
+      end
+    end
+    return epochs;
+  endfunction
+
+  // ceil(need / epochs) by a reciprocal, exact for a need below 2^12
+  function automatic logic [RATE_RECIP_W-1:0] rate_recip(logic [CSL_INTERVAL_W-1:0] epochs);
+    logic [RATE_RECIP_W-1:0] recip;
+    recip = '0;
+    for (int count = 1; count <= CSL_INTERVAL_MAX; count++) begin
+      if (epochs == CSL_INTERVAL_W'(count)) begin
+        recip = RATE_RECIP_W'(((1 << RATE_RECIP_SHIFT) + count - 1) / count);
+      end
+    end
+    return recip;
+  endfunction
 
   // Each function reads a few fields of the command
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // need = ceil(CSL_MIN_INTERVAL_SAMPLES x rate / 2^32), at most 4,352
-  function automatic rate_view_t rate_view(csl_cmd_t command);
-    rate_view_t                 view;
-    logic [RATE_SCALED_W-1:0]   scaled;
-    logic [CSL_INTERVAL_W-1:0]  epochs;
-    logic [CSL_CHIP_W-1:0]      length;
+  function automatic rate_image_t rate_image(csl_cmd_t command);
+    rate_image_t                                view;
+    logic        [RATE_SCALED_W-1:0]            scaled;
+    logic        [CSL_CHIP_W-1:0]               length;
+    logic        [RATE_NEED_W:0]                rounded;
+    logic        [RATE_NEED_W+RATE_RECIP_W:0]   quotient;
 
-    epochs = command.image.setup.interval_epochs;
     length = command.image.setup.code_len;
-    view.epochs = (command.image.setup.align == CSL_ALIGN_CODE) ? epochs : CSL_INTERVAL_W'(1);
-    view.length = (length > CSL_CHIP_W'({RATE_LENGTH_W{1'b1}})) ? '1 : length[RATE_LENGTH_W-1:0];
-    scaled = RATE_SCALED_W'(command.image.code_rate) * RATE_SCALED_W'(CSL_MIN_INTERVAL_SAMPLES);
+    view.epochs = (command.image.setup.align == CSL_ALIGN_CODE) ?
+        command.image.setup.interval_epochs : CSL_INTERVAL_W'(1);
+    view.length = (length > CSL_CHIP_W'({RATE_LENGTH_W{1'b1}})) ? '1 :
+        length[RATE_LENGTH_W-1:0];
+    scaled = RATE_SCALED_W'(command.image.code_rate) *
+        RATE_SCALED_W'(CSL_MIN_INTERVAL_SAMPLES);
     view.need = scaled[RATE_SCALED_W-1:CSL_RATE_W] +
         RATE_NEED_W'(scaled[CSL_RATE_W-1:0] != '0);
+    rounded = (RATE_NEED_W + 1)'(view.need) + (RATE_NEED_W + 1)'(view.epochs) - 1'b1;
+    quotient = (RATE_NEED_W + RATE_RECIP_W + 1)'(rounded) *
+        (RATE_NEED_W + RATE_RECIP_W + 1)'(rate_recip(view.epochs));
+    view.length_need = RATE_NEED_W'(quotient >> RATE_RECIP_SHIFT);
+    view.chips = rate_chips(view.epochs, view.length);
+    view.epochs_need = rate_epochs_need(view.length, view.need);
     return view;
-  endfunction
-
-  // The view a channel has after the command: a start takes the image, a
-  // commit the fields it names
-  function automatic rate_view_t rate_merge(csl_cmd_t command, rate_view_t image,
-                                            rate_view_t stored);
-    rate_view_t merged;
-    merged = stored;
-    if (command.op == CSL_OP_START) begin
-      merged = image;
-    end else if (command.op == CSL_OP_COMMIT) begin
-      if (command.mask[CSL_FIELD_INTERVAL]) merged.epochs = image.epochs;
-      if (command.mask[CSL_FIELD_CODE_RATE]) merged.need = image.need;
-    end
-    return merged;
-  endfunction
-
-  function automatic logic rate_fits(rate_view_t view);
-    return (RATE_NEED_W + 3)'(view.epochs) * (RATE_NEED_W + 3)'(view.length) >=
-        (RATE_NEED_W + 3)'(view.need);
   endfunction
 
   // A commit that names neither the rate nor the interval is not checked
@@ -330,83 +367,89 @@ module csl_lifecycle
         (command.mask[CSL_FIELD_INTERVAL] || command.mask[CSL_FIELD_CODE_RATE]));
   endfunction
 
+  function automatic logic rate_fits(csl_cmd_t command, rate_image_t image,
+                                     rate_channel_t channel);
+    logic named_interval;
+    logic named_rate;
+    named_interval = command.mask[CSL_FIELD_INTERVAL];
+    named_rate = command.mask[CSL_FIELD_CODE_RATE];
+    if (command.op == CSL_OP_START) begin
+      return image.epochs >= image.epochs_need;
+    end else if (named_interval && named_rate) begin
+      return (RATE_NEED_W)'(channel.length) >= image.length_need;
+    end else if (named_rate) begin
+      return channel.chips >= image.need;
+    end
+    return image.epochs >= channel.epochs_need;
+  endfunction
+
+  // The channel's values after an accepted start or checked commit
+  function automatic rate_channel_t rate_next(csl_cmd_t command, rate_image_t image,
+                                              rate_channel_t channel);
+    rate_channel_t next;
+    next = channel;
+    if (command.op == CSL_OP_START) begin
+      next.length = image.length;
+      next.chips = image.chips;
+      next.epochs_need = image.epochs_need;
+    end else begin
+      if (command.mask[CSL_FIELD_INTERVAL]) next.chips = rate_chips(image.epochs, channel.length);
+      if (command.mask[CSL_FIELD_CODE_RATE]) begin
+        next.epochs_need = rate_epochs_need(channel.length, image.need);
+      end
+    end
+    return next;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
-  rate_view_t                    rate_stored      [CSL_CHANNELS];
-  rate_view_t                    host_rate_image;
-  rate_view_t                    acq_rate_image;
-  rate_view_t                    host_rate_stored;
-  rate_view_t                    acq_rate_stored;
-  rate_view_t                    host_rate_image_q;
-  rate_view_t                    acq_rate_image_q;
-  rate_view_t                    cmd_rate_image;
-  logic                          host_rate_ok_now;
-  logic                          host_rate_alt_now;
-  logic                          acq_rate_ok_now;
-  logic                          host_rate_ok_q;
-  logic                          host_rate_alt_q;
-  logic                          host_after_acq_q;
-  logic                          acq_rate_ok_q;
-  logic                          host_rate_ok;
-  logic                          rate_write;
-
-  assign host_rate_image = rate_view(host_track_cmd);
-  assign acq_rate_image  = rate_view(acq_track_cmd);
-
-  always_comb begin
-    host_rate_stored = '0;
-    acq_rate_stored  = '0;
-    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-      if (host_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
-        host_rate_stored = rate_stored[channel];
-      end
-      if (acq_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
-        acq_rate_stored = rate_stored[channel];
-      end
-    end
-  end
-
-  // The host's check is also worked out as if this cycle's acquisition
-  // command changed the host's channel, for the case where both meet
-  assign host_rate_ok_now = !rate_checked(host_track_cmd) || rate_fits(
-      rate_merge(host_track_cmd, host_rate_image, host_rate_stored)
-  );
-  assign host_rate_alt_now = !rate_checked(host_track_cmd) || rate_fits(
-      rate_merge(host_track_cmd, host_rate_image,
-                 rate_merge(acq_track_cmd, acq_rate_image, host_rate_stored))
-  );
-  assign acq_rate_ok_now = !rate_checked(acq_track_cmd) || rate_fits(
-      rate_merge(acq_track_cmd, acq_rate_image, acq_rate_stored)
-  );
+  rate_channel_t rate_stored      [CSL_CHANNELS];
+  rate_image_t   host_rate_image_q;
+  rate_image_t   acq_rate_image_q;
+  rate_channel_t host_rate_channel;
+  rate_channel_t acq_rate_channel;
+  rate_channel_t cmd_rate_channel;
+  rate_image_t   cmd_rate_image;
+  logic          host_rate_ok;
+  logic          acq_rate_ok;
+  logic          rate_write;
 
   always_ff @(posedge clk) begin
-    host_rate_image_q <= host_rate_image;
-    acq_rate_image_q  <= acq_rate_image;
-    host_rate_ok_q    <= host_rate_ok_now;
-    host_rate_alt_q   <= host_rate_alt_now;
-    acq_rate_ok_q     <= acq_rate_ok_now;
+    host_rate_image_q <= rate_image(host_track_cmd);
+    acq_rate_image_q  <= rate_image(acq_track_cmd);
   end
 
-  // An acquisition command is decided once its check has seen it for a cycle,
-  // and not right after a command that changed its channel's view
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_after_acq_q <= 1'b0;
-      acq_checked_q    <= 1'b0;
-      acq_stale_q      <= 1'b0;
-    end else begin
-      host_after_acq_q <= rate_write && acq_select &&
-          (acq_track_cmd.channel == host_track_cmd.channel);
-      acq_checked_q <= acq_track_cmd_valid && !track_acq_cmd_done;
-      acq_stale_q <= rate_write && (cmd_channel == acq_track_cmd.channel);
+  always_comb begin
+    host_rate_channel = '0;
+    acq_rate_channel  = '0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      if (host_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
+        host_rate_channel = rate_stored[channel];
+      end
+      if (acq_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
+        acq_rate_channel = rate_stored[channel];
+      end
     end
   end
 
-  assign host_rate_ok = host_after_acq_q ? host_rate_alt_q : host_rate_ok_q;
+  assign host_rate_ok = !rate_checked(host_track_cmd) ||
+      rate_fits(host_track_cmd, host_rate_image_q, host_rate_channel);
+  assign acq_rate_ok = !rate_checked(acq_track_cmd) ||
+      rate_fits(acq_track_cmd, acq_rate_image_q, acq_rate_channel);
 
-  // Views follow every accepted start and checked commit
+  // An acquisition command is decided once its image has been seen for a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_checked_q <= 1'b0;
+    end else begin
+      acq_checked_q <= acq_track_cmd_valid && !track_acq_cmd_done;
+    end
+  end
+
+  // Values follow every accepted start and checked commit
   assign rate_write = cmd_accepted && rate_checked(cmd);
   assign cmd_rate_image = host_track_cmd_valid ? host_rate_image_q : acq_rate_image_q;
+  assign cmd_rate_channel = host_track_cmd_valid ? host_rate_channel : acq_rate_channel;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,7 +459,7 @@ module csl_lifecycle
     end else begin
       for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
         if (rate_write && (cmd_channel == CSL_CHANNEL_W'(channel))) begin
-          rate_stored[channel] <= rate_merge(cmd, cmd_rate_image, rate_stored[channel]);
+          rate_stored[channel] <= rate_next(cmd, cmd_rate_image, cmd_rate_channel);
         end
       end
     end
@@ -430,7 +473,7 @@ module csl_lifecycle
   );
   assign acq_result = decide(
       acq_track_cmd, acq_state, acq_abort_pending, sched_swept_valid, sched_swept_index,
-      acq_rate_ok_q
+      acq_rate_ok
   );
   assign host_start = (host_track_cmd.op == CSL_OP_START) && (host_result == CSL_RESULT_ACCEPTED);
   assign acq_start = (acq_track_cmd.op == CSL_OP_START) && (acq_result == CSL_RESULT_ACCEPTED);

@@ -36,7 +36,7 @@ enum Result {
   kTooFast = 7
 };
 // Dump rate check and queue limits of the interface specification
-constexpr uint64_t kMinIntervalSamples = 4352;
+constexpr uint64_t kMinIntervalSamples = 2176;
 constexpr int kQueueDepth = 192;
 constexpr int kQueueDumps = 96;
 constexpr int kApplyLimit = 160;
@@ -289,7 +289,6 @@ class Model {
     align_posted_prev = -1;
     words_apply_cycle = ~0ull;
     acq_seen_prev = false;
-    stale_channel_prev = -1;
   }
 
   // One cycle: expected outputs for the inputs of this cycle, then the state
@@ -552,7 +551,7 @@ class Model {
     Command eff = cmd;
     bool acq_now = false;
     const bool words_busy = words_apply_cycle == t;
-    const bool acq_checked = acq_seen_prev && stale_channel_prev != in.acq.channel;
+    const bool acq_checked = acq_seen_prev;
     if (!cmd.valid && in.acq.valid && !start_pending && !busy[in.acq.channel & 1] &&
         !words_busy && acq_checked) {
       acq_now = true;
@@ -609,10 +608,8 @@ class Model {
       missed.pop_front();
     }
 
-    // The acquisition's check needs its command for a cycle, and a command
-    // that changed its channel's rate values delays it one more
+    // The acquisition's check needs its command for a cycle
     acq_seen_prev = in.acq.valid && !e.acq_done;
-    stale_channel_prev = -1;
     if (accepted && rate_checked(eff)) {
       Channel& c = ch[eff.channel];
       if (eff.op == kStart || (eff.mask & kFieldInterval)) {
@@ -621,7 +618,6 @@ class Model {
       }
       if (eff.op == kStart) c.rate_length = eff.code_len;
       if (eff.op == kStart || (eff.mask & kFieldRate)) c.rate_value = eff.rate;
-      stale_channel_prev = eff.channel;
     }
 
     // End of cycle: command, arm, writeback, read, in this order
@@ -918,7 +914,6 @@ class Model {
   int align_posted_prev = -1;
   uint64_t words_apply_cycle = ~0ull;
   bool acq_seen_prev = false;
-  int stale_channel_prev = -1;
 };
 
 // Harness
