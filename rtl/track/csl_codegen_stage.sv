@@ -1,7 +1,8 @@
 // Code generator stage of the slot pipeline. We keep a window of nine finished
 // pilot and data chips (positions -1 to 7 around the block's first prompt
 // chip) in ctx.codegen, shift in the chips that the previous block advanced,
-// two generator steps per pipeline stage, and pick each correlator's replica
+// two generator steps per pipeline stage (the eighth beside the window
+// shift), and pick each correlator's replica
 // from the window. Memory codes keep the word of the next chip and the
 // epoch's first word, so one fetch per slot covers a word crossing. Before
 // the arm epoch an early correlator can reach chip 0, which we place into the
@@ -41,6 +42,7 @@ module csl_codegen_stage
   logic               [     CSL_CHIP_W-1:0] code_last_s1;
   logic               [     CSL_CHIP_W-1:0] code_last_s2;
   logic               [     CSL_CHIP_W-1:0] code_last_s3;
+  logic               [     CSL_CHIP_W-1:0] code_last_s4;
   csl_slot_t                                slot_s2;
   csl_slot_t                                slot_s3;
   csl_slot_t                                slot_s4;
@@ -209,7 +211,7 @@ module csl_codegen_stage
   assign gen_step_in[4] = gen_s2;
   assign gen_step_in[5] = gen_step_out[4];
   assign gen_step_in[6] = gen_s3;
-  assign gen_step_in[7] = gen_step_out[6];
+  assign gen_step_in[7] = gen_s4;
 
   assign word_sel_step_in[0] = word_sel_start_in;
   assign word_sel_step_in[1] = word_sel_step_out[0];
@@ -218,21 +220,24 @@ module csl_codegen_stage
   assign word_sel_step_in[4] = word_sel_s2;
   assign word_sel_step_in[5] = word_sel_step_out[4];
   assign word_sel_step_in[6] = word_sel_s3;
-  assign word_sel_step_in[7] = word_sel_step_out[6];
+  assign word_sel_step_in[7] = word_sel_s4;
 
   // The step takes the whole setup type, and reads none of the loop words.
   // After stage 1 its code_len is the last chip index, see PREMASKED.
   csl_slot_setup_t step_last_s1;
   csl_slot_setup_t step_last_s2;
   csl_slot_setup_t step_last_s3;
+  csl_slot_setup_t step_last_s4;
 
   always_comb begin
     step_last_s1 = slot_s1.setup;
     step_last_s2 = slot_s2.setup;
     step_last_s3 = slot_s3.setup;
+    step_last_s4 = slot_s4.setup;
     step_last_s1.code_len = code_last_s1;
     step_last_s2.code_len = code_last_s2;
     step_last_s3.code_len = code_last_s3;
+    step_last_s4.code_len = code_last_s4;
   end
 
   assign step_setup[0] = csl_full_setup(slot_in.setup, '0);
@@ -242,7 +247,7 @@ module csl_codegen_stage
   assign step_setup[4] = csl_full_setup(step_last_s2, '0);
   assign step_setup[5] = csl_full_setup(step_last_s2, '0);
   assign step_setup[6] = csl_full_setup(step_last_s3, '0);
-  assign step_setup[7] = csl_full_setup(step_last_s3, '0);
+  assign step_setup[7] = csl_full_setup(step_last_s4, '0);
 
   assign step_count[0] = steps_in;
   assign step_count[1] = steps_in;
@@ -251,7 +256,7 @@ module csl_codegen_stage
   assign step_count[4] = steps_s2;
   assign step_count[5] = steps_s2;
   assign step_count[6] = steps_s3;
-  assign step_count[7] = steps_s3;
+  assign step_count[7] = steps_s4;
 
   for (genvar step = 0; step < STEPS; step++) begin : g_step
     csl_codegen_step #(
@@ -362,8 +367,39 @@ module csl_codegen_stage
     end
   end
 
+  // Pilot and data value of a chip, from its LFSR bits or a code word
+  function automatic logic [3:0] resolve(
+      input csl_codegen_chip_t chip, input logic [CSL_CODE_DATA_W-1:0] word_next,
+      input logic [CSL_CODE_DATA_W-1:0] word_first, input logic [CSL_CODE_DATA_W-1:0] word_held,
+      input logic pilot_mem, input logic data_mem);
+    logic      [CSL_CODE_DATA_W-1:0] word;
+    logic      [                4:0] data_bit;
+    logic                            pilot_primary;
+    logic                            data_primary;
+    csl_chip_t                       pilot;
+    csl_chip_t                       data;
+
+    case (chip.word_sel)
+      CSL_WORD_NEXT:  word = word_next;
+      CSL_WORD_FIRST: word = word_first;
+      default:        word = word_held;
+    endcase
+    data_bit = (pilot_mem && data_mem) ? {1'b1, chip.word_bit[3:0]} : chip.word_bit;
+    pilot_primary = pilot_mem ? word[chip.word_bit] : chip.pilot_lfsr;
+    data_primary = data_mem ? word[data_bit] : chip.data_lfsr;
+
+    pilot = '0;
+    if (chip.pilot_own) pilot = (pilot_primary ^ chip.pilot_sec) ? CSL_CODEGEN_MINUS : CSL_CODEGEN_PLUS;
+    data = '0;
+    if (chip.data_own) data = (data_primary ^ chip.data_sec) ? CSL_CODEGEN_MINUS : CSL_CODEGEN_PLUS;
+    return {pilot, data};
+  endfunction
+
   // Stage 4: the fetched word is valid in this cycle
+  // The eighth chip comes a stage later
+  /* verilator lint_off UNUSEDSIGNAL */
   chips_t                                   chips_all_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
   // A view of ctx.codegen, of which this stage reads only some fields
   /* verilator lint_off UNUSEDSIGNAL */
   csl_codegen_state_t                       state_s3;
@@ -375,47 +411,25 @@ module csl_codegen_stage
   assign state_s3 = csl_codegen_state_t'(slot_s3.ctx.codegen);
   assign first_word_s3 = (arm_s3 || preview_s3) ? mem_codegen_data : state_s3.first_word;
 
+  // The last step runs in stage 5, so this stage resolves the first seven
   always_comb begin
     chips_all_s3 = chips_s3;
-    chips_all_s3[7:6] = chip_chain[7:6];
+    chips_all_s3[6] = chip_chain[6];
   end
 
-  for (genvar step = 0; step < STEPS; step++) begin : g_resolve
-    csl_codegen_chip_t                       chip;
-    logic              [CSL_CODE_DATA_W-1:0] word;
-    logic              [                4:0] data_bit;
-    logic                                    pilot_primary;
-    logic                                    data_primary;
-
-    assign chip = chips_all_s3[step];
-
-    always_comb begin
-      case (chip.word_sel)
-        CSL_WORD_NEXT:  word = mem_codegen_data;
-        CSL_WORD_FIRST: word = first_word_s3;
-        default:        word = state_s3.word;
-      endcase
-    end
-
-    assign data_bit = (slot_s3.setup.pilot_mem && slot_s3.setup.data_mem) ?
-        {1'b1, chip.word_bit[3:0]} : chip.word_bit;
-    assign pilot_primary = slot_s3.setup.pilot_mem ? word[chip.word_bit] : chip.pilot_lfsr;
-    assign data_primary = slot_s3.setup.data_mem ? word[data_bit] : chip.data_lfsr;
-
-    always_comb begin
-      pilot_values_s3[step] = '0;
-      if (chip.pilot_own) begin
-        pilot_values_s3[step] = (pilot_primary ^ chip.pilot_sec) ? CSL_CODEGEN_MINUS
-                                                                 : CSL_CODEGEN_PLUS;
-      end
-
-      data_values_s3[step] = '0;
-      if (chip.data_own) begin
-        data_values_s3[step] = (data_primary ^ chip.data_sec) ? CSL_CODEGEN_MINUS
-                                                              : CSL_CODEGEN_PLUS;
-      end
-    end
+  for (genvar step = 0; step < STEPS - 1; step++) begin : g_resolve
+    assign {pilot_values_s3[step], data_values_s3[step]} = resolve(
+        chips_all_s3[step],
+        mem_codegen_data,
+        first_word_s3,
+        state_s3.word,
+        slot_s3.setup.pilot_mem,
+        slot_s3.setup.data_mem
+    );
   end
+
+  assign pilot_values_s3[STEPS-1] = '0;
+  assign data_values_s3[STEPS-1]  = '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -434,8 +448,9 @@ module csl_codegen_stage
       preview_pos_s4 <= preview_pos_s3;
       steps_s4       <= steps_s3;
       advance_s4     <= advance_s3;
-      gen_s4         <= gen_step_out[7];
-      word_sel_s4    <= word_sel_step_out[7];
+      gen_s4         <= gen_step_out[6];
+      word_sel_s4    <= word_sel_step_out[6];
+      code_last_s4   <= code_last_s3;
       pilot_s4       <= pilot_values_s3;
       data_s4        <= data_values_s3;
       fetched_s4     <= mem_codegen_data;
@@ -451,6 +466,21 @@ module csl_codegen_stage
 
   assign state_s4 = csl_codegen_state_t'(slot_s4.ctx.codegen);
 
+  // The eighth step and its chip, with the words as registered here
+  values_t pilot_all_s4;
+  values_t data_all_s4;
+
+  always_comb begin
+    logic [CSL_CODE_DATA_W-1:0] first_word;
+    first_word = (arm_s4 || preview_s4) ? fetched_s4 : state_s4.first_word;
+    pilot_all_s4 = pilot_s4;
+    data_all_s4 = data_s4;
+    {pilot_all_s4[STEPS-1], data_all_s4[STEPS-1]} = resolve(
+        chip_chain[STEPS-1], fetched_s4, first_word, state_s4.word, slot_s4.setup.pilot_mem,
+        slot_s4.setup.data_mem
+    );
+  end
+
   // Index 0 of the line is the oldest chip
   always_comb begin
     pilot_line_s4 = '0;
@@ -460,8 +490,8 @@ module csl_codegen_stage
       data_line_s4[index]  = state_s4.window_data[index];
     end
     for (int unsigned index = 0; index < STEPS; index++) begin
-      pilot_line_s4[WINDOW+index] = pilot_s4[index];
-      data_line_s4[WINDOW+index]  = data_s4[index];
+      pilot_line_s4[WINDOW+index] = pilot_all_s4[index];
+      data_line_s4[WINDOW+index]  = data_all_s4[index];
     end
   end
 
@@ -475,13 +505,13 @@ module csl_codegen_stage
 
     state_next_s4.armed   = 1'b1;
     state_next_s4.advance = advance_s4;
-    state_next_s4.gen     = gen_s4;
+    state_next_s4.gen     = gen_step_out[STEPS-1];
 
     if (arm_s4) begin
       state_next_s4.first_word = fetched_s4;
     end
 
-    case (word_sel_s4)
+    case (word_sel_step_out[STEPS-1])
       CSL_WORD_NEXT:  state_next_s4.word = fetched_s4;
       CSL_WORD_FIRST: state_next_s4.word = arm_s4 ? fetched_s4 : state_s4.first_word;
       default:        state_next_s4.word = state_s4.word;
