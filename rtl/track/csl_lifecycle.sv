@@ -287,9 +287,7 @@ module csl_lifecycle
     logic [CSL_INTERVAL_W-1:0] epochs;
     logic [RATE_LENGTH_W-1:0]  length;
     logic [RATE_NEED_W-1:0]    need;
-    logic [RATE_NEED_W-1:0]    length_need;
     logic [RATE_NEED_W-1:0]    chips;
-    logic [CSL_INTERVAL_W-1:0] epochs_need;
   } rate_image_t;
 
   typedef struct packed {
@@ -337,11 +335,9 @@ module csl_lifecycle
   /* verilator lint_off UNUSEDSIGNAL */
 
   function automatic rate_image_t rate_image(csl_cmd_t command);
-    rate_image_t                                view;
-    logic        [RATE_SCALED_W-1:0]            scaled;
-    logic        [CSL_CHIP_W-1:0]               length;
-    logic        [RATE_NEED_W:0]                rounded;
-    logic        [RATE_NEED_W+RATE_RECIP_W:0]   quotient;
+    rate_image_t                     view;
+    logic        [RATE_SCALED_W-1:0] scaled;
+    logic        [CSL_CHIP_W-1:0]    length;
 
     length = command.image.setup.code_len;
     view.epochs = (command.image.setup.align == CSL_ALIGN_CODE) ?
@@ -352,13 +348,18 @@ module csl_lifecycle
         RATE_SCALED_W'(CSL_MIN_INTERVAL_SAMPLES);
     view.need = scaled[RATE_SCALED_W-1:CSL_RATE_W] +
         RATE_NEED_W'(scaled[CSL_RATE_W-1:0] != '0);
-    rounded = (RATE_NEED_W + 1)'(view.need) + (RATE_NEED_W + 1)'(view.epochs) - 1'b1;
-    quotient = (RATE_NEED_W + RATE_RECIP_W + 1)'(rounded) *
-        (RATE_NEED_W + RATE_RECIP_W + 1)'(rate_recip(view.epochs));
-    view.length_need = RATE_NEED_W'(quotient >> RATE_RECIP_SHIFT);
     view.chips = rate_chips(view.epochs, view.length);
-    view.epochs_need = rate_epochs_need(view.length, view.need);
     return view;
+  endfunction
+
+  // Code length that the image's epochs need, ceil(need / epochs)
+  function automatic logic [RATE_NEED_W-1:0] rate_length_need(rate_image_t image);
+    logic [RATE_NEED_W:0]              rounded;
+    logic [RATE_NEED_W+RATE_RECIP_W:0] quotient;
+    rounded = (RATE_NEED_W + 1)'(image.need) + (RATE_NEED_W + 1)'(image.epochs) - 1'b1;
+    quotient = (RATE_NEED_W + RATE_RECIP_W + 1)'(rounded) *
+        (RATE_NEED_W + RATE_RECIP_W + 1)'(rate_recip(image.epochs));
+    return RATE_NEED_W'(quotient >> RATE_RECIP_SHIFT);
   endfunction
 
   // A commit that names neither the rate nor the interval is not checked
@@ -374,9 +375,9 @@ module csl_lifecycle
     named_interval = command.mask[CSL_FIELD_INTERVAL];
     named_rate = command.mask[CSL_FIELD_CODE_RATE];
     if (command.op == CSL_OP_START) begin
-      return image.epochs >= image.epochs_need;
+      return image.chips >= image.need;
     end else if (named_interval && named_rate) begin
-      return (RATE_NEED_W)'(channel.length) >= image.length_need;
+      return (RATE_NEED_W)'(channel.length) >= rate_length_need(image);
     end else if (named_rate) begin
       return channel.chips >= image.need;
     end
@@ -391,7 +392,7 @@ module csl_lifecycle
     if (command.op == CSL_OP_START) begin
       next.length = image.length;
       next.chips = image.chips;
-      next.epochs_need = image.epochs_need;
+      next.epochs_need = rate_epochs_need(image.length, image.need);
     end else begin
       if (command.mask[CSL_FIELD_INTERVAL]) next.chips = rate_chips(image.epochs, channel.length);
       if (command.mask[CSL_FIELD_CODE_RATE]) begin
