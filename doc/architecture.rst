@@ -112,8 +112,9 @@ Dump path
 ---------
 
 Dumps leave the pipeline in block order and, within a block, in channel order.
-They enter the dump queue, which holds two blocks' worth (192), because every
-channel can close an interval in the same block. The queue is read by a chain
+They enter the dump queue, which holds 192 entries: a block's worth of dumps,
+because every channel can close an interval in the same block, and as many
+markers. The queue is read by a chain
 of three units, each taking one entry at a time in order with a valid and
 ready handshake:
 
@@ -166,9 +167,13 @@ Two kinds of marker travel with the dumps and make no record. A start marker
 is pushed in the slot of a start's block ``B``, and an apply marker in the
 slot where a commit is applied. A marker slot never also closes an interval,
 because a commit applies in the block after a boundary and every code period
-is longer than two blocks, so one slot still pushes at most one entry. Each carries, in place of the sums, the
-channel's loop and dump-side setup words as they stand after the start or
-commit, and the field mask that the commit named (``csl_marker_t``).
+is longer than two blocks, so one slot still pushes at most one entry. Each
+carries, in place of the sums, the channel's loop and dump-side setup words
+as they stand after the start or commit, and the field mask that the commit
+named (``csl_marker_t``). Because the marker sits in channel order between
+the last dump of the old setup and the first dump of the new one, the units
+behind the queue switch setup at exactly the right dump. The dump itself carries its setup version, interval
+length and input mode.
 
 Those 272 bits of words never ride the slot pipeline. A start writes them
 into a register file beside the banks, stage 1 writes the words that an
@@ -176,11 +181,7 @@ applied commit names in the cycle after the slot read, and the correlator
 stage reads the channel's words a cycle before its entry reaches the queue.
 Nothing else writes a live channel's words in between, because a start needs
 a stopped channel. The start image yields the register file's write port to
-an apply and waits a cycle, which only happens inside a sweep. Because
-the marker sits in channel order between the last dump of the old setup and
-the first dump of the new one, the units behind the queue switch setup at
-exactly the right dump. The dump itself carries its setup version, interval
-length and input mode.
+an apply and waits a cycle, which only happens inside a sweep.
 
 Host and rings
 --------------
