@@ -172,8 +172,8 @@ carries, in place of the sums, the channel's loop and dump-side setup words
 as they stand after the start or commit, and the field mask that the commit
 named (``csl_marker_t``). Because the marker sits in channel order between
 the last dump of the old setup and the first dump of the new one, the units
-behind the queue switch setup at exactly the right dump. The dump itself carries its setup version, interval
-length and input mode.
+behind the queue switch setup at exactly the right dump. The dump itself
+carries its setup version, interval length and input mode.
 
 Those 272 bits of words never ride the slot pipeline. A start writes them
 into a register file beside the banks, stage 1 writes the words that an
