@@ -180,6 +180,8 @@ the rule above, that second dump included. A post carries:
      - ``(boundary >> 4) + 128``, with ``boundary`` the dump's sample count
    * - ``generation``
      - the dump's generation
+   * - ``setup_version``
+     - the dump's setup version
    * - ``align.valid``
      - 1
    * - ``align.sec_valid``
@@ -199,6 +201,20 @@ later post replaces an earlier one, an entry whose generation differs from the
 channel's at its slot is discarded, and an entry of the right generation still
 pending after its target block is discarded and sets
 ``ERR_STATUS.UPDATE_MISSED``.
+
+An entry whose setup version differs from the channel's at its slot is
+discarded too, without effect and without the error bit. The version in that
+slot is the one after any commit applied there. We need this because a commit
+of ``ST_INTERVAL`` or ``ST_SYNC`` can be applied between the dump that posted
+and the target block. Without the check the entry would land after the commit
+and align the channel on the old edge, and the restarted search would lose its
+sync dumps. One bit of version is enough. A commit is applied only in the
+block after an interval boundary, and intervals are at least 128 blocks long,
+so at most one commit is applied between a dump and its target block.
+
+Any other commit in that window also flips the version and drops the entry.
+The channel then stays unaligned, and the dump side sees a second sync dump
+after its post and posts again at the next edge, one bit or code period later.
 
 In the channel's slot of the target block ``T`` the entry is merged into the
 context if the channel is running or stopping (otherwise it is dropped). It
@@ -227,9 +243,12 @@ still enters exactly one integration per channel, since only the closing
 epoch moves.
 
 A start clears the aligned and align-pending flags and the secondary restart.
-A commit that names ``ST_INTERVAL`` clears the aligned and align-pending
-flags when it is applied, so the channel returns to 1-epoch intervals from the
-next epoch.
+A commit that names ``ST_INTERVAL`` or ``ST_SYNC`` (alone or with other
+fields) clears the aligned and align-pending flags when it is applied, so the
+channel returns to 1-epoch intervals from the next epoch. The same commit
+restarts the dump side's search through its apply marker, and the dumps after
+the marker are sync dumps again. The restarted search therefore runs to bit
+or secondary sync and a new post, or to a failure at ``SYNC_TIMEOUT``.
 
 The dump carries the fields below for the dump side. They are filled from the
 setup and context of the slot that closes the interval:
