@@ -83,16 +83,70 @@ failure:
 #. If ``n > 0`` and ``s(n) != s(n - 1)``, bin ``p(n)`` is incremented. A
    change in bin ``p`` means a sign change between the epoch before and the
    epoch at position ``p``, so a bit edge opens the epochs of that position.
-#. The largest bin ``m1`` and the runner-up ``m2`` (the largest of the other
-   bins) are found. On a tie for the largest the lowest position wins, and
-   then ``m2 = m1``.
-#. Bit sync is declared on this dump when ``m1 >= BIT_COUNT`` and
-   ``m1 - m2 >= BIT_MARGIN``. The edge position ``E`` is the winning bin.
+#. The largest bin ``m1`` is found, the lowest position winning a tie, and
+   ``S`` is the sum of all ``L`` bins.
+#. Bit sync is declared on this dump when both of these hold:
+
+   .. code-block:: none
+
+      m1 >= BIT_COUNT
+      (8 L + BIT_MARGIN) * m1 >= (8 + BIT_MARGIN) * S
+
+   The edge position ``E`` is the winning bin.
+
+The second test asks that the best bin lead the mean of the other ``L - 1``
+bins by ``BIT_MARGIN`` eighths of that mean, that is
+``m1 >= (1 + BIT_MARGIN / 8) (S - m1) / (L - 1)``, multiplied out so that no
+divide is needed. With ``L = 1`` it always holds, and the channel declares
+when its one bin reaches ``BIT_COUNT``.
 
 For example, C/A with its bit edges at the start of epochs 7, 27, 47 and so
-on: every data bit change adds one to bin 7, while noise spreads a few counts
-over all twenty bins. With the reset values the channel declares bit sync on
-the dump where bin 7 reaches 16 with every other bin at 6 or less.
+on: every data bit change adds one to bin 7, while sign errors spread a few
+counts over all twenty bins. With the reset values (``BIT_COUNT`` 16,
+``BIT_MARGIN`` 10, a lead of 2.25 times the mean) the channel declares on the
+dump where bin 7 reaches 16 while the other nineteen bins hold 135 counts or
+fewer between them.
+
+We compare against the mean of the other bins, not against the runner-up,
+because of noise. With no signal every bin grows by one half per bit period
+on average, so the lead of the best bin over the runner-up grows like the
+square root of the count and sooner or later passes any fixed margin. The
+ratio of the best bin to the mean of the others instead falls toward 1 as the
+counts grow, so almost every false declaration happens in the first few
+hundred epochs, and a longer ``SYNC_TIMEOUT`` adds next to none. Once the bins
+saturate at 255 the ratio is 1 and no declaration can follow.
+
+The figures below come from the model study of ``unit/sync``, which runs
+the test's reference on 20,000 searches a case (``make test-long``, the
+``+study`` line of ``dv/tests/units_long.txt``). They are for the reset values
+and ``L = 20`` with random data bits. A C/N0 is turned into a prompt sign error rate of
+``Q(sqrt(2 C/N0 x 1 ms))``, without quantization losses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Case
+     - Declared
+     - Wrong edge
+     - Epochs to sync (mean, 99 %)
+   * - Noise, ``SYNC_TIMEOUT`` 65,535
+     - 0 of 20,000
+     - (all wrong)
+     - (none)
+   * - 30 dB-Hz (7.9 % sign errors), ``SYNC_TIMEOUT`` 2,000
+     - 99.98 %
+     - 0.03 %
+     - 632, 963
+   * - 35 dB-Hz (0.6 % sign errors), ``SYNC_TIMEOUT`` 2,000
+     - 100 %
+     - 0
+     - 632, 936
+
+Bit sync at 30 dB-Hz is required within 2,000 epochs (the reset
+``SYNC_TIMEOUT``, 2 s of C/A) at the true edge. ``unit/sync`` checks this on
+its 30 dB-Hz channels, and on noise channels at a ``SYNC_TIMEOUT`` of 65,535
+it checks that no channel declares.
 
 Secondary-code sync
 -------------------
@@ -311,9 +365,8 @@ The global settings (``SYNC_BIT``, ``SYNC_SEC``, ``SYNC_TIMEOUT``,
 ``SYNC_COUNT``) and the fields of ``ST_SYNC`` are in the interface
 specification. The decision stage reads them, so an entry that is inside the
 unit when a write lands may see either value, and the settings are best
-changed while no channel searches. The reset values suit C/A at 35 to 45 dB-Hz, where
-a 1-ms prompt sign is wrong with a probability of 0.6 % or less, so the 16
-counts take about 32 data bits (0.64 s with random data).
+changed while no channel searches. The reset values suit C/A down to 30 dB-Hz,
+and their 16 counts take about 32 data bits (0.64 s with random data).
 
 Pipeline and throughput
 -----------------------
