@@ -26,6 +26,7 @@ rtl/front/csl_timebase.sv
 rtl/sync/csl_sync_pkg.sv
 rtl/sync/csl_sync.sv
 rtl/sync/csl_sync_regs.sv
+rtl/sync/csl_sync_rank.sv
 
 // rtl/track
 rtl/track/csl_codegen_pkg.sv

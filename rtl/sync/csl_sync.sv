@@ -1,9 +1,9 @@
 // Dump side of the integration manager, first reader of the dump queue.
 // Each entry reads its channel's sync word from the SRAM, updates the bit-sync
-// histogram or the secondary-code sign register, ranks the bins and counts the
-// code mismatches over four more stages, and writes the word back in the
-// sixth. Entries then wait with their sync info for the loop unit, and an
-// alignment found on the way is posted to the pending update file at once.
+// histogram or the secondary-code sign register, ranks the bins (csl_sync_rank)
+// and counts the code mismatches over three more stages, decides in the fifth
+// and writes the word back in the sixth. Entries then wait with their sync info
+// for the loop unit, and an alignment found on the way is posted at once.
 module csl_sync
   import csl_pkg::*;
   import csl_sync_pkg::*;
@@ -38,7 +38,6 @@ module csl_sync
   localparam int unsigned GROUPS = 8;
   localparam int unsigned GROUP_BITS = CSL_SEC_MAX / GROUPS;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_BITS + 1);
-  localparam int unsigned RANK_GROUPS = CSL_BINS / 4;
   localparam logic [CSL_BLOCK_INDEX_W-1:0] POST_DELAY = CSL_BLOCK_INDEX_W'(128);
 
   // What each entry carries down the pipeline
@@ -52,7 +51,7 @@ module csl_sync
     csl_align_e                   align;
     logic                         sign_pilot;
     logic                         sign_data;
-    logic [CSL_BLOCK_INDEX_W-1:0] block;
+    logic [CSL_BLOCK_INDEX_W-1:0] target_block;
     logic [CSL_SEC_LEN_W-1:0]     sec_len;
     logic                         replica_bit;
     logic [CSL_SYNC_CFG_W-1:0]    marker_cfg;
@@ -67,68 +66,6 @@ module csl_sync
     logic [CSL_BIN_INDEX_W-1:0] position;
     logic [CSL_BIN_INDEX_W-1:0] bit_len;
   } step_t;
-
-  typedef struct packed {
-    csl_bin_t                   top;
-    logic [CSL_BIN_INDEX_W-1:0] index;
-    csl_bin_t                   second;
-  } rank_t;
-
-  // Largest and runner-up of two ranked groups, the left one winning a tie
-  function automatic rank_t rank_merge(input rank_t left, input rank_t right);
-    rank_t merged;
-    if (right.top > left.top) begin
-      merged.top    = right.top;
-      merged.index  = right.index;
-      merged.second = (left.top > right.second) ? left.top : right.second;
-    end else begin
-      merged.top    = left.top;
-      merged.index  = left.index;
-      merged.second = (right.top > left.second) ? right.top : left.second;
-    end
-    return merged;
-  endfunction
-
-  // Largest and runner-up of four bins, the lower index winning a tie. Every
-  // pair is compared at once instead of as two rank_merge levels in series,
-  // which were too deep for one cycle. The result is the same.
-  function automatic rank_t rank_four(input csl_bin_t [3:0] value,
-                                      input logic [CSL_BIN_INDEX_W-1:0] base);
-    logic [3:0][3:0] ahead;
-    logic [3:0] winner;
-    logic [3:0] runner;
-    rank_t ranked;
-
-    for (int k = 0; k < 4; k++) begin
-      for (int j = 0; j < 4; j++) begin
-        if (j < k) begin
-          ahead[k][j] = value[k] > value[j];
-        end else if (j > k) begin
-          ahead[k][j] = value[k] >= value[j];
-        end else begin
-          ahead[k][j] = 1'b1;
-        end
-      end
-    end
-    for (int k = 0; k < 4; k++) begin
-      winner[k] = &ahead[k];
-    end
-    for (int k = 0; k < 4; k++) begin
-      runner[k] = !winner[k] && &(ahead[k] | winner);
-    end
-
-    ranked = '0;
-    for (int k = 0; k < 4; k++) begin
-      if (winner[k]) begin
-        ranked.top   = ranked.top | value[k];
-        ranked.index = ranked.index | (base + CSL_BIN_INDEX_W'(k));
-      end
-      if (runner[k]) begin
-        ranked.second = ranked.second | value[k];
-      end
-    end
-    return ranked;
-  endfunction
 
   function automatic csl_bin_t bin_increment(input csl_bin_t bin);
     return (bin == '1) ? bin : bin + 1'b1;
@@ -205,7 +142,7 @@ module csl_sync
     job_s0.align        = track_sync_dump.align;
     job_s0.sign_pilot   = track_sync_dump.sums[CSL_CORR_PROMPT].i[CSL_ACC_W-1];
     job_s0.sign_data    = track_sync_dump.sums[CSL_CORR_DATA].i[CSL_ACC_W-1];
-    job_s0.block        = track_sync_dump.boundary[CSL_SAMPLE_COUNT_W-1:CSL_SAMPLE_INDEX_W];
+    job_s0.target_block = track_sync_dump.boundary[CSL_SAMPLE_COUNT_W-1:CSL_SAMPLE_INDEX_W];
     job_s0.sec_len      = track_sync_dump.sec_len;
     job_s0.replica_bit  = track_sync_dump.sec_code[replica_s0];
     job_s0.marker_cfg   = marker_s0.sync_cfg;
@@ -231,7 +168,16 @@ module csl_sync
     end
   end
 
-  for (genvar stage = 2; stage <= STAGES; stage++) begin : g_job
+  // The target block is the dump's own block until stage 2 adds the post
+  // delay. The add sits here to keep it off the path into the post register.
+  always_ff @(posedge clk) begin
+    if (valid_stage[1]) begin
+      job_stage[2]              <= job_stage[1];
+      job_stage[2].target_block <= job_stage[1].target_block + POST_DELAY;
+    end
+  end
+
+  for (genvar stage = 3; stage <= STAGES; stage++) begin : g_job
     always_ff @(posedge clk) begin
       if (valid_stage[stage-1]) begin
         job_stage[stage] <= job_stage[stage-1];
@@ -376,45 +322,45 @@ module csl_sync
     end
   end
 
-  // Stage 2: bins ranked in groups of four, and the code mismatches
-  rank_t [RANK_GROUPS-1:0] rank_next_s2;
-  rank_t [RANK_GROUPS-1:0] rank_s3;
+  // Stages 2 to 4: histogram ranking and lead test
+  csl_bin_t                       rank_top_s5;
+  logic     [CSL_BIN_INDEX_W-1:0] rank_index_s5;
+  logic                           rank_lead_s5;
+
+  csl_sync_rank u_rank (
+      .clk         (clk),
+      .valid_s2    (valid_stage[2]),
+      .valid_s3    (valid_stage[3]),
+      .valid_s4    (valid_stage[4]),
+      .histogram_s2(state_s2.histogram),
+      .bit_len_s2  (step_s2.bit_len),
+      .bit_margin  (settings.bit_margin),
+      .top_s5      (rank_top_s5),
+      .index_s5    (rank_index_s5),
+      .lead_s5     (rank_lead_s5)
+  );
+
+  // Stage 2: code mismatches
   logic [CSL_SEC_MAX-1:0] mismatch_next_s2;
   logic [CSL_SEC_MAX-1:0] mismatch_s3;
   csl_sync_state_t state_s3;
   step_t step_s3;
 
-  always_comb begin
-    for (int node = 0; node < RANK_GROUPS; node++) begin
-      rank_next_s2[node] = rank_four(
-          state_s2.histogram[4*node+:4], CSL_BIN_INDEX_W'(4 * node)
-      );
-    end
-  end
-
   assign mismatch_next_s2 = (state_s2.signs ^ code_s2) & window_s2;
 
   always_ff @(posedge clk) begin
     if (valid_stage[2]) begin
-      rank_s3     <= rank_next_s2;
       mismatch_s3 <= mismatch_next_s2;
       state_s3    <= state_s2;
       step_s3     <= step_s2;
     end
   end
 
-  // Stage 3: two more levels of the ranking, mismatches counted in groups
-  rank_t [1:0] rank_next_s3;
-  rank_t [1:0] rank_s4;
+  // Stage 3: mismatches counted in groups
   logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_next_s3;
   logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_s4;
   csl_sync_state_t state_s4;
   step_t step_s4;
-
-  assign rank_next_s3[0] = rank_merge(
-      rank_merge(rank_s3[0], rank_s3[1]), rank_merge(rank_s3[2], rank_s3[3])
-  );
-  assign rank_next_s3[1] = rank_s3[4];
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
@@ -428,22 +374,17 @@ module csl_sync
 
   always_ff @(posedge clk) begin
     if (valid_stage[3]) begin
-      rank_s4  <= rank_next_s3;
       group_s4 <= group_next_s3;
       state_s4 <= state_s3;
       step_s4  <= step_s3;
     end
   end
 
-  // Stage 4: ranking finished, mismatch total
-  rank_t rank_next_s4;
+  // Stage 4: mismatch total
   logic [CSL_SEC_LEN_W-1:0] mismatches_next_s4;
   logic [CSL_SEC_LEN_W-1:0] mismatches_s5;
-  rank_t rank_s5;
   csl_sync_state_t state_s5;
   step_t step_s5;
-
-  assign rank_next_s4 = rank_merge(rank_s4[0], rank_s4[1]);
 
   always_comb begin
     mismatches_next_s4 = '0;
@@ -455,7 +396,6 @@ module csl_sync
   always_ff @(posedge clk) begin
     if (valid_stage[4]) begin
       mismatches_s5 <= mismatches_next_s4;
-      rank_s5       <= rank_next_s4;
       state_s5      <= state_s4;
       step_s5       <= step_s4;
     end
@@ -499,10 +439,9 @@ module csl_sync
 
     // Bit sync
     if (step_s5.sync_dump && bit_mode && searching &&
-        (rank_s5.top >= settings.bit_count) &&
-        (rank_s5.top - rank_s5.second >= settings.bit_margin)) begin
+        (rank_top_s5 >= settings.bit_count) && rank_lead_s5) begin
       state.bit_sync = 1'b1;
-      state.bit_edge = rank_s5.index;
+      state.bit_edge = rank_index_s5;
       bit_event_s5   = 1'b1;
     end
 
@@ -596,7 +535,7 @@ module csl_sync
       state_s6 <= state_next_s5;
       step_s6 <= step_s5;
       info_s6 <= info_next_s5;
-      post_entry_s6.target_block <= job_s5.block + POST_DELAY;
+      post_entry_s6.target_block <= job_s5.target_block;
       post_entry_s6.generation <= job_s5.generation;
       post_entry_s6.align <= info_next_s5.align;
     end

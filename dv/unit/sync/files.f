@@ -16,6 +16,7 @@ dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_64x64.sv
 rtl/sync/csl_sync_pkg.sv
 rtl/sync/csl_sync_regs.sv
+rtl/sync/csl_sync_rank.sv
 rtl/sync/csl_sync.sv
 rtl/chk/csl_fifo_chk.sv
 rtl/chk/csl_sync_chk.sv

@@ -125,17 +125,16 @@ class Reference {
       c.signs_count = std::min(255, c.signs_count + 1);
 
       if (e.align == kBit && searching) {
-        int top = -1, index = 0, second = 0;
+        int top = -1, index = 0, sum = 0;
         for (int b = 0; b < kBins; b++) {
+          sum += c.bins[b];
           if (c.bins[b] > top) {
-            if (top >= 0) second = std::max(second, top);
             top = c.bins[b];
             index = b;
-          } else {
-            second = std::max(second, c.bins[b]);
           }
         }
-        if (top >= settings.bit_count && top - second >= settings.bit_margin) {
+        const long lead = long(8 * len + settings.bit_margin) * top;
+        if (top >= settings.bit_count && lead >= long(8 + settings.bit_margin) * sum) {
           c.bit_sync = true;
           c.edge = index;
           bit_event = true;
