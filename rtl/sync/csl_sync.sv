@@ -38,7 +38,8 @@ module csl_sync
   localparam int unsigned GROUPS = 8;
   localparam int unsigned GROUP_BITS = CSL_SEC_MAX / GROUPS;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_BITS + 1);
-  localparam logic [CSL_BLOCK_INDEX_W-1:0] POST_DELAY = CSL_BLOCK_INDEX_W'(128);
+  localparam int unsigned TARGET_SPLIT = 32;
+  localparam logic [TARGET_SPLIT-1:0] POST_DELAY = TARGET_SPLIT'(128);
 
   // What each entry carries down the pipeline
   typedef struct packed {
@@ -52,6 +53,7 @@ module csl_sync
     logic                         sign_pilot;
     logic                         sign_data;
     logic [CSL_BLOCK_INDEX_W-1:0] target_block;
+    logic                         target_carry;
     logic [CSL_SEC_LEN_W-1:0]     sec_len;
     logic                         replica_bit;
     logic [CSL_SYNC_CFG_W-1:0]    marker_cfg;
@@ -168,16 +170,27 @@ module csl_sync
     end
   end
 
-  // The target block is the dump's own block until stage 2 adds the post
-  // delay. The add sits here to keep it off the path into the post register.
+  // The target block is the dump's own block until stages 2 and 3 add the
+  // post delay, low half then high half. The add sits here, and in two pieces,
+  // to keep it off the path into the post register.
   always_ff @(posedge clk) begin
     if (valid_stage[1]) begin
-      job_stage[2]              <= job_stage[1];
-      job_stage[2].target_block <= job_stage[1].target_block + POST_DELAY;
+      job_stage[2] <= job_stage[1];
+      {job_stage[2].target_carry, job_stage[2].target_block[TARGET_SPLIT-1:0]} <=
+          {1'b0, job_stage[1].target_block[TARGET_SPLIT-1:0]} + {1'b0, POST_DELAY};
     end
   end
 
-  for (genvar stage = 3; stage <= STAGES; stage++) begin : g_job
+  always_ff @(posedge clk) begin
+    if (valid_stage[2]) begin
+      job_stage[3] <= job_stage[2];
+      job_stage[3].target_block[CSL_BLOCK_INDEX_W-1:TARGET_SPLIT] <=
+          job_stage[2].target_block[CSL_BLOCK_INDEX_W-1:TARGET_SPLIT] +
+          (CSL_BLOCK_INDEX_W - TARGET_SPLIT)'(job_stage[2].target_carry);
+    end
+  end
+
+  for (genvar stage = 4; stage <= STAGES; stage++) begin : g_job
     always_ff @(posedge clk) begin
       if (valid_stage[stage-1]) begin
         job_stage[stage] <= job_stage[stage-1];
