@@ -1,4 +1,5 @@
 // Unit test of csl_sync against a reference written from doc/sync.rst
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -230,6 +231,9 @@ struct Signal {
   int restart_epoch = -1;
   int next_dump = 0;
   bool check_edge = true;
+  bool weak = false;
+  bool searching = false;
+  int search_from = 0;
 };
 
 // Secondary index of the replica in epoch n, restarted at 0 by an alignment
@@ -262,9 +266,21 @@ Code make_code(const char* chips) {
   return code;
 }
 
+// Prompt sign error rate of a 1 ms sum at a C/N0 in dB-Hz, Q(sqrt(2 C/N0 T))
+double sign_error(double cn0_dbhz) {
+  return 0.5 * std::erfc(std::sqrt(std::pow(10.0, cn0_dbhz / 10.0) * 1e-3));
+}
+
+constexpr double kWeakCn0 = 30.0;
+constexpr int kNoiseChannels = 32;
+
+// Random traffic with loose settings, the specified cases at the reset
+// settings, or noise alone at the longest time-out
+enum Mode { kRandom, kSpec, kNoise };
+
 class Test {
  public:
-  explicit Test(uint32_t seed) : rng_(seed) {
+  Test(uint32_t seed, Mode mode) : rng_(seed), mode_(mode) {
     dut_ = std::make_unique<Vcsl_sync_unit_tb>();
   }
 
@@ -272,6 +288,7 @@ class Test {
 
  private:
   std::mt19937 rng_;
+  Mode mode_;
   std::unique_ptr<Vcsl_sync_unit_tb> dut_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
@@ -284,6 +301,8 @@ class Test {
   long declared_bit_ = 0, declared_sec_ = 0, failed_ = 0, aligned_edges_ = 0;
   long restarts_ = 0, mismatched_ = 0, applies_ = 0, research_ = 0, noise_declared_ = 0;
   long dropped_posts_ = 0;
+  long sync_commits_ = 0, finished_searches_ = 0, weak_declared_ = 0, weak_epochs_ = 0;
+  long short_bits_ = 0;
   int longest_burst_ = 0;
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
@@ -298,8 +317,12 @@ class Test {
   void drive();
   void window(bool write, int addr, uint32_t wdata, uint32_t& rdata);
   void start(int channel);
+  void choose_random(Signal& s, int channel);
+  void choose_spec(Signal& s, int channel);
+  void commit(int channel);
   void push(const Entry& e);
   void epoch(int channel);
+  void check_searches();
 };
 
 void Test::tick() {
@@ -407,6 +430,26 @@ void Test::start(int channel) {
   s.generation = generation;
   s.base = base + uint64_t(uniform(0, 2399)) * 16;
   s.seed = (uint64_t(channel) << 32) ^ rng_();
+  if (mode_ == kRandom) {
+    choose_random(s, channel);
+  } else {
+    choose_spec(s, channel);
+  }
+  s.searching = s.align != kCode;
+  s.search_from = 0;
+  s.bit_phase = uniform(0, s.bit_len - 1);
+  s.code_phase = s.code.len ? uniform(0, s.code.len - 1) : 0;
+  s.sec_init = s.code.len ? uniform(0, s.code.len - 1) : 0;
+  Entry e;
+  e.start = true;
+  e.channel = channel;
+  e.generation = s.generation;
+  e.boundary = s.base - uint64_t(uniform(1, 100)) * 16;
+  e.cfg = s.cfg;
+  push(e);
+}
+
+void Test::choose_random(Signal& s, int channel) {
   const int kind = channel % 8;
   if (kind <= 1) {
     s.align = kBit;
@@ -414,6 +457,12 @@ void Test::start(int channel) {
     s.interval = 20;
     s.cfg = chance(0.5) ? 0 : 20;
     s.error_rate = 0.005;
+  } else if (kind == 2 && chance(0.25)) {
+    s.align = kBit;
+    s.bit_len = 1;
+    s.interval = uniform(1, 4);
+    s.cfg = 1;
+    s.error_rate = 0.03;
   } else if (kind == 2) {
     s.align = kBit;
     s.bit_len = 10;
@@ -450,16 +499,60 @@ void Test::start(int channel) {
     s.align = kCode;
     s.interval = 1 + uniform(0, 3);
   }
-  s.bit_phase = uniform(0, s.bit_len - 1);
-  s.code_phase = s.code.len ? uniform(0, s.code.len - 1) : 0;
-  s.sec_init = s.code.len ? uniform(0, s.code.len - 1) : 0;
+}
+
+// Weak C/A at 30 dB-Hz, a bit length of 1, and noise
+void Test::choose_spec(Signal& s, int channel) {
+  s.align = kBit;
+  s.interval = 20;
+  if (mode_ == kNoise || channel >= 40) {
+    s.noise = true;
+    s.check_edge = false;
+  } else if (channel >= 32) {
+    s.bit_len = 1;
+    s.interval = uniform(1, 4);
+    s.cfg = 1;
+    s.error_rate = sign_error(kWeakCn0);
+  } else {
+    s.weak = true;
+    s.error_rate = sign_error(kWeakCn0);
+  }
+}
+
+// A commit that names ST_INTERVAL or ST_SYNC restarts the search, and the
+// tracking side returns the channel to 1-epoch intervals from the next epoch
+void Test::commit(int channel) {
+  Signal& s = sig_[channel];
   Entry e;
-  e.start = true;
+  e.apply = true;
   e.channel = channel;
   e.generation = s.generation;
-  e.boundary = s.base - uint64_t(uniform(1, 100)) * 16;
+  e.boundary = s.base + uint64_t(s.epoch) * kEpochSamples + 16;
   e.cfg = s.cfg;
+  const int pick = uniform(0, 3);
+  const int masks[4] = {1 << kFieldLoop0, 1 << kFieldInterval, 1 << kFieldSync,
+                        (1 << kFieldSync) | (1 << kFieldLoop0)};
+  e.mask = masks[pick];
+  if (pick != 0) {
+    s.aligned_from = -1;
+    s.searching = s.align != kCode;
+    s.search_from = s.epoch;
+    research_++;
+    if (pick >= 2) sync_commits_++;
+  }
   push(e);
+  applies_++;
+}
+
+// Every search that was started or restarted has ended by its time-out
+void Test::check_searches() {
+  for (int c = 0; c < kChannels; c++) {
+    const Signal& s = sig_[c];
+    if (s.active && s.searching && s.epoch - s.search_from > ref_.settings.timeout + 1) {
+      fail("search of channel " + std::to_string(c) + " from epoch " +
+           std::to_string(s.search_from) + " never ended");
+    }
+  }
 }
 
 void Test::epoch(int channel) {
@@ -505,7 +598,9 @@ void Test::epoch(int channel) {
     mismatched_++;
   }
 
-  const RefChannel before = ref_.ch[channel];
+  struct {
+    bool bit_sync, sec_sync, fail;
+  } before = {ref_.ch[channel].bit_sync, ref_.ch[channel].sec_sync, ref_.ch[channel].fail};
   const long posts_before = long(posts_.size());
   push(e);
   const RefChannel& after = ref_.ch[channel];
@@ -515,6 +610,16 @@ void Test::epoch(int channel) {
     noise_declared_++;
   }
   if (after.fail && !before.fail) failed_++;
+  const bool found = (after.bit_sync && !before.bit_sync) || (after.sec_sync && !before.sec_sync);
+  if (s.searching && (found || (after.fail && !before.fail))) {
+    s.searching = false;
+    finished_searches_++;
+    if (s.weak && found) {
+      weak_declared_++;
+      weak_epochs_ += n + 1 - s.search_from;
+    }
+    if (s.bit_len == 1 && found) short_bits_++;
+  }
 
   // The tracking side aligns from the epoch after next, unless the entry is
   // dropped, in which case the dump side must post again
@@ -552,26 +657,35 @@ int Test::run(int rounds) {
     window(false, 4 * r, 0, value);
     if (value != resets[r]) fail("register " + std::to_string(4 * r) + " reset value");
   }
-  ref_.settings.bit_count = 8;
-  ref_.settings.bit_margin = 5;
-  ref_.settings.sec_errors = 1;
-  ref_.settings.sec_hits = 2;
-  ref_.settings.timeout = 700;
   uint32_t value = 0;
-  window(true, 0x0, 0x0508, value);
-  window(true, 0x4, 0x0201, value);
-  window(true, 0x8, 700, value);
-  window(false, 0x4, 0, value);
-  if (value != 0x0201) fail("SYNC_SEC read back");
+  int channels = 64;
+  if (mode_ == kRandom) {
+    ref_.settings.bit_count = 8;
+    ref_.settings.bit_margin = 5;
+    ref_.settings.sec_errors = 1;
+    ref_.settings.sec_hits = 2;
+    ref_.settings.timeout = 700;
+    window(true, 0x0, 0x0508, value);
+    window(true, 0x4, 0x0201, value);
+    window(true, 0x8, 700, value);
+    window(false, 0x4, 0, value);
+    if (value != 0x0201) fail("SYNC_SEC read back");
+  } else if (mode_ == kSpec) {
+    channels = 48;
+  } else {
+    channels = kNoiseChannels;
+    ref_.settings.timeout = 65535;
+    window(true, 0x8, 65535, value);
+  }
 
-  for (int c = 0; c < 64; c++) start(c);
+  for (int c = 0; c < channels; c++) start(c);
   for (int round = 0; round < rounds; round++) {
-    // Second half: the margin binds instead of the count. The pipeline is
+    // Second half: the lead binds instead of the count. The pipeline is
     // empty between rounds, so the write reaches no entry in flight.
-    if (round == rounds / 2) {
-      ref_.settings.bit_count = 4;
-      ref_.settings.bit_margin = 6;
-      window(true, 0x0, 0x0604, value);
+    if (mode_ == kRandom && round == rounds / 2) {
+      ref_.settings.bit_count = 6;
+      ref_.settings.bit_margin = 12;
+      window(true, 0x0, 0x0C06, value);
       for (int c = 0; c < 64; c++) start(c);
     }
     // One epoch of every channel, as a burst from one block
@@ -580,30 +694,12 @@ int Test::run(int rounds) {
       epoch(c);
     }
     // Restarts on another phase, and commits
-    if (round % 300 == 150) {
+    if (mode_ == kRandom && round % 300 == 150) {
       const int c = uniform(0, 63);
       start(c);
       restarts_++;
     }
-    if (round % 200 == 100) {
-      const int c = uniform(0, 63);
-      Entry e;
-      e.apply = true;
-      e.channel = c;
-      e.generation = sig_[c].generation;
-      e.boundary = sig_[c].base + uint64_t(sig_[c].epoch) * kEpochSamples + 16;
-      e.cfg = sig_[c].cfg;
-      // A new interval setup clears the alignment, so the channel searches again
-      if (chance(0.5)) {
-        e.mask = 1 << kFieldLoop0;
-      } else {
-        e.mask = 1 << kFieldInterval;
-        sig_[c].aligned_from = -1;
-        research_++;
-      }
-      push(e);
-      applies_++;
-    }
+    if (mode_ == kRandom && round % 100 == 50) commit(uniform(0, 63));
     int cycles = 0;
     while (!in_.empty()) {
       drive();
@@ -651,10 +747,27 @@ int Test::run(int rounds) {
   std::printf("  interval_commits       %ld\n", research_);
   std::printf("  declared_on_noise      %ld\n", noise_declared_);
   std::printf("  dropped_posts          %ld\n", dropped_posts_);
+  std::printf("  sync_commits           %ld\n", sync_commits_);
+  std::printf("  finished_searches      %ld\n", finished_searches_);
+  std::printf("  bit_len_1_declared     %ld\n", short_bits_);
   std::printf("  longest_burst_cycles   %d\n", longest_burst_);
-  if (declared_bit_ == 0 || declared_sec_ == 0 || failed_ == 0 || aligned_edges_ == 0 ||
-      dropped_posts_ == 0) {
+  check_searches();
+  if (mode_ == kRandom && (declared_bit_ == 0 || declared_sec_ == 0 || failed_ == 0 ||
+                           aligned_edges_ == 0 || dropped_posts_ == 0 || sync_commits_ == 0 ||
+                           short_bits_ == 0)) {
     fail("a sync outcome was never reached");
+  }
+  if (mode_ != kRandom && noise_declared_ != 0) {
+    fail(std::to_string(noise_declared_) + " declarations on noise");
+  }
+  if (mode_ == kNoise && failed_ != kNoiseChannels) {
+    fail(std::to_string(failed_) + " of the noise searches failed at the time-out");
+  }
+  if (mode_ == kSpec) {
+    std::printf("  weak_declared          %ld of 32, mean %.0f epochs\n", weak_declared_,
+                weak_declared_ ? double(weak_epochs_) / weak_declared_ : 0.0);
+    if (weak_declared_ != 32) fail("a channel at 30 dB-Hz missed bit sync within the time-out");
+    if (short_bits_ != 8) fail("a channel with a bit length of 1 missed bit sync");
   }
   if (errors_) {
     std::printf("FAILED with %d errors\n", errors_);
@@ -670,11 +783,20 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
   int rounds = 1500;
+  bool noise = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(arg.substr(6)));
     if (arg.rfind("+rounds=", 0) == 0) rounds = std::stoi(arg.substr(8));
+    if (arg == "+noise") noise = true;
   }
-  Test test(seed);
-  return test.run(rounds);
+  if (noise) {
+    std::printf("noise at the longest time-out, seed %u\n", seed);
+    return Test(seed, kNoise).run(65536 + 4);
+  }
+  std::printf("random traffic, seed %u\n", seed);
+  int status = Test(seed, kRandom).run(rounds);
+  std::printf("cases at the reset settings, seed %u\n", seed);
+  status |= Test(seed, kSpec).run(2004);
+  return status;
 }
