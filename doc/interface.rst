@@ -1362,11 +1362,12 @@ replaces the channel's loop status, which ``CH_LOOP`` and the measurement
 record report from the update's target block on.
 
 The dump side's alignment entries follow the same generation and target-block
-rules and set the same error bit. They also carry the setup version of their
-dump, and an entry whose setup version differs from the channel's is discarded
-without effect and without the error bit, because a commit applied after its
-dump may have moved the channel's intervals. Their effect on intervals is
-given in ``doc/sync.rst``.
+rules and set the same error bit. They also carry an alignment version, which
+a start clears and only a commit naming ``ST_INTERVAL`` or ``ST_SYNC`` flips.
+An entry whose alignment version differs from the channel's is discarded
+without effect and without the error bit, because such a commit, applied after
+the entry's dump, restarted the channel's search. The versions and the effect
+of an entry on intervals are given in ``doc/sync.rst``.
 
 Meeting points
 --------------

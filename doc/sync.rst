@@ -37,16 +37,18 @@ Per-channel state
 Each channel has one word in a single-port SRAM and one valid flop. The valid
 flops are cleared by reset, so nothing in the SRAM is trusted after reset.
 A start marker writes the whole word: the marker's generation and
-``sync_cfg``, and every counter, flag, bin and sign register cleared. It also
-sets the valid flop. An entry of a channel whose valid flop is clear, or whose
+``sync_cfg``, and every counter, flag, bin and sign register cleared,
+including the alignment version. It also sets the valid flop. An entry of a channel whose valid flop is clear, or whose
 generation differs from the word's, is passed on with an all-zero
 ``csl_sync_info_t``, changes nothing and posts nothing.
 
 An apply marker of the stored generation replaces the stored ``sync_cfg`` with
 the marker's. If its field mask names ``ST_INTERVAL`` (bit 3) or ``ST_SYNC``
-(bit 13), the sync state restarts as at a start, keeping the generation. On
-the tracking side such a commit also clears the channel's alignment (see
-below), so the channel returns to 1-epoch intervals and searches again.
+(bit 13), the sync state restarts as at a start, keeping the generation, and
+the alignment version is flipped. On the tracking side such a commit also
+clears the channel's alignment and flips its own copy of the alignment
+version (see below), so the channel returns to 1-epoch intervals and searches
+again.
 
 Markers always leave with an all-zero ``csl_sync_info_t``.
 
@@ -68,6 +70,14 @@ Sync dumps of one channel are numbered ``n = 0, 1, 2, ...`` in order from the
 start marker (or restart). Each covers one epoch and none is skipped, so dump
 ``n`` closes at the boundary that opens the epoch of dump ``n + 1``. After a
 start, ``n`` is also the epoch count since the arm epoch.
+
+A dump dropped at a full queue breaks this numbering, and the next dump of
+the channel carries ``gap``. A sync dump with ``gap`` set therefore restarts
+the search before it is counted, as an apply marker naming ``ST_SYNC`` does
+but without flipping the alignment version, and becomes dump ``n = 0`` of the
+new search. Its flags read clear from that dump on. A dump with ``gap`` that
+is not a sync dump changes nothing, because an aligned channel no longer
+needs the numbering.
 
 Bit sync
 --------
@@ -201,7 +211,9 @@ saturating at 65,535. A dump that does not declare sync and brings the count
 to ``SYNC_TIMEOUT`` or above declares a sync failure. After a failure the
 channel's search stops until a start or a restart, and nothing is posted. A
 ``SYNC_TIMEOUT`` of 0 never fails. A dump that declares sync on the dump that
-would time out declares sync.
+would time out declares sync. After bit or secondary sync the counter keeps
+running but is no longer compared, so a channel that has declared sync never
+fails, even while its post is still to land.
 
 Alignment post
 --------------
@@ -234,8 +246,8 @@ the rule above, that second dump included. A post carries:
      - ``(boundary >> 4) + 128``, with ``boundary`` the dump's sample count
    * - ``generation``
      - the dump's generation
-   * - ``setup_version``
-     - the dump's setup version
+   * - ``align_version``
+     - the channel's alignment version in the dump side's word
    * - ``align.valid``
      - 1
    * - ``align.sec_valid``
@@ -256,19 +268,29 @@ channel's at its slot is discarded, and an entry of the right generation still
 pending after its target block is discarded and sets
 ``ERR_STATUS.UPDATE_MISSED``.
 
-An entry whose setup version differs from the channel's at its slot is
-discarded too, without effect and without the error bit. The version in that
-slot is the one after any commit applied there. We need this because a commit
-of ``ST_INTERVAL`` or ``ST_SYNC`` can be applied between the dump that posted
-and the target block. Without the check the entry would land after the commit
-and align the channel on the old edge, and the restarted search would lose its
-sync dumps. One bit of version is enough. A commit is applied only in the
-block after an interval boundary, and intervals are at least 128 blocks long,
-so at most one commit is applied between a dump and its target block.
+Both sides keep a one-bit alignment version per channel. A start clears it,
+and a commit that names ``ST_INTERVAL`` or ``ST_SYNC`` flips it, on the
+tracking side in the slot where the commit is applied and on the dump side at
+that commit's apply marker. Because the marker lies in the queue between the
+dumps before and after the apply, a post carries the version that the tracking
+side had when the post's dump closed. The pending update file keeps its copy
+in a flop beside each entry's valid flop.
 
-Any other commit in that window also flips the version and drops the entry.
-The channel then stays unaligned, and the dump side sees a second sync dump
-after its post and posts again at the next edge, one bit or code period later.
+An entry whose alignment version differs from the channel's at its slot is
+discarded there, without effect and without the error bit. The version in
+that slot is the one after any commit applied there. We need this because a
+commit of ``ST_INTERVAL`` or ``ST_SYNC`` can be applied between the dump that
+posted and the target block. Without the check the entry would land after the
+commit and align the channel on the old edge, and the restarted search would
+get no sync dumps, so it would never declare or fail. Other commits leave the
+version alone, so a firmware loop that commits the carrier frequency at every
+boundary does not cost the channel its alignment.
+
+One bit is enough. A commit is applied only in the block after an interval
+boundary, and every interval is longer than 2,048 samples, so at most one
+commit is applied between a dump and its target block. The interval bound
+comes from the dump rate check of starts and commits and the loop unit's
+bound on the code rate (see the interface specification).
 
 In the channel's slot of the target block ``T`` the entry is merged into the
 context if the channel is running or stopping (otherwise it is dropped). It
@@ -276,8 +298,8 @@ sets the channel's align-pending flag and, with ``sec_valid``, a restart of
 both secondary codes at ``sec_index``. Nothing changes in the
 samples of block ``T`` itself. The effect comes at the channel's first prompt
 epoch after sample ``16 T``, which is the end of epoch ``n + 1``, because
-``T`` lies 2,048 samples after that epoch began and every code period is at
-least 1 ms:
+``16 T`` lies 2,033 to 2,048 samples after that epoch began and every epoch is
+longer than 2,048 samples:
 
 * The 1-epoch interval closes there as usual, and its dump still has
   ``aligned`` clear.
