@@ -322,6 +322,7 @@ package csl_pkg;
   typedef struct packed {
     logic [CSL_BLOCK_INDEX_W-1:0] target_block;
     logic [CSL_GENERATION_W-1:0]  generation;
+    logic                         align_version;
     csl_align_t                   align;
   } csl_align_post_t;
 
@@ -389,8 +390,10 @@ package csl_pkg;
     logic                         interval_closed;
   } csl_slot_t;
 
-  // Dump queue entry. A start or apply marker carries a csl_marker_t in its sums
+  // Dump queue entry. A start or apply marker carries a csl_marker_t in its
+  // sums. The gap flag leads so that the older fields keep their bit positions
   typedef struct packed {
+    logic                           gap;
     logic                           start_marker;
     logic                           apply_marker;
     logic [CSL_CHANNEL_W-1:0]       channel;

@@ -47,6 +47,7 @@ module csl_sync
     logic [CSL_GENERATION_W-1:0]  generation;
     logic                         start_marker;
     logic                         apply_marker;
+    logic                         gap;
     logic                         last;
     logic                         aligned;
     csl_align_e                   align;
@@ -139,6 +140,7 @@ module csl_sync
     job_s0.generation   = track_sync_dump.generation;
     job_s0.start_marker = track_sync_dump.start_marker;
     job_s0.apply_marker = track_sync_dump.apply_marker;
+    job_s0.gap          = track_sync_dump.gap;
     job_s0.last         = track_sync_dump.last;
     job_s0.aligned      = track_sync_dump.aligned;
     job_s0.align        = track_sync_dump.align;
@@ -270,6 +272,7 @@ module csl_sync
     csl_sync_cfg_t cfg;
     /* verilator lint_on UNUSEDSIGNAL */
     logic restart;
+    logic gap_restart;
     logic searching;
     logic sign;
     logic raw;
@@ -281,11 +284,20 @@ module csl_sync
     raw = 1'b0;
     step_next_s1.matched = trusted_s1 && (state.generation == job_s1.generation);
 
+    step_next_s1.sync_dump = !job_s1.start_marker && !job_s1.apply_marker &&
+        step_next_s1.matched && !job_s1.last && (job_s1.align != CSL_ALIGN_CODE) &&
+        !job_s1.aligned;
+
+    // Restarts. A sync dump after a gap starts a new search, because the
+    // dropped dump leaves the epoch numbering unknown.
     restart = job_s1.apply_marker && step_next_s1.matched &&
         (job_s1.marker_mask[CSL_FIELD_INTERVAL] || job_s1.marker_mask[CSL_FIELD_SYNC]);
-    if (job_s1.start_marker || restart) begin
-      state = '0;
-      state.generation = job_s1.generation;
+    gap_restart = step_next_s1.sync_dump && job_s1.gap;
+    if (job_s1.start_marker || restart || gap_restart) begin
+      state               = '0;
+      state.generation    = job_s1.generation;
+      state.cfg           = state_rdata_s1.cfg;
+      state.align_version = !job_s1.start_marker && (state_rdata_s1.align_version ^ restart);
     end
     if (job_s1.start_marker || (job_s1.apply_marker && step_next_s1.matched)) begin
       state.cfg = csl_sync_cfg_t'(job_s1.marker_cfg);
@@ -296,9 +308,6 @@ module csl_sync
     bit_len = ((cfg.bit_len == '0) || (cfg.bit_len > CSL_BIT_LEN_W'(CSL_BINS))) ?
         CSL_BIT_LEN_W'(CSL_BINS) : cfg.bit_len;
     step_next_s1.bit_len = bit_len;
-    step_next_s1.sync_dump = !job_s1.start_marker && !job_s1.apply_marker &&
-        step_next_s1.matched && !job_s1.last && (job_s1.align != CSL_ALIGN_CODE) &&
-        !job_s1.aligned;
 
     position = state.bit_position;
     step_next_s1.position = position;
@@ -550,6 +559,7 @@ module csl_sync
       info_s6 <= info_next_s5;
       post_entry_s6.target_block <= job_s5.target_block;
       post_entry_s6.generation <= job_s5.generation;
+      post_entry_s6.align_version <= state_s5.align_version;
       post_entry_s6.align <= info_next_s5.align;
     end
   end

@@ -52,6 +52,7 @@ package csl_sync_pkg;
     logic                         sync_fail;
     logic                         posted;
     logic                         post_seen;
+    logic                         align_version;
     logic [CSL_SYNC_EPOCH_W-1:0]  dumps;
     logic                         sign;
     logic [CSL_BIN_INDEX_W-1:0]   bit_position;

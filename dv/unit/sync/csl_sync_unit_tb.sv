@@ -8,6 +8,7 @@ module csl_sync_unit_tb
     input  logic                          in_valid,
     input  logic                          in_start_marker,
     input  logic                          in_apply_marker,
+    input  logic                          in_gap,
     input  logic [     CSL_CHANNEL_W-1:0] in_channel,
     input  logic [  CSL_GENERATION_W-1:0] in_generation,
     input  logic                          in_last,
@@ -37,6 +38,7 @@ module csl_sync_unit_tb
     output logic [ CSL_GENERATION_W-1:0] post_generation,
     output logic                         post_sec_valid,
     output logic [  CSL_SEC_INDEX_W-1:0] post_sec_index,
+    output logic                         post_align_version,
 
     input  logic        win_valid,
     input  logic        win_write,
@@ -63,6 +65,7 @@ module csl_sync_unit_tb
     dump              = '0;
     dump.start_marker = in_start_marker;
     dump.apply_marker = in_apply_marker;
+    dump.gap          = in_gap;
     dump.channel      = in_channel;
     dump.generation   = in_generation;
     dump.last         = in_last;
@@ -121,6 +124,7 @@ module csl_sync_unit_tb
   assign post_generation = post.generation;
   assign post_sec_valid = post.align.sec_valid;
   assign post_sec_index = post.align.sec_index;
+  assign post_align_version = post.align_version;
   assign win_rdata = win_rsp.rdata;
 
 endmodule

@@ -29,7 +29,7 @@ struct Code {
 };
 
 struct Entry {
-  bool start = false, apply = false;
+  bool start = false, apply = false, gap = false;
   int channel = 0, generation = 0;
   bool last = false, first = false, aligned = false;
   int align = kCode;
@@ -48,7 +48,7 @@ struct Info {
 };
 
 struct Post {
-  int channel = 0, generation = 0;
+  int channel = 0, generation = 0, version = 0;
   uint64_t target = 0;
   bool sec = false;
 };
@@ -60,7 +60,7 @@ struct Settings {
 // Dump-side reference, one channel
 struct RefChannel {
   bool trusted = false;
-  int generation = 0, cfg = 0;
+  int generation = 0, cfg = 0, version = 0;
   bool bit_sync = false, sec_sync = false, fail = false, posted = false, post_seen = false;
   int dumps = 0;
   bool sign = false;
@@ -69,11 +69,14 @@ struct RefChannel {
   std::vector<bool> signs;  // newest first
   int signs_count = 0, hits = 0, since_hit = 0, code_index = 0;
 
+  // New search, keeping the generation, the setup and the alignment version
   void clear_run() {
-    const int keep_generation = generation;
+    const RefChannel keep = *this;
     *this = RefChannel();
     trusted = true;
-    generation = keep_generation;
+    generation = keep.generation;
+    cfg = keep.cfg;
+    version = keep.version;
   }
 };
 
@@ -96,7 +99,10 @@ class Reference {
     const bool matched = c.trusted && c.generation == e.generation;
     if (e.apply) {
       if (matched) {
-        if ((e.mask >> kFieldInterval & 1) || (e.mask >> kFieldSync & 1)) c.clear_run();
+        if ((e.mask >> kFieldInterval & 1) || (e.mask >> kFieldSync & 1)) {
+          c.clear_run();
+          c.version ^= 1;
+        }
         c.cfg = e.cfg;
       }
       return info;
@@ -105,6 +111,7 @@ class Reference {
 
     const bool sync_dump = !e.last && e.align != kCode && !e.aligned;
     bool bit_event = false, sec_event = false, fail_event = false;
+    if (sync_dump && e.gap) c.clear_run();
     if (sync_dump) {
       int len = c.cfg & 31;
       if (len == 0 || len > kBins) len = kBins;
@@ -194,6 +201,7 @@ class Reference {
         post = true;
         out.channel = e.channel;
         out.generation = e.generation;
+        out.version = c.version;
         out.target = (e.boundary >> 4) + 128;
         out.sec = e.align == kSecondary;
       }
@@ -232,6 +240,7 @@ struct Signal {
   int next_dump = 0;
   bool check_edge = true;
   bool weak = false;
+  bool gap = false;
   bool searching = false;
   int search_from = 0;
 };
@@ -302,7 +311,7 @@ class Test {
   long restarts_ = 0, mismatched_ = 0, applies_ = 0, research_ = 0, noise_declared_ = 0;
   long dropped_posts_ = 0;
   long sync_commits_ = 0, finished_searches_ = 0, weak_declared_ = 0, weak_epochs_ = 0;
-  long short_bits_ = 0;
+  long short_bits_ = 0, gaps_ = 0, gap_restarts_ = 0;
   int longest_burst_ = 0;
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
@@ -354,6 +363,7 @@ void Test::tick() {
       const Post& p = posts_.front();
       if (int(d.post_channel) != p.channel || uint64_t(d.post_target) != p.target ||
           int(d.post_generation) != p.generation || bool(d.post_sec_valid) != p.sec ||
+          int(d.post_align_version) != p.version ||
           d.post_sec_index != 0) {
         fail("post of channel " + std::to_string(int(d.post_channel)) + " differs");
       }
@@ -377,6 +387,7 @@ void Test::drive() {
     const Entry& e = in_.front();
     d.in_start_marker = e.start;
     d.in_apply_marker = e.apply;
+    d.in_gap = e.gap;
     d.in_channel = e.channel;
     d.in_generation = e.generation;
     d.in_last = e.last;
@@ -590,6 +601,20 @@ void Test::epoch(int channel) {
   e.code = s.code;
   e.sec_index = s.code.len ? replica_index(s, n + 1) : 0;
 
+  // Now and then a dump lost at a full queue, and the next one marked
+  e.gap = s.gap;
+  s.gap = false;
+  if (mode_ == kRandom && chance(0.002)) {
+    s.gap = true;
+    gaps_++;
+    return;
+  }
+  if (e.gap && !e.aligned && s.align != kCode) {
+    gap_restarts_++;
+    s.searching = true;
+    s.search_from = n;
+  }
+
   // Now and then a dump of an older run, which must change nothing
   if (chance(0.002)) {
     Entry stale = e;
@@ -750,11 +775,13 @@ int Test::run(int rounds) {
   std::printf("  sync_commits           %ld\n", sync_commits_);
   std::printf("  finished_searches      %ld\n", finished_searches_);
   std::printf("  bit_len_1_declared     %ld\n", short_bits_);
+  std::printf("  dropped_dumps          %ld\n", gaps_);
+  std::printf("  gap_restarts           %ld\n", gap_restarts_);
   std::printf("  longest_burst_cycles   %d\n", longest_burst_);
   check_searches();
   if (mode_ == kRandom && (declared_bit_ == 0 || declared_sec_ == 0 || failed_ == 0 ||
                            aligned_edges_ == 0 || dropped_posts_ == 0 || sync_commits_ == 0 ||
-                           short_bits_ == 0)) {
+                           short_bits_ == 0 || gap_restarts_ == 0)) {
     fail("a sync outcome was never reached");
   }
   if (mode_ != kRandom && noise_declared_ != 0) {
