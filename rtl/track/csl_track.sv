@@ -269,6 +269,8 @@ module csl_track
       .sched_slot_valid         (sched_slot_valid),
       .sched_slot_channel       (sched_slot_channel),
       .life_read_abort          (life_read_abort),
+      .life_read_apply          (life_read_apply),
+      .commit_read_mask         (commit_read_mask),
       .update_read_valid        (update_read_valid),
       .update_slot_entry_s1     (update_slot_entry_s1),
       .align_read_valid         (align_read_valid),

@@ -2,6 +2,8 @@
 // Each word sits in a register file and its valid bit in a reset flop.
 // Stage 1 consumes the entry in the cycle after the slot read, so an update
 // posted in the read cycle or in that cycle is kept for the next block.
+// An alignment entry posted before the channel's last restarting commit is
+// discarded at its next slot read, by a compare of alignment versions.
 module csl_update_file
   import csl_pkg::*;
 (
@@ -26,6 +28,8 @@ module csl_update_file
     input  logic                                sched_slot_valid,
     input  logic            [CSL_CHANNEL_W-1:0] sched_slot_channel,
     input  logic                                life_read_abort,
+    input  logic                                life_read_apply,
+    input  logic            [   CSL_FIELDS-1:0] commit_read_mask,
     output logic                                update_read_valid,
     output csl_update_t                         update_slot_entry_s1,
     output logic                                align_read_valid,
@@ -77,12 +81,47 @@ module csl_update_file
     end
   end
 
-  // Alignment entries, same rules
+  // Alignment entries, same rules, and a version compare
   logic [CSL_CHANNELS-1:0] align_valid;
   logic                    align_posted_at_read;
   logic                    align_channel_ok;
+  logic [CSL_CHANNELS-1:0] align_version;
+  logic [CSL_CHANNELS-1:0] entry_version;
+  logic                    align_restart;
+  logic                    align_stale;
 
   assign align_channel_ok = sync_track_align_channel < CSL_CHANNEL_W'(CSL_CHANNELS);
+
+  // The version after a commit applied in this slot is the one compared
+  assign align_restart = sched_slot_valid && life_read_apply &&
+      (commit_read_mask[CSL_FIELD_INTERVAL] || commit_read_mask[CSL_FIELD_SYNC]);
+
+  always_comb begin
+    align_stale = 1'b0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      if (sched_slot_channel == CSL_CHANNEL_W'(channel)) begin
+        align_stale = entry_version[channel] != (align_version[channel] ^ align_restart);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_version <= '0;
+      entry_version <= '0;
+    end else begin
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        if (life_store_start && (life_store_start_channel == CSL_CHANNEL_W'(channel))) begin
+          align_version[channel] <= 1'b0;
+        end else if (align_restart && (sched_slot_channel == CSL_CHANNEL_W'(channel))) begin
+          align_version[channel] <= !align_version[channel];
+        end
+        if (sync_track_align_valid && (sync_track_align_channel == CSL_CHANNEL_W'(channel))) begin
+          entry_version[channel] <= sync_track_align.align_version;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,6 +141,8 @@ module csl_update_file
           align_valid[channel] <= 1'b1;
         end else if ((life_store_start && (life_store_start_channel == CSL_CHANNEL_W'(channel))) ||
                      (life_read_abort && (sched_slot_channel == CSL_CHANNEL_W'(channel))) ||
+                     (sched_slot_valid && align_stale &&
+                      (sched_slot_channel == CSL_CHANNEL_W'(channel))) ||
                      (prep_align_clear && !align_posted_at_read &&
                       (prep_update_channel == CSL_CHANNEL_W'(channel)))) begin
           align_valid[channel] <= 1'b0;
@@ -115,6 +156,7 @@ module csl_update_file
     for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
       if (sched_slot_channel == CSL_CHANNEL_W'(channel)) align_read_valid = align_valid[channel];
     end
+    align_read_valid = align_read_valid && !align_stale;
   end
 
   csl_rf_1r1w #(
