@@ -1,4 +1,5 @@
 // Unit test of csl_sync against a reference written from doc/sync.rst
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -806,17 +807,85 @@ int Test::run(int rounds) {
 
 }  // namespace
 
+// Model study of the bit-sync rule at the reset settings, run on the test's
+// reference with no design. Noise runs to the longest time-out, so it gets a
+// tenth of the searches.
+int study(int runs, uint32_t seed) {
+  struct Case {
+    const char* name;
+    double error;
+    int timeout;
+    int runs;
+  };
+  const Case cases[] = {{"noise", 0.5, 65535, runs / 10},
+                        {"30 dB-Hz", sign_error(30.0), 2000, runs},
+                        {"35 dB-Hz", sign_error(35.0), 2000, runs}};
+  std::mt19937 rng(seed);
+  std::uniform_real_distribution<double> uniform(0, 1);
+  std::printf("study of the bit-sync rule, L = 20, reset settings\n");
+  std::printf("  %-9s %8s %8s %8s %8s %12s %12s\n", "case", "sign err", "searches", "declared",
+              "wrong", "mean epochs", "99% epochs");
+  for (const Case& c : cases) {
+    long declared = 0, wrong = 0;
+    std::vector<int> epochs;
+    for (int r = 0; r < c.runs; r++) {
+      Reference ref;
+      ref.settings.timeout = c.timeout;
+      bool post = false;
+      Post out;
+      Entry start;
+      start.start = true;
+      ref.process(start, post, out);
+      const int phase = int(rng() % kBins);
+      const int edge = (kBins - phase) % kBins;
+      const uint64_t bits = (uint64_t(rng()) << 32) | rng();
+      for (int n = 0; n < c.timeout; n++) {
+        Entry e;
+        e.align = kBit;
+        e.boundary = uint64_t(n + 1) * kEpochSamples;
+        if (c.error >= 0.5) {
+          e.negative_p = (rng() & 1) != 0;
+        } else {
+          e.negative_p = ((mix(bits + (n + phase) / kBins) & 1) != 0) ^ (uniform(rng) < c.error);
+        }
+        const Info info = ref.process(e, post, out);
+        if (!info.event) continue;
+        if (info.bit) {
+          declared++;
+          if (c.error >= 0.5 || ref.ch[0].edge != edge) {
+            wrong++;
+          } else {
+            epochs.push_back(n + 1);
+          }
+        }
+        break;
+      }
+    }
+    std::sort(epochs.begin(), epochs.end());
+    double mean = 0;
+    for (int value : epochs) mean += value;
+    if (!epochs.empty()) mean /= double(epochs.size());
+    const int high = epochs.empty() ? 0 : epochs[epochs.size() * 99 / 100];
+    std::printf("  %-9s %8.4f %8d %8ld %8ld %12.0f %12d\n", c.name, c.error, c.runs, declared,
+                wrong, mean, high);
+  }
+  return 0;
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
   int rounds = 1500;
   bool noise = false;
+  int study_runs = 0;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(arg.substr(6)));
     if (arg.rfind("+rounds=", 0) == 0) rounds = std::stoi(arg.substr(8));
     if (arg == "+noise") noise = true;
+    if (arg.rfind("+study=", 0) == 0) study_runs = std::stoi(arg.substr(7));
   }
+  if (study_runs > 0) return study(study_runs, seed);
   if (noise) {
     std::printf("noise at the longest time-out, seed %u\n", seed);
     return Test(seed, kNoise).run(65536 + 4);
