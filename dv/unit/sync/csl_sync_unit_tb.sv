@@ -1,4 +1,4 @@
-// Flat ports around csl_sync for the C++ testbench
+// Flat ports around csl_sync and the pending update file for the C++ testbench
 module csl_sync_unit_tb
   import csl_pkg::*;
 (
@@ -39,6 +39,19 @@ module csl_sync_unit_tb
     output logic                         post_sec_valid,
     output logic [  CSL_SEC_INDEX_W-1:0] post_sec_index,
     output logic                         post_align_version,
+
+    input  logic                         start_valid,
+    input  logic [    CSL_CHANNEL_W-1:0] start_channel,
+    input  logic                         slot_valid,
+    input  logic [    CSL_CHANNEL_W-1:0] slot_channel,
+    input  logic                         slot_apply,
+    input  logic [       CSL_FIELDS-1:0] slot_mask,
+    input  logic                         slot_clear,
+    input  logic [    CSL_CHANNEL_W-1:0] slot_clear_channel,
+    output logic                         slot_align_valid,
+    output logic [CSL_BLOCK_INDEX_W-1:0] slot_align_target,
+    output logic [ CSL_GENERATION_W-1:0] slot_align_generation,
+    output logic                         slot_align_version,
 
     input  logic        win_valid,
     input  logic        win_write,
@@ -126,5 +139,40 @@ module csl_sync_unit_tb
   assign post_sec_index = post.align.sec_index;
   assign post_align_version = post.align_version;
   assign win_rdata = win_rsp.rdata;
+
+  // The dump side's posts go into the real update file, whose slot reads the
+  // testbench drives. The loop update side stays idle.
+  csl_align_post_t slot_entry;
+  csl_update_t     update_entry;
+  logic            update_valid;
+
+  csl_update_file u_update_file (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .loop_track_update_valid  (1'b0),
+      .loop_track_update_channel('0),
+      .loop_track_update        ('0),
+      .sync_track_align_valid   (post_valid),
+      .sync_track_align_channel (post_channel),
+      .sync_track_align         (post),
+      .life_store_start         (start_valid),
+      .life_store_start_channel (start_channel),
+      .sched_slot_valid         (slot_valid),
+      .sched_slot_channel       (slot_channel),
+      .life_read_abort          (1'b0),
+      .life_read_apply          (slot_apply),
+      .commit_read_mask         (slot_mask),
+      .update_read_valid        (update_valid),
+      .update_slot_entry_s1     (update_entry),
+      .align_read_valid         (slot_align_valid),
+      .align_slot_entry_s1      (slot_entry),
+      .prep_update_clear        (1'b0),
+      .prep_align_clear         (slot_clear),
+      .prep_update_channel      (slot_clear_channel)
+  );
+
+  assign slot_align_target     = slot_entry.target_block;
+  assign slot_align_generation = slot_entry.generation;
+  assign slot_align_version    = slot_entry.align_version;
 
 endmodule

@@ -18,6 +18,7 @@ rtl/sync/csl_sync_pkg.sv
 rtl/sync/csl_sync_regs.sv
 rtl/sync/csl_sync_rank.sv
 rtl/sync/csl_sync.sv
+rtl/track/csl_update_file.sv
 rtl/chk/csl_fifo_chk.sv
 rtl/chk/csl_sync_chk.sv
 dv/unit/sync/csl_sync_unit_tb.sv

@@ -307,6 +307,19 @@ class Test {
   std::deque<Entry> in_;
   std::deque<std::pair<Entry, Info>> expect_;
   std::deque<Post> posts_;
+
+  // The pending update file's alignment entry of each channel, as the
+  // testbench expects it
+  struct FileEntry {
+    bool pending = false;
+    int entry_version = 0, version = 0;
+  };
+  FileEntry file_[kChannels];
+  std::vector<int> posted_now_;
+  std::vector<int> commit_after_post_;
+  std::vector<std::pair<int, int>> applies_late_;
+  bool hold_input_ = false;
+  long slot_reads_ = 0, slot_merged_ = 0, stale_dropped_ = 0, kept_over_commit_ = 0;
   long events_expected_ = 0, events_seen_ = 0;
   long declared_bit_ = 0, declared_sec_ = 0, failed_ = 0, aligned_edges_ = 0;
   long restarts_ = 0, mismatched_ = 0, applies_ = 0, research_ = 0, noise_declared_ = 0;
@@ -333,6 +346,8 @@ class Test {
   void push(const Entry& e);
   void epoch(int channel);
   void check_searches();
+  void start_pulse(int channel);
+  void slot_read(int channel, bool apply, int mask);
 };
 
 void Test::tick() {
@@ -368,6 +383,8 @@ void Test::tick() {
           d.post_sec_index != 0) {
         fail("post of channel " + std::to_string(int(d.post_channel)) + " differs");
       }
+      file_[p.channel].pending = true;
+      file_[p.channel].entry_version = p.version;
       posts_.pop_front();
     }
   }
@@ -383,7 +400,7 @@ void Test::tick() {
 
 void Test::drive() {
   Vcsl_sync_unit_tb& d = *dut_;
-  d.in_valid = !in_.empty();
+  d.in_valid = !in_.empty() && !hold_input_;
   if (!in_.empty()) {
     const Entry& e = in_.front();
     d.in_start_marker = e.start;
@@ -459,6 +476,60 @@ void Test::start(int channel) {
   e.boundary = s.base - uint64_t(uniform(1, 100)) * 16;
   e.cfg = s.cfg;
   push(e);
+  start_pulse(channel);
+}
+
+// A start clears the channel's alignment entry and version on the tracking side
+void Test::start_pulse(int channel) {
+  Vcsl_sync_unit_tb& d = *dut_;
+  hold_input_ = true;
+  d.start_valid = 1;
+  d.start_channel = channel;
+  drive();
+  tick();
+  d.start_valid = 0;
+  hold_input_ = false;
+  file_[channel] = FileEntry();
+}
+
+// One slot read of the update file, with a commit applied in it or not, and
+// stage 1's clear of an entry that is due. Only run while no post is on its way.
+void Test::slot_read(int channel, bool apply, int mask) {
+  Vcsl_sync_unit_tb& d = *dut_;
+  FileEntry& f = file_[channel];
+  const bool restart = apply && (mask & ((1 << kFieldInterval) | (1 << kFieldSync)));
+  const int version = f.version ^ int(restart);
+  const bool expect = f.pending && f.entry_version == version;
+  hold_input_ = true;
+  d.slot_valid = 1;
+  d.slot_channel = channel;
+  d.slot_apply = apply;
+  d.slot_mask = mask;
+  drive();
+  if (bool(d.slot_align_valid) != expect) {
+    fail("slot read of channel " + std::to_string(channel) + ": entry " +
+         (expect ? "missing" : "not discarded"));
+  }
+  if (f.pending && !expect) stale_dropped_++;
+  if (expect && apply && !restart) kept_over_commit_++;
+  slot_reads_++;
+  tick();
+
+  d.slot_valid = 0;
+  d.slot_apply = 0;
+  d.slot_mask = 0;
+  d.slot_clear = expect;
+  d.slot_clear_channel = channel;
+  drive();
+  if (expect && int(d.slot_align_version) != f.entry_version) {
+    fail("slot read of channel " + std::to_string(channel) + ": entry version");
+  }
+  tick();
+  d.slot_clear = 0;
+  hold_input_ = false;
+  if (expect) slot_merged_++;
+  f.pending = false;
+  f.version = version;
 }
 
 void Test::choose_random(Signal& s, int channel) {
@@ -554,6 +625,13 @@ void Test::commit(int channel) {
   }
   push(e);
   applies_++;
+
+  // The apply reaches the update file before or after the posts of this round
+  if (chance(0.5)) {
+    slot_read(channel, true, e.mask);
+  } else {
+    applies_late_.push_back({channel, e.mask});
+  }
 }
 
 // Every search that was started or restarted has ended by its time-out
@@ -605,7 +683,7 @@ void Test::epoch(int channel) {
   // Now and then a dump lost at a full queue, and the next one marked
   e.gap = s.gap;
   s.gap = false;
-  if (mode_ == kRandom && chance(0.002)) {
+  if (mode_ == kRandom && chance(0.0005)) {
     s.gap = true;
     gaps_++;
     return;
@@ -652,6 +730,8 @@ void Test::epoch(int channel) {
   if (long(posts_.size()) > posts_before && chance(0.15)) {
     dropped_posts_++;
   } else if (long(posts_.size()) > posts_before) {
+    posted_now_.push_back(channel);
+    if (mode_ == kRandom && chance(0.2)) commit_after_post_.push_back(channel);
     const int edge = n + 2;
     s.aligned_from = edge;
     s.next_dump = edge + s.interval - 1;
@@ -726,6 +806,9 @@ int Test::run(int rounds) {
       restarts_++;
     }
     if (mode_ == kRandom && round % 100 == 50) commit(uniform(0, 63));
+    // Commits right after a post, which a restarting one must make stale
+    for (int c : commit_after_post_) commit(c);
+    commit_after_post_.clear();
     int cycles = 0;
     while (!in_.empty()) {
       drive();
@@ -741,6 +824,12 @@ int Test::run(int rounds) {
       drive();
       tick();
     }
+
+    // Late applies, then the target slots of this round's posts
+    for (const auto& apply : applies_late_) slot_read(apply.first, true, apply.second);
+    applies_late_.clear();
+    for (int c : posted_now_) slot_read(c, false, 0);
+    posted_now_.clear();
   }
   for (int i = 0; i < 200 && !expect_.empty(); i++) {
     d.out_ready = 1;
@@ -777,12 +866,17 @@ int Test::run(int rounds) {
   std::printf("  finished_searches      %ld\n", finished_searches_);
   std::printf("  bit_len_1_declared     %ld\n", short_bits_);
   std::printf("  dropped_dumps          %ld\n", gaps_);
+  std::printf("  slot_reads             %ld\n", slot_reads_);
+  std::printf("  entries_merged         %ld\n", slot_merged_);
+  std::printf("  stale_entries_dropped  %ld\n", stale_dropped_);
+  std::printf("  kept_over_commit       %ld\n", kept_over_commit_);
   std::printf("  gap_restarts           %ld\n", gap_restarts_);
   std::printf("  longest_burst_cycles   %d\n", longest_burst_);
   check_searches();
   if (mode_ == kRandom && (declared_bit_ == 0 || declared_sec_ == 0 || failed_ == 0 ||
                            aligned_edges_ == 0 || dropped_posts_ == 0 || sync_commits_ == 0 ||
-                           short_bits_ == 0 || gap_restarts_ == 0)) {
+                           short_bits_ == 0 || gap_restarts_ == 0 || stale_dropped_ == 0 ||
+                           kept_over_commit_ == 0)) {
     fail("a sync outcome was never reached");
   }
   if (mode_ != kRandom && noise_declared_ != 0) {
