@@ -27,6 +27,7 @@ rtl/sync/csl_sync_pkg.sv
 rtl/sync/csl_sync.sv
 rtl/sync/csl_sync_regs.sv
 rtl/sync/csl_sync_rank.sv
+rtl/sync/csl_sync_match.sv
 
 // rtl/track
 rtl/track/csl_codegen_pkg.sv

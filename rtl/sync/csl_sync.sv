@@ -1,9 +1,10 @@
 // Dump side of the integration manager, first reader of the dump queue.
 // Each entry reads its channel's sync word from the SRAM, updates the bit-sync
 // histogram or the secondary-code sign register, ranks the bins (csl_sync_rank)
-// and counts the code mismatches over three more stages, decides in the fifth
-// and writes the word back in the sixth. Entries then wait with their sync info
-// for the loop unit, and an alignment found on the way is posted at once.
+// and counts the code mismatches (csl_sync_match) over three more stages,
+// decides in the fifth and writes the word back in the sixth. Entries then
+// wait with their sync info for the loop unit, and an alignment found on the
+// way is posted at once.
 module csl_sync
   import csl_pkg::*;
   import csl_sync_pkg::*;
@@ -35,9 +36,6 @@ module csl_sync
   localparam int unsigned STAGES = 6;
   localparam int unsigned BUFFER_DEPTH = 8;
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
-  localparam int unsigned GROUPS = 8;
-  localparam int unsigned GROUP_BITS = CSL_SEC_MAX / GROUPS;
-  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_BITS + 1);
   localparam int unsigned TARGET_SPLIT = 32;
   localparam logic [TARGET_SPLIT-1:0] POST_DELAY = TARGET_SPLIT'(128);
 
@@ -95,7 +93,7 @@ module csl_sync
 
   // Pipeline occupancy, in reset flops
   logic        [           STAGES:1] valid_stage;
-  job_t                              job_stage      [STAGES:1];
+  job_t                              job_stage   [STAGES:1];
 
   // Stage 0: take the head of the queue
   logic                              take_s0;
@@ -109,10 +107,6 @@ module csl_sync
   csl_marker_t                       marker_s0;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [    CSL_SEC_MAX-1:0] sec_code_s1;
-  logic        [    CSL_SEC_MAX-1:0] code_next_s1;
-  logic        [    CSL_SEC_MAX-1:0] window_next_s1;
-  logic        [    CSL_SEC_MAX-1:0] code_s2;
-  logic        [    CSL_SEC_MAX-1:0] window_s2;
 
   always_comb begin
     busy_s0 = 1'b0;
@@ -165,10 +159,6 @@ module csl_sync
     if (take_s0) begin
       job_stage[1] <= job_s0;
       sec_code_s1  <= track_sync_dump.sec_code;
-    end
-    if (valid_stage[1]) begin
-      code_s2   <= code_next_s1;
-      window_s2 <= window_next_s1;
     end
   end
 
@@ -246,16 +236,6 @@ module csl_sync
         if (track_sync_dump.channel == CSL_CHANNEL_W'(channel)) trusted_s1 <= trusted[channel];
       end
     end
-  end
-
-  // Stage 1: the code read backwards, so that sign k of the register meets chip K - 1 - k
-  always_comb begin
-    logic [CSL_SEC_MAX-1:0] reversed;
-    for (int chip = 0; chip < CSL_SEC_MAX; chip++) begin
-      reversed[chip] = sec_code_s1[CSL_SEC_MAX-1-chip];
-    end
-    window_next_s1 = ~({CSL_SEC_MAX{1'b1}} << job_stage[1].sec_len);
-    code_next_s1   = reversed >> (CSL_SEC_LEN_W'(CSL_SEC_MAX) - job_stage[1].sec_len);
   end
 
   // Stage 1: markers, the histogram bin, the sign register and the counters
@@ -362,64 +342,41 @@ module csl_sync
       .lead_s5     (rank_lead_s5)
   );
 
-  // Stage 2: code mismatches
-  logic [CSL_SEC_MAX-1:0] mismatch_next_s2;
-  logic [CSL_SEC_MAX-1:0] mismatch_s3;
-  csl_sync_state_t state_s3;
-  step_t step_s3;
+  // Stages 1 to 4: secondary-code mismatches
+  logic [CSL_SEC_LEN_W-1:0] mismatches_s5;
 
-  assign mismatch_next_s2 = (state_s2.signs ^ code_s2) & window_s2;
+  csl_sync_match u_match (
+      .clk          (clk),
+      .valid_s1     (valid_stage[1]),
+      .valid_s2     (valid_stage[2]),
+      .valid_s3     (valid_stage[3]),
+      .valid_s4     (valid_stage[4]),
+      .sec_code_s1  (sec_code_s1),
+      .sec_len_s1   (job_stage[1].sec_len),
+      .signs_s2     (state_s2.signs),
+      .mismatches_s5(mismatches_s5)
+  );
+
+  // State and step down stages 3 to 5
+  csl_sync_state_t state_s3;
+  csl_sync_state_t state_s4;
+  csl_sync_state_t state_s5;
+  step_t           step_s3;
+  step_t           step_s4;
+  step_t           step_s5;
 
   always_ff @(posedge clk) begin
     if (valid_stage[2]) begin
-      mismatch_s3 <= mismatch_next_s2;
-      state_s3    <= state_s2;
-      step_s3     <= step_s2;
+      state_s3 <= state_s2;
+      step_s3  <= step_s2;
     end
-  end
-
-  // Stage 3: mismatches counted in groups
-  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_next_s3;
-  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_s4;
-  csl_sync_state_t state_s4;
-  step_t step_s4;
-
-  always_comb begin
-    for (int group = 0; group < GROUPS; group++) begin
-      group_next_s3[group] = '0;
-      for (int chip = 0; chip < GROUP_BITS; chip++) begin
-        group_next_s3[group] = group_next_s3[group] +
-            GROUP_COUNT_W'(mismatch_s3[group*GROUP_BITS+chip]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (valid_stage[3]) begin
-      group_s4 <= group_next_s3;
       state_s4 <= state_s3;
       step_s4  <= step_s3;
     end
-  end
-
-  // Stage 4: mismatch total
-  logic [CSL_SEC_LEN_W-1:0] mismatches_next_s4;
-  logic [CSL_SEC_LEN_W-1:0] mismatches_s5;
-  csl_sync_state_t state_s5;
-  step_t step_s5;
-
-  always_comb begin
-    mismatches_next_s4 = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      mismatches_next_s4 = mismatches_next_s4 + CSL_SEC_LEN_W'(group_s4[group]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
     if (valid_stage[4]) begin
-      mismatches_s5 <= mismatches_next_s4;
-      state_s5      <= state_s4;
-      step_s5       <= step_s4;
+      state_s5 <= state_s4;
+      step_s5  <= step_s4;
     end
   end
 

@@ -17,6 +17,7 @@ dv/macros/fakeregfile_64x64.sv
 rtl/sync/csl_sync_pkg.sv
 rtl/sync/csl_sync_regs.sv
 rtl/sync/csl_sync_rank.sv
+rtl/sync/csl_sync_match.sv
 rtl/sync/csl_sync.sv
 rtl/track/csl_update_file.sv
 rtl/chk/csl_fifo_chk.sv

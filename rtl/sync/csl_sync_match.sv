@@ -1,0 +1,92 @@
+// Secondary-code mismatch count over stages 1 to 4 of the dump side.
+// The code is read backwards and masked to its length in stage 1, compared
+// with the raw-sign register in stage 2, and the mismatches are counted in
+// groups of sixteen and then summed.
+module csl_sync_match
+  import csl_pkg::*;
+(
+    input logic clk,
+
+    input logic                     valid_s1,
+    input logic                     valid_s2,
+    input logic                     valid_s3,
+    input logic                     valid_s4,
+    input logic [  CSL_SEC_MAX-1:0] sec_code_s1,
+    input logic [CSL_SEC_LEN_W-1:0] sec_len_s1,
+    input logic [  CSL_SEC_MAX-1:0] signs_s2,
+
+    output logic [CSL_SEC_LEN_W-1:0] mismatches_s5
+);
+
+  localparam int unsigned GROUPS = 8;
+  localparam int unsigned GROUP_BITS = CSL_SEC_MAX / GROUPS;
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_BITS + 1);
+
+  // Stage 1: the code read backwards, so that sign k of the register meets chip K - 1 - k
+  logic [CSL_SEC_MAX-1:0] code_next_s1;
+  logic [CSL_SEC_MAX-1:0] window_next_s1;
+  logic [CSL_SEC_MAX-1:0] code_s2;
+  logic [CSL_SEC_MAX-1:0] window_s2;
+
+  always_comb begin
+    logic [CSL_SEC_MAX-1:0] reversed;
+    for (int chip = 0; chip < CSL_SEC_MAX; chip++) begin
+      reversed[chip] = sec_code_s1[CSL_SEC_MAX-1-chip];
+    end
+    window_next_s1 = ~({CSL_SEC_MAX{1'b1}} << sec_len_s1);
+    code_next_s1   = reversed >> (CSL_SEC_LEN_W'(CSL_SEC_MAX) - sec_len_s1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      code_s2   <= code_next_s1;
+      window_s2 <= window_next_s1;
+    end
+  end
+
+  // Stage 2: compare
+  logic [CSL_SEC_MAX-1:0] mismatch_s3;
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      mismatch_s3 <= (signs_s2 ^ code_s2) & window_s2;
+    end
+  end
+
+  // Stage 3: count in groups
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_next_s3;
+  logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_s4;
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_next_s3[group] = '0;
+      for (int chip = 0; chip < GROUP_BITS; chip++) begin
+        group_next_s3[group] = group_next_s3[group] +
+            GROUP_COUNT_W'(mismatch_s3[group*GROUP_BITS+chip]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      group_s4 <= group_next_s3;
+    end
+  end
+
+  // Stage 4: total
+  logic [CSL_SEC_LEN_W-1:0] mismatches_next_s4;
+
+  always_comb begin
+    mismatches_next_s4 = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      mismatches_next_s4 = mismatches_next_s4 + CSL_SEC_LEN_W'(group_s4[group]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      mismatches_s5 <= mismatches_next_s4;
+    end
+  end
+
+endmodule
