@@ -343,18 +343,19 @@ module csl_sync
   );
 
   // Stages 1 to 4: secondary-code mismatches
-  logic [CSL_SEC_LEN_W-1:0] mismatches_s5;
+  logic close_s5;
 
   csl_sync_match u_match (
-      .clk          (clk),
-      .valid_s1     (valid_stage[1]),
-      .valid_s2     (valid_stage[2]),
-      .valid_s3     (valid_stage[3]),
-      .valid_s4     (valid_stage[4]),
-      .sec_code_s1  (sec_code_s1),
-      .sec_len_s1   (job_stage[1].sec_len),
-      .signs_s2     (state_s2.signs),
-      .mismatches_s5(mismatches_s5)
+      .clk        (clk),
+      .valid_s1   (valid_stage[1]),
+      .valid_s2   (valid_stage[2]),
+      .valid_s3   (valid_stage[3]),
+      .valid_s4   (valid_stage[4]),
+      .sec_code_s1(sec_code_s1),
+      .sec_len_s1 (job_stage[1].sec_len),
+      .signs_s2   (state_s2.signs),
+      .sec_errors (settings.sec_errors),
+      .close_s5   (close_s5)
   );
 
   // State and step down stages 3 to 5
@@ -393,7 +394,6 @@ module csl_sync
   always_comb begin
     csl_sync_state_t state;
     logic [CSL_SEC_LEN_W-1:0] code_len;
-    logic [CSL_SEC_LEN_W-1:0] errors;
     logic [CSL_SEC_LEN_W-1:0] gap;
     logic [CSL_SEC_LEN_W-1:0] code_index;
     logic [CSL_BIN_INDEX_W:0] ahead;
@@ -425,9 +425,7 @@ module csl_sync
     end
 
     // Secondary sync: one hypothesis per dump, confirmed one code period later
-    errors = (mismatches_s5 > code_len - mismatches_s5) ? code_len - mismatches_s5 : mismatches_s5;
-    hit = (code_len >= CSL_SEC_LEN_W'(2)) && (state.signs_count >= code_len) &&
-        (errors <= settings.sec_errors);
+    hit = close_s5 && (state.signs_count >= code_len);
     gap = (state.since_hit == '1) ? state.since_hit : state.since_hit + 1'b1;
     if (step_s5.sync_dump && sec_mode && searching) begin
       if (hit) begin

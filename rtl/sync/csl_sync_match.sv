@@ -1,7 +1,8 @@
 // Secondary-code mismatch count over stages 1 to 4 of the dump side.
 // The code is read backwards and masked to its length in stage 1, compared
 // with the raw-sign register in stage 2, and the mismatches are counted in
-// groups of sixteen and then summed.
+// groups of sixteen and then summed. Stage 4 also tests the count against the
+// allowed errors, so that stage 5 receives a finished compare.
 module csl_sync_match
   import csl_pkg::*;
 (
@@ -14,8 +15,9 @@ module csl_sync_match
     input logic [  CSL_SEC_MAX-1:0] sec_code_s1,
     input logic [CSL_SEC_LEN_W-1:0] sec_len_s1,
     input logic [  CSL_SEC_MAX-1:0] signs_s2,
+    input logic [CSL_SEC_LEN_W-1:0] sec_errors,
 
-    output logic [CSL_SEC_LEN_W-1:0] mismatches_s5
+    output logic close_s5
 );
 
   localparam int unsigned GROUPS = 8;
@@ -37,10 +39,15 @@ module csl_sync_match
     code_next_s1   = reversed >> (CSL_SEC_LEN_W'(CSL_SEC_MAX) - sec_len_s1);
   end
 
+  logic [CSL_SEC_LEN_W-1:0] sec_len_s2;
+  logic [CSL_SEC_LEN_W-1:0] sec_len_s3;
+  logic [CSL_SEC_LEN_W-1:0] sec_len_s4;
+
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      code_s2   <= code_next_s1;
-      window_s2 <= window_next_s1;
+      code_s2    <= code_next_s1;
+      window_s2  <= window_next_s1;
+      sec_len_s2 <= sec_len_s1;
     end
   end
 
@@ -50,6 +57,7 @@ module csl_sync_match
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       mismatch_s3 <= (signs_s2 ^ code_s2) & window_s2;
+      sec_len_s3  <= sec_len_s2;
     end
   end
 
@@ -69,23 +77,28 @@ module csl_sync_match
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      group_s4 <= group_next_s3;
+      group_s4   <= group_next_s3;
+      sec_len_s4 <= sec_len_s3;
     end
   end
 
-  // Stage 4: total
-  logic [CSL_SEC_LEN_W-1:0] mismatches_next_s4;
+  // Stage 4: total, and errors = min(D, K - D) against the allowed count
+  logic close_next_s4;
 
   always_comb begin
-    mismatches_next_s4 = '0;
+    logic [CSL_SEC_LEN_W-1:0] mismatches;
+    logic [CSL_SEC_LEN_W-1:0] errors;
+    mismatches = '0;
     for (int group = 0; group < GROUPS; group++) begin
-      mismatches_next_s4 = mismatches_next_s4 + CSL_SEC_LEN_W'(group_s4[group]);
+      mismatches = mismatches + CSL_SEC_LEN_W'(group_s4[group]);
     end
+    errors = (mismatches > sec_len_s4 - mismatches) ? sec_len_s4 - mismatches : mismatches;
+    close_next_s4 = (sec_len_s4 >= CSL_SEC_LEN_W'(2)) && (errors <= sec_errors);
   end
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      mismatches_s5 <= mismatches_next_s4;
+      close_s5 <= close_next_s4;
     end
   end
 
