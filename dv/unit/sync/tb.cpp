@@ -326,7 +326,7 @@ class Test {
   long dropped_posts_ = 0;
   long sync_commits_ = 0, finished_searches_ = 0, weak_declared_ = 0, weak_epochs_ = 0;
   long short_bits_ = 0, gaps_ = 0, gap_restarts_ = 0;
-  int longest_burst_ = 0;
+  int longest_burst_ = 0, largest_burst_ = 0;
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
@@ -810,6 +810,7 @@ int Test::run(int rounds) {
     for (int c : commit_after_post_) commit(c);
     commit_after_post_.clear();
     int cycles = 0;
+    largest_burst_ = std::max(largest_burst_, int(in_.size()));
     while (!in_.empty()) {
       drive();
       tick();
@@ -871,6 +872,7 @@ int Test::run(int rounds) {
   std::printf("  stale_entries_dropped  %ld\n", stale_dropped_);
   std::printf("  kept_over_commit       %ld\n", kept_over_commit_);
   std::printf("  gap_restarts           %ld\n", gap_restarts_);
+  std::printf("  largest_burst_entries  %d\n", largest_burst_);
   std::printf("  longest_burst_cycles   %d\n", longest_burst_);
   check_searches();
   if (mode_ == kRandom && (declared_bit_ == 0 || declared_sec_ == 0 || failed_ == 0 ||
