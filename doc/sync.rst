@@ -83,7 +83,8 @@ Bit sync
 --------
 
 The bit length ``L`` is ``ST_SYNC.BIT_LEN``, with 0 and every value above 20
-read as 20 (C/A and L1 data). The histogram has ``L`` bins of 8 bits, each saturating at 255.
+read as 20 (C/A and L1 data). The histogram has ``L`` bins of 8 bits, each
+saturating at 255.
 Dump ``n`` has the bit position ``p(n) = n mod L``, kept as a counter that
 wraps, so no divide is needed.
 
@@ -126,37 +127,43 @@ counts grow, so almost every false declaration happens in the first few
 hundred epochs, and a longer ``SYNC_TIMEOUT`` adds next to none. Once the bins
 saturate at 255 the ratio is 1 and no declaration can follow.
 
-The figures below come from the model study of ``unit/sync``, which runs
-the test's reference on 20,000 searches a case (``make test-long``, the
-``+study`` line of ``dv/tests/units_long.txt``). They are for the reset values
-and ``L = 20`` with random data bits. A C/N0 is turned into a prompt sign error rate of
+The figures below come from the model study of ``unit/sync`` (``make
+test-long``, the ``+study`` line of ``dv/tests/units_long.txt``). It runs the
+test's reference on 20,000 searches a case, and on 2,000 for noise because
+those run to the longest time-out. They are for the reset values and ``L = 20``
+with random data bits. A C/N0 is turned into a prompt sign error rate of
 ``Q(sqrt(2 C/N0 x 1 ms))``, without quantization losses.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 34 16 16 34
 
    * - Case
      - Declared
      - Wrong edge
      - Epochs to sync (mean, 99 %)
    * - Noise, ``SYNC_TIMEOUT`` 65,535
-     - 0 of 20,000
-     - (all wrong)
+     - 0 of 2,000
+     - (none)
      - (none)
    * - 30 dB-Hz (7.9 % sign errors), ``SYNC_TIMEOUT`` 2,000
-     - 99.98 %
-     - 0.03 %
-     - 632, 963
+     - 99.99 %
+     - 0.025 %
+     - 632, 974
    * - 35 dB-Hz (0.6 % sign errors), ``SYNC_TIMEOUT`` 2,000
      - 100 %
      - 0
-     - 632, 936
+     - 633, 946
 
-Bit sync at 30 dB-Hz is required within 2,000 epochs (the reset
-``SYNC_TIMEOUT``, 2 s of C/A) at the true edge. ``unit/sync`` checks this on
-its 30 dB-Hz channels, and on noise channels at a ``SYNC_TIMEOUT`` of 65,535
-it checks that no channel declares.
+At 30 dB-Hz we require that at least 99.9 % of searches declare bit sync
+within 2,000 epochs (the reset ``SYNC_TIMEOUT``, 2 s of C/A) and that at most
+0.1 % declare on a wrong edge. On noise no search may declare at the reset
+values, whatever the time-out.
+``unit/sync`` checks that each of its 32 channels at 30 dB-Hz declares within
+the time-out at the true edge, and its noise runs (``+noise``, 32 channels a
+seed, seeds 1 to 20 in ``dv/tests/units_long.txt``) check that no channel
+declares at a ``SYNC_TIMEOUT`` of 65,535. A larger ``BIT_COUNT`` trades a
+later declaration for fewer wrong edges.
 
 Secondary-code sync
 -------------------
@@ -395,17 +402,21 @@ Pipeline and throughput
 
 An entry is taken from the queue when no entry of the same channel is in the
 pipeline, the SRAM is not being written in that cycle, and the output buffer
-has room. The SRAM read, the bin and register update, the search for the
-largest bins, the count of mismatches and the decision take six cycles, after
-which the word is written back and the post is made. Entries then wait in an
-eight-entry buffer for the loop unit, which holds the dump from the cycle it
-is taken. Because the write-back takes the SRAM's one port, the unit takes at
-most one entry every two cycles. In ``unit/sync`` (``make test UNITS=sync``)
-a burst of up to 72 entries passed in at most 251 cycles with the loop side
-ready in 90 % of the cycles, against a budget of about 213 cycles per dump.
-Every post is therefore made long before its target block as long as the
-loop unit takes entries within its own budget.
+has room. The SRAM read, the bin and register update, the ranking of the bins
+with the lead test, the count of mismatches and the decision take six cycles,
+after which the word is written back and the post is made. The target block
+of a post is added in stages 2 and 3, in two halves, to keep that add off the
+path into the post register. Entries then wait in an eight-entry buffer for
+the loop unit, which holds the dump from the cycle it is taken. Because the
+write-back takes the SRAM's one port, the unit takes at most one entry that
+writes every two cycles. In ``unit/sync`` (``make test UNITS=sync``) the
+largest burst held 130 entries and the longest took 249 cycles, with the loop
+side ready in 90 % of the cycles, against a budget of about 213 cycles per
+dump. Every post is therefore made long before its target block as long as
+the loop unit takes entries within its own budget.
 
-Synthesized alone at the slow corner (``make synth SYNTH_TOPS=csl_sync``),
-the unit meets the 2,604 ps clock with 113 ps to spare by the layout estimate.
-Its latest path is the add of the target block into the post.
+Synthesized alone at the slow corner (``make synth SYNTH_TOPS=csl_sync``), the
+unit has 18,591 cells, 4,632 registers and 7,050 um2 of area, and meets the
+2,604 ps clock with 245 ps to spare by the layout estimate (444 ps by static
+timing of the netlist). Its latest path ends in the head register of the dump
+buffer.
