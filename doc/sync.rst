@@ -296,8 +296,10 @@ boundary does not cost the channel its alignment.
 One bit is enough. A commit is applied only in the block after an interval
 boundary, and every interval is longer than 2,048 samples, so at most one
 commit is applied between a dump and its target block. The interval bound
-comes from the dump rate check of starts and commits and the loop unit's
-bound on the code rate (see the interface specification).
+comes from the dump rate check of starts and commits in the interface
+specification together with the code rate clamp of the loop unit
+(``doc/loop.rst``), which keeps a loop from raising the rate past what the
+check allowed for.
 
 In the channel's slot of the target block ``T`` the entry is merged into the
 context if the channel is running or stopping (otherwise it is dropped). It
