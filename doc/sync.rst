@@ -37,16 +37,18 @@ Per-channel state
 Each channel has one word in a single-port SRAM and one valid flop. The valid
 flops are cleared by reset, so nothing in the SRAM is trusted after reset.
 A start marker writes the whole word: the marker's generation and
-``sync_cfg``, and every counter, flag, bin and sign register cleared. It also
-sets the valid flop. An entry of a channel whose valid flop is clear, or whose
+``sync_cfg``, and every counter, flag, bin and sign register cleared,
+including the alignment version. It also sets the valid flop. An entry of a channel whose valid flop is clear, or whose
 generation differs from the word's, is passed on with an all-zero
 ``csl_sync_info_t``, changes nothing and posts nothing.
 
 An apply marker of the stored generation replaces the stored ``sync_cfg`` with
 the marker's. If its field mask names ``ST_INTERVAL`` (bit 3) or ``ST_SYNC``
-(bit 13), the sync state restarts as at a start, keeping the generation. On
-the tracking side such a commit also clears the channel's alignment (see
-below), so the channel returns to 1-epoch intervals and searches again.
+(bit 13), the sync state restarts as at a start, keeping the generation, and
+the alignment version is flipped. On the tracking side such a commit also
+clears the channel's alignment and flips its own copy of the alignment
+version (see below), so the channel returns to 1-epoch intervals and searches
+again.
 
 Markers always leave with an all-zero ``csl_sync_info_t``.
 
@@ -69,11 +71,20 @@ start marker (or restart). Each covers one epoch and none is skipped, so dump
 ``n`` closes at the boundary that opens the epoch of dump ``n + 1``. After a
 start, ``n`` is also the epoch count since the arm epoch.
 
+A dump dropped at a full queue breaks this numbering, and the next dump of
+the channel carries ``gap``. A sync dump with ``gap`` set therefore restarts
+the search before it is counted, as an apply marker naming ``ST_SYNC`` does
+but without flipping the alignment version, and becomes dump ``n = 0`` of the
+new search. Its flags read clear from that dump on. A dump with ``gap`` that
+is not a sync dump changes nothing, because an aligned channel no longer
+needs the numbering.
+
 Bit sync
 --------
 
 The bit length ``L`` is ``ST_SYNC.BIT_LEN``, with 0 and every value above 20
-read as 20 (C/A and L1 data). The histogram has ``L`` bins of 8 bits, each saturating at 255.
+read as 20 (C/A and L1 data). The histogram has ``L`` bins of 8 bits, each
+saturating at 255.
 Dump ``n`` has the bit position ``p(n) = n mod L``, kept as a counter that
 wraps, so no divide is needed.
 
@@ -83,16 +94,76 @@ failure:
 #. If ``n > 0`` and ``s(n) != s(n - 1)``, bin ``p(n)`` is incremented. A
    change in bin ``p`` means a sign change between the epoch before and the
    epoch at position ``p``, so a bit edge opens the epochs of that position.
-#. The largest bin ``m1`` and the runner-up ``m2`` (the largest of the other
-   bins) are found. On a tie for the largest the lowest position wins, and
-   then ``m2 = m1``.
-#. Bit sync is declared on this dump when ``m1 >= BIT_COUNT`` and
-   ``m1 - m2 >= BIT_MARGIN``. The edge position ``E`` is the winning bin.
+#. The largest bin ``m1`` is found, the lowest position winning a tie, and
+   ``S`` is the sum of all ``L`` bins.
+#. Bit sync is declared on this dump when both of these hold:
+
+   .. code-block:: none
+
+      m1 >= BIT_COUNT
+      (8 L + BIT_MARGIN) * m1 >= (8 + BIT_MARGIN) * S
+
+   The edge position ``E`` is the winning bin.
+
+The second test asks that the best bin lead the mean of the other ``L - 1``
+bins by ``BIT_MARGIN`` eighths of that mean, that is
+``m1 >= (1 + BIT_MARGIN / 8) (S - m1) / (L - 1)``, multiplied out so that no
+divide is needed. With ``L = 1`` it always holds, and the channel declares
+when its one bin reaches ``BIT_COUNT``.
 
 For example, C/A with its bit edges at the start of epochs 7, 27, 47 and so
-on: every data bit change adds one to bin 7, while noise spreads a few counts
-over all twenty bins. With the reset values the channel declares bit sync on
-the dump where bin 7 reaches 16 with every other bin at 6 or less.
+on: every data bit change adds one to bin 7, while sign errors spread a few
+counts over all twenty bins. With the reset values (``BIT_COUNT`` 16,
+``BIT_MARGIN`` 10, a lead of 2.25 times the mean) the channel declares on the
+dump where bin 7 reaches 16 while the other nineteen bins hold 135 counts or
+fewer between them.
+
+We compare against the mean of the other bins, not against the runner-up,
+because of noise. With no signal every bin grows by one half per bit period
+on average, so the lead of the best bin over the runner-up grows like the
+square root of the count and sooner or later passes any fixed margin. The
+ratio of the best bin to the mean of the others instead falls toward 1 as the
+counts grow, so almost every false declaration happens in the first few
+hundred epochs, and a longer ``SYNC_TIMEOUT`` adds next to none. Once the bins
+saturate at 255 the ratio is 1 and no declaration can follow.
+
+The figures below come from the model study of ``unit/sync`` (``make
+test-long``, the ``+study`` line of ``dv/tests/units_long.txt``). It runs the
+test's reference on 20,000 searches a case, and on 2,000 for noise because
+those run to the longest time-out. They are for the reset values and ``L = 20``
+with random data bits. A C/N0 is turned into a prompt sign error rate of
+``Q(sqrt(2 C/N0 x 1 ms))``, without quantization losses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Case
+     - Declared
+     - Wrong edge
+     - Epochs to sync (mean, 99 %)
+   * - Noise, ``SYNC_TIMEOUT`` 65,535
+     - 0 of 2,000
+     - (none)
+     - (none)
+   * - 30 dB-Hz (7.9 % sign errors), ``SYNC_TIMEOUT`` 2,000
+     - 99.99 %
+     - 0.025 %
+     - 632, 974
+   * - 35 dB-Hz (0.6 % sign errors), ``SYNC_TIMEOUT`` 2,000
+     - 100 %
+     - 0
+     - 633, 946
+
+At 30 dB-Hz we require that at least 99.9 % of searches declare bit sync
+within 2,000 epochs (the reset ``SYNC_TIMEOUT``, 2 s of C/A) and that at most
+0.1 % declare on a wrong edge. On noise no search may declare at the reset
+values, whatever the time-out.
+``unit/sync`` checks that each of its 32 channels at 30 dB-Hz declares within
+the time-out at the true edge, and its noise runs (``+noise``, 32 channels a
+seed, seeds 1 to 20 in ``dv/tests/units_long.txt``) check that no channel
+declares at a ``SYNC_TIMEOUT`` of 65,535. A larger ``BIT_COUNT`` trades a
+later declaration for fewer wrong edges.
 
 Secondary-code sync
 -------------------
@@ -147,7 +218,9 @@ saturating at 65,535. A dump that does not declare sync and brings the count
 to ``SYNC_TIMEOUT`` or above declares a sync failure. After a failure the
 channel's search stops until a start or a restart, and nothing is posted. A
 ``SYNC_TIMEOUT`` of 0 never fails. A dump that declares sync on the dump that
-would time out declares sync.
+would time out declares sync. After bit or secondary sync the counter keeps
+running but is no longer compared, so a channel that has declared sync never
+fails, even while its post is still to land.
 
 Alignment post
 --------------
@@ -180,6 +253,8 @@ the rule above, that second dump included. A post carries:
      - ``(boundary >> 4) + 128``, with ``boundary`` the dump's sample count
    * - ``generation``
      - the dump's generation
+   * - ``align_version``
+     - the channel's alignment version in the dump side's word
    * - ``align.valid``
      - 1
    * - ``align.sec_valid``
@@ -200,14 +275,40 @@ channel's at its slot is discarded, and an entry of the right generation still
 pending after its target block is discarded and sets
 ``ERR_STATUS.UPDATE_MISSED``.
 
+Both sides keep a one-bit alignment version per channel. A start clears it,
+and a commit that names ``ST_INTERVAL`` or ``ST_SYNC`` flips it, on the
+tracking side in the slot where the commit is applied and on the dump side at
+that commit's apply marker. Because the marker lies in the queue between the
+dumps before and after the apply, a post carries the version that the tracking
+side had when the post's dump closed. The pending update file keeps its copy
+in a flop beside each entry's valid flop.
+
+An entry whose alignment version differs from the channel's at its slot is
+discarded there, without effect and without the error bit. The version in
+that slot is the one after any commit applied there. We need this because a
+commit of ``ST_INTERVAL`` or ``ST_SYNC`` can be applied between the dump that
+posted and the target block. Without the check the entry would land after the
+commit and align the channel on the old edge, and the restarted search would
+get no sync dumps, so it would never declare or fail. Other commits leave the
+version alone, so a firmware loop that commits the carrier frequency at every
+boundary does not cost the channel its alignment.
+
+One bit is enough. A commit is applied only in the block after an interval
+boundary, and every interval is longer than 2,048 samples, so at most one
+commit is applied between a dump and its target block. The interval bound
+comes from the dump rate check of starts and commits in the interface
+specification together with the code rate clamp of the loop unit
+(``doc/loop.rst``), which keeps a loop from raising the rate past what the
+check allowed for.
+
 In the channel's slot of the target block ``T`` the entry is merged into the
 context if the channel is running or stopping (otherwise it is dropped). It
 sets the channel's align-pending flag and, with ``sec_valid``, a restart of
 both secondary codes at ``sec_index``. Nothing changes in the
 samples of block ``T`` itself. The effect comes at the channel's first prompt
 epoch after sample ``16 T``, which is the end of epoch ``n + 1``, because
-``T`` lies 2,048 samples after that epoch began and every code period is at
-least 1 ms:
+``16 T`` lies 2,033 to 2,048 samples after that epoch began and every epoch is
+longer than 2,048 samples:
 
 * The 1-epoch interval closes there as usual, and its dump still has
   ``aligned`` clear.
@@ -227,9 +328,12 @@ still enters exactly one integration per channel, since only the closing
 epoch moves.
 
 A start clears the aligned and align-pending flags and the secondary restart.
-A commit that names ``ST_INTERVAL`` clears the aligned and align-pending
-flags when it is applied, so the channel returns to 1-epoch intervals from the
-next epoch.
+A commit that names ``ST_INTERVAL`` or ``ST_SYNC`` (alone or with other
+fields) clears the aligned and align-pending flags when it is applied, so the
+channel returns to 1-epoch intervals from the next epoch. The same commit
+restarts the dump side's search through its apply marker, and the dumps after
+the marker are sync dumps again. The restarted search therefore runs to bit
+or secondary sync and a new post, or to a failure at ``SYNC_TIMEOUT``.
 
 The dump carries the fields below for the dump side. They are filled from the
 setup and context of the slot that closes the interval:
@@ -292,26 +396,29 @@ The global settings (``SYNC_BIT``, ``SYNC_SEC``, ``SYNC_TIMEOUT``,
 ``SYNC_COUNT``) and the fields of ``ST_SYNC`` are in the interface
 specification. The decision stage reads them, so an entry that is inside the
 unit when a write lands may see either value, and the settings are best
-changed while no channel searches. The reset values suit C/A at 35 to 45 dB-Hz, where
-a 1-ms prompt sign is wrong with a probability of 0.6 % or less, so the 16
-counts take about 32 data bits (0.64 s with random data).
+changed while no channel searches. The reset values suit C/A down to 30 dB-Hz,
+and their 16 counts take about 32 data bits (0.64 s with random data).
 
 Pipeline and throughput
 -----------------------
 
 An entry is taken from the queue when no entry of the same channel is in the
 pipeline, the SRAM is not being written in that cycle, and the output buffer
-has room. The SRAM read, the bin and register update, the search for the
-largest bins, the count of mismatches and the decision take six cycles, after
-which the word is written back and the post is made. Entries then wait in an
-eight-entry buffer for the loop unit, which holds the dump from the cycle it
-is taken. Because the write-back takes the SRAM's one port, the unit takes at
-most one entry every two cycles. In ``unit/sync`` (``make test UNITS=sync``)
-a burst of up to 72 entries passed in at most 251 cycles with the loop side
-ready in 90 % of the cycles, against a budget of about 213 cycles per dump.
-Every post is therefore made long before its target block as long as the
-loop unit takes entries within its own budget.
+has room. The SRAM read, the bin and register update, the ranking of the bins
+with the lead test, the count of mismatches and the decision take six cycles,
+after which the word is written back and the post is made. The target block
+of a post is added in stages 2 and 3, in two halves, to keep that add off the
+path into the post register. Entries then wait in an eight-entry buffer for
+the loop unit, which holds the dump from the cycle it is taken. Because the
+write-back takes the SRAM's one port, the unit takes at most one entry that
+writes every two cycles. In ``unit/sync`` (``make test UNITS=sync``) the
+largest burst held 130 entries and the longest took 249 cycles, with the loop
+side ready in 90 % of the cycles, against a budget of about 213 cycles per
+dump. Every post is therefore made long before its target block as long as
+the loop unit takes entries within its own budget.
 
-Synthesized alone at the slow corner (``make synth SYNTH_TOPS=csl_sync``),
-the unit meets the 2,604 ps clock with 113 ps to spare by the layout estimate.
-Its latest path is the add of the target block into the post.
+Synthesized alone at the slow corner (``make synth SYNTH_TOPS=csl_sync``), the
+unit has 18,591 cells, 4,632 registers and 7,050 um2 of area, and meets the
+2,604 ps clock with 245 ps to spare by the layout estimate (444 ps by static
+timing of the netlist). Its latest path ends in the head register of the dump
+buffer.

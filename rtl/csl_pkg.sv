@@ -374,6 +374,7 @@ package csl_pkg;
   typedef struct packed {
     logic [CSL_BLOCK_INDEX_W-1:0] target_block;
     logic [CSL_GENERATION_W-1:0]  generation;
+    logic                         align_version;
     csl_align_t                   align;
   } csl_align_post_t;
 

@@ -1,4 +1,6 @@
 // Unit test of csl_sync against a reference written from doc/sync.rst
+#include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -28,7 +30,7 @@ struct Code {
 };
 
 struct Entry {
-  bool start = false, apply = false;
+  bool start = false, apply = false, gap = false;
   int channel = 0, generation = 0;
   bool last = false, first = false, aligned = false;
   int align = kCode;
@@ -47,7 +49,7 @@ struct Info {
 };
 
 struct Post {
-  int channel = 0, generation = 0;
+  int channel = 0, generation = 0, version = 0;
   uint64_t target = 0;
   bool sec = false;
 };
@@ -59,7 +61,7 @@ struct Settings {
 // Dump-side reference, one channel
 struct RefChannel {
   bool trusted = false;
-  int generation = 0, cfg = 0;
+  int generation = 0, cfg = 0, version = 0;
   bool bit_sync = false, sec_sync = false, fail = false, posted = false, post_seen = false;
   int dumps = 0;
   bool sign = false;
@@ -68,11 +70,14 @@ struct RefChannel {
   std::vector<bool> signs;  // newest first
   int signs_count = 0, hits = 0, since_hit = 0, code_index = 0;
 
+  // New search, keeping the generation, the setup and the alignment version
   void clear_run() {
-    const int keep_generation = generation;
+    const RefChannel keep = *this;
     *this = RefChannel();
     trusted = true;
-    generation = keep_generation;
+    generation = keep.generation;
+    cfg = keep.cfg;
+    version = keep.version;
   }
 };
 
@@ -95,7 +100,10 @@ class Reference {
     const bool matched = c.trusted && c.generation == e.generation;
     if (e.apply) {
       if (matched) {
-        if ((e.mask >> kFieldInterval & 1) || (e.mask >> kFieldSync & 1)) c.clear_run();
+        if ((e.mask >> kFieldInterval & 1) || (e.mask >> kFieldSync & 1)) {
+          c.clear_run();
+          c.version ^= 1;
+        }
         c.cfg = e.cfg;
       }
       return info;
@@ -104,6 +112,7 @@ class Reference {
 
     const bool sync_dump = !e.last && e.align != kCode && !e.aligned;
     bool bit_event = false, sec_event = false, fail_event = false;
+    if (sync_dump && e.gap) c.clear_run();
     if (sync_dump) {
       int len = c.cfg & 31;
       if (len == 0 || len > kBins) len = kBins;
@@ -125,17 +134,16 @@ class Reference {
       c.signs_count = std::min(255, c.signs_count + 1);
 
       if (e.align == kBit && searching) {
-        int top = -1, index = 0, second = 0;
+        int top = -1, index = 0, sum = 0;
         for (int b = 0; b < kBins; b++) {
+          sum += c.bins[b];
           if (c.bins[b] > top) {
-            if (top >= 0) second = std::max(second, top);
             top = c.bins[b];
             index = b;
-          } else {
-            second = std::max(second, c.bins[b]);
           }
         }
-        if (top >= settings.bit_count && top - second >= settings.bit_margin) {
+        const long lead = long(8 * len + settings.bit_margin) * top;
+        if (top >= settings.bit_count && lead >= long(8 + settings.bit_margin) * sum) {
           c.bit_sync = true;
           c.edge = index;
           bit_event = true;
@@ -194,6 +202,7 @@ class Reference {
         post = true;
         out.channel = e.channel;
         out.generation = e.generation;
+        out.version = c.version;
         out.target = (e.boundary >> 4) + 128;
         out.sec = e.align == kSecondary;
       }
@@ -231,6 +240,10 @@ struct Signal {
   int restart_epoch = -1;
   int next_dump = 0;
   bool check_edge = true;
+  bool weak = false;
+  bool gap = false;
+  bool searching = false;
+  int search_from = 0;
 };
 
 // Secondary index of the replica in epoch n, restarted at 0 by an alignment
@@ -263,9 +276,21 @@ Code make_code(const char* chips) {
   return code;
 }
 
+// Prompt sign error rate of a 1 ms sum at a C/N0 in dB-Hz, Q(sqrt(2 C/N0 T))
+double sign_error(double cn0_dbhz) {
+  return 0.5 * std::erfc(std::sqrt(std::pow(10.0, cn0_dbhz / 10.0) * 1e-3));
+}
+
+constexpr double kWeakCn0 = 30.0;
+constexpr int kNoiseChannels = 32;
+
+// Random traffic with loose settings, the specified cases at the reset
+// settings, or noise alone at the longest time-out
+enum Mode { kRandom, kSpec, kNoise };
+
 class Test {
  public:
-  explicit Test(uint32_t seed) : rng_(seed) {
+  Test(uint32_t seed, Mode mode) : rng_(seed), mode_(mode) {
     dut_ = std::make_unique<Vcsl_sync_unit_tb>();
   }
 
@@ -273,6 +298,7 @@ class Test {
 
  private:
   std::mt19937 rng_;
+  Mode mode_;
   std::unique_ptr<Vcsl_sync_unit_tb> dut_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
@@ -281,11 +307,26 @@ class Test {
   std::deque<Entry> in_;
   std::deque<std::pair<Entry, Info>> expect_;
   std::deque<Post> posts_;
+
+  // The pending update file's alignment entry of each channel, as the
+  // testbench expects it
+  struct FileEntry {
+    bool pending = false;
+    int entry_version = 0, version = 0;
+  };
+  FileEntry file_[kChannels];
+  std::vector<int> posted_now_;
+  std::vector<int> commit_after_post_;
+  std::vector<std::pair<int, int>> applies_late_;
+  bool hold_input_ = false;
+  long slot_reads_ = 0, slot_merged_ = 0, stale_dropped_ = 0, kept_over_commit_ = 0;
   long events_expected_ = 0, events_seen_ = 0;
   long declared_bit_ = 0, declared_sec_ = 0, failed_ = 0, aligned_edges_ = 0;
   long restarts_ = 0, mismatched_ = 0, applies_ = 0, research_ = 0, noise_declared_ = 0;
   long dropped_posts_ = 0;
-  int longest_burst_ = 0;
+  long sync_commits_ = 0, finished_searches_ = 0, weak_declared_ = 0, weak_epochs_ = 0;
+  long short_bits_ = 0, gaps_ = 0, gap_restarts_ = 0;
+  int longest_burst_ = 0, largest_burst_ = 0;
 
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
   int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
@@ -299,8 +340,14 @@ class Test {
   void drive();
   void window(bool write, int addr, uint32_t wdata, uint32_t& rdata);
   void start(int channel);
+  void choose_random(Signal& s, int channel);
+  void choose_spec(Signal& s, int channel);
+  void commit(int channel);
   void push(const Entry& e);
   void epoch(int channel);
+  void check_searches();
+  void start_pulse(int channel);
+  void slot_read(int channel, bool apply, int mask);
 };
 
 void Test::tick() {
@@ -332,9 +379,12 @@ void Test::tick() {
       const Post& p = posts_.front();
       if (int(d.post_channel) != p.channel || uint64_t(d.post_target) != p.target ||
           int(d.post_generation) != p.generation || bool(d.post_sec_valid) != p.sec ||
+          int(d.post_align_version) != p.version ||
           d.post_sec_index != 0) {
         fail("post of channel " + std::to_string(int(d.post_channel)) + " differs");
       }
+      file_[p.channel].pending = true;
+      file_[p.channel].entry_version = p.version;
       posts_.pop_front();
     }
   }
@@ -350,11 +400,12 @@ void Test::tick() {
 
 void Test::drive() {
   Vcsl_sync_unit_tb& d = *dut_;
-  d.in_valid = !in_.empty();
+  d.in_valid = !in_.empty() && !hold_input_;
   if (!in_.empty()) {
     const Entry& e = in_.front();
     d.in_start_marker = e.start;
     d.in_apply_marker = e.apply;
+    d.in_gap = e.gap;
     d.in_channel = e.channel;
     d.in_generation = e.generation;
     d.in_last = e.last;
@@ -408,6 +459,80 @@ void Test::start(int channel) {
   s.generation = generation;
   s.base = base + uint64_t(uniform(0, 2399)) * 16;
   s.seed = (uint64_t(channel) << 32) ^ rng_();
+  if (mode_ == kRandom) {
+    choose_random(s, channel);
+  } else {
+    choose_spec(s, channel);
+  }
+  s.searching = s.align != kCode;
+  s.search_from = 0;
+  s.bit_phase = uniform(0, s.bit_len - 1);
+  s.code_phase = s.code.len ? uniform(0, s.code.len - 1) : 0;
+  s.sec_init = s.code.len ? uniform(0, s.code.len - 1) : 0;
+  Entry e;
+  e.start = true;
+  e.channel = channel;
+  e.generation = s.generation;
+  e.boundary = s.base - uint64_t(uniform(1, 100)) * 16;
+  e.cfg = s.cfg;
+  push(e);
+  start_pulse(channel);
+}
+
+// A start clears the channel's alignment entry and version on the tracking side
+void Test::start_pulse(int channel) {
+  Vcsl_sync_unit_tb& d = *dut_;
+  hold_input_ = true;
+  d.start_valid = 1;
+  d.start_channel = channel;
+  drive();
+  tick();
+  d.start_valid = 0;
+  hold_input_ = false;
+  file_[channel] = FileEntry();
+}
+
+// One slot read of the update file, with a commit applied in it or not, and
+// stage 1's clear of an entry that is due. Only run while no post is on its way.
+void Test::slot_read(int channel, bool apply, int mask) {
+  Vcsl_sync_unit_tb& d = *dut_;
+  FileEntry& f = file_[channel];
+  const bool restart = apply && (mask & ((1 << kFieldInterval) | (1 << kFieldSync)));
+  const int version = f.version ^ int(restart);
+  const bool expect = f.pending && f.entry_version == version;
+  hold_input_ = true;
+  d.slot_valid = 1;
+  d.slot_channel = channel;
+  d.slot_apply = apply;
+  d.slot_mask = mask;
+  drive();
+  if (bool(d.slot_align_valid) != expect) {
+    fail("slot read of channel " + std::to_string(channel) + ": entry " +
+         (expect ? "missing" : "not discarded"));
+  }
+  if (f.pending && !expect) stale_dropped_++;
+  if (expect && apply && !restart) kept_over_commit_++;
+  slot_reads_++;
+  tick();
+
+  d.slot_valid = 0;
+  d.slot_apply = 0;
+  d.slot_mask = 0;
+  d.slot_clear = expect;
+  d.slot_clear_channel = channel;
+  drive();
+  if (expect && int(d.slot_align_version) != f.entry_version) {
+    fail("slot read of channel " + std::to_string(channel) + ": entry version");
+  }
+  tick();
+  d.slot_clear = 0;
+  hold_input_ = false;
+  if (expect) slot_merged_++;
+  f.pending = false;
+  f.version = version;
+}
+
+void Test::choose_random(Signal& s, int channel) {
   const int kind = channel % 8;
   if (kind <= 1) {
     s.align = kBit;
@@ -415,6 +540,12 @@ void Test::start(int channel) {
     s.interval = 20;
     s.cfg = chance(0.5) ? 0 : 20;
     s.error_rate = 0.005;
+  } else if (kind == 2 && chance(0.25)) {
+    s.align = kBit;
+    s.bit_len = 1;
+    s.interval = uniform(1, 4);
+    s.cfg = 1;
+    s.error_rate = 0.03;
   } else if (kind == 2) {
     s.align = kBit;
     s.bit_len = 10;
@@ -451,16 +582,67 @@ void Test::start(int channel) {
     s.align = kCode;
     s.interval = 1 + uniform(0, 3);
   }
-  s.bit_phase = uniform(0, s.bit_len - 1);
-  s.code_phase = s.code.len ? uniform(0, s.code.len - 1) : 0;
-  s.sec_init = s.code.len ? uniform(0, s.code.len - 1) : 0;
+}
+
+// Weak C/A at 30 dB-Hz, a bit length of 1, and noise
+void Test::choose_spec(Signal& s, int channel) {
+  s.align = kBit;
+  s.interval = 20;
+  if (mode_ == kNoise || channel >= 40) {
+    s.noise = true;
+    s.check_edge = false;
+  } else if (channel >= 32) {
+    s.bit_len = 1;
+    s.interval = uniform(1, 4);
+    s.cfg = 1;
+    s.error_rate = sign_error(kWeakCn0);
+  } else {
+    s.weak = true;
+    s.error_rate = sign_error(kWeakCn0);
+  }
+}
+
+// A commit that names ST_INTERVAL or ST_SYNC restarts the search, and the
+// tracking side returns the channel to 1-epoch intervals from the next epoch
+void Test::commit(int channel) {
+  Signal& s = sig_[channel];
   Entry e;
-  e.start = true;
+  e.apply = true;
   e.channel = channel;
   e.generation = s.generation;
-  e.boundary = s.base - uint64_t(uniform(1, 100)) * 16;
+  e.boundary = s.base + uint64_t(s.epoch) * kEpochSamples + 16;
   e.cfg = s.cfg;
+  const int pick = uniform(0, 3);
+  const int masks[4] = {1 << kFieldLoop0, 1 << kFieldInterval, 1 << kFieldSync,
+                        (1 << kFieldSync) | (1 << kFieldLoop0)};
+  e.mask = masks[pick];
+  if (pick != 0) {
+    s.aligned_from = -1;
+    s.searching = s.align != kCode;
+    s.search_from = s.epoch;
+    research_++;
+    if (pick >= 2) sync_commits_++;
+  }
   push(e);
+  applies_++;
+
+  // The apply reaches the update file before or after the posts of this round
+  if (chance(0.5)) {
+    slot_read(channel, true, e.mask);
+  } else {
+    applies_late_.push_back({channel, e.mask});
+  }
+}
+
+// Every search that was started or restarted has ended by its time-out
+void Test::check_searches() {
+  for (int c = 0; c < kChannels; c++) {
+    const Signal& s = sig_[c];
+    if (s.active && s.searching && s.epoch - s.search_from > ref_.settings.timeout + 1) {
+      fail("search of channel " + std::to_string(c) + " from epoch " +
+           std::to_string(s.search_from) + " never ended");
+    }
+  }
 }
 
 void Test::epoch(int channel) {
@@ -498,6 +680,20 @@ void Test::epoch(int channel) {
   e.code = s.code;
   e.sec_index = s.code.len ? replica_index(s, n + 1) : 0;
 
+  // Now and then a dump lost at a full queue, and the next one marked
+  e.gap = s.gap;
+  s.gap = false;
+  if (mode_ == kRandom && chance(0.0005)) {
+    s.gap = true;
+    gaps_++;
+    return;
+  }
+  if (e.gap && !e.aligned && s.align != kCode) {
+    gap_restarts_++;
+    s.searching = true;
+    s.search_from = n;
+  }
+
   // Now and then a dump of an older run, which must change nothing
   if (chance(0.002)) {
     Entry stale = e;
@@ -506,7 +702,9 @@ void Test::epoch(int channel) {
     mismatched_++;
   }
 
-  const RefChannel before = ref_.ch[channel];
+  struct {
+    bool bit_sync, sec_sync, fail;
+  } before = {ref_.ch[channel].bit_sync, ref_.ch[channel].sec_sync, ref_.ch[channel].fail};
   const long posts_before = long(posts_.size());
   push(e);
   const RefChannel& after = ref_.ch[channel];
@@ -516,12 +714,24 @@ void Test::epoch(int channel) {
     noise_declared_++;
   }
   if (after.fail && !before.fail) failed_++;
+  const bool found = (after.bit_sync && !before.bit_sync) || (after.sec_sync && !before.sec_sync);
+  if (s.searching && (found || (after.fail && !before.fail))) {
+    s.searching = false;
+    finished_searches_++;
+    if (s.weak && found) {
+      weak_declared_++;
+      weak_epochs_ += n + 1 - s.search_from;
+    }
+    if (s.bit_len == 1 && found) short_bits_++;
+  }
 
   // The tracking side aligns from the epoch after next, unless the entry is
   // dropped, in which case the dump side must post again
   if (long(posts_.size()) > posts_before && chance(0.15)) {
     dropped_posts_++;
   } else if (long(posts_.size()) > posts_before) {
+    posted_now_.push_back(channel);
+    if (mode_ == kRandom && chance(0.2)) commit_after_post_.push_back(channel);
     const int edge = n + 2;
     s.aligned_from = edge;
     s.next_dump = edge + s.interval - 1;
@@ -553,26 +763,35 @@ int Test::run(int rounds) {
     window(false, 4 * r, 0, value);
     if (value != resets[r]) fail("register " + std::to_string(4 * r) + " reset value");
   }
-  ref_.settings.bit_count = 8;
-  ref_.settings.bit_margin = 5;
-  ref_.settings.sec_errors = 1;
-  ref_.settings.sec_hits = 2;
-  ref_.settings.timeout = 700;
   uint32_t value = 0;
-  window(true, 0x0, 0x0508, value);
-  window(true, 0x4, 0x0201, value);
-  window(true, 0x8, 700, value);
-  window(false, 0x4, 0, value);
-  if (value != 0x0201) fail("SYNC_SEC read back");
+  int channels = 64;
+  if (mode_ == kRandom) {
+    ref_.settings.bit_count = 8;
+    ref_.settings.bit_margin = 5;
+    ref_.settings.sec_errors = 1;
+    ref_.settings.sec_hits = 2;
+    ref_.settings.timeout = 700;
+    window(true, 0x0, 0x0508, value);
+    window(true, 0x4, 0x0201, value);
+    window(true, 0x8, 700, value);
+    window(false, 0x4, 0, value);
+    if (value != 0x0201) fail("SYNC_SEC read back");
+  } else if (mode_ == kSpec) {
+    channels = 48;
+  } else {
+    channels = kNoiseChannels;
+    ref_.settings.timeout = 65535;
+    window(true, 0x8, 65535, value);
+  }
 
-  for (int c = 0; c < 64; c++) start(c);
+  for (int c = 0; c < channels; c++) start(c);
   for (int round = 0; round < rounds; round++) {
-    // Second half: the margin binds instead of the count. The pipeline is
+    // Second half: the lead binds instead of the count. The pipeline is
     // empty between rounds, so the write reaches no entry in flight.
-    if (round == rounds / 2) {
-      ref_.settings.bit_count = 4;
-      ref_.settings.bit_margin = 6;
-      window(true, 0x0, 0x0604, value);
+    if (mode_ == kRandom && round == rounds / 2) {
+      ref_.settings.bit_count = 6;
+      ref_.settings.bit_margin = 12;
+      window(true, 0x0, 0x0C06, value);
       for (int c = 0; c < 64; c++) start(c);
     }
     // One epoch of every channel, as a burst from one block
@@ -581,31 +800,17 @@ int Test::run(int rounds) {
       epoch(c);
     }
     // Restarts on another phase, and commits
-    if (round % 300 == 150) {
+    if (mode_ == kRandom && round % 300 == 150) {
       const int c = uniform(0, 63);
       start(c);
       restarts_++;
     }
-    if (round % 200 == 100) {
-      const int c = uniform(0, 63);
-      Entry e;
-      e.apply = true;
-      e.channel = c;
-      e.generation = sig_[c].generation;
-      e.boundary = sig_[c].base + uint64_t(sig_[c].epoch) * kEpochSamples + 16;
-      e.cfg = sig_[c].cfg;
-      // A new interval setup clears the alignment, so the channel searches again
-      if (chance(0.5)) {
-        e.mask = 1 << kFieldLoop0;
-      } else {
-        e.mask = 1 << kFieldInterval;
-        sig_[c].aligned_from = -1;
-        research_++;
-      }
-      push(e);
-      applies_++;
-    }
+    if (mode_ == kRandom && round % 100 == 50) commit(uniform(0, 63));
+    // Commits right after a post, which a restarting one must make stale
+    for (int c : commit_after_post_) commit(c);
+    commit_after_post_.clear();
     int cycles = 0;
+    largest_burst_ = std::max(largest_burst_, int(in_.size()));
     while (!in_.empty()) {
       drive();
       tick();
@@ -620,6 +825,12 @@ int Test::run(int rounds) {
       drive();
       tick();
     }
+
+    // Late applies, then the target slots of this round's posts
+    for (const auto& apply : applies_late_) slot_read(apply.first, true, apply.second);
+    applies_late_.clear();
+    for (int c : posted_now_) slot_read(c, false, 0);
+    posted_now_.clear();
   }
   for (int i = 0; i < 200 && !expect_.empty(); i++) {
     d.out_ready = 1;
@@ -652,10 +863,35 @@ int Test::run(int rounds) {
   std::printf("  interval_commits       %ld\n", research_);
   std::printf("  declared_on_noise      %ld\n", noise_declared_);
   std::printf("  dropped_posts          %ld\n", dropped_posts_);
+  std::printf("  sync_commits           %ld\n", sync_commits_);
+  std::printf("  finished_searches      %ld\n", finished_searches_);
+  std::printf("  bit_len_1_declared     %ld\n", short_bits_);
+  std::printf("  dropped_dumps          %ld\n", gaps_);
+  std::printf("  slot_reads             %ld\n", slot_reads_);
+  std::printf("  entries_merged         %ld\n", slot_merged_);
+  std::printf("  stale_entries_dropped  %ld\n", stale_dropped_);
+  std::printf("  kept_over_commit       %ld\n", kept_over_commit_);
+  std::printf("  gap_restarts           %ld\n", gap_restarts_);
+  std::printf("  largest_burst_entries  %d\n", largest_burst_);
   std::printf("  longest_burst_cycles   %d\n", longest_burst_);
-  if (declared_bit_ == 0 || declared_sec_ == 0 || failed_ == 0 || aligned_edges_ == 0 ||
-      dropped_posts_ == 0) {
+  check_searches();
+  if (mode_ == kRandom && (declared_bit_ == 0 || declared_sec_ == 0 || failed_ == 0 ||
+                           aligned_edges_ == 0 || dropped_posts_ == 0 || sync_commits_ == 0 ||
+                           short_bits_ == 0 || gap_restarts_ == 0 || stale_dropped_ == 0 ||
+                           kept_over_commit_ == 0)) {
     fail("a sync outcome was never reached");
+  }
+  if (mode_ != kRandom && noise_declared_ != 0) {
+    fail(std::to_string(noise_declared_) + " declarations on noise");
+  }
+  if (mode_ == kNoise && failed_ != kNoiseChannels) {
+    fail(std::to_string(failed_) + " of the noise searches failed at the time-out");
+  }
+  if (mode_ == kSpec) {
+    std::printf("  weak_declared          %ld of 32, mean %.0f epochs\n", weak_declared_,
+                weak_declared_ ? double(weak_epochs_) / weak_declared_ : 0.0);
+    if (weak_declared_ != 32) fail("a channel at 30 dB-Hz missed bit sync within the time-out");
+    if (short_bits_ != 8) fail("a channel with a bit length of 1 missed bit sync");
   }
   if (errors_) {
     std::printf("FAILED with %d errors\n", errors_);
@@ -667,15 +903,92 @@ int Test::run(int rounds) {
 
 }  // namespace
 
+// Model study of the bit-sync rule at the reset settings, run on the test's
+// reference with no design. Noise runs to the longest time-out, so it gets a
+// tenth of the searches.
+int study(int runs, uint32_t seed) {
+  struct Case {
+    const char* name;
+    double error;
+    int timeout;
+    int runs;
+  };
+  const Case cases[] = {{"noise", 0.5, 65535, runs / 10},
+                        {"30 dB-Hz", sign_error(30.0), 2000, runs},
+                        {"35 dB-Hz", sign_error(35.0), 2000, runs}};
+  std::mt19937 rng(seed);
+  std::uniform_real_distribution<double> uniform(0, 1);
+  std::printf("study of the bit-sync rule, L = 20, reset settings\n");
+  std::printf("  %-9s %8s %8s %8s %8s %12s %12s\n", "case", "sign err", "searches", "declared",
+              "wrong", "mean epochs", "99% epochs");
+  for (const Case& c : cases) {
+    long declared = 0, wrong = 0;
+    std::vector<int> epochs;
+    for (int r = 0; r < c.runs; r++) {
+      Reference ref;
+      ref.settings.timeout = c.timeout;
+      bool post = false;
+      Post out;
+      Entry start;
+      start.start = true;
+      ref.process(start, post, out);
+      const int phase = int(rng() % kBins);
+      const int edge = (kBins - phase) % kBins;
+      const uint64_t bits = (uint64_t(rng()) << 32) | rng();
+      for (int n = 0; n < c.timeout; n++) {
+        Entry e;
+        e.align = kBit;
+        e.boundary = uint64_t(n + 1) * kEpochSamples;
+        if (c.error >= 0.5) {
+          e.negative_p = (rng() & 1) != 0;
+        } else {
+          e.negative_p = ((mix(bits + (n + phase) / kBins) & 1) != 0) ^ (uniform(rng) < c.error);
+        }
+        const Info info = ref.process(e, post, out);
+        if (!info.event) continue;
+        if (info.bit) {
+          declared++;
+          if (c.error >= 0.5 || ref.ch[0].edge != edge) {
+            wrong++;
+          } else {
+            epochs.push_back(n + 1);
+          }
+        }
+        break;
+      }
+    }
+    std::sort(epochs.begin(), epochs.end());
+    double mean = 0;
+    for (int value : epochs) mean += value;
+    if (!epochs.empty()) mean /= double(epochs.size());
+    const int high = epochs.empty() ? 0 : epochs[epochs.size() * 99 / 100];
+    std::printf("  %-9s %8.4f %8d %8ld %8ld %12.0f %12d\n", c.name, c.error, c.runs, declared,
+                wrong, mean, high);
+  }
+  return 0;
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
   int rounds = 1500;
+  bool noise = false;
+  int study_runs = 0;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(arg.substr(6)));
     if (arg.rfind("+rounds=", 0) == 0) rounds = std::stoi(arg.substr(8));
+    if (arg == "+noise") noise = true;
+    if (arg.rfind("+study=", 0) == 0) study_runs = std::stoi(arg.substr(7));
   }
-  Test test(seed);
-  return test.run(rounds);
+  if (study_runs > 0) return study(study_runs, seed);
+  if (noise) {
+    std::printf("noise at the longest time-out, seed %u\n", seed);
+    return Test(seed, kNoise).run(65536 + 4);
+  }
+  std::printf("random traffic, seed %u\n", seed);
+  int status = Test(seed, kRandom).run(rounds);
+  std::printf("cases at the reset settings, seed %u\n", seed);
+  status |= Test(seed, kSpec).run(2004);
+  return status;
 }
