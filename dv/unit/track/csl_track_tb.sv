@@ -74,6 +74,7 @@ module csl_track_tb
     input  logic [59:0] update_target,
     input  logic [ 1:0] update_generation,
     input  logic        update_setup_version,
+    input  logic        update_align_version,
     input  logic [ 4:0] update_flags,
     input  logic [31:0] update_carr_freq,
     input  logic [31:0] update_code_rate,
@@ -227,6 +228,7 @@ module csl_track_tb
     align_post                         = '0;
     align_post.target_block            = update_target;
     align_post.generation              = update_generation;
+    align_post.align_version           = update_align_version;
     align_post.align.valid             = 1'b1;
   end
 

@@ -92,6 +92,7 @@ struct Update {
   uint64_t target = 0;
   int generation = 0;
   bool setup_version = false;
+  bool align_version = false;
   int flags = 0;
   uint32_t freq = 0, rate = 0, phase_step = 0;
   int16_t cycle_step = 0;
@@ -126,6 +127,8 @@ struct Channel {
   // Alignment entry, posted with an update that has kUpdAlign
   bool align_valid = false;
   Update align;
+  // Cleared by a start, flipped by an applied commit naming ST_INTERVAL or ST_SYNC
+  bool align_version = false;
   Ctx ctx;
   Setup setup;
   bool ram_known = false;
@@ -249,6 +252,7 @@ NcoResult advance_block(Ctx& ctx, uint32_t code_len, bool waiting) {
 class Model {
  public:
   int sync_realigns = 0;
+  int stale_aligns = 0;
   int applies_held = 0;
   Channel ch[kChannels];
   std::vector<Dump> dumps;
@@ -373,6 +377,7 @@ class Model {
             s.sum_shift = c.commit.sum_shift;
           }
           if (m & (kFieldInterval | kFieldSync)) {
+            c.align_version = !c.align_version;
             if ((m & kFieldSync) && !(m & kFieldInterval) && (x.aligned || x.align_pending)) {
               sync_realigns++;
             }
@@ -424,8 +429,12 @@ class Model {
             update_missed = true;
           }
         }
-        // Alignment entry, same rules, merged after the commit
-        if (c.align_valid) {
+        // Alignment entry, same rules, merged after the commit. An entry posted
+        // under another alignment version is dropped without effect
+        if (c.align_valid && c.align.align_version != c.align_version) {
+          c.align_valid = false;
+          stale_aligns++;
+        } else if (c.align_valid) {
           const Update& a = c.align;
           if (a.generation != c.generation) {
             align_decision = 1;
@@ -683,6 +692,7 @@ class Model {
       s.interval_epochs = start_image.interval_epochs;
       s.align = start_image.align;
       s.sum_shift = start_image.sum_shift;
+      c.align_version = false;
       s.one_bit = start_image.one_bit;
       s.offset_early = start_image.offset_early;
       s.offset_very_early = start_image.offset_very_early;
@@ -965,7 +975,12 @@ class Bench {
   }
 
   // One clock cycle with the given inputs
-  void tick(const Inputs& in) {
+  void tick(const Inputs& given) {
+    // A post carries the alignment version that the dump side holds now
+    Inputs in = given;
+    if (in.update.channel >= 0 && in.update.channel < kChannels) {
+      in.update.align_version = model.ch[in.update.channel].align_version;
+    }
     dut->block_valid = in.block_valid;
     dut->block_index = in.block_index;
     dut->strobe_valid = in.strobe;
@@ -1011,6 +1026,7 @@ class Bench {
     dut->update_target = u.target;
     dut->update_generation = u.generation;
     dut->update_setup_version = u.setup_version;
+    dut->update_align_version = u.align_version;
     dut->update_flags = u.flags;
     dut->update_carr_freq = u.freq;
     dut->update_code_rate = u.rate;
@@ -2191,9 +2207,10 @@ int main(int argc, char** argv) {
   b.compare_dumps();
 
   std::printf("cycles %llu, bank writes %llu, applies %d, arms %d, read-backs %d, missed %d, "
-              "sync realigns %d\n",
+              "sync realigns %d, stale alignments dropped %d\n",
               (unsigned long long)b.model.cycle, (unsigned long long)b.bank_writes, b.applies,
-              b.arms_seen, b.readbacks, b.missed_count, b.model.sync_realigns);
+              b.arms_seen, b.readbacks, b.missed_count, b.model.sync_realigns,
+              b.model.stale_aligns);
   std::printf("results:");
   for (auto& r : b.results) std::printf(" %d:%d", r.first, r.second);
   std::printf("\nacquisition results:");
