@@ -222,18 +222,40 @@ Global
      - [0] ``DUMP_AXI``, [1] ``MEAS_AXI``, [2] ``DUMP_DROP``,
        [3] ``MEAS_DROP``, [4] ``INPUT_PROTOCOL``, [5] ``UPDATE_MISSED``,
        [6] ``START_LATE``, [7] ``START_BUSY``, [8] ``COMPARE_REFUSED``,
-       [9] ``STROBE_REFUSED``, [10] ``CMD_REFUSED``, [11] ``LOOP_LATE``
+       [9] ``STROBE_REFUSED``, [10] ``CMD_REFUSED``, [11] ``LOOP_LATE``,
+       [12] ``QUEUE_DROP``
    * - 0x002C
      - ``REFUSE_COUNT``
      - RO
      - 0
      - Refused commands and compares, wrapping
+   * - 0x0030
+     - ``QUEUE_DROP_COUNT``
+     - RO
+     - 0
+     - Dumps dropped whole at the dump queue, wrapping
+   * - 0x0034
+     - ``QUEUE_DROP_CHAN``
+     - RO
+     - 0
+     - [6:0] ``CHANNEL`` of the first dump dropped at the queue since
+       ``ERR_STATUS.QUEUE_DROP`` was last clear
 
 ``ACQ_DONE`` is set when an acquisition job posts its result,
 ``LOOP_EVENT`` when a loop update reports a lock loss or a cycle slip, and
 ``SYNC_EVENT`` when the dump side declares bit or secondary-code sync or a
 sync failure. ``LOOP_LATE`` is an internal error: a loop update that could
 not be posted before its target block, which is then not posted at all.
+
+``QUEUE_DROP`` is set when a dump finds the tracking path's dump queue full
+and is dropped whole (the queue and the gap flag of the channel's next dump
+are defined with the commands and records below). Each such drop adds one to
+``QUEUE_DROP_COUNT``. ``QUEUE_DROP_CHAN`` takes the channel of a drop only
+while ``QUEUE_DROP`` reads 0, so it names the first drop after firmware
+cleared the bit and keeps it until the next clear. A drop in the cycle of the
+clear counts as the first one. For example, drops on channels 5 and then 9
+with the bit clear read back as ``QUEUE_DROP_CHAN`` 5 and a count raised by
+2.
 
 Time base
 ~~~~~~~~~
