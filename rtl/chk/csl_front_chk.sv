@@ -13,6 +13,9 @@ module csl_front_chk
     input logic             [CSL_BLOCK_INDEX_W-1:0] front_track_block_index,
     input logic                                     front_track_strobe_valid,
     input logic                                     front_host_strobe_busy_refused,
+    input logic                                     host_front_stb_arm,
+    input logic             [CSL_SAMPLE_COUNT_W-1:0] host_front_stb_compare,
+    input logic             [                 31:0] host_front_stb_period,
     input logic             [     CSL_THRESH_W-1:0] servo_front_thresh,
     input logic                                     host_front_thresh_write,
     input logic             [     CSL_THRESH_W-1:0] host_front_thresh_value,
@@ -93,6 +96,10 @@ module csl_front_chk
   assert property (@(posedge clk) disable iff (!rst_n) sample_dropped |=> front_host_proto_error);
 
   assert property (@(posedge clk) disable iff (!rst_n) !sample_dropped |=> !front_host_proto_error);
+
+  // The strobe logic reads the compare and period a cycle late
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_front_stb_arm |-> $stable(host_front_stb_compare) && $stable(host_front_stb_period));
 
   // Block schedule
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,6 +207,9 @@ bind csl_front csl_front_chk u_front_chk (
     .front_track_block_index       (front_track_block.index),
     .front_track_strobe_valid      (front_track_strobe.valid),
     .front_host_strobe_busy_refused(front_host_strobe_busy_refused),
+    .host_front_stb_arm            (host_front_stb_arm),
+    .host_front_stb_compare        (host_front_stb_cmp.compare),
+    .host_front_stb_period         (host_front_stb_cmp.period),
     .servo_front_thresh            (servo_front_thresh),
     .host_front_thresh_write       (host_front_thresh_write),
     .host_front_thresh_value       (host_front_thresh_value),

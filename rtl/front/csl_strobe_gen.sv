@@ -38,8 +38,16 @@ module csl_strobe_gen
   logic [ CSL_BLOCK_INDEX_W-1:0] swept_last;
   logic                          step_high;
   logic                          carry;
+  logic [CSL_SAMPLE_COUNT_W-1:0] host_compare;
+  logic [                  31:0] host_period;
 
   logic [ CSL_BLOCK_INDEX_W-1:0] host_block;
+  logic [ CSL_BLOCK_INDEX_W-1:0] next_host_block;
+  logic [ CSL_BLOCK_INDEX_W-1:0] next_swept_last;
+  logic [         CSL_SEQ_W-1:0] count_next;
+  logic [            HALF_W-1:0] held_high_carried;
+  logic [            HALF_W-1:0] host_high_carried;
+  logic                          step_from_host;
   logic [      BLOCK_HALF_W-1:0] host_high;
   logic [      BLOCK_HALF_W-1:0] host_low;
   logic [      BLOCK_HALF_W-1:0] swept_high;
@@ -67,19 +75,45 @@ module csl_strobe_gen
   logic                          host_index_match;
   logic                          held_index_match;
 
+  // Host compare and period
+  // Both are copied a cycle late, to keep the input port off the compare
+  // logic. They come from writes that end several cycles before the arm,
+  // so the copy is current at every arm.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_compare <= '0;
+      host_period  <= '0;
+    end else begin
+      host_compare <= host_front_stb_cmp.compare;
+      host_period  <= host_front_stb_cmp.period;
+    end
+  end
+
   // Arm check
   // The sweep of a block has started once its block_valid lies in an earlier
-  // cycle. The 60-bit compare is split into two 30-bit halves.
-  assign host_block = host_front_stb_cmp.compare[CSL_SAMPLE_COUNT_W-1:CSL_SAMPLE_INDEX_W];
-  assign host_high = host_block[CSL_BLOCK_INDEX_W-1:BLOCK_HALF_W];
-  assign host_low = host_block[BLOCK_HALF_W-1:0];
-  assign swept_high = swept_last[CSL_BLOCK_INDEX_W-1:BLOCK_HALF_W];
-  assign swept_low = swept_last[BLOCK_HALF_W-1:0];
-  assign host_block_swept = swept_any
-      && ((host_high < swept_high) || ((host_high == swept_high) && (host_low <= swept_low)));
+  // cycle. The 60-bit compare is split into two 30-bit halves, and it is formed
+  // a cycle ahead from the values both sides will hold, so an arm sees only a
+  // flop.
+  assign host_block = host_compare[CSL_SAMPLE_COUNT_W-1:CSL_SAMPLE_INDEX_W];
+  assign next_host_block = host_front_stb_cmp.compare[CSL_SAMPLE_COUNT_W-1:CSL_SAMPLE_INDEX_W];
+  assign next_swept_last = packer_strobe_block_valid ? packer_strobe_block_index : swept_last;
+  assign host_high = next_host_block[CSL_BLOCK_INDEX_W-1:BLOCK_HALF_W];
+  assign host_low = next_host_block[BLOCK_HALF_W-1:0];
+  assign swept_high = next_swept_last[CSL_BLOCK_INDEX_W-1:BLOCK_HALF_W];
+  assign swept_low = next_swept_last[BLOCK_HALF_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_block_swept <= 1'b0;
+    end else begin
+      host_block_swept <= (swept_any || packer_strobe_block_valid)
+          && ((host_high < swept_high) || ((host_high == swept_high) && (host_low <= swept_low)));
+    end
+  end
+
   assign arm_late = !host_front_stb_cmp.on_pps && host_block_swept;
   assign arm_bad_period = !host_front_stb_cmp.on_pps && host_front_stb_cmp.periodic
-      && (host_front_stb_cmp.period < PERIOD_MIN);
+      && (host_period < PERIOD_MIN);
   assign arm_ok = host_front_stb_arm && !arm_late && !arm_bad_period;
   assign strobe_host_refused = host_front_stb_arm && (arm_late || arm_bad_period);
 
@@ -87,8 +121,8 @@ module csl_strobe_gen
   always_comb begin
     if (arm_ok) begin
       armed_now = 1'b1;
-      compare_high_now = host_front_stb_cmp.compare[CSL_SAMPLE_COUNT_W-1:HALF_W];
-      compare_sample_now = host_front_stb_cmp.compare[CSL_SAMPLE_INDEX_W-1:0];
+      compare_high_now = host_compare[CSL_SAMPLE_COUNT_W-1:HALF_W];
+      compare_sample_now = host_compare[CSL_SAMPLE_INDEX_W-1:0];
       periodic_now = host_front_stb_cmp.periodic;
       on_pps_now = host_front_stb_cmp.on_pps;
     end else begin
@@ -106,8 +140,8 @@ module csl_strobe_gen
   assign host_index_match = host_block == packer_strobe_block_index;
   assign held_index_match =
       compare[CSL_SAMPLE_COUNT_W-1:CSL_SAMPLE_INDEX_W] == packer_strobe_block_index;
-  assign host_sum_low = {1'b0, host_front_stb_cmp.compare[HALF_W-1:0]}
-      + {1'b0, host_front_stb_cmp.period};
+  assign host_sum_low = {1'b0, host_compare[HALF_W-1:0]}
+      + {1'b0, host_period};
   assign held_sum_low = {1'b0, compare[HALF_W-1:0]} + {1'b0, period};
 
   assign hit_compare = armed_now && !on_pps_now && (arm_ok ? host_index_match : held_index_match);
@@ -141,7 +175,7 @@ module csl_strobe_gen
       step_high <= 1'b0;
       armed     <= armed_now && !(hit_compare && packer_strobe_block_valid && !periodic_now);
       if (arm_ok) begin
-        period   <= host_front_stb_cmp.period;
+        period   <= host_period;
         periodic <= host_front_stb_cmp.periodic;
         on_pps   <= host_front_stb_cmp.on_pps;
       end
@@ -151,11 +185,27 @@ module csl_strobe_gen
         carry <= sum_low[HALF_W];
         step_high <= 1'b1;
       end else if (arm_ok) begin
-        compare <= host_front_stb_cmp.compare;
-      end else if (step_high && !host_front_stb_arm) begin
-        compare[CSL_SAMPLE_COUNT_W-1:HALF_W] <= compare[CSL_SAMPLE_COUNT_W-1:HALF_W]
-            + HALF_W'(carry);
+        compare <= host_compare;
+      end else if (step_high && carry && !host_front_stb_arm) begin
+        compare[CSL_SAMPLE_COUNT_W-1:HALF_W] <= step_from_host ? host_high_carried :
+            held_high_carried;
       end
+    end
+  end
+
+  // Carried high halves
+  // Both increments are formed every cycle from flops and the cycle after a
+  // step picks one. Synthesis folds an enable into the carry-in of an
+  // incrementer, and the arm would then ripple through all 32 bits.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_high_carried <= '0;
+      host_high_carried <= '0;
+      step_from_host    <= 1'b0;
+    end else begin
+      held_high_carried <= compare[CSL_SAMPLE_COUNT_W-1:HALF_W] + 1'b1;
+      host_high_carried <= host_compare[CSL_SAMPLE_COUNT_W-1:HALF_W] + 1'b1;
+      if (step) step_from_host <= arm_ok;
     end
   end
 
@@ -173,15 +223,20 @@ module csl_strobe_gen
   end
 
   // Measurement buffer and strobe records
+  // The count keeps its successor ready, so a strobe taken late in the cycle
+  // needs no increment behind it. The successor is a cycle behind a strobe,
+  // which is safe because strobes are at least a block apart.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_busy       <= 1'b0;
       strobe_host_count <= '0;
+      count_next        <= CSL_SEQ_W'(1);
       strobe_host_last  <= '0;
     end else begin
+      count_next <= strobe_host_count + 1'b1;
       if (taken) begin
         buffer_busy       <= 1'b1;
-        strobe_host_count <= strobe_host_count + 1'b1;
+        strobe_host_count <= count_next;
         strobe_host_last  <= {packer_strobe_block_index, sample};
       end else if (host_front_meas_done) begin
         buffer_busy <= 1'b0;

@@ -49,6 +49,7 @@ module csl_timebase
   logic                          pps_host_equals_count;
   logic                          pps_step_high;
   logic                          pps_carry;
+  logic [            HALF_W-1:0] pps_high_carried;
   logic [              HALF_W:0] pps_sum_low;
   logic [                  23:0] pps_remaining;
   logic [                  23:0] pps_width_load;
@@ -166,10 +167,19 @@ module csl_timebase
         end else begin
           pps_armed <= 1'b0;
         end
-      end else if (pps_step_high) begin
-        pps_compare[CSL_SAMPLE_COUNT_W-1:HALF_W] <= pps_compare[CSL_SAMPLE_COUNT_W-1:HALF_W]
-            + HALF_W'(pps_carry);
+      end else if (pps_step_high && pps_carry) begin
+        pps_compare[CSL_SAMPLE_COUNT_W-1:HALF_W] <= pps_high_carried;
       end
+    end
+  end
+
+  // The high half plus one is kept ready, because synthesis would otherwise
+  // fold the arm and disarm into the carry-in of the increment
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pps_high_carried <= '0;
+    end else begin
+      pps_high_carried <= pps_compare[CSL_SAMPLE_COUNT_W-1:HALF_W] + 1'b1;
     end
   end
 

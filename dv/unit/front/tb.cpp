@@ -477,6 +477,7 @@ class Bench {
   Vcsl_front* dut_;
   Model model_;
   Inputs hold_;  // levels the host keeps between cycles
+  int64_t stb_arm_due_ = -1;
   int64_t cycle_ = 0;
   static constexpr int64_t kCycleLimit = 8000000;
   int errors_ = 0;
@@ -757,7 +758,22 @@ class Bench {
     for (int64_t i = 0; i < cycles; i++) tick();
   }
 
-  void pulse(int64_t at, const Inputs& p) { pulses_.insert({at, p}); }
+  // The host writes a strobe compare and period in earlier transactions than
+  // the arm, and the strobe logic reads them a cycle late, so they are held
+  // from now on and an arm must lie at least one cycle ahead
+  void pulse(int64_t at, const Inputs& p) {
+    if (p.stb_arm) {
+      if (at <= cycle_ || stb_arm_due_ >= cycle_) {
+        std::printf("cycle %lld: strobe arm at %lld scheduled too close\n",
+                    static_cast<long long>(cycle_), static_cast<long long>(at));
+        errors_++;
+      }
+      hold_.stb.compare = p.stb.compare;
+      hold_.stb.period = p.stb.period;
+      stb_arm_due_ = at;
+    }
+    pulses_.insert({at, p});
+  }
 
   // Cycle in which the next block is handed over, or -1
   int64_t next_block_cycle() const {
