@@ -6,6 +6,7 @@ module csl_host_chk (
     input logic       host_loop_ready,
     input logic       track_host_meas_valid,
     input logic       host_track_meas_ready,
+    input logic       meas_waiting,
     input logic       dump_arrive,
     input logic       dump_push_valid,
     input logic       dump_push_ready,
@@ -39,6 +40,8 @@ module csl_host_chk (
   assert property (dump_pop_ready |-> dump_pop_valid);
   a_meas_ready_needs_valid :
   assert property (host_track_meas_ready |-> track_host_meas_valid);
+  a_meas_waiting_held :
+  assert property (meas_waiting |-> track_host_meas_valid);
 
   // Issue only from a candidate of an open ring with space
   a_issue_one_ring :
@@ -63,6 +66,7 @@ bind csl_ring_writer csl_host_chk u_host_chk (
     .host_loop_ready      (host_loop_ready),
     .track_host_meas_valid(track_host_meas_valid),
     .host_track_meas_ready(host_track_meas_ready),
+    .meas_waiting         (meas_waiting),
     .dump_arrive          (dump_arrive),
     .dump_push_valid      (dump_push_valid),
     .dump_push_ready      (dump_push_ready),

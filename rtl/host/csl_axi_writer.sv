@@ -1,10 +1,9 @@
 // AXI4 write master shared by the two rings.
-// Each record is one INCR burst of eight 64-bit beats. An AW is loaded into
-// the output register together with its record into a two-entry W buffer, so
-// the next burst's AW goes out while the current one sends its beats and a
+// Each record is one INCR burst of eight 64-bit beats. A loaded burst puts its
+// address into the AW register and its record into a two-entry W buffer, so a
 // burst can start every eight cycles. W beats start only after their own AW
-// handshake. Write responses are registered on arrival, and an eight-entry
-// queue of ring numbers routes them, in order, back to the rings.
+// handshake and leave through a skid buffer. The loader looks at registered
+// state alone, so awready, wready and bvalid reach nothing but flops.
 module csl_axi_writer
   import csl_pkg::*;
 (
@@ -43,11 +42,7 @@ module csl_axi_writer
   localparam logic [1:0] RespOkay = 2'b00;
 
   logic                                                 started;
-  logic                                                 aw_valid;
-  logic [         CSL_AXI_ADDR_W-1:0]                   aw_addr;
   logic                                                 aw_fire;
-  logic                                                 w_fire;
-  logic                                                 w_last_fire;
   logic                                                 b_fire;
   logic                                                 response_valid;
   logic                                                 response_okay;
@@ -55,12 +50,24 @@ module csl_axi_writer
   logic                                                 load_ring;
   logic                                                 last_ring;
   logic [           OutstandingW-1:0]                   outstanding;
+  logic                                                 aw_valid;
+  logic [         CSL_AXI_ADDR_W-1:0]                   aw_addr;
   logic [                        1:0]                   buffer_count;
   logic                                                 buffer_read;
   logic                                                 buffer_write;
   logic [            BufferDepth-1:0][CSL_RECORD_W-1:0] buffer;
   logic [                        1:0]                   aw_ahead;
   logic [                  BeatW-1:0]                   beat;
+  logic                                                 beat_valid;
+  logic                                                 beat_last;
+  logic                                                 beat_take;
+  logic [         CSL_AXI_DATA_W-1:0]                   beat_data;
+  logic                                                 w_valid;
+  logic                                                 w_last;
+  logic [         CSL_AXI_DATA_W-1:0]                   w_data;
+  logic                                                 skid_valid;
+  logic                                                 skid_last;
+  logic [         CSL_AXI_DATA_W-1:0]                   skid_data;
   logic [CSL_AXI_MAX_OUTSTANDING-1:0]                   response_ring;
   logic [                  BeatW-1:0]                   response_head;
   logic [                  BeatW-1:0]                   response_tail;
@@ -76,8 +83,6 @@ module csl_axi_writer
   end
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
-  assign w_fire = m_axi_wvalid && m_axi_wready;
-  assign w_last_fire = w_fire && m_axi_wlast;
   assign b_fire = m_axi_bvalid && m_axi_bready;
 
   // The response is registered before the rings see it, to keep bvalid off
@@ -102,9 +107,10 @@ module csl_axi_writer
     end
   end
 
-  assign load = started && (ring_writer_valid != '0) && (!aw_valid || m_axi_awready) &&
-      (outstanding < OutstandingW'(CSL_AXI_MAX_OUTSTANDING)) &&
-      (buffer_count < 2'(BufferDepth) || w_last_fire);
+  // An AW or W handshake frees its entry for a load only from the next cycle.
+  // A load still lands no later than the cycle of a failing response.
+  assign load = started && (ring_writer_valid != '0) && !aw_valid &&
+      (outstanding < OutstandingW'(CSL_AXI_MAX_OUTSTANDING)) && (buffer_count < 2'(BufferDepth));
 
   assign writer_ring_issue[0] = load && !load_ring;
   assign writer_ring_issue[1] = load && load_ring;
@@ -140,7 +146,7 @@ module csl_axi_writer
   end
 
   // Record buffer, read side at entry 0
-  assign buffer_read  = w_last_fire;
+  assign buffer_read  = beat_take && beat_last;
   assign buffer_write = load;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -164,20 +170,57 @@ module csl_axi_writer
     end
   end
 
-  // AW handshakes whose beats have not all gone
+  // AW handshakes whose beats have not all entered the skid buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_ahead <= '0;
-    end else if (aw_fire != w_last_fire) begin
+    end else if (aw_fire != buffer_read) begin
       aw_ahead <= aw_fire ? aw_ahead + 2'd1 : aw_ahead - 2'd1;
     end
   end
 
+  // Beats of the head record
+  assign beat_valid = (aw_ahead != '0);
+  assign beat_last = (beat == BeatW'(CSL_RECORD_BEATS - 1));
+  assign beat_data = buffer[0][CSL_AXI_DATA_W*beat+:CSL_AXI_DATA_W];
+  assign beat_take = beat_valid && !skid_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat <= '0;
-    end else if (w_fire) begin
+    end else if (beat_take) begin
       beat <= beat + BeatW'(1);
+    end
+  end
+
+  // W skid buffer
+  // The beat source sees only the registered skid flag. A beat taken while
+  // the port stalls waits in the skid entry and goes out next.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid    <= 1'b0;
+      w_last     <= 1'b0;
+      w_data     <= '0;
+      skid_valid <= 1'b0;
+      skid_last  <= 1'b0;
+      skid_data  <= '0;
+    end else if (!w_valid || m_axi_wready) begin
+      if (skid_valid) begin
+        w_valid    <= 1'b1;
+        w_last     <= skid_last;
+        w_data     <= skid_data;
+        skid_valid <= 1'b0;
+      end else begin
+        w_valid <= beat_take;
+        if (beat_take) begin
+          w_last <= beat_last;
+          w_data <= beat_data;
+        end
+      end
+    end else if (beat_take) begin
+      skid_valid <= 1'b1;
+      skid_last  <= beat_last;
+      skid_data  <= beat_data;
     end
   end
 
@@ -215,10 +258,10 @@ module csl_axi_writer
   assign m_axi_awburst = BurstIncr;
   assign m_axi_awcache = 4'b0011;
   assign m_axi_awprot = 3'b000;
-  assign m_axi_wvalid = (aw_ahead != '0);
-  assign m_axi_wdata = buffer[0][CSL_AXI_DATA_W*beat+:CSL_AXI_DATA_W];
+  assign m_axi_wvalid = w_valid;
+  assign m_axi_wdata = w_data;
   assign m_axi_wstrb = 8'hFF;
-  assign m_axi_wlast = (beat == BeatW'(CSL_RECORD_BEATS - 1));
+  assign m_axi_wlast = w_last;
   assign m_axi_bready = started;
 
 endmodule

@@ -68,6 +68,10 @@ module csl_ring_ctrl
   logic [        CSL_RING_PTR_W-1:0] wr_ptr_next;
   logic [        CSL_RING_PTR_W-1:0] rd_ptr_next;
   logic                              room;
+  logic                              issue_step;
+  logic [        CSL_RING_PTR_W-1:0] issue_ptr_held;
+  logic                              room_held;
+  logic                              room_after_issue;
   logic [        CSL_RING_PTR_W-1:0] unread;
   logic                              fresh_start;
   logic                              quiesce_end;
@@ -163,8 +167,14 @@ module csl_ring_ctrl
     end
   end
 
-  // Room is judged on the next pointers and registered, so the issue
-  // decision does not wait for the subtract
+  // Room is judged on the next pointers and registered. Both outcomes of an
+  // issue are formed ahead, so the issue, which arrives late, only picks one.
+  assign issue_step = writer_ring_issue && !(fresh_start || quiesce_end) && !error_clear;
+  assign issue_ptr_held = (fresh_start || quiesce_end) ? '0 : error_clear ? wr_ptr : issue_ptr;
+  assign room_held = ((issue_ptr_held - rd_ptr_next) & ptr_mask) < ring_size;
+  assign room_after_issue =
+      ((issue_ptr + CSL_RING_PTR_W'(1) - rd_ptr_next) & ptr_mask) < ring_size;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_ptr <= '0;
@@ -175,7 +185,7 @@ module csl_ring_ctrl
       issue_ptr <= issue_ptr_next;
       wr_ptr <= wr_ptr_next;
       rd_ptr <= rd_ptr_next;
-      room <= ((issue_ptr_next - rd_ptr_next) & ptr_mask) < ring_size;
+      room <= issue_step ? room_after_issue : room_held;
     end
   end
 

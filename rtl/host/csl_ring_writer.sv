@@ -132,6 +132,7 @@ module csl_ring_writer
   logic        [CSL_RECORD_W-1:0]                     dump_record;
   logic        [CSL_RECORD_W-1:0]                     meas_record;
   logic                                               meas_take;
+  logic                                               meas_waiting;
   logic                                               meas_drop;
   logic        [  MeasCountW-1:0]                     meas_resolved;
   logic        [  MeasCountW-1:0]                     meas_resolved_next;
@@ -208,6 +209,17 @@ module csl_ring_writer
   assign dump_record_fields.code_rate = '0;
 
   // Measurements are taken when issued or dropped
+  // A measurement is issued from the cycle after its valid is first seen, so
+  // the port stays off the bus arbitration and the ring pointers. The tracking
+  // path holds a measurement and its valid until it is taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_waiting <= 1'b0;
+    end else begin
+      meas_waiting <= started && track_host_meas_valid && !meas_take;
+    end
+  end
+
   assign meas_drop = started && track_host_meas_valid && !ring_open[MeasRing];
   assign meas_take = writer_ring_issue[MeasRing] || meas_drop;
   assign host_track_meas_ready = meas_take;
@@ -308,8 +320,7 @@ module csl_ring_writer
 
   // Bus master
   assign ring_writer_valid[DumpRing] = dump_pop_valid && ring_issue_allowed[DumpRing];
-  assign ring_writer_valid[MeasRing] = started && track_host_meas_valid &&
-      ring_issue_allowed[MeasRing];
+  assign ring_writer_valid[MeasRing] = meas_waiting && ring_issue_allowed[MeasRing];
   assign ring_writer_addr = ring_issue_addr;
   assign ring_writer_record[DumpRing] = dump_record;
   assign ring_writer_record[MeasRing] = meas_record;
