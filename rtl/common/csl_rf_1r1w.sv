@@ -1,7 +1,8 @@
 // Register file with one read and one write port
 module csl_rf_1r1w #(
     parameter int unsigned WORDS = 64,
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH = 32,
+    parameter bit          USE_MACRO = 1'b0
 ) (
     input  logic                     clk,
     input  logic                     write,
@@ -15,7 +16,8 @@ module csl_rf_1r1w #(
   csl_rf_1r1w_mask #(
       .WORDS (WORDS),
       .WIDTH (WIDTH),
-      .MASKED(1'b0)
+      .MASKED(1'b0),
+      .USE_MACRO(USE_MACRO)
   ) u_rf (
       .clk       (clk),
       .write     (write),

@@ -5,7 +5,9 @@ module csl_rf_1r1w_mask
     parameter int unsigned WORDS  = 64,
     parameter int unsigned WIDTH  = 32,
     // 0 when every write is whole, so flops are written as one array
-    parameter bit          MASKED = 1'b1
+    parameter bit          MASKED = 1'b1,
+    // 1 puts the array into macros whatever its size
+    parameter bit          USE_MACRO = 1'b0
 ) (
     input  logic                     clk,
     input  logic                     write,
@@ -23,7 +25,7 @@ module csl_rf_1r1w_mask
   // LEF and Liberty views do not state what a collision reads.
   // rdata holds the last word read until the next read.
 
-  if (WORDS * WIDTH <= CSL_RAM_FLOP_BITS_MAX) begin : g_flops
+  if (!USE_MACRO && WORDS * WIDTH <= CSL_RAM_FLOP_BITS_MAX) begin : g_flops
 
     localparam int unsigned ADDR_W = $clog2(WORDS);
 

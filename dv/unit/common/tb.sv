@@ -103,7 +103,8 @@ module csl_rf_1r1w_test #(
     parameter int unsigned WORDS  = 64,
     parameter int unsigned WIDTH  = 32,
     parameter int unsigned OPS    = 4000,
-    parameter bit          MASKED = 1'b0
+    parameter bit          MASKED = 1'b0,
+    parameter bit          USE_MACRO = 1'b0
 ) (
     input  logic clk,
     output int   errors,
@@ -143,7 +144,8 @@ module csl_rf_1r1w_test #(
   end else begin : g_plain
     csl_rf_1r1w #(
         .WORDS(WORDS),
-        .WIDTH(WIDTH)
+        .WIDTH(WIDTH),
+        .USE_MACRO(USE_MACRO)
     ) u_dut (
         .clk       (clk),
         .write     (write),
@@ -336,7 +338,7 @@ endmodule
 
 module tb;
 
-  localparam int unsigned TESTS = 13;
+  localparam int unsigned TESTS = 14;
 
   logic clk = 1'b0;
   logic async_rst_n = 1'b0;
@@ -402,6 +404,17 @@ module tb;
       .clk   (clk),
       .errors(errors[4]),
       .done  (done[4])
+  );
+
+  // A small array forced into one 128x64 register file
+  csl_rf_1r1w_test #(
+      .WORDS(96),
+      .WIDTH(32),
+      .USE_MACRO(1'b1)
+  ) u_rf_small_macro (
+      .clk   (clk),
+      .errors(errors[13]),
+      .done  (done[13])
   );
 
   // Two rows of eight 128x64 register files
@@ -488,7 +501,7 @@ module tb;
   );
 
   // Expected tiling: the build fails when a wrapper picks other macros
-  wire [10:0] tiles = {
+  wire [11:0] tiles = {
     u_sram_small.u_dut.g_flops.mem[0][0],
     u_sram_context.u_dut.g_macros.g_row[0].g_column[3].g_64x256.u_ram.clk,
     u_sram_code.u_dut.g_macros.g_row[1].g_column[0].g_2048x39.u_ram.clk,
@@ -499,7 +512,8 @@ module tb;
     u_fifo_records.u_dut.u_storage.u_rf.g_macros.g_row[0].g_column[7].g_128x64.u_rf.rclk,
     u_fifo_dumps.u_dut.u_storage.u_rf.g_macros.g_row[1].g_column[1].g_128x64.u_rf.rclk,
     u_rf_mask_small.g_masked.u_dut.g_flops.mem[0][0],
-    u_rf_mask_wide.g_masked.u_dut.g_macros.g_row[0].g_column[4].g_128x64.u_rf.rclk
+    u_rf_mask_wide.g_masked.u_dut.g_macros.g_row[0].g_column[4].g_128x64.u_rf.rclk,
+    u_rf_small_macro.g_plain.u_dut.u_rf.g_macros.g_row[0].g_column[0].g_128x64.u_rf.rclk
   };
 
   // Reset synchronizer: assert at once, release on the second edge
