@@ -78,8 +78,14 @@ package csl_pkg;
   localparam int unsigned CSL_SHIFT_W = 2;
   localparam int unsigned CSL_GENERATION_W = 2;
 
+  // Dump rate: the shortest interval must reach this many samples at the
+  // checked code rate, 2,048 plus room for the loop to raise the rate
+  localparam int unsigned CSL_MIN_INTERVAL_SAMPLES = 2176;
+
   // Queues and records
   localparam int unsigned CSL_DUMP_QUEUE_DEPTH = 192;
+  localparam int unsigned CSL_DUMP_QUEUE_DUMPS = 96;
+  localparam int unsigned CSL_DUMP_QUEUE_APPLY_LIMIT = 160;
   localparam int unsigned CSL_RECORD_FIFO_DEPTH = 96;
   localparam int unsigned CSL_RECORD_W = 512;
   localparam int unsigned CSL_RECORD_BEATS = 8;
@@ -128,7 +134,8 @@ package csl_pkg;
     CSL_RESULT_LATE        = 3'd3,
     CSL_RESULT_NOT_RUNNING = 3'd4,
     CSL_RESULT_BAD_FIELD   = 3'd5,
-    CSL_RESULT_STOPPED     = 3'd6
+    CSL_RESULT_STOPPED     = 3'd6,
+    CSL_RESULT_TOO_FAST    = 3'd7
   } csl_result_e;
 
   typedef enum logic [1:0] {
@@ -389,8 +396,10 @@ package csl_pkg;
     logic                         interval_closed;
   } csl_slot_t;
 
-  // Dump queue entry. A start or apply marker carries a csl_marker_t in its sums
+  // Dump queue entry. A start or apply marker carries a csl_marker_t in its
+  // sums. The gap flag leads so that the older fields keep their bit positions
   typedef struct packed {
+    logic                           gap;
     logic                           start_marker;
     logic                           apply_marker;
     logic [CSL_CHANNEL_W-1:0]       channel;
@@ -413,6 +422,11 @@ package csl_pkg;
     logic [CSL_SEC_LEN_W-1:0]       sec_len;
     logic [CSL_SEC_INDEX_W-1:0]     sec_index;
   } csl_dump_t;
+
+  // Dump or marker that found the dump queue full
+  typedef struct packed {
+    logic [CSL_CHANNEL_W-1:0] channel;
+  } csl_queue_drop_t;
 
   // Setup carried by a start or apply marker: the channel's loop and sync
   // setup after the commit, and the fields that the commit named
