@@ -96,6 +96,14 @@ module csl_baseband
   logic           track_acq_code_done;
   logic [31:0]    track_acq_code_rdata;
   logic           track_host_update_missed;
+  logic            track_host_queue_drop_valid;
+  csl_queue_drop_t track_host_queue_drop;
+
+  // The tracking path gets its queue drop port with the dump queue overflow
+  // rule. Until then the host sees no drops.
+  assign track_host_queue_drop_valid = 1'b0;
+  assign track_host_queue_drop = '0;
+
   logic           track_sync_valid;
   csl_dump_t      track_sync_dump;
   logic           track_host_meas_valid;
@@ -435,6 +443,8 @@ module csl_baseband
       .loop_host_event               (loop_host_event),
       .sync_host_event               (sync_host_event),
       .loop_host_late                (loop_host_late),
+      .track_host_queue_drop_valid   (track_host_queue_drop_valid),
+      .track_host_queue_drop         (track_host_queue_drop),
       .host_front_win_valid          (host_front_win_valid),
       .host_front_win_req            (host_front_win_req),
       .front_host_win_done           (front_host_win_done),

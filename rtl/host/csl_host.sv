@@ -111,6 +111,8 @@ module csl_host
     input  logic                                    loop_host_event,
     input  logic                                    sync_host_event,
     input  logic                                    loop_host_late,
+    input  logic                                    track_host_queue_drop_valid,
+    input  csl_queue_drop_t                         track_host_queue_drop,
     // Register windows of the units
     output logic                                    host_front_win_valid,
     output csl_win_req_t                            host_front_win_req,
@@ -144,7 +146,7 @@ module csl_host
   logic [                7:0]                      regs_irq_status_clear;
   logic                                            regs_irq_enable_write;
   logic [                8:0]                      regs_irq_enable_wdata;
-  logic [               11:0]                      regs_irq_error_clear;
+  logic [               12:0]                      regs_irq_error_clear;
   logic                                            regs_irq_cmd_late;
   logic                                            regs_irq_cmd_busy;
   logic                                            regs_irq_cmd_refused;
@@ -152,6 +154,8 @@ module csl_host
   logic [               31:0]                      irq_regs_enable;
   logic [               31:0]                      irq_regs_error;
   logic [               31:0]                      irq_regs_refuse_count;
+  logic [               31:0]                      irq_regs_queue_drop_count;
+  logic [      CSL_CHANNEL_W-1:0]                  irq_regs_queue_drop_channel;
 
   // Register block and ring writer
   logic [                1:0][CSL_AXI_ADDR_W-1:12] regs_ring_base;
@@ -286,6 +290,8 @@ module csl_host
       .irq_regs_enable          (irq_regs_enable),
       .irq_regs_error           (irq_regs_error),
       .irq_regs_refuse_count    (irq_regs_refuse_count),
+      .irq_regs_queue_drop_count  (irq_regs_queue_drop_count),
+      .irq_regs_queue_drop_channel(irq_regs_queue_drop_channel),
       .regs_ring_base           (regs_ring_base),
       .regs_ring_size_log2      (regs_ring_size_log2),
       .regs_ring_watermark      (regs_ring_watermark),
@@ -327,6 +333,8 @@ module csl_host
       .front_irq_stb_refused   (front_host_stb_refused),
       .front_irq_strobe_refused(front_host_strobe_busy_refused),
       .loop_irq_late           (loop_host_late),
+      .track_irq_queue_drop_valid(track_host_queue_drop_valid),
+      .track_irq_queue_drop    (track_host_queue_drop),
       .track_irq_acq_cmd_done  (track_host_acq_cmd_done),
       .track_irq_acq_cmd_result(track_host_acq_cmd_result),
       .regs_irq_status_clear   (regs_irq_status_clear),
@@ -337,6 +345,8 @@ module csl_host
       .irq_regs_enable         (irq_regs_enable),
       .irq_regs_error          (irq_regs_error),
       .irq_regs_refuse_count   (irq_regs_refuse_count),
+      .irq_regs_queue_drop_count  (irq_regs_queue_drop_count),
+      .irq_regs_queue_drop_channel(irq_regs_queue_drop_channel),
       .irq                     (irq)
   );
 

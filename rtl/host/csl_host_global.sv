@@ -37,11 +37,13 @@ module csl_host_global
     output logic [ 7:0] regs_irq_status_clear,
     output logic        regs_irq_enable_write,
     output logic [ 8:0] regs_irq_enable_wdata,
-    output logic [11:0] regs_irq_error_clear,
+    output logic [12:0] regs_irq_error_clear,
     input  logic [31:0] irq_regs_status,
     input  logic [31:0] irq_regs_enable,
     input  logic [31:0] irq_regs_error,
-    input  logic [31:0] irq_regs_refuse_count
+    input  logic [31:0] irq_regs_refuse_count,
+    input  logic [31:0] irq_regs_queue_drop_count,
+    input  logic [CSL_CHANNEL_W-1:0] irq_regs_queue_drop_channel
 );
 
   // Fixed values
@@ -69,6 +71,8 @@ module csl_host_global
   localparam logic [15:0] AddrIrqEnable = 16'h0024;
   localparam logic [15:0] AddrErrStatus = 16'h0028;
   localparam logic [15:0] AddrRefuseCount = 16'h002C;
+  localparam logic [15:0] AddrQueueDropCount = 16'h0030;
+  localparam logic [15:0] AddrQueueDropChan = 16'h0034;
   localparam logic [15:0] AddrPpsCmpLo = 16'h0040;
   localparam logic [15:0] AddrPpsCmpHi = 16'h0044;
   localparam logic [15:0] AddrPpsPeriod = 16'h0048;
@@ -170,6 +174,14 @@ module csl_host_global
         end
         AddrRefuseCount: begin
           global_regs_rdata = irq_regs_refuse_count;
+          global_regs_writable = 1'b0;
+        end
+        AddrQueueDropCount: begin
+          global_regs_rdata = irq_regs_queue_drop_count;
+          global_regs_writable = 1'b0;
+        end
+        AddrQueueDropChan: begin
+          global_regs_rdata = 32'(irq_regs_queue_drop_channel);
           global_regs_writable = 1'b0;
         end
         AddrPpsCmpLo: begin
@@ -335,7 +347,7 @@ module csl_host_global
       regs_irq_status_clear <= (write_commit && addr == AddrIrqStatus) ?
           {wdata[18:16], wdata[4:0]} : '0;
       regs_irq_enable_write <= write_commit && (addr == AddrIrqEnable);
-      regs_irq_error_clear  <= (write_commit && addr == AddrErrStatus) ? wdata[11:0] : '0;
+      regs_irq_error_clear  <= (write_commit && addr == AddrErrStatus) ? wdata[12:0] : '0;
       if (write_commit && addr == AddrIrqEnable) begin
         regs_irq_enable_wdata <= {wdata[18:16], wdata[8], wdata[4:0]};
       end

@@ -27,6 +27,8 @@ module csl_host_irq
     input  logic        front_irq_stb_refused,
     input  logic        front_irq_strobe_refused,
     input  logic        loop_irq_late,
+    input  logic        track_irq_queue_drop_valid,
+    input  csl_queue_drop_t track_irq_queue_drop,
     // Answers to acquisition handover commands
     input  logic        track_irq_acq_cmd_done,
     input  csl_result_e track_irq_acq_cmd_result,
@@ -34,17 +36,20 @@ module csl_host_irq
     input  logic [ 7:0] regs_irq_status_clear,
     input  logic        regs_irq_enable_write,
     input  logic [ 8:0] regs_irq_enable_wdata,
-    input  logic [11:0] regs_irq_error_clear,
+    input  logic [12:0] regs_irq_error_clear,
     output logic [31:0] irq_regs_status,
     output logic [31:0] irq_regs_enable,
     output logic [31:0] irq_regs_error,
     output logic [31:0] irq_regs_refuse_count,
+    output logic [31:0] irq_regs_queue_drop_count,
+    output logic [CSL_CHANNEL_W-1:0] irq_regs_queue_drop_channel,
     output logic        irq
 );
 
   // Status bits 4:0 and 18:16 are kept as one 8-bit vector
   localparam int unsigned StatusW = 8;
-  localparam int unsigned ErrorW = 12;
+  localparam int unsigned ErrorW = 13;
+  localparam int unsigned ErrorQueueDrop = 12;
 
   logic [StatusW-1:0] status;
   logic [StatusW-1:0] status_set;
@@ -58,6 +63,10 @@ module csl_host_irq
   logic               acq_late;
   logic               acq_busy;
   logic               acq_refused;
+  logic               queue_drop;
+  logic [CSL_CHANNEL_W-1:0] queue_drop_channel;
+  logic [31:0]        queue_drop_count;
+  logic [CSL_CHANNEL_W-1:0] queue_drop_first_channel;
 
   // Acquisition refusals count like the host's
   assign acq_late = track_irq_acq_cmd_done && (track_irq_acq_cmd_result == CSL_RESULT_LATE);
@@ -78,6 +87,7 @@ module csl_host_irq
   };
 
   assign error_set = {
+    queue_drop,
     loop_irq_late,
     regs_irq_cmd_refused || acq_refused,
     front_irq_strobe_refused,
@@ -113,6 +123,32 @@ module csl_host_irq
     end
   end
 
+  // Queue drops
+  // The drop event is registered on arrival, so the port reaches no adder.
+  // A drop names the first channel while QUEUE_DROP reads 0 or is being
+  // cleared in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_drop         <= 1'b0;
+      queue_drop_channel <= '0;
+    end else begin
+      queue_drop <= track_irq_queue_drop_valid;
+      if (track_irq_queue_drop_valid) queue_drop_channel <= track_irq_queue_drop.channel;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_drop_count         <= '0;
+      queue_drop_first_channel <= '0;
+    end else if (queue_drop) begin
+      queue_drop_count <= queue_drop_count + 1'b1;
+      if (!error[ErrorQueueDrop] || regs_irq_error_clear[ErrorQueueDrop]) begin
+        queue_drop_first_channel <= queue_drop_channel;
+      end
+    end
+  end
+
   // Enable bits: 4:0 and 18:16 of the status, and 8 for ERROR
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,8 +162,10 @@ module csl_host_irq
 
   assign irq_regs_status = {13'd0, status[7:5], 7'd0, error_any, 3'd0, status[4:0]};
   assign irq_regs_enable = {13'd0, enable[8:6], 7'd0, enable[5], 3'd0, enable[4:0]};
-  assign irq_regs_error = {20'd0, error};
+  assign irq_regs_error = {19'd0, error};
   assign irq_regs_refuse_count = refuse_count;
+  assign irq_regs_queue_drop_count = queue_drop_count;
+  assign irq_regs_queue_drop_channel = queue_drop_first_channel;
 
   assign irq = |(status & {enable[8:6], enable[4:0]}) || (error_any && enable[5]);
 

@@ -76,7 +76,7 @@ module csl_host_regs
     output logic           [                   7:0]                      regs_irq_status_clear,
     output logic                                                         regs_irq_enable_write,
     output logic           [                   8:0]                      regs_irq_enable_wdata,
-    output logic           [                  11:0]                      regs_irq_error_clear,
+    output logic           [                  12:0]                      regs_irq_error_clear,
     output logic                                                         regs_irq_cmd_late,
     output logic                                                         regs_irq_cmd_busy,
     output logic                                                         regs_irq_cmd_refused,
@@ -84,6 +84,8 @@ module csl_host_regs
     input  logic           [                  31:0]                      irq_regs_enable,
     input  logic           [                  31:0]                      irq_regs_error,
     input  logic           [                  31:0]                      irq_regs_refuse_count,
+    input  logic           [                  31:0]                      irq_regs_queue_drop_count,
+    input  logic           [     CSL_CHANNEL_W-1:0]                      irq_regs_queue_drop_channel,
     // Rings, index 0 dump and 1 measurement
     output logic           [                   1:0][CSL_AXI_ADDR_W-1:12] regs_ring_base,
     output logic           [                   1:0][                4:0] regs_ring_size_log2,
@@ -223,7 +225,9 @@ module csl_host_regs
       .irq_regs_status        (irq_regs_status),
       .irq_regs_enable        (irq_regs_enable),
       .irq_regs_error         (irq_regs_error),
-      .irq_regs_refuse_count  (irq_regs_refuse_count)
+      .irq_regs_refuse_count  (irq_regs_refuse_count),
+      .irq_regs_queue_drop_count  (irq_regs_queue_drop_count),
+      .irq_regs_queue_drop_channel(irq_regs_queue_drop_channel)
   );
 
   csl_host_stage u_stage (

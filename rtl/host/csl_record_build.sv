@@ -25,7 +25,7 @@ module csl_record_build
 
   // Dump record
   assign dump_flags = {
-    1'b0,
+    ring_dump.gap,
     ring_dump.first,
     ring_dump.freq_committed,
     ring_dump.saturated,

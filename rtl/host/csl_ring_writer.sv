@@ -81,6 +81,7 @@ module csl_ring_writer
     logic [CSL_CHANNEL_W-1:0]       channel;
     logic [CSL_GENERATION_W-1:0]    generation;
     logic                           setup_version;
+    logic                           gap;
     logic                           last;
     logic                           first;
     logic                           saturated;
@@ -157,6 +158,7 @@ module csl_ring_writer
   assign dump_push_entry.channel = loop_host_dump.channel;
   assign dump_push_entry.generation = loop_host_dump.generation;
   assign dump_push_entry.setup_version = loop_host_dump.setup_version;
+  assign dump_push_entry.gap = loop_host_dump.gap;
   assign dump_push_entry.last = loop_host_dump.last;
   assign dump_push_entry.first = loop_host_dump.first;
   assign dump_push_entry.saturated = loop_host_dump.saturated;
@@ -186,6 +188,7 @@ module csl_ring_writer
   assign dump_flush_drop = dump_pop_valid && ring_flush[DumpRing];
   assign dump_pop_ready = writer_ring_issue[DumpRing] || dump_flush_drop;
 
+  assign dump_record_fields.gap = dump_pop_entry.gap;
   assign dump_record_fields.start_marker = 1'b0;
   assign dump_record_fields.apply_marker = 1'b0;
   assign dump_record_fields.interval_epochs = '0;

@@ -41,7 +41,8 @@ class Layout {
   int total_ = 0;
 };
 
-const Layout kDump({{"start_marker", 1},
+const Layout kDump({{"gap", 1},
+                    {"start_marker", 1},
                     {"apply_marker", 1},
                     {"channel", 7},
                     {"generation", 2},
@@ -221,6 +222,7 @@ struct Dump {
   int first = 0;
   int saturated = 0;
   int freq_committed = 0;
+  int gap = 0;
   uint64_t boundary = 0;
   int32_t sum_i[6] = {};
   int32_t sum_q[6] = {};
@@ -261,7 +263,8 @@ Record dump_bytes(const Dump& dump, uint32_t seq) {
   record[1] = dump.channel & 0x7F;
   record[2] = static_cast<uint8_t>((dump.generation & 3) | (dump.setup_version << 2) |
                                    (dump.last << 3) | (dump.saturated << 4) |
-                                   (dump.freq_committed << 5) | (dump.first << 6));
+                                   (dump.freq_committed << 5) | (dump.first << 6) |
+                                   (dump.gap << 7));
   put_le(record, 4, 4, seq);
   put_le(record, 8, 8, dump.boundary);
   for (int k = 0; k < 12; k++) {
@@ -315,6 +318,7 @@ Dump random_dump(bool marker = false) {
   dump.first = random_int(0, 1);
   dump.saturated = random_int(0, 1);
   dump.freq_committed = random_int(0, 1);
+  dump.gap = random_int(0, 1);
   dump.boundary = g_random();
   for (int c = 0; c < 6; c++) {
     dump.sum_i[c] = random_int(-(1 << 23), (1 << 23) - 1);
@@ -413,6 +417,9 @@ constexpr uint32_t kErrStartBusy = 1u << 7;
 constexpr uint32_t kErrCompareRefused = 1u << 8;
 constexpr uint32_t kErrStrobeRefused = 1u << 9;
 constexpr uint32_t kErrCmdRefused = 1u << 10;
+constexpr uint32_t kErrQueueDrop = 1u << 12;
+constexpr uint32_t kQueueDropCount = 0x0030;
+constexpr uint32_t kQueueDropChan = 0x0034;
 
 // Expected state of one ring, kept from the bus and the sources
 struct RingModel {
@@ -527,6 +534,7 @@ struct Front {
 struct Track {
   int cmd_delay = 0;
   int cmd_result = 0;
+  int queue_drop = -1;
   long cmd_seen_cycle = -1;
   long cmd_done_cycle = -1;
   int cmd_count = 0;
@@ -623,6 +631,8 @@ void drive_models() {
   dut.loop_host_event = g_front.pulse_loop_event;
   dut.sync_host_event = g_front.pulse_sync_event;
   dut.loop_host_late = g_front.pulse_loop_late;
+  dut.track_host_queue_drop_valid = g_track.queue_drop >= 0;
+  dut.track_host_queue_drop = g_track.queue_drop >= 0 ? g_track.queue_drop : 0;
   dut.track_host_acq_cmd_done = g_front.pulse_acq_cmd;
   dut.track_host_acq_cmd_result = g_front.pulse_acq_cmd ? g_front.acq_cmd_result : 0;
   dut.track_host_loop_status = g_track.loop_read;
@@ -650,6 +660,7 @@ void drive_models() {
     set_bits(dut.loop_host_dump, kDump.lsb("first"), 1, dump.first);
     set_bits(dut.loop_host_dump, kDump.lsb("saturated"), 1, dump.saturated);
     set_bits(dut.loop_host_dump, kDump.lsb("freq_committed"), 1, dump.freq_committed);
+    set_bits(dut.loop_host_dump, kDump.lsb("gap"), 1, dump.gap);
     set_bits(dut.loop_host_dump, kDump.lsb("boundary"), 64, dump.boundary);
     for (int c = 0; c < 6; c++) {
       const int sum_lsb = kDump.lsb("sums") + 48 * c;
@@ -941,6 +952,7 @@ void clear_pulses() {
   g_front.pulse_loop_event = false;
   g_front.pulse_sync_event = false;
   g_front.pulse_loop_late = false;
+  g_track.queue_drop = -1;
   g_front.pulse_acq_cmd = false;
 }
 
@@ -1196,6 +1208,7 @@ std::vector<RegisterSpec> register_table() {
       {0x0010, 0, 'R', 0},                   {0x0014, 0, 'R', 0},
       {0x0020, 0, 'C', 0},                   {0x0024, 0, 'W', 0x7011F},
       {0x0028, 0, 'C', 0},                   {0x002C, 0, 'R', 0},
+      {0x0030, 0, 'R', 0},                   {0x0034, 0, 'R', 0},
       {0x0040, 0, 'W', 0xFFFFFFFF},          {0x0044, 0, 'W', 0xFFFFFFFF},
       {0x0048, 38400000, 'W', 0xFFFFFFFF},   {0x004C, 0, 'W', 0x2},
       {0x0050, 38400, 'W', 0xFFFFFF},        {0x0060, 0, 'W', 0xFFFFFFFF},
@@ -1335,7 +1348,7 @@ void test_registers() {
 void test_slverr() {
   g_test = "slverr";
   reset_dut();
-  const uint32_t unlisted[] = {0x0018, 0x001C, 0x0030, 0x0054, 0x007C, 0x0120, 0x013C,
+  const uint32_t unlisted[] = {0x0018, 0x001C, 0x0038, 0x0054, 0x007C, 0x0120, 0x013C,
                                0x01C0, 0x01FC, 0x0228, 0x022C, 0x0248, 0x024C, 0x0268,
                                0x0274, 0x02AC, 0x02B4, 0x02E4, 0x02FC, 0x0300, 0x0580,
                                0x05FC, 0x0624, 0x06FC, 0x0730, 0x073C, 0x0770, 0x0800,
@@ -1486,7 +1499,7 @@ void test_commands() {
     uint32_t error_bit;
   };
   const Case cases[] = {{3, kErrStartLate}, {2, kErrStartBusy}, {4, kErrCmdRefused},
-                        {5, kErrCmdRefused}, {6, kErrCmdRefused}};
+                        {5, kErrCmdRefused}, {6, kErrCmdRefused}, {7, kErrCmdRefused}};
   uint32_t refusals = 0;
   for (const Case& item : cases) {
     g_track.cmd_delay = random_int(0, 5);
@@ -2063,17 +2076,68 @@ void test_unit_events() {
 
   // Handover refusals count and set the bits of host refusals
   const uint32_t before = read_ok(kRefuseCount);
-  const int results[] = {3, 2, 5, 0, 4};
+  const int results[] = {3, 2, 5, 0, 4, 7};
   for (int result : results) {
     g_front.pulse_acq_cmd = true;
     g_front.acq_cmd_result = result;
     cycle();
   }
   run(2);
-  check_eq(read_ok(kRefuseCount), before + 4, "acquisition refusals counted");
+  check_eq(read_ok(kRefuseCount), before + 5, "acquisition refusals counted");
   check_eq(read_ok(kErrStatus), kErrStartLate | kErrStartBusy | kErrCmdRefused,
            "acquisition refusal bits");
   write_ok(kErrStatus, 0xFFF);
+}
+
+// Dumps dropped at the tracking path's queue
+void test_queue_drop() {
+  g_test = "queue drop";
+  reset_dut();
+  auto drop = [](int channel) {
+    g_track.queue_drop = channel;
+    cycle();
+  };
+  drop(5);
+  run(3);
+  drop(9);
+  run(2);
+  check_eq(read_ok(kErrStatus), kErrQueueDrop, "QUEUE_DROP set");
+  check_eq(read_ok(kIrqStatus), kIrqError, "ERROR from QUEUE_DROP");
+  check_eq(read_ok(kQueueDropCount), 2, "two drops counted");
+  check_eq(read_ok(kQueueDropChan), 5, "first channel kept");
+  write_ok(kIrqEnable, kIrqError);
+  check_eq(g_dut->irq, 1, "irq from QUEUE_DROP");
+  write_ok(kErrStatus, kErrQueueDrop);
+  check_eq(read_ok(kErrStatus), 0, "QUEUE_DROP cleared");
+  check_eq(g_dut->irq, 0, "irq cleared");
+  check_eq(read_ok(kQueueDropChan), 5, "channel held after the clear");
+  drop(95);
+  drop(17);
+  run(2);
+  check_eq(read_ok(kQueueDropChan), 95, "first channel after the clear");
+  check_eq(read_ok(kQueueDropCount), 4, "four drops counted");
+
+  // Drops in every cycle around the clear: the channel is one dropped
+  // during the clear's transaction, and the bit stays set
+  long seen_from = -1;
+  g_cycle_hook = [&seen_from] {
+    if (seen_from < 0) seen_from = g_cycle;
+    g_track.queue_drop = static_cast<int>(g_cycle % 96);
+  };
+  const AxilResult clear = axil_write(kErrStatus, kErrQueueDrop);
+  g_cycle_hook = nullptr;
+  run(3);
+  check_eq(clear.resp, kOkay, "clear OKAY");
+  check_eq(read_ok(kErrStatus), kErrQueueDrop, "a drop at the clear sets the bit again");
+  const uint32_t channel = read_ok(kQueueDropChan);
+  bool inside = false;
+  for (long at = clear.accept_cycle; at <= clear.response_cycle; at++) {
+    if (static_cast<uint32_t>(at % 96) == channel) inside = true;
+  }
+  check(inside, "first channel dropped during the clear", channel, clear.accept_cycle);
+  check(channel != 17, "channel replaced after the clear", channel, 17);
+  write_ok(kIrqEnable, 0);
+  write_ok(kErrStatus, 0xFFFFFFFF);
 }
 
 void test_read_write_same_cycle() {
@@ -2240,6 +2304,11 @@ void test_random_errors() {
     std::deque<Meas> meas;
     dumps.swap(g_track.dumps);
     meas.swap(g_track.meas);
+    // A measurement on offer stays, because the tracking path never withdraws one
+    if (g_track.meas_valid && !meas.empty()) {
+      g_track.meas.push_back(meas.front());
+      meas.pop_front();
+    }
     check(wait_for([] { return g_slave.outstanding == 0 && g_slave.w_pending.empty(); }, 50000),
           "responses back before the clear");
     run(300);
@@ -2255,6 +2324,10 @@ void test_random_errors() {
       recoveries++;
     }
     dumps.swap(g_track.dumps);
+    while (!g_track.meas.empty()) {
+      meas.push_front(g_track.meas.back());
+      g_track.meas.pop_back();
+    }
     meas.swap(g_track.meas);
   };
 
@@ -2328,6 +2401,7 @@ int main(int argc, char** argv) {
   test_windows();
   test_loop_status();
   test_unit_events();
+  test_queue_drop();
   test_dump_burst(false);
   test_dump_burst(true);
   test_outstanding();
