@@ -184,6 +184,8 @@ int64_t clamp_bits(int64_t value, int bits) {
 struct Notch {
   int64_t z_r = 0, z_i = 0;
   int64_t a_i = 0, a_q = 0;
+  // Updates that met the estimate's limits, at the top and at the bottom
+  int64_t saturated_high = 0, saturated_low = 0;
 
   void run(const NotchCfg& cfg, int64_t x_i, int64_t x_q, int64_t* out_i, int64_t* out_q) {
     if (!cfg.enable) {
@@ -203,8 +205,12 @@ struct Notch {
     if (!cfg.freeze) {
       const int64_t t_r = *out_i * s_i + *out_q * s_q;
       const int64_t t_i = *out_q * s_i - *out_i * s_q;
-      z_r = clamp_bits(z_r + floor_shift(t_r, cfg.step), 16);
-      z_i = clamp_bits(z_i + floor_shift(t_i, cfg.step), 16);
+      const int64_t sum_r = z_r + floor_shift(t_r, cfg.step);
+      const int64_t sum_i = z_i + floor_shift(t_i, cfg.step);
+      z_r = clamp_bits(sum_r, 16);
+      z_i = clamp_bits(sum_i, 16);
+      saturated_high += (sum_r > z_r) + (sum_i > z_i);
+      saturated_low += (sum_r < z_r) + (sum_i < z_i);
     }
   }
 
@@ -1131,6 +1137,38 @@ int main(int argc, char** argv) {
     write(kWinNotch1Ctrl, notch_on);
     bench.run(30000);
 
+    // A strong tone whose sign flips now and then, with the widest pole and
+    // no adaptation shift, drives the estimate into its upper limit. The
+    // outputs and the reads must still follow the model there.
+    {
+      const double amp = bench.tone_amp_[0];
+      const double freq = bench.tone_freq_[0];
+      const Notch& n = bench.model_.notch[0];
+      const int64_t high_before = n.saturated_high;
+      const int64_t low_before = n.saturated_low;
+      bench.tone_amp_[0] = 7.0;
+      bench.tone_freq_[0] = 0.2 / 38.4;
+      write(kWinNotch1Ctrl, 1u | 7u << 4 | 0u << 8);
+      // The second half runs the tone near the Nyquist rate, where the
+      // estimate sits near -1
+      for (int k = 0; k < 80; k++) {
+        if (k == 40) bench.tone_freq_[0] = 0.48;
+        bench.run(bench.uniform(100, 1500));
+        bench.tone_amp_[0] = -bench.tone_amp_[0];
+        settled_read(kWinNotch1Est);
+      }
+      std::printf("notch 1 saturation: %lld updates at the top, %lld at the bottom\n",
+                  static_cast<long long>(n.saturated_high - high_before),
+                  static_cast<long long>(n.saturated_low - low_before));
+      bench.cover_["notch estimate saturated high"] += n.saturated_high - high_before;
+      bench.tone_amp_[0] = amp;
+      bench.tone_freq_[0] = freq;
+      write(kWinNotch1Ctrl, 0);
+      bench.run(2000);
+      write(kWinNotch1Ctrl, notch_on);
+      bench.run(30000);
+    }
+
     // Blanker on pulses, with hold-off 0, 3 and 255
     bench.pulse_rate_ = 0.003;
     write(kWinBlankThresh, 2800);
@@ -1225,7 +1263,8 @@ int main(int argc, char** argv) {
                           "window write at accept",
                           "window errors",
                           "settled window reads",
-                          "window reads skipped as unsettled"};
+                          "window reads skipped as unsettled",
+                          "notch estimate saturated high"};
   for (const char* name : needed) {
     std::printf("cover %-40s %d\n", name, bench.cover_[name]);
     if (bench.cover_[name] == 0) bench.errors_++;
