@@ -59,11 +59,12 @@ module csl_strobe_gen
 
   logic                          armed_now;
   logic [            HALF_W-1:0] compare_high_now;
-  logic [CSL_SAMPLE_INDEX_W-1:0] compare_sample_now;
   logic                          periodic_now;
   logic                          on_pps_now;
   logic                          hit_compare;
-  logic                          hit_pps;
+  logic                          held_hit;
+  logic                          armed_hit;
+  logic                          host_period_short;
   logic                          hit;
   logic                          busy_now;
   logic                          taken;
@@ -112,8 +113,9 @@ module csl_strobe_gen
   end
 
   assign arm_late = !host_front_stb_cmp.on_pps && host_block_swept;
+  assign host_period_short = host_period < PERIOD_MIN;
   assign arm_bad_period = !host_front_stb_cmp.on_pps && host_front_stb_cmp.periodic
-      && (host_period < PERIOD_MIN);
+      && host_period_short;
   assign arm_ok = host_front_stb_arm && !arm_late && !arm_bad_period;
   assign strobe_host_refused = host_front_stb_arm && (arm_late || arm_bad_period);
 
@@ -122,13 +124,11 @@ module csl_strobe_gen
     if (arm_ok) begin
       armed_now = 1'b1;
       compare_high_now = host_compare[CSL_SAMPLE_COUNT_W-1:HALF_W];
-      compare_sample_now = host_compare[CSL_SAMPLE_INDEX_W-1:0];
       periodic_now = host_front_stb_cmp.periodic;
       on_pps_now = host_front_stb_cmp.on_pps;
     end else begin
       armed_now = armed && !host_front_stb_arm && !host_front_stb_disarm;
       compare_high_now = compare[CSL_SAMPLE_COUNT_W-1:HALF_W];
-      compare_sample_now = compare[CSL_SAMPLE_INDEX_W-1:0];
       periodic_now = periodic;
       on_pps_now = on_pps;
     end
@@ -145,9 +145,18 @@ module csl_strobe_gen
   assign held_sum_low = {1'b0, compare[HALF_W-1:0]} + {1'b0, period};
 
   assign hit_compare = armed_now && !on_pps_now && (arm_ok ? host_index_match : held_index_match);
-  assign hit_pps = armed_now && on_pps_now && packer_strobe_pps_valid;
-  assign hit = packer_strobe_block_valid && (hit_compare || hit_pps);
-  assign sample = on_pps_now ? packer_strobe_pps_sample : compare_sample_now;
+
+  // The strobe output takes the same decision with each outcome of an arm
+  // formed apart, so the arm and mode bits from the host only steer the last
+  // gates. A refused arm gives no hit either way.
+  assign held_hit = armed && !host_front_stb_disarm
+      && (on_pps ? packer_strobe_pps_valid : held_index_match);
+  assign armed_hit = host_front_stb_cmp.on_pps ? packer_strobe_pps_valid :
+      host_index_match && !host_block_swept && !(host_front_stb_cmp.periodic && host_period_short);
+  assign hit = packer_strobe_block_valid && (host_front_stb_arm ? armed_hit : held_hit);
+  assign sample = !host_front_stb_arm ?
+      (on_pps ? packer_strobe_pps_sample : compare[CSL_SAMPLE_INDEX_W-1:0]) :
+      (host_front_stb_cmp.on_pps ? packer_strobe_pps_sample : host_compare[CSL_SAMPLE_INDEX_W-1:0]);
   assign busy_now = buffer_busy && !host_front_meas_done;
   assign taken = hit && !busy_now;
   assign step = packer_strobe_block_valid && hit_compare && periodic_now;
