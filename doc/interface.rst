@@ -1597,10 +1597,12 @@ space, every write response returns within 12,000 cycles of its burst's last
 W beat, AW and W handshakes complete within 16 cycles, and at most 96 dump
 records and one strobe arrive in any 384,000 cycles.
 
-The loop unit takes up to 213 cycles per dump, so dump traffic must average
-no more than one dump per 320 cycles (half a dump per block), and a burst of
-dumps must fit the 192-entry dump queue. Faster traffic can overflow the queue,
-and those dumps are lost before they reach the ring.
+Dumps reach the ring writer at the loop unit's pace, and the dump rate check
+of the commands keeps the channels' combined rate within it. A dump that
+still finds the tracking path's dump queue full is dropped whole before it
+reaches the ring. It takes no sequence number and is reported by
+``ERR_STATUS.QUEUE_DROP``, ``QUEUE_DROP_COUNT`` and ``QUEUE_DROP_CHAN``, not by
+the ring's ``DROP_COUNT``.
 
 A strobe's 96 measurement records wait in the measurement buffer until they
 are written. The buffer is free again when each of them has had its OKAY
