@@ -85,6 +85,8 @@ module csl_front
   logic                                 timebase_sample_accept;
   logic        [CSL_SAMPLE_COUNT_W-1:0] timebase_sample_count;
   logic                                 timebase_pps_fire;
+  logic                                 timebase_pps_refused;
+  logic                                 strobe_stb_refused;
   logic                                 block_end;
   logic                                 window_end;
 
@@ -152,12 +154,26 @@ module csl_front
       .timebase_proto_error   (front_host_proto_error),
       .timebase_proto_errors  (timebase_proto_errors),
       .timebase_pps_armed     (front_host_pps_armed),
-      .timebase_pps_refused   (front_host_pps_refused),
+      .timebase_pps_refused   (timebase_pps_refused),
       .timebase_pps_pulse     (front_host_pps_pulse),
       .pps_out                (pps_out)
   );
 
   assign front_host_sample_count = timebase_sample_count;
+
+  // Refused arms
+  // Both reach the host a cycle late, because the arm checks start at the
+  // host's own ports and leave no time for a path back to it. The host only
+  // counts them and sets an error bit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_host_pps_refused <= 1'b0;
+      front_host_stb_refused <= 1'b0;
+    end else begin
+      front_host_pps_refused <= timebase_pps_refused;
+      front_host_stb_refused <= strobe_stb_refused;
+    end
+  end
   assign block_end = timebase_sample_accept
       && (timebase_sample_count[CSL_SAMPLE_INDEX_W-1:0] == '1);
   assign window_end = timebase_sample_accept && (timebase_sample_count[WINDOW_W-1:0] == '1);
@@ -379,7 +395,7 @@ module csl_front
       .host_front_meas_done     (host_front_meas_done),
       .strobe_track_strobe      (front_track_strobe),
       .strobe_host_armed        (front_host_stb_armed),
-      .strobe_host_refused      (front_host_stb_refused),
+      .strobe_host_refused      (strobe_stb_refused),
       .strobe_host_taken        (front_host_strobe_taken),
       .strobe_host_busy_refused (front_host_strobe_busy_refused),
       .strobe_host_count        (front_host_strobe_count),

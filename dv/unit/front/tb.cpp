@@ -484,6 +484,7 @@ class Bench {
   Model model_;
   Inputs hold_;  // levels the host keeps between cycles
   int64_t stb_arm_due_ = -1;
+  bool refused_last_[2] = {false, false};
   int64_t cycle_ = 0;
   static constexpr int64_t kCycleLimit = 8000000;
   int errors_ = 0;
@@ -586,6 +587,7 @@ class Bench {
     dut_->rst_n = 0;
     y_out_of_range_ += model_.y_out_of_range;
     model_.reset();
+    refused_last_[0] = refused_last_[1] = false;
     apply(hold_);
     for (int i = 0; i < cycles; i++) {
       dut_->clk = 0;
@@ -679,8 +681,11 @@ class Bench {
     check_registers(settled);
     const Expected e = model_.step(in, cycle_);
 
-    check("pps_refused", dut_->front_host_pps_refused, e.pps_refused);
-    check("stb_refused", dut_->front_host_stb_refused, e.stb_refused);
+    // The refusals are registered on their way to the host
+    check("pps_refused", dut_->front_host_pps_refused, refused_last_[0]);
+    check("stb_refused", dut_->front_host_stb_refused, refused_last_[1]);
+    refused_last_[0] = e.pps_refused;
+    refused_last_[1] = e.stb_refused;
     check("pps_out", dut_->pps_out, e.pps_out);
     check("block_valid", dut_->front_track_block_valid, e.block_valid);
     check("strobe_taken", dut_->front_host_strobe_taken, e.strobe_taken);
