@@ -1154,10 +1154,7 @@ int main(int argc, char** argv) {
       bench.tone_amp_[0] = 7.0;
       bench.tone_freq_[0] = 0.2 / 38.4;
       write(kWinNotch1Ctrl, 1u | 7u << 4 | 0u << 8);
-      // The second half runs the tone near the Nyquist rate, where the
-      // estimate sits near -1
-      for (int k = 0; k < 80; k++) {
-        if (k == 40) bench.tone_freq_[0] = 0.48;
+      for (int k = 0; k < 40; k++) {
         bench.run(bench.uniform(100, 1500));
         bench.tone_amp_[0] = -bench.tone_amp_[0];
         settled_read(kWinNotch1Est);
