@@ -85,15 +85,20 @@ module csl_axi_writer
   assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign b_fire = m_axi_bvalid && m_axi_bready;
 
-  // The response is registered before the rings see it, to keep bvalid off
-  // the path into the ring pointers and room flags
+  // The response is registered before the rings see it, together with the
+  // ring it belongs to, to keep bvalid and the ring lookup off the path into
+  // the ring pointers and room flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       response_valid <= 1'b0;
       response_okay  <= 1'b0;
+      head_ring      <= 1'b0;
     end else begin
       response_valid <= b_fire;
-      if (b_fire) response_okay <= m_axi_bresp == RespOkay;
+      if (b_fire) begin
+        response_okay <= m_axi_bresp == RespOkay;
+        head_ring     <= response_ring[response_head];
+      end
     end
   end
 
@@ -233,7 +238,7 @@ module csl_axi_writer
       if (load) begin
         response_tail <= response_tail + BeatW'(1);
       end
-      if (response_valid) begin
+      if (b_fire) begin
         response_head <= response_head + BeatW'(1);
       end
     end
@@ -245,7 +250,6 @@ module csl_axi_writer
     end
   end
 
-  assign head_ring = response_ring[response_head];
   assign writer_ring_response[0] = response_valid && !head_ring;
   assign writer_ring_response[1] = response_valid && head_ring;
   assign writer_ring_response_okay = response_okay;
