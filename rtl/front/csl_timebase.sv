@@ -53,6 +53,7 @@ module csl_timebase
   logic [              HALF_W:0] pps_sum_low;
   logic [                  23:0] pps_remaining;
   logic [                  23:0] pps_width_load;
+  logic [                  23:0] pps_width_held;
   logic                          unused_on_pps;
 
   // Ten-cycle rule
@@ -186,8 +187,18 @@ module csl_timebase
   assign timebase_pps_armed = pps_armed;
 
   // PPS output
-  // A width of 0 is taken as 1 cycle.
+  // A width of 0 is taken as 1 cycle. The width is taken at the fire and the
+  // count is loaded one cycle later, with one cycle already spent, so the fire
+  // only sets pps_out and never reaches the decrement.
   assign pps_width_load = (host_front_pps_width == '0) ? '0 : host_front_pps_width - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pps_width_held <= '0;
+    end else if (timebase_pps_fire) begin
+      pps_width_held <= pps_width_load;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,12 +207,15 @@ module csl_timebase
       timebase_pps_pulse <= 1'b0;
     end else begin
       timebase_pps_pulse <= timebase_pps_fire;
-      if (timebase_pps_fire) begin
-        pps_remaining <= pps_width_load;
-        pps_out       <= 1'b1;
+      if (timebase_pps_pulse) begin
+        pps_remaining <= (pps_width_held == '0) ? '0 : pps_width_held - 1'b1;
       end else if (pps_remaining != '0) begin
         pps_remaining <= pps_remaining - 1'b1;
-        pps_out       <= 1'b1;
+      end
+      if (timebase_pps_fire) begin
+        pps_out <= 1'b1;
+      end else if (timebase_pps_pulse ? (pps_width_held != '0) : (pps_remaining != '0)) begin
+        pps_out <= 1'b1;
       end else begin
         pps_out <= 1'b0;
       end
