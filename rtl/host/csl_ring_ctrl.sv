@@ -72,6 +72,9 @@ module csl_ring_ctrl
   logic [        CSL_RING_PTR_W-1:0] issue_ptr_held;
   logic                              room_held;
   logic                              room_after_issue;
+  logic                              room_held_q;
+  logic                              room_after_issue_q;
+  logic                              issue_step_q;
   logic [        CSL_RING_PTR_W-1:0] unread;
   logic                              fresh_start;
   logic                              quiesce_end;
@@ -167,8 +170,10 @@ module csl_ring_ctrl
     end
   end
 
-  // Room is judged on the next pointers and registered. Both outcomes of an
-  // issue are formed ahead, so the issue, which arrives late, only picks one.
+  // Room is judged on the next pointers. Both outcomes of an issue are
+  // registered and the registered issue picks one in the next cycle, so the
+  // issue, which arrives late, never reaches the subtracts. Synthesis would
+  // otherwise share one subtract behind the issue's mux.
   assign issue_step = writer_ring_issue && !(fresh_start || quiesce_end) && !error_clear;
   assign issue_ptr_held = (fresh_start || quiesce_end) ? '0 : error_clear ? wr_ptr : issue_ptr;
   assign room_held = ((issue_ptr_held - rd_ptr_next) & ptr_mask) < ring_size;
@@ -180,14 +185,20 @@ module csl_ring_ctrl
       issue_ptr <= '0;
       wr_ptr <= '0;
       rd_ptr <= '0;
-      room <= 1'b1;
+      room_held_q <= 1'b1;
+      room_after_issue_q <= 1'b1;
+      issue_step_q <= 1'b0;
     end else begin
       issue_ptr <= issue_ptr_next;
       wr_ptr <= wr_ptr_next;
       rd_ptr <= rd_ptr_next;
-      room <= issue_step ? room_after_issue : room_held;
+      room_held_q <= room_held;
+      room_after_issue_q <= room_after_issue;
+      issue_step_q <= issue_step;
     end
   end
+
+  assign room = issue_step_q ? room_after_issue_q : room_held_q;
 
   // Outstanding bursts of this ring
   always_ff @(posedge clk or negedge rst_n) begin
