@@ -16,6 +16,9 @@ module csl_front_chk
     input logic                                     host_front_stb_arm,
     input logic             [CSL_SAMPLE_COUNT_W-1:0] host_front_stb_compare,
     input logic             [                 31:0] host_front_stb_period,
+    input logic                                     host_front_pps_arm,
+    input logic             [CSL_SAMPLE_COUNT_W-1:0] host_front_pps_compare,
+    input logic             [                 31:0] host_front_pps_period,
     input logic             [     CSL_THRESH_W-1:0] servo_front_thresh,
     input logic                                     host_front_thresh_write,
     input logic             [     CSL_THRESH_W-1:0] host_front_thresh_value,
@@ -97,9 +100,12 @@ module csl_front_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !sample_dropped |=> !front_host_proto_error);
 
-  // The strobe logic reads the compare and period a cycle late
+  // The strobe and PPS logic read the compare and period a cycle late
   assert property (@(posedge clk) disable iff (!rst_n)
       host_front_stb_arm |-> $stable(host_front_stb_compare) && $stable(host_front_stb_period));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_front_pps_arm |-> $stable(host_front_pps_compare) && $stable(host_front_pps_period));
 
   // Block schedule
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -210,6 +216,9 @@ bind csl_front csl_front_chk u_front_chk (
     .host_front_stb_arm            (host_front_stb_arm),
     .host_front_stb_compare        (host_front_stb_cmp.compare),
     .host_front_stb_period         (host_front_stb_cmp.period),
+    .host_front_pps_arm            (host_front_pps_arm),
+    .host_front_pps_compare        (host_front_pps_cmp.compare),
+    .host_front_pps_period         (host_front_pps_cmp.period),
     .servo_front_thresh            (servo_front_thresh),
     .host_front_thresh_write       (host_front_thresh_write),
     .host_front_thresh_value       (host_front_thresh_value),

@@ -54,6 +54,8 @@ module csl_timebase
   logic [                  23:0] pps_remaining;
   logic [                  23:0] pps_width_load;
   logic [                  23:0] pps_width_held;
+  logic [CSL_SAMPLE_COUNT_W-1:0] host_compare;
+  logic [                  31:0] host_period;
   logic                          unused_on_pps;
 
   // Ten-cycle rule
@@ -122,15 +124,28 @@ module csl_timebase
   // The PPS compare has no on_pps mode
   assign unused_on_pps = host_front_pps_cmp.on_pps;
 
+  // Host compare and period
+  // Both are copied a cycle late, to keep the input port off the arm check.
+  // They come from writes that end several cycles before the arm.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_compare <= '0;
+      host_period  <= '0;
+    end else begin
+      host_compare <= host_front_pps_cmp.compare;
+      host_period  <= host_front_pps_cmp.period;
+    end
+  end
+
   // PPS arm check
   // The arm is late if its sample was accepted before this cycle or is
   // accepted in it. The 64-bit compare is split into two 32-bit halves.
   assign pps_host_before_count =
-      (host_front_pps_cmp.compare[CSL_SAMPLE_COUNT_W-1:HALF_W] < count[CSL_SAMPLE_COUNT_W-1:HALF_W])
-      || ((host_front_pps_cmp.compare[CSL_SAMPLE_COUNT_W-1:HALF_W]
+      (host_compare[CSL_SAMPLE_COUNT_W-1:HALF_W] < count[CSL_SAMPLE_COUNT_W-1:HALF_W])
+      || ((host_compare[CSL_SAMPLE_COUNT_W-1:HALF_W]
            == count[CSL_SAMPLE_COUNT_W-1:HALF_W])
-          && (host_front_pps_cmp.compare[HALF_W-1:0] < count[HALF_W-1:0]));
-  assign pps_host_equals_count = (host_front_pps_cmp.compare == count);
+          && (host_compare[HALF_W-1:0] < count[HALF_W-1:0]));
+  assign pps_host_equals_count = (host_compare == count);
   assign pps_arm_late = pps_host_before_count || (pps_host_equals_count && timebase_sample_accept);
   assign pps_arm_ok = host_front_pps_arm && !pps_arm_late;
   assign timebase_pps_refused = host_front_pps_arm && pps_arm_late;
@@ -154,8 +169,8 @@ module csl_timebase
     end else begin
       pps_step_high <= 1'b0;
       if (pps_arm_ok) begin
-        pps_compare  <= host_front_pps_cmp.compare;
-        pps_period   <= host_front_pps_cmp.period;
+        pps_compare  <= host_compare;
+        pps_period   <= host_period;
         pps_periodic <= host_front_pps_cmp.periodic;
         pps_armed    <= 1'b1;
       end else if (host_front_pps_arm || host_front_pps_disarm) begin

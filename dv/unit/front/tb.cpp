@@ -484,6 +484,7 @@ class Bench {
   Model model_;
   Inputs hold_;  // levels the host keeps between cycles
   int64_t stb_arm_due_ = -1;
+  int64_t pps_arm_due_ = -1;
   bool refused_last_[2] = {false, false};
   int64_t cycle_ = 0;
   static constexpr int64_t kCycleLimit = 8000000;
@@ -769,10 +770,20 @@ class Bench {
     for (int64_t i = 0; i < cycles; i++) tick();
   }
 
-  // The host writes a strobe compare and period in earlier transactions than
-  // the arm, and the strobe logic reads them a cycle late, so they are held
-  // from now on and an arm must lie at least one cycle ahead
+  // The host writes a strobe or PPS compare and period in earlier
+  // transactions than the arm, and the front end reads them a cycle late, so
+  // they are held from now on and an arm must lie at least one cycle ahead
   void pulse(int64_t at, const Inputs& p) {
+    if (p.pps_arm) {
+      if (at <= cycle_ || pps_arm_due_ >= cycle_) {
+        std::printf("cycle %lld: PPS arm at %lld scheduled too close\n",
+                    static_cast<long long>(cycle_), static_cast<long long>(at));
+        errors_++;
+      }
+      hold_.pps.compare = p.pps.compare;
+      hold_.pps.period = p.pps.period;
+      pps_arm_due_ = at;
+    }
     if (p.stb_arm) {
       if (at <= cycle_ || stb_arm_due_ >= cycle_) {
         std::printf("cycle %lld: strobe arm at %lld scheduled too close\n",
