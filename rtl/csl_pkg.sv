@@ -79,7 +79,7 @@ package csl_pkg;
   localparam int unsigned CSL_GENERATION_W = 2;
 
   // Dump rate: the shortest interval must reach this many samples at the
-  // checked code rate, 2,048 plus room for the loop to raise the rate
+  // checked code rate, 2,048 plus the loop's 6.25% of rate
   localparam int unsigned CSL_MIN_INTERVAL_SAMPLES = 2176;
 
   // Queues and records
@@ -396,10 +396,8 @@ package csl_pkg;
     logic                         interval_closed;
   } csl_slot_t;
 
-  // Dump queue entry. A start or apply marker carries a csl_marker_t in its
-  // sums. The gap flag leads so that the older fields keep their bit positions
+  // Dump queue entry. A start or apply marker carries a csl_marker_t in its sums
   typedef struct packed {
-    logic                           gap;
     logic                           start_marker;
     logic                           apply_marker;
     logic [CSL_CHANNEL_W-1:0]       channel;
@@ -409,6 +407,7 @@ package csl_pkg;
     logic                           first;
     logic                           saturated;
     logic                           freq_committed;
+    logic                           gap;
     logic [CSL_SAMPLE_COUNT_W-1:0]  boundary;
     csl_sum_t [CSL_CORRELATORS-1:0] sums;
     logic [CSL_PHASE_W-1:0]         start_phase;
