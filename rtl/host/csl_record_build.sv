@@ -45,6 +45,7 @@ module csl_record_build
     build_dump_record[0*8+:8] = CSL_RECORD_DUMP;
     build_dump_record[1*8+:8] = 8'(ring_dump.channel);
     build_dump_record[2*8+:8] = dump_flags;
+    build_dump_record[3*8+:8] = {7'd0, ring_dump.aligned};
     build_dump_record[4*8+:32] = ring_dump_seq;
     build_dump_record[8*8+:64] = ring_dump.boundary;
     build_dump_record[SumsOffset*8+:2*CSL_CORRELATORS*CSL_ACC_W] = dump_sums;

@@ -38,7 +38,8 @@ module csl_ring_writer
     input  logic                                                    front_host_block_pulse,
     output logic                                                    host_front_meas_done,
     // Dumps from the loop unit. Their NCO words, interval length, input mode
-    // and sync state serve the units before the host and make no record field
+    // and sync state other than the aligned flag serve the units before the
+    // host and make no record field
     input  logic                                                    loop_host_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  csl_dump_t                                               loop_host_dump,
@@ -82,6 +83,7 @@ module csl_ring_writer
     logic [CSL_GENERATION_W-1:0]    generation;
     logic                           setup_version;
     logic                           gap;
+    logic                           aligned;
     logic                           last;
     logic                           first;
     logic                           saturated;
@@ -159,6 +161,7 @@ module csl_ring_writer
   assign dump_push_entry.generation = loop_host_dump.generation;
   assign dump_push_entry.setup_version = loop_host_dump.setup_version;
   assign dump_push_entry.gap = loop_host_dump.gap;
+  assign dump_push_entry.aligned = loop_host_dump.aligned;
   assign dump_push_entry.last = loop_host_dump.last;
   assign dump_push_entry.first = loop_host_dump.first;
   assign dump_push_entry.saturated = loop_host_dump.saturated;
@@ -194,7 +197,7 @@ module csl_ring_writer
   assign dump_record_fields.interval_epochs = '0;
   assign dump_record_fields.one_bit = 1'b0;
   assign dump_record_fields.align = CSL_ALIGN_CODE;
-  assign dump_record_fields.aligned = 1'b0;
+  assign dump_record_fields.aligned = dump_pop_entry.aligned;
   assign dump_record_fields.sec_code = '0;
   assign dump_record_fields.sec_len = '0;
   assign dump_record_fields.sec_index = '0;

@@ -41,8 +41,7 @@ class Layout {
   int total_ = 0;
 };
 
-const Layout kDump({{"gap", 1},
-                    {"start_marker", 1},
+const Layout kDump({{"start_marker", 1},
                     {"apply_marker", 1},
                     {"channel", 7},
                     {"generation", 2},
@@ -51,6 +50,7 @@ const Layout kDump({{"gap", 1},
                     {"first", 1},
                     {"saturated", 1},
                     {"freq_committed", 1},
+                    {"gap", 1},
                     {"boundary", 64},
                     {"sums", 288},
                     {"start_phase", 32},
@@ -223,6 +223,7 @@ struct Dump {
   int saturated = 0;
   int freq_committed = 0;
   int gap = 0;
+  int aligned = 0;
   uint64_t boundary = 0;
   int32_t sum_i[6] = {};
   int32_t sum_q[6] = {};
@@ -265,6 +266,7 @@ Record dump_bytes(const Dump& dump, uint32_t seq) {
                                    (dump.last << 3) | (dump.saturated << 4) |
                                    (dump.freq_committed << 5) | (dump.first << 6) |
                                    (dump.gap << 7));
+  record[3] = static_cast<uint8_t>(dump.aligned);
   put_le(record, 4, 4, seq);
   put_le(record, 8, 8, dump.boundary);
   for (int k = 0; k < 12; k++) {
@@ -319,6 +321,7 @@ Dump random_dump(bool marker = false) {
   dump.saturated = random_int(0, 1);
   dump.freq_committed = random_int(0, 1);
   dump.gap = random_int(0, 1);
+  dump.aligned = random_int(0, 1);
   dump.boundary = g_random();
   for (int c = 0; c < 6; c++) {
     dump.sum_i[c] = random_int(-(1 << 23), (1 << 23) - 1);
@@ -661,6 +664,7 @@ void drive_models() {
     set_bits(dut.loop_host_dump, kDump.lsb("saturated"), 1, dump.saturated);
     set_bits(dut.loop_host_dump, kDump.lsb("freq_committed"), 1, dump.freq_committed);
     set_bits(dut.loop_host_dump, kDump.lsb("gap"), 1, dump.gap);
+    set_bits(dut.loop_host_dump, kDump.lsb("aligned"), 1, dump.aligned);
     set_bits(dut.loop_host_dump, kDump.lsb("boundary"), 64, dump.boundary);
     for (int c = 0; c < 6; c++) {
       const int sum_lsb = kDump.lsb("sums") + 48 * c;
