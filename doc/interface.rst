@@ -955,7 +955,8 @@ write to ``SYNC_COUNT``, answer SLVERR.
      - RW
      - 0x00000A10
      - [7:0] ``BIT_COUNT`` (count the largest bin must reach),
-       [15:8] ``BIT_MARGIN`` (its lead over the runner-up)
+       [15:8] ``BIT_MARGIN`` (lead of the best bin over the mean of the
+       others, in eighths of that mean)
    * - 0x0304
      - ``SYNC_SEC``
      - RW
