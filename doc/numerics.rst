@@ -26,12 +26,23 @@ LSB), reset to 0. For every accepted sample:
 .. code-block:: none
 
    d     = acc >>> 8                          (DC estimate, 2^-8 LSB)
-   y     = 256*x - d                          (conditioned value, 2^-8 LSB)
+   r     = ((d + 64) >>> 7) * 128             (d on the half-LSB grid)
+   y     = 256*x - r                          (conditioned value, 2^-8 LSB)
    acc  <= acc + ((65536*x - acc) >>> DC_SHIFT)
 
 With ``DC_EN`` clear, ``acc`` is held at 0 and ``y = 256*x``. Clearing
 ``DC_EN`` clears ``acc`` from the next sample. ``y`` always fits 14 bits
 (its magnitude never exceeds 3,840).
+
+The subtraction uses ``d`` rounded to a multiple of 128, half an input LSB,
+so ``y`` stays on the converter's levels. We do this because the threshold
+servo settles ``T`` on a level (for example ``|y| = 384``), and with the raw
+estimate its jitter of a few units would decide the magnitude bit of that
+level, in opposite directions for the positive and the negative level. The
+magnitude bits would then carry a slow bias that the code passes. For
+example, a mid-rise converter gives ``d`` near -128, which rounds to exactly
+-128, and the levels become -3,840 to 3,840 in steps of 256 around 0.
+``IC_DC_I`` and ``IC_DC_Q`` still read ``d`` itself.
 
 The two notch filters and the pulse blanker sit between DC removal and
 requantization, as described below.
