@@ -41,7 +41,7 @@ estimate its jitter of a few units would decide the magnitude bit of that
 level, in opposite directions for the positive and the negative level. The
 magnitude bits would then carry a slow bias that the code passes. For
 example, a mid-rise converter gives ``d`` near -128, which rounds to exactly
--128, and the levels become -3,840 to 3,840 in steps of 256 around 0.
+-128, and the levels become plus and minus 128, 384 and so on up to 1,920.
 ``IC_DC_I`` and ``IC_DC_Q`` still read ``d`` itself.
 
 The two notch filters and the pulse blanker sit between DC removal and
