@@ -18,9 +18,11 @@ module csl_ic_dc
   localparam int unsigned DIFF_W = CSL_DC_ACC_W + 1;
   localparam int unsigned SCALE_SHIFT = 16;
   localparam int unsigned ESTIMATE_SHIFT = 8;
+  localparam int unsigned GRID = 128;
 
   logic signed [CSL_DC_ACC_W-1:0] acc;
   logic signed [            15:0] estimate;
+  logic signed [  CSL_COND_W-1:0] estimate_grid;
   logic signed [  CSL_COND_W-1:0] sample_fine;
   logic signed [      DIFF_W-1:0] sample_scaled;
   logic signed [      DIFF_W-1:0] diff_s2;
@@ -29,15 +31,20 @@ module csl_ic_dc
   logic                           update_s3;
 
   assign estimate = 16'(acc >>> ESTIMATE_SHIFT);
+
+  // The subtraction takes the estimate rounded to half an input LSB, so the
+  // values stay on the converter's levels and a threshold settled on a level
+  // never sees the estimate's jitter
+  assign estimate_grid = CSL_COND_W'((estimate + 16'(GRID / 2)) & ~16'(GRID - 1));
   assign sample_fine = CSL_COND_W'(front_dc_sample_s1) <<< ESTIMATE_SHIFT;
   assign sample_scaled = DIFF_W'(front_dc_sample_s1) <<< SCALE_SHIFT;
 
   // Conditioned value and accumulator error
-  // y is 256 x - d, which stays within 14 bits because |d| never exceeds
+  // y is 256 x - r, which stays within 14 bits because |r| never exceeds
   // 8 x 256.
   always_ff @(posedge clk) begin
     if (front_dc_valid_s1) begin
-      dc_requant_value_s2 <= front_dc_enable_s1 ? sample_fine - CSL_COND_W'(estimate) : sample_fine;
+      dc_requant_value_s2 <= front_dc_enable_s1 ? sample_fine - estimate_grid : sample_fine;
       diff_s2 <= sample_scaled - DIFF_W'(acc);
     end
   end

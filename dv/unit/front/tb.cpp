@@ -300,7 +300,8 @@ class Model {
         const int64_t x = codes[path] >= 8 ? codes[path] - 16 : codes[path];
         if (in.cfg.dc_enable) {
           const int64_t d = floor_shift(acc[path], 8);
-          y[path] = 256 * x - d;
+          const int64_t r = floor_shift(d + 64, 7) * 128;
+          y[path] = 256 * x - r;
           acc[path] = acc[path] + floor_shift(65536 * x - acc[path], in.cfg.dc_shift);
         } else {
           y[path] = 256 * x;
