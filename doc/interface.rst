@@ -222,18 +222,40 @@ Global
      - [0] ``DUMP_AXI``, [1] ``MEAS_AXI``, [2] ``DUMP_DROP``,
        [3] ``MEAS_DROP``, [4] ``INPUT_PROTOCOL``, [5] ``UPDATE_MISSED``,
        [6] ``START_LATE``, [7] ``START_BUSY``, [8] ``COMPARE_REFUSED``,
-       [9] ``STROBE_REFUSED``, [10] ``CMD_REFUSED``, [11] ``LOOP_LATE``
+       [9] ``STROBE_REFUSED``, [10] ``CMD_REFUSED``, [11] ``LOOP_LATE``,
+       [12] ``QUEUE_DROP``
    * - 0x002C
      - ``REFUSE_COUNT``
      - RO
      - 0
      - Refused commands and compares, wrapping
+   * - 0x0030
+     - ``QUEUE_DROP_COUNT``
+     - RO
+     - 0
+     - Dumps dropped whole at the dump queue, wrapping
+   * - 0x0034
+     - ``QUEUE_DROP_CHAN``
+     - RO
+     - 0
+     - [6:0] ``CHANNEL`` of the first dump dropped at the queue since
+       ``ERR_STATUS.QUEUE_DROP`` was last clear
 
 ``ACQ_DONE`` is set when an acquisition job posts its result,
 ``LOOP_EVENT`` when a loop update reports a lock loss or a cycle slip, and
 ``SYNC_EVENT`` when the dump side declares bit or secondary-code sync or a
 sync failure. ``LOOP_LATE`` is an internal error: a loop update that could
 not be posted before its target block, which is then not posted at all.
+
+``QUEUE_DROP`` is set when a dump finds the tracking path's dump queue full
+and is dropped whole (the queue and the gap flag of the channel's next dump
+are defined with the commands and records below). Each such drop adds one to
+``QUEUE_DROP_COUNT``. ``QUEUE_DROP_CHAN`` takes the channel of a drop only
+while ``QUEUE_DROP`` reads 0, so it names the first drop after firmware
+cleared the bit and keeps it until the next clear. A drop in the cycle of the
+clear counts as the first one. For example, drops on channels 5 and then 9
+with the bit clear read back as ``QUEUE_DROP_CHAN`` 5 and a count raised by
+2.
 
 Time base
 ~~~~~~~~~
@@ -933,7 +955,8 @@ write to ``SYNC_COUNT``, answer SLVERR.
      - RW
      - 0x00000A10
      - [7:0] ``BIT_COUNT`` (count the largest bin must reach),
-       [15:8] ``BIT_MARGIN`` (its lead over the runner-up)
+       [15:8] ``BIT_MARGIN`` (lead of the best bin over the mean of the
+       others, in eighths of that mean)
    * - 0x0304
      - ``SYNC_SEC``
      - RW
@@ -1707,8 +1730,12 @@ space, every write response returns within 12,000 cycles of its burst's last
 W beat, AW and W handshakes complete within 16 cycles, and at most 96 dump
 records and one strobe arrive in any 384,000 cycles.
 
-The traffic that reaches the ring is bounded by the dump rate check, and the
-dump queue drops what the loop unit cannot take (see Dump queue overflow).
+Dumps reach the ring writer at the loop unit's pace, and the dump rate check
+of the commands keeps the channels' combined rate within it. A dump that
+still finds the tracking path's dump queue full is dropped whole before it
+reaches the ring. It takes no sequence number and is reported by
+``ERR_STATUS.QUEUE_DROP``, ``QUEUE_DROP_COUNT`` and ``QUEUE_DROP_CHAN``, not by
+the ring's ``DROP_COUNT``.
 
 A strobe's 96 measurement records wait in the measurement buffer until they
 are written. The buffer is free again when each of them has had its OKAY

@@ -96,17 +96,15 @@ module csl_baseband
   logic           track_acq_code_done;
   logic [31:0]    track_acq_code_rdata;
   logic           track_host_update_missed;
+  logic            track_host_queue_drop_valid;
+  csl_queue_drop_t track_host_queue_drop;
+
   logic           track_sync_valid;
   csl_dump_t      track_sync_dump;
   logic           track_host_meas_valid;
   csl_meas_t      track_host_meas;
   logic [63:0]    track_host_meas_strobe_sample;
   logic [31:0]    track_host_meas_strobe_index;
-  // The host unit takes the drop events once its error bit and counter exist
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            track_host_queue_drop_valid;
-  csl_queue_drop_t track_host_queue_drop;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Dump side outputs
   logic                     sync_track_ready;
@@ -442,6 +440,8 @@ module csl_baseband
       .loop_host_event               (loop_host_event),
       .sync_host_event               (sync_host_event),
       .loop_host_late                (loop_host_late),
+      .track_host_queue_drop_valid   (track_host_queue_drop_valid),
+      .track_host_queue_drop         (track_host_queue_drop),
       .host_front_win_valid          (host_front_win_valid),
       .host_front_win_req            (host_front_win_req),
       .front_host_win_done           (front_host_win_done),

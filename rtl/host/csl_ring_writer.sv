@@ -38,7 +38,8 @@ module csl_ring_writer
     input  logic                                                    front_host_block_pulse,
     output logic                                                    host_front_meas_done,
     // Dumps from the loop unit. Their NCO words, interval length, input mode
-    // and sync state serve the units before the host and make no record field
+    // and sync state other than the aligned flag serve the units before the
+    // host and make no record field
     input  logic                                                    loop_host_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  csl_dump_t                                               loop_host_dump,
@@ -81,6 +82,8 @@ module csl_ring_writer
     logic [CSL_CHANNEL_W-1:0]       channel;
     logic [CSL_GENERATION_W-1:0]    generation;
     logic                           setup_version;
+    logic                           gap;
+    logic                           aligned;
     logic                           last;
     logic                           first;
     logic                           saturated;
@@ -132,6 +135,7 @@ module csl_ring_writer
   logic        [CSL_RECORD_W-1:0]                     dump_record;
   logic        [CSL_RECORD_W-1:0]                     meas_record;
   logic                                               meas_take;
+  logic                                               meas_waiting;
   logic                                               meas_drop;
   logic        [  MeasCountW-1:0]                     meas_resolved;
   logic        [  MeasCountW-1:0]                     meas_resolved_next;
@@ -156,6 +160,8 @@ module csl_ring_writer
   assign dump_push_entry.channel = loop_host_dump.channel;
   assign dump_push_entry.generation = loop_host_dump.generation;
   assign dump_push_entry.setup_version = loop_host_dump.setup_version;
+  assign dump_push_entry.gap = loop_host_dump.gap;
+  assign dump_push_entry.aligned = loop_host_dump.aligned;
   assign dump_push_entry.last = loop_host_dump.last;
   assign dump_push_entry.first = loop_host_dump.first;
   assign dump_push_entry.saturated = loop_host_dump.saturated;
@@ -185,12 +191,13 @@ module csl_ring_writer
   assign dump_flush_drop = dump_pop_valid && ring_flush[DumpRing];
   assign dump_pop_ready = writer_ring_issue[DumpRing] || dump_flush_drop;
 
+  assign dump_record_fields.gap = dump_pop_entry.gap;
   assign dump_record_fields.start_marker = 1'b0;
   assign dump_record_fields.apply_marker = 1'b0;
   assign dump_record_fields.interval_epochs = '0;
   assign dump_record_fields.one_bit = 1'b0;
   assign dump_record_fields.align = CSL_ALIGN_CODE;
-  assign dump_record_fields.aligned = 1'b0;
+  assign dump_record_fields.aligned = dump_pop_entry.aligned;
   assign dump_record_fields.sec_code = '0;
   assign dump_record_fields.sec_len = '0;
   assign dump_record_fields.sec_index = '0;
@@ -208,6 +215,17 @@ module csl_ring_writer
   assign dump_record_fields.code_rate = '0;
 
   // Measurements are taken when issued or dropped
+  // A measurement is issued from the cycle after its valid is first seen, so
+  // the port stays off the bus arbitration and the ring pointers. The tracking
+  // path holds a measurement and its valid until it is taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_waiting <= 1'b0;
+    end else begin
+      meas_waiting <= started && track_host_meas_valid && !meas_take;
+    end
+  end
+
   assign meas_drop = started && track_host_meas_valid && !ring_open[MeasRing];
   assign meas_take = writer_ring_issue[MeasRing] || meas_drop;
   assign host_track_meas_ready = meas_take;
@@ -308,8 +326,7 @@ module csl_ring_writer
 
   // Bus master
   assign ring_writer_valid[DumpRing] = dump_pop_valid && ring_issue_allowed[DumpRing];
-  assign ring_writer_valid[MeasRing] = started && track_host_meas_valid &&
-      ring_issue_allowed[MeasRing];
+  assign ring_writer_valid[MeasRing] = meas_waiting && ring_issue_allowed[MeasRing];
   assign ring_writer_addr = ring_issue_addr;
   assign ring_writer_record[DumpRing] = dump_record;
   assign ring_writer_record[MeasRing] = meas_record;

@@ -184,6 +184,8 @@ int64_t clamp_bits(int64_t value, int bits) {
 struct Notch {
   int64_t z_r = 0, z_i = 0;
   int64_t a_i = 0, a_q = 0;
+  // Updates that met the estimate's limits, at the top and at the bottom
+  int64_t saturated_high = 0, saturated_low = 0;
 
   void run(const NotchCfg& cfg, int64_t x_i, int64_t x_q, int64_t* out_i, int64_t* out_q) {
     if (!cfg.enable) {
@@ -203,8 +205,12 @@ struct Notch {
     if (!cfg.freeze) {
       const int64_t t_r = *out_i * s_i + *out_q * s_q;
       const int64_t t_i = *out_q * s_i - *out_i * s_q;
-      z_r = clamp_bits(z_r + floor_shift(t_r, cfg.step), 16);
-      z_i = clamp_bits(z_i + floor_shift(t_i, cfg.step), 16);
+      const int64_t sum_r = z_r + floor_shift(t_r, cfg.step);
+      const int64_t sum_i = z_i + floor_shift(t_i, cfg.step);
+      z_r = clamp_bits(sum_r, 16);
+      z_i = clamp_bits(sum_i, 16);
+      saturated_high += (sum_r > z_r) + (sum_i > z_i);
+      saturated_low += (sum_r < z_r) + (sum_i < z_i);
     }
   }
 
@@ -294,7 +300,8 @@ class Model {
         const int64_t x = codes[path] >= 8 ? codes[path] - 16 : codes[path];
         if (in.cfg.dc_enable) {
           const int64_t d = floor_shift(acc[path], 8);
-          y[path] = 256 * x - d;
+          const int64_t r = floor_shift(d + 64, 7) * 128;
+          y[path] = 256 * x - r;
           acc[path] = acc[path] + floor_shift(65536 * x - acc[path], in.cfg.dc_shift);
         } else {
           y[path] = 256 * x;
@@ -477,6 +484,9 @@ class Bench {
   Vcsl_front* dut_;
   Model model_;
   Inputs hold_;  // levels the host keeps between cycles
+  int64_t stb_arm_due_ = -1;
+  int64_t pps_arm_due_ = -1;
+  bool refused_last_[2] = {false, false};
   int64_t cycle_ = 0;
   static constexpr int64_t kCycleLimit = 8000000;
   int errors_ = 0;
@@ -579,6 +589,7 @@ class Bench {
     dut_->rst_n = 0;
     y_out_of_range_ += model_.y_out_of_range;
     model_.reset();
+    refused_last_[0] = refused_last_[1] = false;
     apply(hold_);
     for (int i = 0; i < cycles; i++) {
       dut_->clk = 0;
@@ -672,8 +683,11 @@ class Bench {
     check_registers(settled);
     const Expected e = model_.step(in, cycle_);
 
-    check("pps_refused", dut_->front_host_pps_refused, e.pps_refused);
-    check("stb_refused", dut_->front_host_stb_refused, e.stb_refused);
+    // The refusals are registered on their way to the host
+    check("pps_refused", dut_->front_host_pps_refused, refused_last_[0]);
+    check("stb_refused", dut_->front_host_stb_refused, refused_last_[1]);
+    refused_last_[0] = e.pps_refused;
+    refused_last_[1] = e.stb_refused;
     check("pps_out", dut_->pps_out, e.pps_out);
     check("block_valid", dut_->front_track_block_valid, e.block_valid);
     check("strobe_taken", dut_->front_host_strobe_taken, e.strobe_taken);
@@ -757,7 +771,32 @@ class Bench {
     for (int64_t i = 0; i < cycles; i++) tick();
   }
 
-  void pulse(int64_t at, const Inputs& p) { pulses_.insert({at, p}); }
+  // The host writes a strobe or PPS compare and period in earlier
+  // transactions than the arm, and the front end reads them a cycle late, so
+  // they are held from now on and an arm must lie at least one cycle ahead
+  void pulse(int64_t at, const Inputs& p) {
+    if (p.pps_arm) {
+      if (at <= cycle_ || pps_arm_due_ >= cycle_) {
+        std::printf("cycle %lld: PPS arm at %lld scheduled too close\n",
+                    static_cast<long long>(cycle_), static_cast<long long>(at));
+        errors_++;
+      }
+      hold_.pps.compare = p.pps.compare;
+      hold_.pps.period = p.pps.period;
+      pps_arm_due_ = at;
+    }
+    if (p.stb_arm) {
+      if (at <= cycle_ || stb_arm_due_ >= cycle_) {
+        std::printf("cycle %lld: strobe arm at %lld scheduled too close\n",
+                    static_cast<long long>(cycle_), static_cast<long long>(at));
+        errors_++;
+      }
+      hold_.stb.compare = p.stb.compare;
+      hold_.stb.period = p.stb.period;
+      stb_arm_due_ = at;
+    }
+    pulses_.insert({at, p});
+  }
 
   // Cycle in which the next block is handed over, or -1
   int64_t next_block_cycle() const {
@@ -1115,6 +1154,35 @@ int main(int argc, char** argv) {
     write(kWinNotch1Ctrl, notch_on);
     bench.run(30000);
 
+    // A strong tone whose sign flips now and then, with the widest pole and
+    // no adaptation shift, drives the estimate into its upper limit. The
+    // outputs and the reads must still follow the model there.
+    {
+      const double amp = bench.tone_amp_[0];
+      const double freq = bench.tone_freq_[0];
+      const Notch& n = bench.model_.notch[0];
+      const int64_t high_before = n.saturated_high;
+      const int64_t low_before = n.saturated_low;
+      bench.tone_amp_[0] = 7.0;
+      bench.tone_freq_[0] = 0.2 / 38.4;
+      write(kWinNotch1Ctrl, 1u | 7u << 4 | 0u << 8);
+      for (int k = 0; k < 40; k++) {
+        bench.run(bench.uniform(100, 1500));
+        bench.tone_amp_[0] = -bench.tone_amp_[0];
+        settled_read(kWinNotch1Est);
+      }
+      std::printf("notch 1 saturation: %lld updates at the top, %lld at the bottom\n",
+                  static_cast<long long>(n.saturated_high - high_before),
+                  static_cast<long long>(n.saturated_low - low_before));
+      bench.cover_["notch estimate saturated high"] += n.saturated_high - high_before;
+      bench.tone_amp_[0] = amp;
+      bench.tone_freq_[0] = freq;
+      write(kWinNotch1Ctrl, 0);
+      bench.run(2000);
+      write(kWinNotch1Ctrl, notch_on);
+      bench.run(30000);
+    }
+
     // Blanker on pulses, with hold-off 0, 3 and 255
     bench.pulse_rate_ = 0.003;
     write(kWinBlankThresh, 2800);
@@ -1209,7 +1277,8 @@ int main(int argc, char** argv) {
                           "window write at accept",
                           "window errors",
                           "settled window reads",
-                          "window reads skipped as unsettled"};
+                          "window reads skipped as unsettled",
+                          "notch estimate saturated high"};
   for (const char* name : needed) {
     std::printf("cover %-40s %d\n", name, bench.cover_[name]);
     if (bench.cover_[name] == 0) bench.errors_++;
