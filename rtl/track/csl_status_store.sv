@@ -83,8 +83,9 @@ module csl_status_store
   );
 
   csl_rf_1r1w #(
-      .WORDS(CSL_CHANNELS),
-      .WIDTH(32)
+      .WORDS    (CSL_CHANNELS),
+      .WIDTH    (32),
+      .USE_MACRO(1'b1)
   ) u_host (
       .clk       (clk),
       .write     (prep_status_write),
