@@ -17,7 +17,7 @@ MACRO_MODELS = dv/macros/csl_macro_pkg.sv dv/macros/csl_sram_model.sv dv/macros/
 
 include tools/flow.mk
 
-.PHONY: ci mutants header test-long lint lint-rtl lint-sim slang-rtl slang-sim lint-module test clean
+.PHONY: ci mutants header test-long lint lint-rtl lint-sim slang-rtl slang-sim lint-module test clean coverage
 
 # Lint both shipped builds: the synthesizable one and the one with models and checkers
 lint: lint-rtl lint-sim slang-rtl slang-sim header
@@ -54,6 +54,21 @@ test:
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --units "$(UNITS)" --tests "$(TESTS)" --ram-seed "$(RAM_SEED)" \
 	  --run-timeout $(RUN_TIMEOUT) --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)"
 
+# Line, branch and cover-point coverage: the unit and top-level tests again, built by
+# Verilator with coverage counters, then merged over source positions
+# Small output files at low optimization, because the full design's C++ took over 20 minutes
+# to compile at -O2 in large files
+COV_BUILD = verilator -j $(JOBS) --assert -Wno-fatal --x-assign unique --x-initial unique \
+	--coverage-line --coverage-user -CFLAGS -std=c++17 --output-split 3000 --output-split-cfuncs 3000 \
+	-MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+COV_DIR = $(BUILD)/coverage
+coverage:
+	rm -rf $(COV_DIR)/counts
+	python3 scripts/run_tests.py --build $(COV_DIR) --jobs $(JOBS) --coverage $(COV_DIR)/counts \
+	  --run-timeout $(RUN_TIMEOUT) --build-timeout 2400 --sim "$(COV_BUILD)" --sim-cpp "--cc --exe --build" --sim-sv "--binary --timing"
+	python3 scripts/coverage.py --dir $(COV_DIR)/counts --exclusions dv/coverage/exclusions.txt \
+	  --plan doc/verification.rst --report $(COV_DIR)/REPORT.txt
+
 # Deliberate one-line faults of the units listed in dv/mutants/ci_units.txt,
 # each applied to a copy of the tree and run against its test
 MUTANT_UNITS ?= $(shell cat dv/mutants/ci_units.txt)
@@ -71,7 +86,7 @@ test-long:
 # Every step runs, in this order, and the target fails if any of them failed
 ci:
 	@rm -f $(BUILD)/test_summary.txt; status=0; \
-	for target in lint test elab mutants; do \
+	for target in lint test elab coverage formal mutants; do \
 	  echo "=== make $$target"; \
 	  $(MAKE) --no-print-directory -k $$target || { echo "=== make $$target failed"; status=1; }; \
 	done; \

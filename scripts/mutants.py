@@ -274,28 +274,36 @@ def run_one(row, timeout, equivalent):
     tree = copy_tree(row, ("rtl", "dv", "scripts", "tools", "lint", "include", "doc", "Makefile"))
     if not apply(row, tree):
         return row, "gone", "line not found"
+    # A row with a proof is decided by it; its test runs only if the proof fails
+    if row["id"] in equivalent:
+        proved, reason = prove(row, tree, equivalent[row["id"]]["method"])
+        if proved:
+            shutil.rmtree(tree, ignore_errors=True)
+            return row, "equivalent", reason + ", test not run"
     kind, name = row["test"].split(":", 1)
     select = ["--units", name] if kind == "unit" else ["--tests", name]
     command = [sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
                "--build", os.path.join(tree, "build"), "--jobs", "1",
+               "--run-timeout", str(timeout),
                "--sim", SIM_BUILD, "--sim-cpp", SIM_CPP, "--sim-sv", SIM_SV] + select
     try:
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True,
-                                timeout=timeout)
+                                timeout=timeout + 1500)
     except subprocess.TimeoutExpired:
         return row, "survived", "wall-clock time-out, no kill"
     output = result.stdout
     if re.search(r"^FAIL \S+: build ", output, re.M):
         return row, "unbuilt", "does not build"
+    # The runner's own wall-clock limit is no kill either; the cycle watchdog is
+    if re.search(r"^FAIL \S+.*: timed out after", output, re.M):
+        return row, "survived", "test run timed out, no kill"
     if result.returncode != 0 and re.search(r"^FAIL ", output, re.M):
         shutil.rmtree(tree, ignore_errors=True)
         return row, "killed", "test failed"
     if result.returncode == 0 and re.search(r"^PASS ", output, re.M):
         verdict, reason = "survived", "test passed"
         if row["id"] in equivalent:
-            proved, reason = prove(row, tree, equivalent[row["id"]]["method"])
-            verdict = "equivalent" if proved else "survived"
-            reason = "test passed, " + reason
+            reason = "test passed, proof failed"
         shutil.rmtree(tree, ignore_errors=True)
         return row, verdict, reason
     return row, "error", "runner output not understood"

@@ -38,14 +38,18 @@ def file_list(path):
     return entries
 
 
-def run(command, log_path, timeout, cwd=ROOT):
-    """Run a command into a log; returns (ok, reason)."""
+def run(command, log_path, timeout, cwd=ROOT, coverage=None):
+    """Run a command into a log; returns (ok, reason). With coverage, the run
+    writes its coverage counters to that file."""
+    env = None
+    if coverage:
+        env = dict(os.environ, CSL_COVERAGE_FILE=coverage)
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         try:
             result = subprocess.run(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=timeout)
+                                    stdin=subprocess.DEVNULL, timeout=timeout, env=env)
         except subprocess.TimeoutExpired:
             return False, "timed out after %d s" % timeout
         except OSError as error:
@@ -143,10 +147,23 @@ def unit_test(folder, args, results, known, extra=None, tag=""):
     if not ok:
         results.record(label, False, "build " + reason, build_log, known.get(label))
         return
-    ok, reason = run([os.path.abspath(binary)] + (extra or []) + args.plusargs, run_log,
-                     args.run_timeout)
+    coverage = coverage_file(args, "unit_" + name + tag)
+    plusargs = list(args.plusargs)
+    if coverage and os.path.isfile(testbench):
+        # An SV testbench's own main writes the counters where this plusarg says
+        plusargs.append("+verilator+coverage+file+" + coverage)
+    ok, reason = run([os.path.abspath(binary)] + (extra or []) + plusargs, run_log,
+                     args.run_timeout, coverage=coverage)
     results.record(label, ok, reason or "", run_log, known.get(label))
     print("  %s took %.1f s" % (label, time.time() - start), flush=True)
+
+
+def coverage_file(args, name):
+    """Coverage file of one run, or None outside the coverage build."""
+    if not args.coverage:
+        return None
+    os.makedirs(args.coverage, exist_ok=True)
+    return os.path.join(args.coverage, name + ".dat")
 
 
 def known_failures(results):
@@ -210,7 +227,7 @@ def top_tests(args, results, known):
         words = line.split()
         log = os.path.join(out, "%03d_%s.log" % (index, words[0]))
         ok, reason = run([binary, "--test", words[0]] + words[1:] + args.plusargs, log,
-                         args.run_timeout)
+                         args.run_timeout, coverage=coverage_file(args, "%03d_%s" % (index, words[0])))
         return line, ok, reason, log
 
     # Tests run side by side, one per job
@@ -239,10 +256,13 @@ def main():
     parser.add_argument("--ram-seed", default="", help="seed of the RAM models' start contents")
     parser.add_argument("--plusarg", action="append", default=[],
                         help="extra plusarg for every test binary, for example +long")
+    parser.add_argument("--coverage", default="",
+                        help="folder for the coverage counters of every run (coverage build only)")
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--run-timeout", type=int, default=600)
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
+    args.coverage = os.path.abspath(args.coverage) if args.coverage else ""
     args.plusargs = ["+csl_ram_seed=" + args.ram_seed] if args.ram_seed else []
     args.plusargs += args.plusarg
 

@@ -102,6 +102,7 @@ int main(int argc, char **argv) {
   for (const auto &arg : options.plusargs) {
     if (arg.rfind("+coverage=", 0) == 0) harness.write_coverage(arg.substr(10));
   }
+  if (const char *path = std::getenv("CSL_COVERAGE_FILE")) harness.write_coverage(path);
   const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - began).count();
   const bool pass = aborted.empty() && harness.errors() == 0;
   std::printf("%s %s seed %llu: %llu cycles, %llu samples, %.1f s, %d errors%s%s\n", pass ? "PASS" : "FAIL",

@@ -11,6 +11,7 @@
 #include <utility>
 #include <vector>
 
+#include "csl_coverage.h"
 #include "Vcsl_acq_unit_tb.h"
 #include "acq_env.h"
 #include "verilated.h"
@@ -140,6 +141,8 @@ class Bench {
     generator_.sigma = 1.0;
     generator_.scale = 2.0;
   }
+
+  ~Bench() { csl_coverage_write(context_.get()); }
 
   int errors = 0;
   uint64_t cycle = 0;

@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "csl_coverage.h"
 #include "Vtb_codegen.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -787,7 +788,7 @@ int main(int argc, char** argv) {
   std::printf("blocks checked %ld, errors %ld\n", total_blocks, errors);
   top->final();
 #if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write("coverage.dat");
+  csl_coverage_write();
 #endif
   delete top;
   std::printf(errors == 0 ? "PASS\n" : "FAIL\n");

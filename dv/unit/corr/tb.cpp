@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "csl_coverage.h"
 #include "Vcsl_corr_unit_tb.h"
 #include "verilated.h"
 
@@ -945,7 +946,7 @@ int Test::run(long blocks) {
   if (strobes_done_ < 3) fail("fewer than three strobes drained");
 
 #if VM_COVERAGE
-  context_->coveragep()->write("coverage.dat");
+  csl_coverage_write(context_.get());
 #endif
   std::printf("cycles %ld, slots checked %ld, dumps popped %ld, measurements popped %ld, "
               "strobes %ld, deepest queue %zu\n",

@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "csl_coverage.h"
 #include "Vcsl_front.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -1286,7 +1287,7 @@ int main(int argc, char** argv) {
   std::printf("%lld cycles, %d errors\n", static_cast<long long>(bench.cycle_), bench.errors_);
   std::printf("%s\n", bench.errors_ == 0 ? "PASS" : "FAIL");
 #if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write("coverage.dat");
+  csl_coverage_write();
 #endif
   return bench.errors_ == 0 ? 0 : 1;
 }

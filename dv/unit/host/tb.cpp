@@ -10,6 +10,7 @@
 #include <utility>
 #include <vector>
 
+#include "csl_coverage.h"
 #include "Vcsl_host.h"
 #include "verilated.h"
 
@@ -2423,7 +2424,7 @@ int main(int argc, char** argv) {
 
   g_dut->final();
 #if VM_COVERAGE
-  g_context->coveragep()->write("coverage.dat");
+  csl_coverage_write(g_context);
 #endif
   std::printf("%d checks, %d failures\n", g_checks, g_failures);
   delete g_dut;

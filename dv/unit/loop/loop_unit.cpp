@@ -5,6 +5,7 @@
 #include <random>
 
 #ifndef CSL_LOOP_TB_MODEL_ONLY
+#include "csl_coverage.h"
 #include "Vcsl_loop.h"
 #include "verilated.h"
 #endif
@@ -181,7 +182,10 @@ class RtlUnit : public LoopUnit {
     d.rst_n = 1;
     tick();
   }
-  ~RtlUnit() override { dut_->final(); }
+  ~RtlUnit() override {
+    dut_->final();
+    csl_coverage_write(context_.get());
+  }
 
   Outcome run(int64_t block, const std::vector<csl::DumpEntry> &entries,
               const std::vector<csl::SyncInfo> &syncs, int block_cycles) override {

@@ -8,6 +8,7 @@
 #include <random>
 #include <vector>
 
+#include "csl_coverage.h"
 #include "Vcsl_loop_disc.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -778,7 +779,7 @@ int main(int argc, char** argv) {
   std::printf("longest wait for ready %ld cycles\n", max_wait);
   top->final();
 #if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write("coverage.dat");
+  csl_coverage_write();
 #endif
   delete top;
   std::printf(errors == 0 ? "PASS\n" : "FAIL\n");

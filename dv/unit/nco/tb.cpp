@@ -5,6 +5,7 @@
 #include <random>
 #include <vector>
 
+#include "csl_coverage.h"
 #include "Vtb_nco.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -361,7 +362,7 @@ int main(int argc, char** argv) {
   }
   top->final();
 #if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write("coverage.dat");
+  csl_coverage_write();
 #endif
   delete top;
   std::printf(errors == 0 ? "PASS\n" : "FAIL\n");

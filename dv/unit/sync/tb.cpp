@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "csl_coverage.h"
 #include "Vcsl_sync_unit_tb.h"
 #include "verilated.h"
 
@@ -293,6 +294,8 @@ class Test {
   Test(uint32_t seed, Mode mode) : rng_(seed), mode_(mode) {
     dut_ = std::make_unique<Vcsl_sync_unit_tb>();
   }
+
+  ~Test() { csl_coverage_write(); }
 
   int run(int rounds);
 

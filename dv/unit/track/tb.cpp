@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "csl_coverage.h"
 #include "Vcsl_track_tb.h"
 #include "verilated.h"
 
@@ -942,7 +943,7 @@ class Bench {
   ~Bench() {
     dut->final();
 #if VM_COVERAGE
-    ctx->coveragep()->write("coverage.dat");
+    csl_coverage_write(ctx.get());
 #endif
   }
 
