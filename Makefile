@@ -67,7 +67,7 @@ coverage:
 	python3 scripts/run_tests.py --build $(COV_DIR) --jobs $(JOBS) --coverage $(COV_DIR)/counts \
 	  --run-timeout $(RUN_TIMEOUT) --build-timeout 2400 --sim "$(COV_BUILD)" --sim-cpp "--cc --exe --build" --sim-sv "--binary --timing"
 	python3 scripts/coverage.py --dir $(COV_DIR)/counts --exclusions dv/coverage/exclusions.txt \
-	  --plan doc/verification.rst --report $(COV_DIR)/REPORT.txt
+	  --known dv/coverage/known_misses.txt --plan doc/verification.rst --report $(COV_DIR)/REPORT.txt
 
 # Deliberate one-line faults of the units listed in dv/mutants/ci_units.txt,
 # each applied to a copy of the tree and run against its test

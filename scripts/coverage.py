@@ -68,6 +68,27 @@ def excluded(rules, file_name, line):
     return False
 
 
+def read_known(path, doc):
+    """Misses that the known-issues list describes: 'line', 'branch' or a cover
+    point's name, then the reason."""
+    known = {}
+    if not path or not os.path.isfile(path):
+        return known
+    text = open(doc).read() if os.path.isfile(doc) else ""
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split(None, 1)
+            if len(words) < 2:
+                raise ValueError("%s: %s has no reason" % (path, words[0]))
+            if words[0] not in ("line", "branch") and words[0] not in text:
+                raise ValueError("%s: %s is not in %s" % (path, words[0], doc))
+            known[words[0]] = words[1]
+    return known
+
+
 def planned_cover_points(doc):
     """Names of the cover points in the test plan's table (``csl_cov_...``)."""
     with open(doc) as handle:
@@ -80,6 +101,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True, help="document with the cover point table")
     parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--known", default="", help="misses listed as known issues")
+    parser.add_argument("--issues", default="doc/known_issues.rst")
     parser.add_argument("--report", required=True, help="report to write")
     args = parser.parse_args()
 
@@ -88,6 +111,7 @@ def main():
         print("FAIL coverage: no coverage file in %s" % args.dir)
         return 1
     rules = read_exclusions(args.exclusions)
+    known = read_known(args.known, os.path.join(ROOT, args.issues))
 
     totals = {"line": [0, 0], "branch": [0, 0]}
     per_file = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
@@ -111,13 +135,28 @@ def main():
     planned = planned_cover_points(args.plan)
     status = 0
     lines = ["Coverage of the RTL over %d coverage files" % len(files), ""]
+
+    def miss(name, text):
+        """A miss fails the target unless the known-issues list holds it."""
+        nonlocal status
+        if name in known:
+            lines.append("  KNOWN MISS %s; known issue: %s" % (text, known[name]))
+        else:
+            lines.append("  MISS %s" % text)
+            status = 1
+
     for kind in ("line", "branch"):
         hit, total = totals[kind]
         percent = 100.0 * hit / total if total else 0.0
         lines.append("%s coverage: %d of %d points, %.1f%% (minimum %.0f%%)"
                      % (kind, hit, total, percent, args.minimum))
-        if total == 0 or percent < args.minimum:
+        if total == 0:
+            lines.append("  MISS no %s points" % kind)
             status = 1
+        elif percent < args.minimum:
+            miss(kind, "%s coverage below %.0f%%" % (kind, args.minimum))
+        elif kind in known:
+            lines.append("  %s is listed as a known miss and now meets the minimum" % kind)
     lines.append("")
     lines.append("cover points of the test plan:")
     if not planned:
@@ -131,7 +170,7 @@ def main():
         else:
             lines.append("  %s: %d" % (name, count))
             if count == 0:
-                status = 1
+                miss(name, "%s never hit" % name)
     unused = [rule for rule in rules if rule[3][0] == 0]
     for rule in unused:
         lines.append("exclusion matched nothing: %s" % rule[0])

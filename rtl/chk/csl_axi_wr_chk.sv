@@ -114,6 +114,11 @@ module csl_axi_wr_chk (
   a_no_stray_response :
   assert property (b_fire |-> outstanding != '0);
 
+
+  // Test plan cover points
+  cov_eight_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) outstanding == 5'(MaxOutstanding));
+
 endmodule
 
 bind csl_host csl_axi_wr_chk u_axi_wr_chk (

@@ -63,6 +63,14 @@ module csl_dump_queue_chk
       queue_host_dump
   ));
 
+
+  // Test plan cover points
+  cov_queue_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) push_drop);
+
+  cov_gap_dump :
+  cover property (@(posedge clk) disable iff (!rst_n) pop_fire && queue_host_dump.gap);
+
 endmodule
 
 bind csl_dump_queue csl_dump_queue_chk u_csl_dump_queue_chk (

@@ -129,6 +129,13 @@ module csl_lifecycle_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       track_acq_cmd_done && life_store_start |-> store_start_written);
 
+
+  // Test plan cover points
+  cov_freq_commit_at_apply :
+  cover property (@(posedge clk) disable iff (!rst_n) host_track_cmd_valid &&
+      host_track_cmd.op == CSL_OP_COMMIT && host_track_cmd.mask[CSL_FIELD_CARR_FREQ] &&
+      sched_slot_valid && life_read_apply && sched_slot_channel == host_track_cmd.channel);
+
 endmodule
 
 bind csl_track csl_lifecycle_chk u_lifecycle_chk (

@@ -74,6 +74,18 @@ module csl_loop_disc_chk
   divider_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(nb_valid_p3 && dll_valid_l4));
 
+
+  // Test plan cover points
+  logic prompt_zero;
+
+  assign prompt_zero = core_disc_in.carr_data ?
+      core_disc_in.sums[csl_pkg::CSL_CORR_DATA] == '0 :
+      core_disc_in.sums[csl_pkg::CSL_CORR_PROMPT] == '0;
+
+  cov_nbdpd_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      accept && core_disc_in.carr_disc == CSL_DISC_NBDPD && prompt_zero);
+
 endmodule
 
 bind csl_loop_disc csl_loop_disc_chk #(

@@ -81,6 +81,24 @@ module csl_nco_chk
   ) && slot_out.nco.epoch_valid &&
       slot_out.nco.epoch_sample == '0 |-> slot_out.nco.code_pos[0].rel_chip == '0);
 
+
+  // Test plan cover points
+  cov_epoch_first_sample :
+  cover property (@(posedge clk) disable iff (!rst_n) running_state(
+      slot_out.valid, slot_out.state
+  ) && slot_out.nco.epoch_valid && slot_out.nco.epoch_sample == '0);
+
+  cov_epoch_last_sample :
+  cover property (@(posedge clk) disable iff (!rst_n) running_state(
+      slot_out.valid, slot_out.state
+  ) && slot_out.nco.epoch_valid && slot_out.nco.epoch_sample == '1);
+
+  cov_strobe_on_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n) running_state(
+      slot_out.valid, slot_out.state
+  ) && slot_out.strobe.valid && slot_out.nco.epoch_valid &&
+      slot_out.nco.epoch_sample == slot_out.strobe.sample);
+
 endmodule
 
 bind csl_nco_stage csl_nco_chk u_csl_nco_chk (
