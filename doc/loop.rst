@@ -250,7 +250,8 @@ Per-dump steps
 
 For a dump whose generation matches, with ``e = setup buffer[setup_version]``:
 
-1. Restart the windows if the interval length or input mode changed.
+1. Restart the windows if the interval length or input mode changed, and
+   drop the history of a dump with its gap flag set (below).
 2. Decide the carrier mode. ``pcpc = e.PCPC``. The dump is a PCPC entry when
    ``pcpc`` is set and ``PCPC_ON`` is clear, and a PCPC exit when ``pcpc`` is
    clear and ``PCPC_ON`` is set.
@@ -268,6 +269,39 @@ For a dump whose generation matches, with ``e = setup buffer[setup_version]``:
    a carrier frequency was posted, and the values that the steps changed.
 
 A last dump runs every step and stores its state, but posts nothing.
+
+Dumps after a drop
+~~~~~~~~~~~~~~~~~~
+
+When the dump queue is full, a dump is dropped whole and the next dump of
+that channel arrives with ``gap`` set. The loop unit never sees the dropped
+interval, so every difference it would take against the previous dump spans
+two intervals. Before a gap dump is used we clear the flags of that history:
+
+.. code-block:: none
+
+   PREV_VALID = 0,  RAW_VALID = 0,  STEP_VALID = 0,  BOUND_VALID = 0
+
+The dump then runs the usual steps, and they give:
+
+* no FLL term in normal mode (``e_f = 0``), while the PLL runs on the gap
+  dump's own ``e_p``,
+* no H1 difference in PCPC mode, so ``G`` keeps its value, the step
+  correction is 0 and the residual is published with ``rate = 0`` because
+  ``N`` is unknown,
+* no phase jump flag, because ``E_PREV`` belongs to the interval before the
+  drop.
+
+The code loop, C/N0 and the lock indicator run as usual. At the end of the
+gap dump the history is stored from it as after any other dump, so the next
+dump uses it normally. ``THETA`` misses the advance of the dropped interval
+(one ``OMEGA``), which the residual loop takes as an ordinary error. Note that
+the cycle count of the residual still continues, because ``x`` is extrapolated
+over the whole distance to the previous publication.
+
+For example, with 1 ms intervals a dump dropped at boundary ``b`` means the
+dump at ``b + 38,400`` is the gap dump. Its update posts the PLL frequency
+from its own phase error alone, and the FLL resumes with the following dump.
 
 Carrier loop
 ------------
@@ -408,8 +442,8 @@ Per PCPC dump (``e_p`` is the error after rotation, ``corr`` below):
 .. code-block:: none
 
    raw   = (THETA + (e_p << 16)) mod 2^32                  (H1 input, 2^-32 cycle)
-   d     = RAW_VALID ? s32(raw - RAW_PREV + corr) : 0      (H1)
-   G     = G + ((d - G) >>> H2_SHIFT)                      (H2, 33-bit difference)
+   d     = s32(raw - RAW_PREV + corr)                      (H1)
+   G     = G + ((d - G) >>> H2_SHIFT)                      (H2, 33-bit difference, only with RAW_VALID)
    OMEGA = s32(OMEGA + (T(e_p, K2) >>> 32))                (H3 integral)
    THETA = (THETA + OMEGA + (T(e_p, K1) >>> 32)) mod 2^32  (H3 and H4)
    A     = A + T(G >>> 16, KFA)                            (FLL rate term)
@@ -418,6 +452,7 @@ Per PCPC dump (``e_p`` is the error after rotation, ``corr`` below):
    RAW_PREV = raw,  RAW_VALID = 1
 
 ``OMEGA`` uses its new value in the ``THETA`` line, and ``V`` the new ``A``.
+Without ``RAW_VALID`` there is no H1 difference and ``G`` keeps its value.
 ``KP``, ``KF`` and ``KA`` are not used in PCPC mode. With ``KFA`` at 0 the
 FLL is of first order and lags a Doppler ramp, so the residual loop has to
 carry the lag. ``CARR_EN`` clear runs H1 to H4 but posts no frequency and
@@ -466,7 +501,7 @@ interval, taken as ``N`` samples long. With
 
 .. code-block:: none
 
-   rate  = (OMEGA * RECIP) >>> 31                       (2^-32 cycle per sample, 0 if N is out of range)
+   rate  = (OMEGA * RECIP) >>> 31                       (2^-32 cycle per sample, 0 without BOUND_VALID or N in range)
    phase = (THETA - rate * L) mod 2^32                  (at sample 16 t)
 
 ``|rate|`` is below 2^16. Whole cycles of the residual are folded into the
@@ -495,8 +530,23 @@ Entering and leaving
 ~~~~~~~~~~~~~~~~~~~~
 
 A PCPC entry dump first sets ``THETA = OMEGA = G = 0``, ``RAW_VALID = 0``,
-``STEP_VALID = 0``, ``RES_VALID = 0``, ``A = 0`` and ``V = F << 32`` (``F``
-the dump's ``carr_freq``), then runs as a PCPC dump with ``rotate = 0``.
+``STEP_VALID = 0``, ``A = 0`` and ``V = F << 32`` (``F`` the dump's
+``carr_freq``), then runs as a PCPC dump with ``rotate = 0``.
+
+Outside PCPC every published residual is 0, and the entry takes that as its
+previous publication:
+
+.. code-block:: none
+
+   RES_PHASE = 0,  RES_RATE = 0,  RES_TARGET = t,  RES_VALID = 1
+
+so ``x = 0`` and the entry's ``cycle_step`` is -1 when its first residual
+lies just below zero (``phase`` at 2^31 or above), and 0 otherwise. Without
+this the first residual of -0.01 cycle would read as 0.99 cycle and the
+measured phase would jump by almost a whole cycle. With it the NCO loses one
+cycle at block ``t`` and the residual adds 0.99, so the accumulated phase
+(cycles, fraction and residual, as measurement reports them) is continuous
+across the entry.
 
 A PCPC exit dump is rotated by ``THETA`` one last time. It does not run the
 carrier filter: ``V = F << 32``, ``A = 0``, and ``F`` is posted when
@@ -505,6 +555,8 @@ carrier step, with ``x`` as above: ``phase_step = x mod 2^32``,
 ``cycle_step = x >>> 32`` (low 16 bits) and ``cycle_step_valid = 1``, so the
 PLL starts aligned with the measured phase. The status residual is 0. When
 ``x`` is not valid the exit posts no step. The code loop runs as usual.
+The residual rate is not handed to the NCO, so after an exit the PLL pulls in
+whatever rate the residual still carried.
 
 Outside PCPC every update has ``residual_phase = residual_rate = 0``.
 
@@ -561,11 +613,12 @@ The indicator is the filtered magnitude of the phase error, with
 Slip flags
 ~~~~~~~~~~
 
-The flags compare against the lock state before this dump (``was``):
+The flags compare against the lock state before this dump (``was``), and
+``PREV_VALID`` is the value the dump starts with:
 
 .. code-block:: none
 
-   jump      = was and JUMP_THR != 0 and |s16(e_p - E_PREV)| > (JUMP_THR << 9)
+   jump      = was and PREV_VALID and JUMP_THR != 0 and |s16(e_p - E_PREV)| > (JUMP_THR << 9)
    half      = was and CARR_DISC = atan2 and |e_p| >= 0x4000
    lock_loss = was and not LOCKED
    SLIPS     = SLIPS + (jump or half)                (4 bits, wraps)
