@@ -400,6 +400,7 @@ package csl_pkg;
     logic                           first;
     logic                           saturated;
     logic                           freq_committed;
+    logic                           gap;
     logic [CSL_SAMPLE_COUNT_W-1:0]  boundary;
     csl_sum_t [CSL_CORRELATORS-1:0] sums;
     logic [CSL_PHASE_W-1:0]         start_phase;

@@ -265,7 +265,9 @@ module csl_loop
     end
 
     // A change of interval length or input mode restarts the windows, and
-    // entering PCPC starts H1 to H4 from zero residual and the current word
+    // entering PCPC starts H1 to H4 from zero residual and the current word.
+    // The entry takes the zero residual published outside PCPC as its
+    // reference, so a first residual just below zero moves a cycle into the NCO.
     if (state == LOOP_PREP) begin
       if ((state_q.epochs != dump_q.interval_epochs) || (state_q.one_bit != dump_q.one_bit)) begin
         state_q <= csl_loop_restart(state_q);
@@ -278,9 +280,20 @@ module csl_loop
         state_q.g          <= '0;
         state_q.raw_valid  <= 1'b0;
         state_q.step_valid <= 1'b0;
-        state_q.res_valid  <= 1'b0;
+        state_q.res_valid  <= 1'b1;
+        state_q.res_phase  <= '0;
+        state_q.res_rate   <= '0;
+        state_q.res_target <= target_block;
         state_q.v          <= {dump_q.carr_freq, 32'h0};
         state_q.a          <= '0;
+      end
+
+      // History across a dropped dump
+      if (dump_q.gap) begin
+        state_q.prev_valid  <= 1'b0;
+        state_q.raw_valid   <= 1'b0;
+        state_q.step_valid  <= 1'b0;
+        state_q.bound_valid <= 1'b0;
       end
     end
 

@@ -657,7 +657,7 @@ module csl_loop_calc
       CALC_H1: h1 <= st.raw_valid ? raw_diff + corr : '0;
       CALC_H2_DIFF: h2_diff <= $signed({h1[31], h1}) - $signed({st.g[31], st.g});
       CALC_H2_SHIFT: h2_step <= 32'(h2_diff >>> setup.h2_shift);
-      CALC_H2: st.g <= st.g + h2_step;
+      CALC_H2: if (st.raw_valid) st.g <= st.g + h2_step;
 
       // PCPC H3 and H4
       CALC_H3_OMEGA: st.omega <= st.omega + term[0][63:32];

@@ -129,7 +129,7 @@ module csl_loop_lock
     error_clamped = (error_magnitude > 17'h7FFF) ? 16'h7FFF : error_magnitude[15:0];
     pli_step = pli_diff >>> setup.pli_shift;
     locked = st.pli < {3'b000, setup.lock_thr, 7'h00};
-    jump = was_locked && (setup.jump_thr != '0) && (delta_abs > {1'b0, setup.jump_thr, 9'h000});
+    jump = was_locked && st.prev_valid && (setup.jump_thr != '0) && (delta_abs > {1'b0, setup.jump_thr, 9'h000});
     half = was_locked && (setup.carr_disc == 2'(CSL_DISC_ATAN2)) && (abs_error >= 16'h4000);
     lock_loss = was_locked && !locked;
   end

@@ -166,6 +166,14 @@ void Bench::commit_input_mode(int channel, bool one_bit) {
   channels_[channel].commit_mask |= 0x10;
 }
 
+void Bench::commit_interval(int channel, uint8_t epochs) {
+  csl::Channel &ch = model.channel_context(channel);
+  ch.commit.pending = true;
+  ch.commit.mask |= 0x08;
+  ch.commit.interval_epochs = epochs;
+  channels_[channel].commit_mask |= 0x08;
+}
+
 void Bench::feed_block() {
   std::vector<int> samples_i, samples_q;
   generator.generate(csl::kBlockSamples, samples_i, samples_q);

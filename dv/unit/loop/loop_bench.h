@@ -83,6 +83,7 @@ class Bench {
   void commit_carrier(int channel, uint32_t carr_freq);
   void commit_loop(int channel, uint8_t word_mask, const std::array<uint32_t, 8> &words);
   void commit_input_mode(int channel, bool one_bit);
+  void commit_interval(int channel, uint8_t epochs);
   void stop(int channel);
   // Restarts a stopped channel on a new signal
   bool restart(int channel, const Signal &signal, const Start &start);

@@ -33,7 +33,7 @@ uint64_t Bits::get(int lsb, int count) const {
 }
 
 // csl_dump_t from one_bit up; the dump side's fields below it stay 0
-Bits pack_dump(const csl::DumpEntry &e) {
+Bits pack_dump(const csl::DumpEntry &e, bool gap) {
   Bits b(kDumpBits);
   b.set(kDumpLow + 0, 1, e.one_bit);
   b.set(kDumpLow + 1, 5, e.interval_epochs);
@@ -45,15 +45,16 @@ Bits pack_dump(const csl::DumpEntry &e) {
     b.set(kDumpLow + 102 + 48 * c + 24, 24, uint32_t(e.sums[size_t(c)].i));
   }
   b.set(kDumpLow + 390, 64, e.boundary);
-  b.set(kDumpLow + 454, 1, e.freq_committed);
-  b.set(kDumpLow + 455, 1, e.saturated);
-  b.set(kDumpLow + 456, 1, e.first);
-  b.set(kDumpLow + 457, 1, e.last);
-  b.set(kDumpLow + 458, 1, e.setup_version);
-  b.set(kDumpLow + 459, 2, e.generation);
-  b.set(kDumpLow + 461, 7, e.channel);
-  b.set(kDumpLow + 468, 1, e.apply_marker);
-  b.set(kDumpLow + 469, 1, e.start_marker);
+  b.set(kDumpLow + 454, 1, gap);
+  b.set(kDumpLow + 455, 1, e.freq_committed);
+  b.set(kDumpLow + 456, 1, e.saturated);
+  b.set(kDumpLow + 457, 1, e.first);
+  b.set(kDumpLow + 458, 1, e.last);
+  b.set(kDumpLow + 459, 1, e.setup_version);
+  b.set(kDumpLow + 460, 2, e.generation);
+  b.set(kDumpLow + 462, 7, e.channel);
+  b.set(kDumpLow + 469, 1, e.apply_marker);
+  b.set(kDumpLow + 470, 1, e.start_marker);
   return b;
 }
 
@@ -70,15 +71,15 @@ csl::DumpEntry unpack_dump(const Bits &b) {
     e.sums[size_t(c)].i = sext24(b.get(kDumpLow + 102 + 48 * c + 24, 24));
   }
   e.boundary = b.get(kDumpLow + 390, 64);
-  e.freq_committed = b.get(kDumpLow + 454, 1);
-  e.saturated = b.get(kDumpLow + 455, 1);
-  e.first = b.get(kDumpLow + 456, 1);
-  e.last = b.get(kDumpLow + 457, 1);
-  e.setup_version = b.get(kDumpLow + 458, 1);
-  e.generation = uint8_t(b.get(kDumpLow + 459, 2));
-  e.channel = uint8_t(b.get(kDumpLow + 461, 7));
-  e.apply_marker = b.get(kDumpLow + 468, 1);
-  e.start_marker = b.get(kDumpLow + 469, 1);
+  e.freq_committed = b.get(kDumpLow + 455, 1);
+  e.saturated = b.get(kDumpLow + 456, 1);
+  e.first = b.get(kDumpLow + 457, 1);
+  e.last = b.get(kDumpLow + 458, 1);
+  e.setup_version = b.get(kDumpLow + 459, 1);
+  e.generation = uint8_t(b.get(kDumpLow + 460, 2));
+  e.channel = uint8_t(b.get(kDumpLow + 462, 7));
+  e.apply_marker = b.get(kDumpLow + 469, 1);
+  e.start_marker = b.get(kDumpLow + 470, 1);
   return e;
 }
 
@@ -119,11 +120,15 @@ namespace {
 class ModelUnit : public LoopUnit {
  public:
   Outcome run(int64_t, const std::vector<csl::DumpEntry> &entries,
-              const std::vector<csl::SyncInfo> &syncs, int) override {
+              const std::vector<csl::SyncInfo> &syncs, const std::vector<uint8_t> &gaps,
+              int) override {
     Outcome out;
     for (size_t n = 0; n < entries.size(); ++n) {
-      const csl::LoopResult r = model_.process(entries[n], syncs[n]);
+      csl::DumpEntry entry = entries[n];
+      set_model_gap(entry, gaps[n] != 0, 0);
+      const csl::LoopResult r = model_.process(entry, syncs[n]);
       out.dumps.push_back(entries[n]);
+      out.dump_words.push_back(pack_dump(entries[n], gaps[n] != 0).words);
       out.syncs.push_back(pack_sync(syncs[n]));
       out.results.push_back(pack_result(r));
       if (r.has_update) {
@@ -184,7 +189,8 @@ class RtlUnit : public LoopUnit {
   ~RtlUnit() override { dut_->final(); }
 
   Outcome run(int64_t block, const std::vector<csl::DumpEntry> &entries,
-              const std::vector<csl::SyncInfo> &syncs, int block_cycles) override {
+              const std::vector<csl::SyncInfo> &syncs, const std::vector<uint8_t> &gaps,
+              int block_cycles) override {
     Vcsl_loop &d = *dut_;
     Outcome out;
     const uint64_t start = cycle_;
@@ -208,7 +214,7 @@ class RtlUnit : public LoopUnit {
       }
       d.sync_loop_valid = fed < entries.size();
       if (fed < entries.size()) {
-        to_wide(d.sync_loop_dump, pack_dump(entries[fed]));
+        to_wide(d.sync_loop_dump, pack_dump(entries[fed], gaps[fed] != 0));
         d.sync_loop_info = pack_sync(syncs[fed]);
       }
       d.host_loop_ready = ready_share_ >= 1.0 || random_() < ready_share_ * 4294967296.0;
@@ -217,7 +223,9 @@ class RtlUnit : public LoopUnit {
 
       // Outputs seen in this cycle
       if (d.loop_host_valid && d.host_loop_ready) {
-        out.dumps.push_back(unpack_dump(from_wide(d.loop_host_dump, kDumpBits)));
+        const Bits record = from_wide(d.loop_host_dump, kDumpBits);
+        out.dumps.push_back(unpack_dump(record));
+        out.dump_words.push_back(record.words);
         out.syncs.push_back(d.loop_host_sync);
         out.results.push_back(d.loop_host_res);
       }

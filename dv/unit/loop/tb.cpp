@@ -8,6 +8,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -107,6 +108,7 @@ uint16_t gain_word(double value) {
 constexpr uint32_t kCarrEn = 1u << 0;
 constexpr uint32_t kCodeEn = 1u << 1;
 constexpr uint32_t kThird = 1u << 2;
+constexpr uint32_t kFllEn = 1u << 3;
 constexpr uint32_t kPcpc = 1u << 9;
 constexpr uint32_t kAidEn = 1u << 10;
 constexpr uint32_t kCaRatio = 174308;
@@ -120,6 +122,8 @@ struct Loop {
   Gains pll;
   double interval = 1e-3;
   double pcpc_bandwidth = 10.0;
+  // FLL share of the frequency error per interval in normal mode, 0 for none
+  double fll_share = 0.0;
   uint8_t cn0_log2 = 5;
 
   std::array<uint32_t, 8> words() const {
@@ -130,7 +134,11 @@ struct Loop {
            (4u << 16) | (16u << 20) | (24u << 26);
     w[1] = pll.kp | (uint32_t(pll.kf) << 16);
     // FLL gain on the H2 estimate: a quarter of the frequency error per interval
-    const uint16_t kff = pcpc ? gain_word(0.25 / samples) : 0;
+    uint16_t kff = pcpc ? gain_word(0.25 / samples) : 0;
+    if (!pcpc && fll_share > 0) {
+      kff = gain_word(fll_share / samples);
+      w[0] |= kFllEn;
+    }
     w[2] = pll.ka | (uint32_t(kff) << 16);
     // First-order DLL of about 1 Hz on the carrier-aided code rate. The
     // normalized power discriminator has a slope of 2.667 per chip at 0.5 chip
@@ -163,10 +171,29 @@ class Harness {
     return b.entries.size();
   }
 
-  void feed(int64_t block, const std::vector<csl::DumpEntry> &entries, int block_cycles) {
+  // The next dump of the channel is lost as in a full dump queue, and the one
+  // after it carries the gap flag
+  void drop_next(int channel) { drop_[channel] = true; }
+
+  void feed(int64_t block, const std::vector<csl::DumpEntry> &offered, int block_cycles) {
+    std::vector<csl::DumpEntry> entries;
+    std::vector<uint8_t> gaps;
+    for (const auto &e : offered) {
+      const bool dump = !e.start_marker && !e.apply_marker;
+      if (dump && drop_.count(e.channel)) {
+        drop_.erase(e.channel);
+        gap_.insert(e.channel);
+        ++dropped;
+        continue;
+      }
+      entries.push_back(e);
+      gaps.push_back(dump && gap_.erase(e.channel) ? 1 : 0);
+    }
     std::vector<csl::SyncInfo> syncs;
     std::vector<csl::LoopResult> expected;
-    for (const auto &e : entries) {
+    for (size_t n = 0; n < entries.size(); ++n) {
+      csl::DumpEntry e = entries[n];
+      loopbench::set_model_gap(e, gaps[n] != 0, 0);
       csl::SyncInfo s;
       const uint32_t r = uint32_t(random_());
       s.bit_sync = r & 1;
@@ -182,11 +209,16 @@ class Harness {
     for (const auto &e : entries) {
       if (!e.start_marker && !e.apply_marker) prompts[e.channel].push_back(e.sums[2]);
     }
-    const loopbench::Outcome out = unit->run(block, entries, syncs, block_cycles);
+    const loopbench::Outcome out = unit->run(block, entries, syncs, gaps, block_cycles);
     cycles += out.cycles;
     max_cycles = std::max(max_cycles, out.cycles);
     late += out.late;
-    compare(entries, syncs, expected, out);
+    compare(entries, gaps, syncs, expected, out);
+    for (size_t n = 0; n < std::min(entries.size(), out.results.size()); ++n) {
+      const auto &e = entries[n];
+      if (e.start_marker || e.apply_marker) continue;
+      flags[e.channel].push_back(uint16_t(out.results[n]));
+    }
     for (const auto &p : out.updates) bench.post(p.channel, p.update);
   }
 
@@ -222,14 +254,21 @@ class Harness {
   uint64_t entries_seen = 0;
   uint64_t updates_seen = 0;
   std::map<int, std::vector<csl::LoopSum>> prompts;
+  // Record flags of every dump
+  std::map<int, std::vector<uint16_t>> flags;
+  int dropped = 0;
 
  private:
+  std::map<int, bool> drop_;
+  std::set<int> gap_;
+
   void mismatch(const std::string &what) {
     if (mismatches < 12) std::printf("MISMATCH %s: %s\n", name_.c_str(), what.c_str());
     ++mismatches;
   }
 
-  void compare(const std::vector<csl::DumpEntry> &entries, const std::vector<csl::SyncInfo> &syncs,
+  void compare(const std::vector<csl::DumpEntry> &entries, const std::vector<uint8_t> &gaps,
+               const std::vector<csl::SyncInfo> &syncs,
                const std::vector<csl::LoopResult> &expected, const loopbench::Outcome &out) {
     if (out.timed_out) ++timeouts;
     entries_seen += entries.size();
@@ -239,8 +278,8 @@ class Harness {
     }
     char text[256];
     for (size_t n = 0; n < std::min(out.dumps.size(), entries.size()); ++n) {
-      const auto a = loopbench::pack_dump(out.dumps[n]).words;
-      const auto b = loopbench::pack_dump(entries[n]).words;
+      const auto &a = out.dump_words[n];
+      const auto b = loopbench::pack_dump(entries[n], gaps[n] != 0).words;
       if (a != b) mismatch("record " + std::to_string(n) + " dump fields differ");
       if (out.syncs[n] != loopbench::pack_sync(syncs[n])) mismatch("record sync info differs");
       const uint64_t want = loopbench::pack_result(expected[n]);
@@ -726,6 +765,106 @@ void test_mode_switch() {
   check(s.max_deg < 90.0, "mode_switch: slip or discontinuous measured phase at a mode change");
 }
 
+// Share of a channel's dumps from `first` on with the lock flag set
+double locked_share(Harness &h, int channel, size_t first, size_t last) {
+  const auto &f = h.flags[channel];
+  last = std::min(last, f.size());
+  if (first >= last) return 0.0;
+  size_t locked = 0;
+  for (size_t k = first; k < last; ++k) locked += (f[k] & csl::loopflag::kLock) ? 1 : 0;
+  return double(locked) / double(last - first);
+}
+
+// Dumps from `first` on that flagged a phase jump or a half cycle
+int slips_since(Harness &h, int channel, size_t first) {
+  const auto &f = h.flags[channel];
+  int count = 0;
+  for (size_t k = first; k < f.size(); ++k) {
+    count += (f[k] & (csl::loopflag::kPhaseJump | csl::loopflag::kHalfCycle)) ? 1 : 0;
+  }
+  return count;
+}
+
+// 1 ms to 2 ms intervals on a locked channel, with gains for the new length
+void run_interval_change(bool pcpc_mode) {
+  const std::string name = pcpc_mode ? "interval_change_pcpc" : "interval_change";
+  Harness h(pcpc_mode ? 26 : 25, name);
+  Loop loop = pcpc_mode ? pcpc_loop(1e-3, 10.0) : Loop();
+  if (!pcpc_mode) loop.pll = pll_design(10.0, 1e-3, 3);
+  Signal sig = static_signal(45.0);
+  sig.data_bits.clear();
+  h.bench.add(0, sig, loop_start(loop));
+  h.run_dumps(0, 150);
+
+  Loop longer = loop;
+  longer.interval = 2e-3;
+  if (!pcpc_mode) longer.pll = pll_design(10.0, 2e-3, 3);
+  h.bench.commit_interval(0, 2);
+  h.bench.commit_loop(0, 0xFF, longer.words());
+  const size_t change = h.bench.tracking(0).size();
+  const size_t flags_before = h.flags[0].size();
+  h.run_dumps(0, 150);
+  h.finish();
+
+  const double ambiguity = pcpc_mode ? 1.0 : 0.5;
+  const Stats s = statistics(h.bench.tracking(0), 100, h.bench.tracking(0).size() - 100, ambiguity);
+  const Stats after = statistics(h.bench.tracking(0), change, 150, ambiguity);
+  std::printf("%s: 1 ms to 2 ms at dump %zu: measured phase RMS %.2f deg, max %.2f deg, largest "
+              "epoch-to-epoch step %.2f deg at dump %zu; RMS after the change %.2f deg\n",
+              name.c_str(), change, s.rms_deg, s.max_deg, s.largest_step_deg, s.largest_step_index,
+              after.rms_deg);
+  check(s.max_deg < 45.0, name + ": phase jump or slip at the interval change");
+  check(s.largest_step_deg < 30.0, name + ": measured phase not continuous at the interval change");
+  // The change restarts the lock windows, so the lock flag comes back once the indicator settles
+  const double before_share = locked_share(h, 0, flags_before - 50, flags_before);
+  const double after_share = locked_share(h, 0, h.flags[0].size() - 50, h.flags[0].size());
+  std::printf("%s: locked in %.0f%% of the 50 dumps before the change and %.0f%% of the last 50\n",
+              name.c_str(), 100.0 * before_share, 100.0 * after_share);
+  check(slips_since(h, 0, flags_before) == 0, name + ": phase jump or half cycle flagged after the change");
+  check(after_share >= before_share - 0.1, name + ": lock flag set less often after the change");
+}
+
+void test_interval_change() { run_interval_change(false); }
+void test_interval_change_pcpc() { run_interval_change(true); }
+
+// A dump lost between two others, in normal and in PCPC mode
+void run_gap(bool pcpc_mode) {
+  const std::string name = pcpc_mode ? "gap_pcpc" : "gap";
+  Harness h(pcpc_mode ? 28 : 27, name);
+  Loop loop = pcpc_mode ? pcpc_loop(1e-3, 10.0) : Loop();
+  if (!pcpc_mode) {
+    loop.pll = pll_design(10.0, 1e-3, 3);
+    loop.fll_share = 0.02;
+  }
+  Signal sig = static_signal(45.0);
+  sig.data_bits.clear();
+  h.bench.add(0, sig, loop_start(loop));
+  h.run_dumps(0, 150);
+  const size_t before = h.flags[0].size();
+  h.drop_next(0);
+  h.run_dumps(0, 2);
+  h.drop_next(0);
+  h.run_dumps(0, 150);
+  h.finish();
+
+  const double ambiguity = pcpc_mode ? 1.0 : 0.5;
+  const Stats s = statistics(h.bench.tracking(0), 100, h.bench.tracking(0).size() - 100, ambiguity);
+  std::printf("%s: %d dumps dropped: measured phase RMS %.2f deg, max %.2f deg, largest "
+              "epoch-to-epoch step %.2f deg\n",
+              name.c_str(), h.dropped, s.rms_deg, s.max_deg, s.largest_step_deg);
+  const double before_share = locked_share(h, 0, before - 50, before);
+  const double after_share = locked_share(h, 0, before, h.flags[0].size());
+  std::printf("%s: locked in %.0f%% of the 50 dumps before the first drop and %.0f%% after it\n",
+              name.c_str(), 100.0 * before_share, 100.0 * after_share);
+  check(h.dropped == 2, name + ": the dumps were not dropped");
+  check(after_share >= before_share - 0.1, name + ": lock flag set less often after the drops");
+  check(slips_since(h, 0, before) == 0, name + ": phase jump or half cycle flagged after a drop");
+  check(s.max_deg < 45.0 && s.largest_step_deg < 30.0, name + ": measured phase jumped at a gap");
+}
+
+void test_gap() { run_gap(false); }
+void test_gap_pcpc() { run_gap(true); }
+
 void test_burst() {
   Harness h(22, "burst96");
   Loop loop;
@@ -796,9 +935,13 @@ int main(int argc, char **argv) {
       {"dynamics", test_dynamics},       {"pcpc_compare", test_pcpc_compare},
       {"pcpc_wrap", test_pcpc_wrap},     {"pcpc_fraction", test_pcpc_fraction},
       {"pcpc_ramp", test_pcpc_ramp},     {"mode_switch", test_mode_switch},
+      {"interval_change", test_interval_change},
+      {"interval_change_pcpc", test_interval_change_pcpc},
+      {"gap", test_gap},                 {"gap_pcpc", test_gap_pcpc},
   };
-  // Failing tests listed in doc/known_issues.rst; they are reported but do not fail the run
-  const std::vector<std::string> known = {"mode_switch"};
+  // Failing tests listed in doc/known_issues.rst; they are reported but do not fail the run.
+  // These three disagree with the model until it has the PCPC entry and gap rules of doc/loop.rst.
+  const std::vector<std::string> known = {"mode_switch", "gap", "gap_pcpc"};
   int unexpected = 0;
   for (const auto &t : tests) {
     if (!only.empty() && only != t.name) continue;
