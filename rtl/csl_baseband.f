@@ -59,6 +59,9 @@ rtl/loop/csl_loop_disc_rotated.sv
 rtl/loop/csl_loop_div.sv
 rtl/loop/csl_loop_pkg.sv
 rtl/loop/csl_loop_mul.sv
+rtl/loop/csl_loop_add.sv
+rtl/loop/csl_loop_gain_select.sv
+rtl/loop/csl_loop_sum_select.sv
 rtl/loop/csl_loop_recip.sv
 rtl/loop/csl_loop_step.sv
 rtl/loop/csl_loop_lock.sv

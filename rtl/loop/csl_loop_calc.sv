@@ -42,9 +42,8 @@ module csl_loop_calc
     output logic            [                     15:0] calc_seq_flags
 );
 
-  localparam int unsigned TERMS = 7;
+  localparam int unsigned TERMS = CSL_LOOP_CALC_TERMS;
   localparam int unsigned TAG_W = 3;
-  localparam logic [63:0] ROUND_HALF = 64'h0000_0000_8000_0000;
 
   typedef enum logic [4:0] {
     CALC_IDLE,
@@ -72,29 +71,6 @@ module csl_loop_calc
     CALC_DONE
   } calc_state_e;
 
-  typedef enum logic [4:0] {
-    ADD_A_KA,
-    ADD_A_KFA,
-    ADD_V_A,
-    ADD_V_KF,
-    ADD_V_KFF,
-    ADD_FS_KP,
-    ADD_FS_ROUND,
-    ADD_A_G,
-    ADD_V_A_PCPC,
-    ADD_V_G,
-    ADD_FS_PCPC,
-    ADD_VC_KDI,
-    ADD_RS_KDP,
-    ADD_RS_ROUND,
-    ADD_AID_1,
-    ADD_AID_2,
-    ADD_AID_3,
-    ADD_RATE,
-    ADD_RATE_SPAN,
-    ADD_CYCLES
-  } add_op_e;
-
   typedef enum logic [2:0] {
     BATCH_LOOP,
     BATCH_PCPC,
@@ -104,10 +80,7 @@ module csl_loop_calc
   } batch_e;
 
   calc_state_e                                          state;
-  add_op_e                                              add_op;
-  logic                                                 add_high;
-  logic                                                 add_carry;
-  logic            [                        31:0]       add_low;
+  csl_loop_sum_e                                        add_op;
   batch_e                                               batch;
   logic            [                   TAG_W-1:0]       mul_issue;
   logic            [                   TAG_W-1:0]       mul_count;
@@ -157,6 +130,10 @@ module csl_loop_calc
   logic            [                        31:0]       cycle_delta;
 
   // Multiplier
+  logic                                                 gain_pcpc;
+  logic signed     [                        16:0]       gain_a;
+  logic signed     [                        16:0]       gain_b;
+  logic            [                         5:0]       gain_shift;
   logic                                                 mul_valid;
   logic signed     [                        16:0]       mul_a;
   logic signed     [                        16:0]       mul_b;
@@ -169,21 +146,25 @@ module csl_loop_calc
   logic            [                        63:0]       add_a;
   logic            [                        63:0]       add_b;
   logic                                                 add_cin;
-  logic            [                        32:0]       add_low_sum;
-  logic            [                        31:0]       add_high_sum;
+  logic                                                 add_run;
+  logic                                                 add_done;
   logic            [                        63:0]       add_sum;
-  logic            [                        63:0]       add_a_q;
-  logic            [                        63:0]       add_b_q;
-  logic                                                 add_cin_q;
-  logic                                                 add_fetch;
 
-  function automatic logic signed [16:0] gain_operand(input logic [9:0] mantissa);
-    return $signed({7'b0, mantissa});
-  endfunction
+  // Gain products of the filter batches
+  csl_loop_gain_select u_gain (
+      .calc_gain_pcpc (gain_pcpc),
+      .calc_gain_issue(mul_issue),
+      .calc_gain_setup(setup),
+      .calc_gain_e_p  (e_p),
+      .calc_gain_e_f  (e_f),
+      .calc_gain_e_c  (e_c),
+      .calc_gain_g    (st.g[31:16]),
+      .gain_calc_a    (gain_a),
+      .gain_calc_b    (gain_b),
+      .gain_calc_shift(gain_shift)
+  );
 
-  function automatic logic signed [16:0] error_operand(input logic signed [15:0] error);
-    return 17'(error);
-  endfunction
+  assign gain_pcpc = (batch == BATCH_PCPC);
 
   // Multiply operands per batch
   always_comb begin
@@ -192,69 +173,9 @@ module csl_loop_calc
     mul_shift = '0;
     unique case (batch)
       BATCH_LOOP, BATCH_PCPC: begin
-        unique case (mul_issue)
-          3'd0: begin
-            if (batch == BATCH_PCPC) begin
-              mul_a     = error_operand(e_p);
-              mul_b     = gain_operand(setup.k2.mantissa);
-              mul_shift = setup.k2.shift;
-            end else begin
-              mul_a     = setup.third ? error_operand(e_p) : '0;
-              mul_b     = gain_operand(setup.ka.mantissa);
-              mul_shift = setup.ka.shift;
-            end
-          end
-          3'd1: begin
-            if (batch == BATCH_PCPC) begin
-              mul_a     = error_operand(e_p);
-              mul_b     = gain_operand(setup.k1.mantissa);
-              mul_shift = setup.k1.shift;
-            end else begin
-              mul_a     = setup.third ? error_operand(e_f) : '0;
-              mul_b     = gain_operand(setup.kfa.mantissa);
-              mul_shift = setup.kfa.shift;
-            end
-          end
-          3'd2: begin
-            if (batch == BATCH_PCPC) begin
-              mul_a = 17'($signed(st.g[31:16]));
-            end else begin
-              mul_a = error_operand(e_p);
-            end
-            mul_b     = gain_operand(setup.kf.mantissa);
-            mul_shift = setup.kf.shift;
-            if (batch == BATCH_PCPC) begin
-              mul_b     = gain_operand(setup.kff.mantissa);
-              mul_shift = setup.kff.shift;
-            end
-          end
-          3'd3: begin
-            if (batch == BATCH_PCPC) begin
-              mul_a     = 17'($signed(st.g[31:16]));
-              mul_b     = gain_operand(setup.kfa.mantissa);
-              mul_shift = setup.kfa.shift;
-            end else begin
-              mul_a     = error_operand(e_f);
-              mul_b     = gain_operand(setup.kff.mantissa);
-              mul_shift = setup.kff.shift;
-            end
-          end
-          3'd4: begin
-            mul_a     = error_operand(e_p);
-            mul_b     = gain_operand(setup.kp.mantissa);
-            mul_shift = setup.kp.shift;
-          end
-          3'd5: begin
-            mul_a     = error_operand(e_c);
-            mul_b     = gain_operand(setup.kdi.mantissa);
-            mul_shift = setup.kdi.shift;
-          end
-          default: begin
-            mul_a     = error_operand(e_c);
-            mul_b     = gain_operand(setup.kdp.mantissa);
-            mul_shift = setup.kdp.shift;
-          end
-        endcase
+        mul_a     = gain_a;
+        mul_b     = gain_b;
+        mul_shift = gain_shift;
       end
       BATCH_AID: begin
         unique case (mul_issue)
@@ -317,90 +238,43 @@ module csl_loop_calc
 
   assign mul_valid = (state == CALC_MUL) && (mul_issue < mul_count);
 
-  // Adder operands, one 64-bit sum in two 32-bit halves
-  always_comb begin
-    add_a   = '0;
-    add_b   = '0;
-    add_cin = 1'b0;
-    unique case (add_op)
-      ADD_A_KA: begin
-        add_a = setup.third ? st.a : '0;
-        add_b = term[0];
-      end
-      ADD_A_KFA: begin
-        add_a = st.a;
-        add_b = term[1];
-      end
-      ADD_V_A, ADD_V_A_PCPC: begin
-        add_a = st.v;
-        add_b = st.a;
-      end
-      ADD_A_G: begin
-        add_a = st.a;
-        add_b = term[3];
-      end
-      ADD_V_KF, ADD_V_G: begin
-        add_a = st.v;
-        add_b = term[2];
-      end
-      ADD_V_KFF: begin
-        add_a = st.v;
-        add_b = term[3];
-      end
-      ADD_FS_KP: begin
-        add_a = st.v;
-        add_b = term[4];
-      end
-      ADD_FS_ROUND: begin
-        add_a = fs;
-        add_b = ROUND_HALF;
-      end
-      ADD_FS_PCPC: begin
-        add_a = st.v;
-        add_b = ROUND_HALF;
-      end
-      ADD_VC_KDI: begin
-        add_a = st.vc;
-        add_b = term[5];
-      end
-      ADD_RS_KDP: begin
-        add_a = st.vc;
-        add_b = term[6];
-      end
-      ADD_RS_ROUND: begin
-        add_a = rs;
-        add_b = ROUND_HALF;
-      end
-      ADD_AID_1, ADD_RATE, ADD_RATE_SPAN: begin
-        add_a = term[0];
-        add_b = term[1];
-      end
-      ADD_AID_2: begin
-        add_a = aid_sum;
-        add_b = term[2];
-      end
-      ADD_AID_3: begin
-        add_a = aid_sum;
-        add_b = term[3];
-      end
-      default: begin
-        add_a = carry;
-        add_b = 64'($signed(cycle_delta));
-      end
-    endcase
-  end
+  // Adder operands
+  csl_loop_sum_select u_sum (
+      .calc_sum_op         (add_op),
+      .calc_sum_third      (setup.third),
+      .calc_sum_a          (st.a),
+      .calc_sum_v          (st.v),
+      .calc_sum_vc         (st.vc),
+      .calc_sum_term       (term),
+      .calc_sum_fs         (fs),
+      .calc_sum_rs         (rs),
+      .calc_sum_aid        (aid_sum),
+      .calc_sum_carry      (carry),
+      .calc_sum_cycle_delta(cycle_delta),
+      .sum_calc_a          (add_a),
+      .sum_calc_b          (add_b)
+  );
 
-  assign add_low_sum  = {1'b0, add_a_q[31:0]} + {1'b0, add_b_q[31:0]} + 33'(add_cin_q);
-  assign add_high_sum = add_a_q[63:32] + add_b_q[63:32] + 32'(add_carry);
-  assign add_sum      = {add_high_sum, add_low};
+  assign add_cin = 1'b0;
+
+  assign add_run = (state == CALC_ADD);
+
+  csl_loop_add u_add (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .seq_add_run (add_run),
+      .seq_add_a   (add_a),
+      .seq_add_b   (add_b),
+      .seq_add_cin (add_cin),
+      .add_seq_done(add_done),
+      .add_seq_sum (add_sum)
+  );
 
   // Sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= CALC_IDLE;
-      add_op        <= ADD_A_KA;
-      add_high      <= 1'b0;
-      add_fetch     <= 1'b1;
+      add_op        <= SUM_A_KA;
       batch         <= BATCH_LOOP;
       mul_issue     <= '0;
       mul_count     <= '0;
@@ -432,21 +306,19 @@ module csl_loop_calc
 
         CALC_MUL: begin
           if (mul_issue == mul_count && mul_pending == '0 && !mul_result_valid) begin
-            add_high  <= 1'b0;
-            add_fetch <= 1'b1;
             unique case (batch)
               BATCH_LOOP: state <= CALC_CARR;
               BATCH_PCPC: state <= CALC_H3_OMEGA;
               BATCH_AID: begin
-                add_op <= ADD_AID_1;
+                add_op <= SUM_AID_1;
                 state  <= CALC_ADD;
               end
               BATCH_RATE: begin
-                add_op <= ADD_RATE;
+                add_op <= SUM_RATE;
                 state  <= CALC_ADD;
               end
               default: begin
-                add_op <= ADD_RATE_SPAN;
+                add_op <= SUM_RATE_SPAN;
                 state  <= CALC_ADD;
               end
             endcase
@@ -455,42 +327,34 @@ module csl_loop_calc
 
         CALC_CARR: begin
           if (filter_carr) begin
-            add_op   <= ADD_A_KA;
-            add_high <= 1'b0;
-            add_fetch <= 1'b1;
-            state    <= CALC_ADD;
+            add_op <= SUM_A_KA;
+            state  <= CALC_ADD;
           end else begin
             state <= CALC_CODE;
           end
         end
 
         CALC_ADD: begin
-          if (add_fetch) begin
-            add_fetch <= 1'b0;
-          end else begin
-            add_high <= !add_high;
-          end
-          if (add_high) begin
-            add_fetch <= 1'b1;
+          if (add_done) begin
             unique case (add_op)
-              ADD_A_KA: add_op <= ADD_A_KFA;
-              ADD_A_KFA: add_op <= ADD_V_A;
-              ADD_V_A: add_op <= ADD_V_KF;
-              ADD_V_KF: add_op <= ADD_V_KFF;
-              ADD_V_KFF: add_op <= ADD_FS_KP;
-              ADD_FS_KP: add_op <= ADD_FS_ROUND;
-              ADD_A_G: add_op <= ADD_V_A_PCPC;
-              ADD_V_A_PCPC: add_op <= ADD_V_G;
-              ADD_V_G: add_op <= ADD_FS_PCPC;
-              ADD_FS_ROUND, ADD_FS_PCPC: state <= CALC_CODE;
-              ADD_VC_KDI: add_op <= ADD_RS_KDP;
-              ADD_RS_KDP: add_op <= ADD_RS_ROUND;
-              ADD_RS_ROUND: state <= CALC_AID_DIFF;
-              ADD_AID_1: add_op <= ADD_AID_2;
-              ADD_AID_2: add_op <= ADD_AID_3;
-              ADD_AID_3: state <= CALC_RATE_SUM;
-              ADD_RATE: state <= CALC_RESIDUAL_RATE;
-              ADD_RATE_SPAN: state <= CALC_RESIDUAL_PHASE;
+              SUM_A_KA: add_op <= SUM_A_KFA;
+              SUM_A_KFA: add_op <= SUM_V_A;
+              SUM_V_A: add_op <= SUM_V_KF;
+              SUM_V_KF: add_op <= SUM_V_KFF;
+              SUM_V_KFF: add_op <= SUM_FS_KP;
+              SUM_FS_KP: add_op <= SUM_FS_ROUND;
+              SUM_A_G: add_op <= SUM_V_A_PCPC;
+              SUM_V_A_PCPC: add_op <= SUM_V_G;
+              SUM_V_G: add_op <= SUM_FS_PCPC;
+              SUM_FS_ROUND, SUM_FS_PCPC: state <= CALC_CODE;
+              SUM_VC_KDI: add_op <= SUM_RS_KDP;
+              SUM_RS_KDP: add_op <= SUM_RS_ROUND;
+              SUM_RS_ROUND: state <= CALC_AID_DIFF;
+              SUM_AID_1: add_op <= SUM_AID_2;
+              SUM_AID_2: add_op <= SUM_AID_3;
+              SUM_AID_3: state <= CALC_RATE_SUM;
+              SUM_RATE: state <= CALC_RESIDUAL_RATE;
+              SUM_RATE_SPAN: state <= CALC_RESIDUAL_PHASE;
               default: state <= CALC_FINISH;
             endcase
           end
@@ -515,10 +379,8 @@ module csl_loop_calc
 
         CALC_PCPC_CARR: begin
           if (filter_carr) begin
-            add_op   <= ADD_A_G;
-            add_high <= 1'b0;
-            add_fetch <= 1'b1;
-            state    <= CALC_ADD;
+            add_op <= SUM_A_G;
+            state  <= CALC_ADD;
           end else begin
             state <= CALC_CODE;
           end
@@ -526,10 +388,8 @@ module csl_loop_calc
 
         CALC_CODE: begin
           if (filter_code) begin
-            add_op   <= ADD_VC_KDI;
-            add_high <= 1'b0;
-            add_fetch <= 1'b1;
-            state    <= CALC_ADD;
+            add_op <= SUM_VC_KDI;
+            state  <= CALC_ADD;
           end else begin
             state <= pcpc ? CALC_RATE_SAT : CALC_FINISH;
           end
@@ -569,10 +429,8 @@ module csl_loop_calc
         CALC_RESIDUAL_PHASE: state <= CALC_CYCLE_DELTA;
 
         CALC_CYCLE_DELTA: begin
-          add_op   <= ADD_CYCLES;
-          add_high <= 1'b0;
-          add_fetch <= 1'b1;
-          state    <= CALC_ADD;
+          add_op <= SUM_CYCLES;
+          state  <= CALC_ADD;
         end
 
         CALC_FINISH: begin
@@ -629,23 +487,17 @@ module csl_loop_calc
       end
 
       CALC_ADD: begin
-        if (add_fetch) begin
-          add_a_q   <= add_a;
-          add_b_q   <= add_b;
-          add_cin_q <= add_cin;
-        end else if (!add_high) begin
-          {add_carry, add_low} <= add_low_sum;
-        end else begin
+        if (add_done) begin
           unique case (add_op)
-            ADD_A_KA, ADD_A_KFA, ADD_A_G: st.a <= add_sum;
-            ADD_V_A, ADD_V_KF, ADD_V_KFF, ADD_V_A_PCPC, ADD_V_G: st.v <= add_sum;
-            ADD_FS_KP: fs <= add_sum;
-            ADD_FS_ROUND, ADD_FS_PCPC: f_new <= add_sum[63:32];
-            ADD_VC_KDI: st.vc <= add_sum;
-            ADD_RS_KDP, ADD_RS_ROUND: rs <= add_sum;
-            ADD_AID_1, ADD_AID_2, ADD_AID_3: aid_sum <= add_sum;
-            ADD_RATE: rate_sum <= add_sum;
-            ADD_RATE_SPAN: span_sum <= add_sum;
+            SUM_A_KA, SUM_A_KFA, SUM_A_G: st.a <= add_sum;
+            SUM_V_A, SUM_V_KF, SUM_V_KFF, SUM_V_A_PCPC, SUM_V_G: st.v <= add_sum;
+            SUM_FS_KP: fs <= add_sum;
+            SUM_FS_ROUND, SUM_FS_PCPC: f_new <= add_sum[63:32];
+            SUM_VC_KDI: st.vc <= add_sum;
+            SUM_RS_KDP, SUM_RS_ROUND: rs <= add_sum;
+            SUM_AID_1, SUM_AID_2, SUM_AID_3: aid_sum <= add_sum;
+            SUM_RATE: rate_sum <= add_sum;
+            SUM_RATE_SPAN: span_sum <= add_sum;
             default: cycles_sum <= add_sum;
           endcase
         end

@@ -54,9 +54,6 @@ module csl_loop_lock
   lock_state_e                       state;
   lock_state_e                       after_mul;
   add_op_e                           add_op;
-  logic                              add_high;
-  logic                              add_carry;
-  logic            [     31:0]       add_low;
   logic                              narrow;
   logic            [TAG_W-1:0]       mul_issue;
   logic            [TAG_W-1:0]       mul_count;
@@ -101,13 +98,9 @@ module csl_loop_lock
   logic            [     63:0]       add_a;
   logic            [     63:0]       add_b;
   logic                              add_cin;
-  logic            [     32:0]       add_low_sum;
-  logic            [     31:0]       add_high_sum;
+  logic                              add_run;
+  logic                              add_done;
   logic            [     63:0]       add_sum;
-  logic            [     63:0]       add_a_q;
-  logic            [     63:0]       add_b_q;
-  logic                              add_cin_q;
-  logic                              add_fetch;
 
   // Values that the steps below register
   logic signed     [     32:0]       magnitude_i;
@@ -220,9 +213,18 @@ module csl_loop_lock
     endcase
   end
 
-  assign add_low_sum  = {1'b0, add_a_q[31:0]} + {1'b0, add_b_q[31:0]} + 33'(add_cin_q);
-  assign add_high_sum = add_a_q[63:32] + add_b_q[63:32] + 32'(add_carry);
-  assign add_sum      = {add_high_sum, add_low};
+  assign add_run = (state == LOCK_ADD);
+
+  csl_loop_add u_add (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .seq_add_run (add_run),
+      .seq_add_a   (add_a),
+      .seq_add_b   (add_b),
+      .seq_add_cin (add_cin),
+      .add_seq_done(add_done),
+      .add_seq_sum (add_sum)
+  );
 
   // Sequence
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,8 +232,6 @@ module csl_loop_lock
       state         <= LOCK_IDLE;
       after_mul     <= LOCK_IDLE;
       add_op        <= ADD_NB_1;
-      add_high      <= 1'b0;
-      add_fetch     <= 1'b1;
       narrow        <= 1'b0;
       mul_issue     <= '0;
       mul_count     <= '0;
@@ -259,8 +259,6 @@ module csl_loop_lock
             mul_count <= 3'd6;
             after_mul <= LOCK_ADD;
             add_op    <= ADD_NB_1;
-            add_high  <= 1'b0;
-            add_fetch <= 1'b1;
             state     <= LOCK_MUL_NARROW;
           end else begin
             state <= LOCK_PLI;
@@ -274,13 +272,7 @@ module csl_loop_lock
         end
 
         LOCK_ADD: begin
-          if (add_fetch) begin
-            add_fetch <= 1'b0;
-          end else begin
-            add_high <= !add_high;
-          end
-          if (add_high) begin
-            add_fetch <= 1'b1;
+          if (add_done) begin
             unique case (add_op)
               ADD_NB_1: add_op <= ADD_NB_2;
               ADD_NB_2: add_op <= ADD_NB_3;
@@ -363,13 +355,7 @@ module csl_loop_lock
       end
 
       LOCK_ADD: begin
-        if (add_fetch) begin
-          add_a_q   <= add_a;
-          add_b_q   <= add_b;
-          add_cin_q <= add_cin;
-        end else if (!add_high) begin
-          {add_carry, add_low} <= add_low_sum;
-        end else begin
+        if (add_done) begin
           unique case (add_op)
             ADD_X:   x <= add_sum;
             ADD_Y:   y <= add_sum;

@@ -236,4 +236,30 @@ package csl_loop_pkg;
     return {2'b00, msb, 8'h00} + {8'h00, CSL_LOOP_LOG_TABLE[fraction]};
   endfunction
 
+  // Sums of the loop filters, in csl_loop_calc and csl_loop_sum_select
+  localparam int unsigned CSL_LOOP_CALC_TERMS = 7;
+
+  typedef enum logic [4:0] {
+    SUM_A_KA,
+    SUM_A_KFA,
+    SUM_V_A,
+    SUM_V_KF,
+    SUM_V_KFF,
+    SUM_FS_KP,
+    SUM_FS_ROUND,
+    SUM_A_G,
+    SUM_V_A_PCPC,
+    SUM_V_G,
+    SUM_FS_PCPC,
+    SUM_VC_KDI,
+    SUM_RS_KDP,
+    SUM_RS_ROUND,
+    SUM_AID_1,
+    SUM_AID_2,
+    SUM_AID_3,
+    SUM_RATE,
+    SUM_RATE_SPAN,
+    SUM_CYCLES
+  } csl_loop_sum_e;
+
 endpackage

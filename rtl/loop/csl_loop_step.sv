@@ -57,9 +57,6 @@ module csl_loop_step
 
   step_state_e                                    state;
   add_op_e                                        add_op;
-  logic                                           add_high;
-  logic                                           add_carry;
-  logic            [                  31:0]       add_low;
   batch_e                                         batch;
   logic            [               TAG_W:0]       mul_issue;
   logic            [               TAG_W:0]       mul_count;
@@ -97,13 +94,9 @@ module csl_loop_step
   logic            [                  63:0]       add_a;
   logic            [                  63:0]       add_b;
   logic                                           add_cin;
-  logic            [                  32:0]       add_low_sum;
-  logic            [                  31:0]       add_high_sum;
+  logic                                           add_run;
+  logic                                           add_done;
   logic            [                  63:0]       add_sum;
-  logic            [                  63:0]       add_a_q;
-  logic            [                  63:0]       add_b_q;
-  logic                                           add_cin_q;
-  logic                                           add_fetch;
 
   // Products per batch for the residual carry, D^2 and its reciprocal term, and STEP * q
   always_comb begin
@@ -237,17 +230,24 @@ module csl_loop_step
     endcase
   end
 
-  assign add_low_sum  = {1'b0, add_a_q[31:0]} + {1'b0, add_b_q[31:0]} + 33'(add_cin_q);
-  assign add_high_sum = add_a_q[63:32] + add_b_q[63:32] + 32'(add_carry);
-  assign add_sum      = {add_high_sum, add_low};
+  assign add_run = (state == STEP_ADD);
+
+  csl_loop_add u_add (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .seq_add_run (add_run),
+      .seq_add_a   (add_a),
+      .seq_add_b   (add_b),
+      .seq_add_cin (add_cin),
+      .add_seq_done(add_done),
+      .add_seq_sum (add_sum)
+  );
 
   // Sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state         <= STEP_IDLE;
       add_op        <= ADD_LENGTH;
-      add_high      <= 1'b0;
-      add_fetch     <= 1'b1;
       batch         <= BATCH_CARRY;
       mul_issue     <= '0;
       mul_count     <= '0;
@@ -272,21 +272,13 @@ module csl_loop_step
       unique case (state)
         STEP_IDLE: begin
           if (seq_step_start) begin
-            add_op   <= ADD_LENGTH;
-            add_high <= 1'b0;
-            add_fetch <= 1'b1;
-            state    <= STEP_ADD;
+            add_op <= ADD_LENGTH;
+            state  <= STEP_ADD;
           end
         end
 
         STEP_ADD: begin
-          if (add_fetch) begin
-            add_fetch <= 1'b0;
-          end else begin
-            add_high <= !add_high;
-          end
-          if (add_high) begin
-            add_fetch <= 1'b1;
+          if (add_done) begin
             unique case (add_op)
               ADD_LENGTH: add_op <= ADD_TARGET_DIFF;
               ADD_TARGET_DIFF: state <= STEP_CHECK;
@@ -309,8 +301,6 @@ module csl_loop_step
 
         STEP_MUL: begin
           if (mul_issue == mul_count && mul_pending == '0 && !mul_result_valid) begin
-            add_high  <= 1'b0;
-            add_fetch <= 1'b1;
             unique case (batch)
               BATCH_CARRY: add_op <= ADD_CARRY_1;
               BATCH_SQUARE: add_op <= ADD_SQUARE;
@@ -365,13 +355,7 @@ module csl_loop_step
       end
 
       STEP_ADD: begin
-        if (add_fetch) begin
-          add_a_q   <= add_a;
-          add_b_q   <= add_b;
-          add_cin_q <= add_cin;
-        end else if (!add_high) begin
-          {add_carry, add_low} <= add_low_sum;
-        end else begin
+        if (add_done) begin
           unique case (add_op)
             ADD_LENGTH: length <= add_sum;
             ADD_TARGET_DIFF: target_diff <= add_sum;

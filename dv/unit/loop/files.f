@@ -23,6 +23,9 @@ rtl/loop/csl_loop_disc_power.sv
 rtl/loop/csl_loop_disc_rotated.sv
 rtl/loop/csl_loop_disc.sv
 rtl/loop/csl_loop_mul.sv
+rtl/loop/csl_loop_add.sv
+rtl/loop/csl_loop_gain_select.sv
+rtl/loop/csl_loop_sum_select.sv
 rtl/loop/csl_loop_recip.sv
 rtl/loop/csl_loop_step.sv
 rtl/loop/csl_loop_calc.sv
