@@ -27,8 +27,13 @@ Bench::Bench(uint64_t seed, double sigma) : generator(seed) {
   generator.sigma = sigma;
   model.reset();
   model.keep_chain = true;
-  // DC removal and the servo off, so the quantization loss has a closed form
+  // DC removal and the servo off, so the quantization loss has a closed form.
+  // The threshold is held where the servo settles for this input at the reset
+  // target of 676 of 2,048. With sigma at 2 LSB the servo alternates between
+  // 512 (occupancy 928) and 516 (433) from one window to the next, and the two
+  // lose 0.73 and 0.75 dB, so 512 stands for both.
   model.write(reg::kIcCtrl, 0, position(-1, csl::kChannels));
+  model.write(reg::kIcThresh, 512, position(-1, csl::kChannels));
 }
 
 csl::Position Bench::position(int64_t block, int slot) const {
