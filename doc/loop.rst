@@ -560,6 +560,18 @@ whatever rate the residual still carried.
 
 Outside PCPC every update has ``residual_phase = residual_rate = 0``.
 
+Interval changes
+~~~~~~~~~~~~~~~~
+
+A change of interval length keeps ``THETA``, ``OMEGA``, ``G`` and the
+published residual. ``OMEGA`` and ``G`` are per interval, so for the first
+few dumps after the change they are off by the ratio of the lengths, and the
+residual loop and H2 take that as an ordinary error. The commit that changes
+the interval should bring ``K1``, ``K2``, ``KFF`` and ``KFA`` for the new
+length, because they carry the factor ``1 / N``. In normal mode the filter
+integrators carry on as they are, and the window restart above clears only
+the lock windows and the FLL history.
+
 Lock detection
 --------------
 
