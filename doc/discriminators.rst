@@ -262,8 +262,12 @@ LSB, gain-compensated and rounded half up:
    prompt_i = (w + 1) >> 1             (= floor(xr * C / 2^sh + 1/2))
    prompt_q = the same with yr
 
-In the RTL the product is formed from two 16x16 partial products, shifted by
-``sh - 1`` and then rounded by adding 1 and shifting once more. The largest
+In the RTL the rotation is first copied into a register of its own, which
+also feeds the NB-DPD terms. Each product is then formed from four 16x8
+partial products of the two halves of ``xr`` and the two bytes of ``C``,
+summed in two steps, shifted by ``sh - 1`` and rounded by adding 1 and
+shifting once more. The prompt is ready six cycles after the rotation leaves
+the CORDIC, long before the output needs it. The largest
 rotated prompt, from full-scale sums, has a magnitude of about
 ``2^23.5 * 2^7 < 2^31``, so no saturation is needed. For a zero prompt both
 are 0. The next dump's ``prev_i`` and ``prev_q`` are expected to be these
