@@ -389,10 +389,8 @@ package csl_pkg;
     logic                         interval_closed;
   } csl_slot_t;
 
-  // Dump queue entry. A start or apply marker carries a csl_marker_t in its
-  // sums. The gap flag leads so that the older fields keep their bit positions
+  // Dump queue entry. A start or apply marker carries a csl_marker_t in its sums
   typedef struct packed {
-    logic                           gap;
     logic                           start_marker;
     logic                           apply_marker;
     logic [CSL_CHANNEL_W-1:0]       channel;
@@ -402,6 +400,7 @@ package csl_pkg;
     logic                           first;
     logic                           saturated;
     logic                           freq_committed;
+    logic                           gap;
     logic [CSL_SAMPLE_COUNT_W-1:0]  boundary;
     csl_sum_t [CSL_CORRELATORS-1:0] sums;
     logic [CSL_PHASE_W-1:0]         start_phase;
