@@ -12,9 +12,11 @@ reference model can match the unit bit for bit.
 
 We process one dump at a time. The PCPC step terms are worked out while the
 discriminators run, and the lock detector runs beside the loop filters, so a
-dump fits the budget of 96 dumps in 128 blocks (213 cycles per dump, markers
-included). The checker asserts that every record is ready within 213 cycles
-of its intake.
+dump fits the budget of 96 dumps in 128 blocks. A burst in which every
+channel closes in the same block needs at most 208 cycles an entry, markers
+included, so the checker asserts that every record is ready within 207
+cycles of its intake (the next intake can follow one cycle after the record
+is taken).
 
 Ports
 -----
@@ -149,6 +151,10 @@ dump posts nothing, leaves the state alone and reports zeros in its record.
    * - ``F_REF``
      - 32
      - Carrier word at the last code reload, for aiding
+   * - ``R_REF``
+     - 32
+     - Code rate of the start marker or of the latest apply marker that
+       names the code rate, for the rate clamp
    * - ``PREV_I``, ``PREV_Q``, ``PREV_VALID``
      - 32, 32, 1
      - Previous selected prompt after rotation, for the FLL
@@ -223,7 +229,7 @@ host with a zero loop result. It posts nothing.
 
 .. code-block:: none
 
-   V = F << 32,  A = 0,  VC = R << 32,  F_REF = F      (F, R: the marker's carr_freq, code_rate)
+   V = F << 32,  A = 0,  VC = R << 32,  F_REF = F,  R_REF = R   (F, R: the marker's carr_freq, code_rate)
    PREV_VALID = 0,  E_PREV = 0,  PLI = 0x7FFF,  LOCKED = 0,  SLIPS = 0
    CN0 = 0,  CN0_VALID = 0,  WIN_COUNT = 0,  SUM_I = SUM_Q = SUM_P = 0
    EPOCHS = interval_epochs,  ONE_BIT = one_bit        (the marker's)
@@ -231,7 +237,9 @@ host with a zero loop result. It posts nothing.
    RAW_VALID = STEP_VALID = BOUND_VALID = RES_VALID = 0
 
 An apply marker fills its buffer. When its mask has bit 3 (interval) or bit 4
-(input mode) set, it also restarts the lock windows (below). An apply marker
+(input mode) set, it also restarts the lock windows (below). When its mask
+has bit 1 (code rate) set, it sets ``R_REF`` to the marker's ``code_rate``,
+which is exactly the committed rate. An apply marker
 whose generation does not match the channel changes nothing. Markers go to
 the host with a zero loop result.
 
@@ -339,10 +347,15 @@ words and ``RATIO`` the 24-bit aiding ratio (2^-28 chip per cycle):
 
    VC    = VC + T(e_c, KDI)
    aid   = AID_EN ? (RATIO * s32(F_new - F_REF)) >>> 28 : 0
-   R_new = sat(((VC + T(e_c, KDP) + 2^31) >>> 32) + aid, 0, 0x60000000)
+   R_max = min(R_REF + (R_REF >> 4), 0x60000000)
+   R_new = sat(((VC + T(e_c, KDP) + 2^31) >>> 32) + aid, 0, R_max)
 
 ``VC`` wraps at 64 bits, and the shift of ``VC + T`` keeps its sign, so
-``R_new`` is clamped as a signed value. ``R_new`` is posted when ``CODE_EN``
+``R_new`` is clamped as a signed value. ``R_max`` keeps the posted rate
+within 6.25% above the rate that the start or the last code-rate commit was
+checked with, which the dump rate check of :doc:`interface` relies on. Real
+code Doppler is a few parts per million, so the clamp only binds on a loop
+that has lost its signal. ``VC`` itself is not clamped. ``R_new`` is posted when ``CODE_EN``
 is set. With ``CODE_EN`` clear, or for a ``freq_committed`` dump, the filter
 is not run: ``VC = R << 32`` and ``F_REF = F_new`` with ``R`` the dump's
 ``code_rate``, and no code rate is posted.
