@@ -74,8 +74,9 @@ module csl_loop_chk
       loop_track_update_valid |-> in_flight && !post_seen &&
       loop_track_update_channel == intake_channel && loop_track_update_status_valid);
 
-  // 96 dumps of one block must be posted within 128 blocks
-  localparam int unsigned DUMP_CYCLES = CSL_BLOCK_CYCLES * 128 / CSL_CHANNELS;
+  // 96 dumps of one block must be posted before block b + 128, which takes
+  // 208 cycles an entry, the next intake one cycle after the record
+  localparam int unsigned DUMP_CYCLES = 207;
 
   within_budget :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -339,16 +339,20 @@ module csl_loop
         state_ram_wdata.v       = {dump_q.carr_freq, 32'h0};
         state_ram_wdata.vc      = {dump_q.code_rate, 32'h0};
         state_ram_wdata.f_ref   = dump_q.carr_freq;
+        state_ram_wdata.r_ref   = dump_q.code_rate;
         state_ram_wdata.pli     = CSL_LOOP_PLI_RESTART;
         state_ram_wdata.epochs  = dump_q.interval_epochs;
         state_ram_wdata.one_bit = dump_q.one_bit;
         state_ram_wdata.pcpc_on = csl_loop_decode(marker.loop_cfg).pcpc;
       end
       LOOP_APPLY: begin
-        state_ram_en    = generation_match &&
-            (marker.mask[CSL_FIELD_INTERVAL] || marker.mask[CSL_FIELD_INPUT_MODE]);
+        state_ram_en = generation_match && (marker.mask[CSL_FIELD_INTERVAL] ||
+            marker.mask[CSL_FIELD_INPUT_MODE] || marker.mask[CSL_FIELD_CODE_RATE]);
         state_ram_write = state_ram_en;
-        state_ram_wdata = csl_loop_restart(state_q);
+        if (marker.mask[CSL_FIELD_INTERVAL] || marker.mask[CSL_FIELD_INPUT_MODE]) begin
+          state_ram_wdata = csl_loop_restart(state_q);
+        end
+        if (marker.mask[CSL_FIELD_CODE_RATE]) state_ram_wdata.r_ref = dump_q.code_rate;
       end
       LOOP_POST: begin
         state_ram_en    = 1'b1;

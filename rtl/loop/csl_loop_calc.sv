@@ -118,6 +118,8 @@ module csl_loop_calc
   logic signed     [                        31:0]       carr_delta;
   logic signed     [                        33:0]       code_sum;
   logic            [              CSL_RATE_W-1:0]       r_new;
+  logic            [                        32:0]       rate_clamp;
+  logic            [              CSL_RATE_W-1:0]       rate_limit;
   logic            [                        31:0]       raw;
   logic            [                        31:0]       raw_diff;
   logic            [                        31:0]       h1;
@@ -475,6 +477,7 @@ module csl_loop_calc
           cycles_sum   <= '0;
           f_new        <= seq_calc_carr_freq;
           r_new        <= seq_calc_code_rate;
+          rate_limit   <= (rate_clamp > 33'(CSL_RATE_MAX)) ? CSL_RATE_MAX : rate_clamp[31:0];
         end
       end
 
@@ -540,8 +543,8 @@ module csl_loop_calc
         if (filter_code) begin
           if (code_sum < 0) begin
             r_new <= '0;
-          end else if (code_sum > 34'(CSL_RATE_MAX)) begin
-            r_new <= CSL_RATE_MAX;
+          end else if (code_sum > 34'(rate_limit)) begin
+            r_new <= rate_limit;
           end else begin
             r_new <= code_sum[31:0];
           end
@@ -583,6 +586,9 @@ module csl_loop_calc
       default: ;
     endcase
   end
+
+  // Highest code rate to post, 6.25% above the last checked one
+  assign rate_clamp = 33'(seq_calc_state.r_ref) + 33'(seq_calc_state.r_ref >> 4);
 
   // Steps of the residual carried to the update
   always_comb begin

@@ -70,6 +70,7 @@ package csl_loop_pkg;
     logic [63:0]                     a;
     logic [63:0]                     vc;
     logic [31:0]                     f_ref;
+    logic [31:0]                     r_ref;
     logic [31:0]                     prev_i;
     logic [31:0]                     prev_q;
     logic                            prev_valid;

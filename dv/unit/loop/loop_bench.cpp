@@ -153,6 +153,14 @@ void Bench::commit_carrier(int channel, uint32_t carr_freq) {
   channels_[channel].commit_mask |= 0x01;
 }
 
+void Bench::commit_code_rate(int channel, uint32_t code_rate) {
+  csl::Channel &ch = model.channel_context(channel);
+  ch.commit.pending = true;
+  ch.commit.mask |= 0x02;
+  ch.commit.code_rate = code_rate;
+  channels_[channel].commit_mask |= 0x02;
+}
+
 void Bench::commit_loop(int channel, uint8_t word_mask, const std::array<uint32_t, 8> &words) {
   csl::Channel &ch = model.channel_context(channel);
   Tracked &t = channels_[channel];

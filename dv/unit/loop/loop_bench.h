@@ -81,6 +81,7 @@ class Bench {
   // Host commits, applied at the channel's next boundary with an apply marker.
   // Loop words are given as a mask of ST_LOOP words (bit w for word w).
   void commit_carrier(int channel, uint32_t carr_freq);
+  void commit_code_rate(int channel, uint32_t code_rate);
   void commit_loop(int channel, uint8_t word_mask, const std::array<uint32_t, 8> &words);
   void commit_input_mode(int channel, bool one_bit);
   void commit_interval(int channel, uint8_t epochs);

@@ -219,6 +219,7 @@ class Harness {
       if (e.start_marker || e.apply_marker) continue;
       flags[e.channel].push_back(uint16_t(out.results[n]));
     }
+    check_rate_clamp(entries, expected, out);
     for (const auto &p : out.updates) bench.post(p.channel, p.update);
   }
 
@@ -256,11 +257,35 @@ class Harness {
   std::map<int, std::vector<csl::LoopSum>> prompts;
   // Record flags of every dump
   std::map<int, std::vector<uint16_t>> flags;
+  // Posted code rates above R + (R >> 4), and those exactly at it
+  std::map<int, int> rates_over_limit;
+  std::map<int, int> rates_at_limit;
   int dropped = 0;
 
  private:
   std::map<int, bool> drop_;
   std::set<int> gap_;
+  std::map<int, uint32_t> rate_reference_;
+
+  // Posted code rates against the rate of the start or the last code-rate
+  // commit, worked out here from the markers rather than taken from the model
+  void check_rate_clamp(const std::vector<csl::DumpEntry> &entries,
+                        const std::vector<csl::LoopResult> &expected, const loopbench::Outcome &out) {
+    size_t posted = 0;
+    for (size_t n = 0; n < entries.size(); ++n) {
+      const auto &e = entries[n];
+      if (e.start_marker) rate_reference_[e.channel] = e.code_rate;
+      if (e.apply_marker && (csl::decode_marker(e).mask & 0x02)) rate_reference_[e.channel] = e.code_rate;
+      if (!expected[n].has_update) continue;
+      if (posted >= out.updates.size()) break;
+      const csl::LoopUpdate &u = out.updates[posted++].update;
+      if (!u.code_rate_valid || !rate_reference_.count(e.channel)) continue;
+      const uint64_t r = rate_reference_[e.channel];
+      const uint64_t limit = std::min<uint64_t>(r + (r >> 4), 0x60000000u);
+      if (u.code_rate > limit) ++rates_over_limit[e.channel];
+      if (u.code_rate == limit) ++rates_at_limit[e.channel];
+    }
+  }
 
   void mismatch(const std::string &what) {
     if (mismatches < 12) std::printf("MISMATCH %s: %s\n", name_.c_str(), what.c_str());
@@ -865,6 +890,34 @@ void run_gap(bool pcpc_mode) {
 void test_gap() { run_gap(false); }
 void test_gap_pcpc() { run_gap(true); }
 
+// A code loop with a large gain on noise alone drives the posted rate into the
+// clamp, before and after a commit of a lower code rate
+void test_rate_clamp() {
+  Harness h(29, "rate_clamp");
+  Loop loop;
+  loop.carrier = false;
+  loop.pll = pll_design(10.0, 1e-3, 3);
+  std::array<uint32_t, 8> words = loop.words();
+  // KDP of 2,000 rate LSBs per unit of code error, so noise moves the rate by
+  // about 15% and reaches the upper clamp often and zero almost never
+  words[3] = (words[3] & 0xFFFFu) | (uint32_t((33u << 10) | 1000u) << 16);
+  Signal sig = static_signal(45.0);
+  Start st = loop_start(loop);
+  st.loop_cfg = words;
+  h.bench.add(0, sig, st);
+  h.bench.satellite(0).cn0_dbhz = -100.0;
+  h.run_dumps(0, 60);
+  const int before = h.rates_at_limit[0];
+  const uint32_t lower = uint32_t(std::lround(h.bench.context(0).code_rate * 0.9));
+  h.bench.commit_code_rate(0, lower);
+  h.run_dumps(0, 60);
+  h.finish();
+  std::printf("rate_clamp: %d posts at R + (R >> 4) before the commit, %d after, %d above it\n", before,
+              h.rates_at_limit[0] - before, h.rates_over_limit[0]);
+  check(h.rates_over_limit[0] == 0, "rate_clamp: a posted code rate above R + (R >> 4)");
+  check(before > 0 && h.rates_at_limit[0] > before, "rate_clamp: the clamp never bound");
+}
+
 void test_burst() {
   Harness h(22, "burst96");
   Loop loop;
@@ -938,10 +991,11 @@ int main(int argc, char **argv) {
       {"interval_change", test_interval_change},
       {"interval_change_pcpc", test_interval_change_pcpc},
       {"gap", test_gap},                 {"gap_pcpc", test_gap_pcpc},
+      {"rate_clamp", test_rate_clamp},
   };
   // Failing tests listed in doc/known_issues.rst; they are reported but do not fail the run.
-  // These three disagree with the model until it has the PCPC entry and gap rules of doc/loop.rst.
-  const std::vector<std::string> known = {"mode_switch", "gap", "gap_pcpc"};
+  // These disagree with the model until it has the PCPC entry, gap and rate clamp rules of doc/loop.rst.
+  const std::vector<std::string> known = {"mode_switch", "gap", "gap_pcpc", "rate_clamp"};
   int unexpected = 0;
   for (const auto &t : tests) {
     if (!only.empty() && only != t.name) continue;
