@@ -83,7 +83,8 @@ def analyse(args):
     print("stable=%d" % int(np.all(np.abs(poles) < 1.0)))
 
     if args.cn0 is not None:
-        q_eff = 1.0 if args.no_losses else quantization_efficiency(args.scale, args.sigma, args.threshold)
+        q_eff = 1.0 if args.no_losses else quantization_efficiency(args.scale, args.sigma, args.threshold,
+                                                                    args.mid_rise)
         r_eff = 1.0 if args.no_losses else replica_efficiency()
         cn0 = 10.0 ** (args.cn0 / 10.0)
         cn0_eff = cn0 * q_eff * r_eff
@@ -102,17 +103,22 @@ def analyse(args):
             print("step%d=%.9f" % (k, value))
 
 
-def quantization_efficiency(scale, sigma, threshold):
+def quantization_efficiency(scale, sigma, threshold, mid_rise=False):
     """Correlation SNR kept by the 4-bit front end and the 2-bit requantizer."""
     levels = np.arange(-8, 8)
-    lower = (levels - 0.5) / scale
-    upper = (levels + 0.5) / scale
+    if mid_rise:
+        # Code c covers [c, c + 1) and DC removal takes out the mean of -1/2 LSB
+        lower = levels / scale
+        upper = (levels + 1.0) / scale
+    else:
+        lower = (levels - 0.5) / scale
+        upper = (levels + 0.5) / scale
     lower[0] = -np.inf
     upper[-1] = np.inf
     probability = stats.norm.cdf(upper, scale=sigma) - stats.norm.cdf(lower, scale=sigma)
     # E[x; bin] for x ~ N(0, sigma^2)
     partial = sigma ** 2 * (stats.norm.pdf(lower, scale=sigma) - stats.norm.pdf(upper, scale=sigma))
-    conditioned = 256.0 * levels
+    conditioned = 256.0 * levels + (128.0 if mid_rise else 0.0)
     value = np.where(conditioned < 0, -1.0, 1.0) * np.where(np.abs(conditioned) >= threshold, 3.0, 1.0)
     cross = np.sum(value * partial)
     power = np.sum(value ** 2 * probability)
@@ -149,6 +155,7 @@ def main():
     a.add_argument("--scale", type=float, default=2.0, help="front-end gain per noise sigma")
     a.add_argument("--sigma", type=float, default=1.0)
     a.add_argument("--threshold", type=float, default=192.0, help="magnitude threshold, 2^-8 LSB")
+    a.add_argument("--mid-rise", action="store_true", help="mid-rise converter with DC removal")
     a.add_argument("--costas", action="store_true", help="data-modulated signal")
     a.add_argument("--no-losses", action="store_true", help="C/N0 already seen by the correlator")
     a.add_argument("--step", type=int, default=0, help="epochs of the unit phase-step response")

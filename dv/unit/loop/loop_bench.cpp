@@ -23,16 +23,28 @@ double wrap(double value, double period) {
 
 }  // namespace
 
+// A real 4-bit converter is mid-rise. Generators that cannot model one keep
+// the mid-tread input, which needs DC removal off.
+template <typename T>
+auto use_mid_rise(T &generator, int) -> decltype(generator.mid_rise = true, true) {
+  generator.mid_rise = true;
+  return true;
+}
+template <typename T>
+bool use_mid_rise(T &, long) {
+  return false;
+}
+
 Bench::Bench(uint64_t seed, double sigma) : generator(seed) {
   generator.sigma = sigma;
+  mid_rise_ = use_mid_rise(generator, 0);
   model.reset();
   model.keep_chain = true;
-  // DC removal and the servo off, so the quantization loss has a closed form.
-  // The threshold is held where the servo settles for this input at the reset
-  // target of 676 of 2,048. With sigma at 2 LSB the servo alternates between
-  // 512 (occupancy 928) and 516 (433) from one window to the next, and the two
-  // lose 0.73 and 0.75 dB, so 512 stands for both.
-  model.write(reg::kIcCtrl, 0, position(-1, csl::kChannels));
+  // The servo is off, so the quantization loss has a closed form, and the
+  // threshold is held at 512, between the converter levels at 1.5 and 2.5 LSB
+  // for sigma 2 LSB, where the servo's occupancy target of 676 of 2,048 puts
+  // it. DC removal runs at its reset shift on mid-rise input.
+  model.write(reg::kIcCtrl, mid_rise_ ? 0xA02 : 0, position(-1, csl::kChannels));
   model.write(reg::kIcThresh, 512, position(-1, csl::kChannels));
 }
 

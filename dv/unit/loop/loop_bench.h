@@ -95,6 +95,8 @@ class Bench {
   csl::siggen::Satellite &satellite(int channel);
   const csl::Channel &context(int channel) const { return model.channel(channel); }
   uint32_t threshold() const { return model.threshold(); }
+  // True when the signal generator models a mid-rise converter
+  bool mid_rise() const { return mid_rise_; }
   std::array<uint32_t, 8> loop_cfg(int channel) const { return channels_[channel].loop_cfg; }
 
   csl::Model model;
@@ -136,6 +138,7 @@ class Bench {
   csl::Position position(int64_t block, int slot) const;
 
   std::array<Tracked, csl::kChannels> channels_;
+  bool mid_rise_ = false;
   int64_t block_ = 0;
   uint64_t fed_ = 0;
   size_t dumps_seen_ = 0;

@@ -473,14 +473,15 @@ void test_jitter() {
   double samples, delay;
   interval_shape(history, samples, delay);
   char extra[128];
-  std::snprintf(extra, sizeof extra, " --cn0 45 --threshold %u --costas", h.bench.threshold());
+  std::snprintf(extra, sizeof extra, " --cn0 45 --threshold %u --costas%s", h.bench.threshold(),
+                h.bench.mid_rise() ? " --mid-rise" : "");
   const auto b = bounds(gains_arguments(loop, samples, delay) + extra);
   const double sigma = number(b, "sigma_deg");
   std::printf("jitter: %zu epochs at 45 dB-Hz, 10 Hz third order: RMS %.3f deg, mean %+.3f deg, "
               "max %.2f deg; thermal sigma %.3f deg (Bn %.2f Hz, C/N0 after quantization %.2f dB-Hz, "
-              "threshold %u)\n",
+              "threshold %u, %s input)\n",
               s.count, s.rms_deg, s.mean_deg, s.max_deg, sigma, number(b, "bn_hz"),
-              number(b, "cn0_eff_dbhz"), h.bench.threshold());
+              number(b, "cn0_eff_dbhz"), h.bench.threshold(), h.bench.mid_rise() ? "mid-rise" : "mid-tread");
   double code_sum = 0;
   for (size_t k = settle; k < history.size(); ++k) code_sum += history[k].code_error;
   const double code_count = double(history.size() - settle);
