@@ -355,10 +355,12 @@ words and ``RATIO`` the 24-bit aiding ratio (2^-28 chip per cycle):
 within 6.25% above the rate that the start or the last code-rate commit was
 checked with, which the dump rate check of :doc:`interface` relies on. Real
 code Doppler is a few parts per million, so the clamp only binds on a loop
-that has lost its signal. ``VC`` itself is not clamped. ``R_new`` is posted when ``CODE_EN``
-is set. With ``CODE_EN`` clear, or for a ``freq_committed`` dump, the filter
-is not run: ``VC = R << 32`` and ``F_REF = F_new`` with ``R`` the dump's
-``code_rate``, and no code rate is posted.
+that has lost its signal. ``VC`` itself is not clamped.
+
+``R_new`` is posted when ``CODE_EN`` is set. With ``CODE_EN`` clear, or for a
+``freq_committed`` dump, the filter is not run: ``VC = R << 32`` and
+``F_REF = F_new`` with ``R`` the dump's ``code_rate``, and no code rate is
+posted.
 
 ``F_REF`` holds the carrier word at the last reload of the code loop, so the
 aiding adds the code Doppler that matches the carrier's change since then.
@@ -514,7 +516,7 @@ interval, taken as ``N`` samples long. With
 
 .. code-block:: none
 
-   rate  = (OMEGA * RECIP) >>> 31                       (2^-32 cycle per sample, 0 without BOUND_VALID or N in range)
+   rate  = (OMEGA * RECIP) >>> 31                       (2^-32 cycle per sample, 0 without BOUND_VALID or with N out of range)
    phase = (THETA - rate * L) mod 2^32                  (at sample 16 t)
 
 ``|rate|`` is below 2^16. Whole cycles of the residual are folded into the

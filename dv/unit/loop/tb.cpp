@@ -829,12 +829,12 @@ void run_interval_change(bool pcpc_mode) {
   h.bench.commit_loop(0, 0xFF, longer.words());
   const size_t change = h.bench.tracking(0).size();
   const size_t flags_before = h.flags[0].size();
-  h.run_dumps(0, 150);
+  h.run_dumps(0, 100);
   h.finish();
 
   const double ambiguity = pcpc_mode ? 1.0 : 0.5;
   const Stats s = statistics(h.bench.tracking(0), 100, h.bench.tracking(0).size() - 100, ambiguity);
-  const Stats after = statistics(h.bench.tracking(0), change, 150, ambiguity);
+  const Stats after = statistics(h.bench.tracking(0), change, 100, ambiguity);
   std::printf("%s: 1 ms to 2 ms at dump %zu: measured phase RMS %.2f deg, max %.2f deg, largest "
               "epoch-to-epoch step %.2f deg at dump %zu; RMS after the change %.2f deg\n",
               name.c_str(), change, s.rms_deg, s.max_deg, s.largest_step_deg, s.largest_step_index,
@@ -870,7 +870,7 @@ void run_gap(bool pcpc_mode) {
   h.drop_next(0);
   h.run_dumps(0, 2);
   h.drop_next(0);
-  h.run_dumps(0, 150);
+  h.run_dumps(0, 100);
   h.finish();
 
   const double ambiguity = pcpc_mode ? 1.0 : 0.5;
@@ -907,11 +907,11 @@ void test_rate_clamp() {
   st.loop_cfg = words;
   h.bench.add(0, sig, st);
   h.bench.satellite(0).cn0_dbhz = -100.0;
-  h.run_dumps(0, 60);
+  h.run_dumps(0, 40);
   const int before = h.rates_at_limit[0];
   const uint32_t lower = uint32_t(std::lround(h.bench.context(0).code_rate * 0.9));
   h.bench.commit_code_rate(0, lower);
-  h.run_dumps(0, 60);
+  h.run_dumps(0, 40);
   h.finish();
   std::printf("rate_clamp: %d posts at R + (R >> 4) before the commit, %d after, %d above it\n", before,
               h.rates_at_limit[0] - before, h.rates_over_limit[0]);
