@@ -12,9 +12,11 @@ reference model can match the unit bit for bit.
 
 We process one dump at a time. The PCPC step terms are worked out while the
 discriminators run, and the lock detector runs beside the loop filters, so a
-dump fits the budget of 96 dumps in 128 blocks (213 cycles per dump, markers
-included). The checker asserts that every record is ready within 213 cycles
-of its intake.
+dump fits the budget of 96 dumps in 128 blocks. A burst in which every
+channel closes in the same block needs at most 208 cycles an entry, markers
+included, so the checker asserts that every record is ready within 207
+cycles of its intake (the next intake can follow one cycle after the record
+is taken).
 
 Ports
 -----
@@ -149,6 +151,10 @@ dump posts nothing, leaves the state alone and reports zeros in its record.
    * - ``F_REF``
      - 32
      - Carrier word at the last code reload, for aiding
+   * - ``R_REF``
+     - 32
+     - Code rate of the start marker or of the latest apply marker that
+       names the code rate, for the rate clamp
    * - ``PREV_I``, ``PREV_Q``, ``PREV_VALID``
      - 32, 32, 1
      - Previous selected prompt after rotation, for the FLL
@@ -223,7 +229,7 @@ host with a zero loop result. It posts nothing.
 
 .. code-block:: none
 
-   V = F << 32,  A = 0,  VC = R << 32,  F_REF = F      (F, R: the marker's carr_freq, code_rate)
+   V = F << 32,  A = 0,  VC = R << 32,  F_REF = F,  R_REF = R   (F, R: the marker's carr_freq, code_rate)
    PREV_VALID = 0,  E_PREV = 0,  PLI = 0x7FFF,  LOCKED = 0,  SLIPS = 0
    CN0 = 0,  CN0_VALID = 0,  WIN_COUNT = 0,  SUM_I = SUM_Q = SUM_P = 0
    EPOCHS = interval_epochs,  ONE_BIT = one_bit        (the marker's)
@@ -231,7 +237,9 @@ host with a zero loop result. It posts nothing.
    RAW_VALID = STEP_VALID = BOUND_VALID = RES_VALID = 0
 
 An apply marker fills its buffer. When its mask has bit 3 (interval) or bit 4
-(input mode) set, it also restarts the lock windows (below). An apply marker
+(input mode) set, it also restarts the lock windows (below). When its mask
+has bit 1 (code rate) set, it sets ``R_REF`` to the marker's ``code_rate``,
+which is exactly the committed rate. An apply marker
 whose generation does not match the channel changes nothing. Markers go to
 the host with a zero loop result.
 
@@ -250,7 +258,8 @@ Per-dump steps
 
 For a dump whose generation matches, with ``e = setup buffer[setup_version]``:
 
-1. Restart the windows if the interval length or input mode changed.
+1. Restart the windows if the interval length or input mode changed, and
+   drop the history of a dump with its gap flag set (below).
 2. Decide the carrier mode. ``pcpc = e.PCPC``. The dump is a PCPC entry when
    ``pcpc`` is set and ``PCPC_ON`` is clear, and a PCPC exit when ``pcpc`` is
    clear and ``PCPC_ON`` is set.
@@ -268,6 +277,39 @@ For a dump whose generation matches, with ``e = setup buffer[setup_version]``:
    a carrier frequency was posted, and the values that the steps changed.
 
 A last dump runs every step and stores its state, but posts nothing.
+
+Dumps after a drop
+~~~~~~~~~~~~~~~~~~
+
+When the dump queue is full, a dump is dropped whole and the next dump of
+that channel arrives with ``gap`` set. The loop unit never sees the dropped
+interval, so every difference it would take against the previous dump spans
+two intervals. Before a gap dump is used we clear the flags of that history:
+
+.. code-block:: none
+
+   PREV_VALID = 0,  RAW_VALID = 0,  STEP_VALID = 0,  BOUND_VALID = 0
+
+The dump then runs the usual steps, and they give:
+
+* no FLL term in normal mode (``e_f = 0``), while the PLL runs on the gap
+  dump's own ``e_p``,
+* no H1 difference in PCPC mode, so ``G`` keeps its value, the step
+  correction is 0 and the residual is published with ``rate = 0`` because
+  ``N`` is unknown,
+* no phase jump flag, because ``E_PREV`` belongs to the interval before the
+  drop.
+
+The code loop, C/N0 and the lock indicator run as usual. At the end of the
+gap dump the history is stored from it as after any other dump, so the next
+dump uses it normally. ``THETA`` misses the advance of the dropped interval
+(one ``OMEGA``), which the residual loop takes as an ordinary error. Note that
+the cycle count of the residual still continues, because ``x`` is extrapolated
+over the whole distance to the previous publication.
+
+For example, with 1 ms intervals a dump dropped at boundary ``b`` means the
+dump at ``b + 38,400`` is the gap dump. Its update posts the PLL frequency
+from its own phase error alone, and the FLL resumes with the following dump.
 
 Carrier loop
 ------------
@@ -305,13 +347,20 @@ words and ``RATIO`` the 24-bit aiding ratio (2^-28 chip per cycle):
 
    VC    = VC + T(e_c, KDI)
    aid   = AID_EN ? (RATIO * s32(F_new - F_REF)) >>> 28 : 0
-   R_new = sat(((VC + T(e_c, KDP) + 2^31) >>> 32) + aid, 0, 0x60000000)
+   R_max = min(R_REF + (R_REF >> 4), 0x60000000)
+   R_new = sat(((VC + T(e_c, KDP) + 2^31) >>> 32) + aid, 0, R_max)
 
 ``VC`` wraps at 64 bits, and the shift of ``VC + T`` keeps its sign, so
-``R_new`` is clamped as a signed value. ``R_new`` is posted when ``CODE_EN``
-is set. With ``CODE_EN`` clear, or for a ``freq_committed`` dump, the filter
-is not run: ``VC = R << 32`` and ``F_REF = F_new`` with ``R`` the dump's
-``code_rate``, and no code rate is posted.
+``R_new`` is clamped as a signed value. ``R_max`` keeps the posted rate
+within 6.25% above the rate that the start or the last code-rate commit was
+checked with, which the dump rate check of :doc:`interface` relies on. Real
+code Doppler is a few parts per million, so the clamp only binds on a loop
+that has lost its signal. ``VC`` itself is not clamped.
+
+``R_new`` is posted when ``CODE_EN`` is set. With ``CODE_EN`` clear, or for a
+``freq_committed`` dump, the filter is not run: ``VC = R << 32`` and
+``F_REF = F_new`` with ``R`` the dump's ``code_rate``, and no code rate is
+posted.
 
 ``F_REF`` holds the carrier word at the last reload of the code loop, so the
 aiding adds the code Doppler that matches the carrier's change since then.
@@ -408,8 +457,8 @@ Per PCPC dump (``e_p`` is the error after rotation, ``corr`` below):
 .. code-block:: none
 
    raw   = (THETA + (e_p << 16)) mod 2^32                  (H1 input, 2^-32 cycle)
-   d     = RAW_VALID ? s32(raw - RAW_PREV + corr) : 0      (H1)
-   G     = G + ((d - G) >>> H2_SHIFT)                      (H2, 33-bit difference)
+   d     = s32(raw - RAW_PREV + corr)                      (H1)
+   G     = G + ((d - G) >>> H2_SHIFT)                      (H2, 33-bit difference, only with RAW_VALID)
    OMEGA = s32(OMEGA + (T(e_p, K2) >>> 32))                (H3 integral)
    THETA = (THETA + OMEGA + (T(e_p, K1) >>> 32)) mod 2^32  (H3 and H4)
    A     = A + T(G >>> 16, KFA)                            (FLL rate term)
@@ -418,6 +467,7 @@ Per PCPC dump (``e_p`` is the error after rotation, ``corr`` below):
    RAW_PREV = raw,  RAW_VALID = 1
 
 ``OMEGA`` uses its new value in the ``THETA`` line, and ``V`` the new ``A``.
+Without ``RAW_VALID`` there is no H1 difference and ``G`` keeps its value.
 ``KP``, ``KF`` and ``KA`` are not used in PCPC mode. With ``KFA`` at 0 the
 FLL is of first order and lags a Doppler ramp, so the residual loop has to
 carry the lag. ``CARR_EN`` clear runs H1 to H4 but posts no frequency and
@@ -466,7 +516,7 @@ interval, taken as ``N`` samples long. With
 
 .. code-block:: none
 
-   rate  = (OMEGA * RECIP) >>> 31                       (2^-32 cycle per sample, 0 if N is out of range)
+   rate  = (OMEGA * RECIP) >>> 31                       (2^-32 cycle per sample, 0 without BOUND_VALID or with N out of range)
    phase = (THETA - rate * L) mod 2^32                  (at sample 16 t)
 
 ``|rate|`` is below 2^16. Whole cycles of the residual are folded into the
@@ -495,8 +545,23 @@ Entering and leaving
 ~~~~~~~~~~~~~~~~~~~~
 
 A PCPC entry dump first sets ``THETA = OMEGA = G = 0``, ``RAW_VALID = 0``,
-``STEP_VALID = 0``, ``RES_VALID = 0``, ``A = 0`` and ``V = F << 32`` (``F``
-the dump's ``carr_freq``), then runs as a PCPC dump with ``rotate = 0``.
+``STEP_VALID = 0``, ``A = 0`` and ``V = F << 32`` (``F`` the dump's
+``carr_freq``), then runs as a PCPC dump with ``rotate = 0``.
+
+Outside PCPC every published residual is 0, and the entry takes that as its
+previous publication:
+
+.. code-block:: none
+
+   RES_PHASE = 0,  RES_RATE = 0,  RES_TARGET = t,  RES_VALID = 1
+
+so ``x = 0`` and the entry's ``cycle_step`` is -1 when its first residual
+lies just below zero (``phase`` at 2^31 or above), and 0 otherwise. Without
+this the first residual of -0.01 cycle would read as 0.99 cycle and the
+measured phase would jump by almost a whole cycle. With it the NCO loses one
+cycle at block ``t`` and the residual adds 0.99, so the accumulated phase
+(cycles, fraction and residual, as measurement reports them) is continuous
+across the entry.
 
 A PCPC exit dump is rotated by ``THETA`` one last time. It does not run the
 carrier filter: ``V = F << 32``, ``A = 0``, and ``F`` is posted when
@@ -505,8 +570,22 @@ carrier step, with ``x`` as above: ``phase_step = x mod 2^32``,
 ``cycle_step = x >>> 32`` (low 16 bits) and ``cycle_step_valid = 1``, so the
 PLL starts aligned with the measured phase. The status residual is 0. When
 ``x`` is not valid the exit posts no step. The code loop runs as usual.
+The residual rate is not handed to the NCO, so after an exit the PLL pulls in
+whatever rate the residual still carried.
 
 Outside PCPC every update has ``residual_phase = residual_rate = 0``.
+
+Interval changes
+~~~~~~~~~~~~~~~~
+
+A change of interval length keeps ``THETA``, ``OMEGA``, ``G`` and the
+published residual. ``OMEGA`` and ``G`` are per interval, so for the first
+few dumps after the change they are off by the ratio of the lengths, and the
+residual loop and H2 take that as an ordinary error. The commit that changes
+the interval should bring ``K1``, ``K2``, ``KFF`` and ``KFA`` for the new
+length, because they carry the factor ``1 / N``. In normal mode the filter
+integrators carry on as they are, and the window restart above clears only
+the lock windows and the FLL history.
 
 Lock detection
 --------------
@@ -561,11 +640,12 @@ The indicator is the filtered magnitude of the phase error, with
 Slip flags
 ~~~~~~~~~~
 
-The flags compare against the lock state before this dump (``was``):
+The flags compare against the lock state before this dump (``was``), and
+``PREV_VALID`` is the value the dump starts with:
 
 .. code-block:: none
 
-   jump      = was and JUMP_THR != 0 and |s16(e_p - E_PREV)| > (JUMP_THR << 9)
+   jump      = was and PREV_VALID and JUMP_THR != 0 and |s16(e_p - E_PREV)| > (JUMP_THR << 9)
    half      = was and CARR_DISC = atan2 and |e_p| >= 0x4000
    lock_loss = was and not LOCKED
    SLIPS     = SLIPS + (jump or half)                (4 bits, wraps)

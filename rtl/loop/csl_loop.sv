@@ -265,7 +265,9 @@ module csl_loop
     end
 
     // A change of interval length or input mode restarts the windows, and
-    // entering PCPC starts H1 to H4 from zero residual and the current word
+    // entering PCPC starts H1 to H4 from zero residual and the current word.
+    // The entry takes the zero residual published outside PCPC as its
+    // reference, so a first residual just below zero moves a cycle into the NCO.
     if (state == LOOP_PREP) begin
       if ((state_q.epochs != dump_q.interval_epochs) || (state_q.one_bit != dump_q.one_bit)) begin
         state_q <= csl_loop_restart(state_q);
@@ -278,9 +280,20 @@ module csl_loop
         state_q.g          <= '0;
         state_q.raw_valid  <= 1'b0;
         state_q.step_valid <= 1'b0;
-        state_q.res_valid  <= 1'b0;
+        state_q.res_valid  <= 1'b1;
+        state_q.res_phase  <= '0;
+        state_q.res_rate   <= '0;
+        state_q.res_target <= target_block;
         state_q.v          <= {dump_q.carr_freq, 32'h0};
         state_q.a          <= '0;
+      end
+
+      // History across a dropped dump
+      if (dump_q.gap) begin
+        state_q.prev_valid  <= 1'b0;
+        state_q.raw_valid   <= 1'b0;
+        state_q.step_valid  <= 1'b0;
+        state_q.bound_valid <= 1'b0;
       end
     end
 
@@ -326,16 +339,20 @@ module csl_loop
         state_ram_wdata.v       = {dump_q.carr_freq, 32'h0};
         state_ram_wdata.vc      = {dump_q.code_rate, 32'h0};
         state_ram_wdata.f_ref   = dump_q.carr_freq;
+        state_ram_wdata.r_ref   = dump_q.code_rate;
         state_ram_wdata.pli     = CSL_LOOP_PLI_RESTART;
         state_ram_wdata.epochs  = dump_q.interval_epochs;
         state_ram_wdata.one_bit = dump_q.one_bit;
         state_ram_wdata.pcpc_on = csl_loop_decode(marker.loop_cfg).pcpc;
       end
       LOOP_APPLY: begin
-        state_ram_en    = generation_match &&
-            (marker.mask[CSL_FIELD_INTERVAL] || marker.mask[CSL_FIELD_INPUT_MODE]);
+        state_ram_en = generation_match && (marker.mask[CSL_FIELD_INTERVAL] ||
+            marker.mask[CSL_FIELD_INPUT_MODE] || marker.mask[CSL_FIELD_CODE_RATE]);
         state_ram_write = state_ram_en;
-        state_ram_wdata = csl_loop_restart(state_q);
+        if (marker.mask[CSL_FIELD_INTERVAL] || marker.mask[CSL_FIELD_INPUT_MODE]) begin
+          state_ram_wdata = csl_loop_restart(state_q);
+        end
+        if (marker.mask[CSL_FIELD_CODE_RATE]) state_ram_wdata.r_ref = dump_q.code_rate;
       end
       LOOP_POST: begin
         state_ram_en    = 1'b1;

@@ -23,12 +23,29 @@ double wrap(double value, double period) {
 
 }  // namespace
 
+// A real 4-bit converter is mid-rise. Generators that cannot model one keep
+// the mid-tread input, which needs DC removal off.
+template <typename T>
+auto use_mid_rise(T &generator, int) -> decltype(generator.mid_rise = true, true) {
+  generator.mid_rise = true;
+  return true;
+}
+template <typename T>
+bool use_mid_rise(T &, long) {
+  return false;
+}
+
 Bench::Bench(uint64_t seed, double sigma) : generator(seed) {
   generator.sigma = sigma;
+  mid_rise_ = use_mid_rise(generator, 0);
   model.reset();
   model.keep_chain = true;
-  // DC removal and the servo off, so the quantization loss has a closed form
-  model.write(reg::kIcCtrl, 0, position(-1, csl::kChannels));
+  // The servo is off, so the quantization loss has a closed form, and the
+  // threshold is held at 512, between the converter levels at 1.5 and 2.5 LSB
+  // for sigma 2 LSB, where the servo's occupancy target of 676 of 2,048 puts
+  // it. DC removal runs at its reset shift on mid-rise input.
+  model.write(reg::kIcCtrl, mid_rise_ ? 0xA02 : 0, position(-1, csl::kChannels));
+  model.write(reg::kIcThresh, 512, position(-1, csl::kChannels));
 }
 
 csl::Position Bench::position(int64_t block, int slot) const {
@@ -148,6 +165,14 @@ void Bench::commit_carrier(int channel, uint32_t carr_freq) {
   channels_[channel].commit_mask |= 0x01;
 }
 
+void Bench::commit_code_rate(int channel, uint32_t code_rate) {
+  csl::Channel &ch = model.channel_context(channel);
+  ch.commit.pending = true;
+  ch.commit.mask |= 0x02;
+  ch.commit.code_rate = code_rate;
+  channels_[channel].commit_mask |= 0x02;
+}
+
 void Bench::commit_loop(int channel, uint8_t word_mask, const std::array<uint32_t, 8> &words) {
   csl::Channel &ch = model.channel_context(channel);
   Tracked &t = channels_[channel];
@@ -164,6 +189,14 @@ void Bench::commit_input_mode(int channel, bool one_bit) {
   ch.commit.mask |= 0x10;
   ch.commit.one_bit = one_bit;
   channels_[channel].commit_mask |= 0x10;
+}
+
+void Bench::commit_interval(int channel, uint8_t epochs) {
+  csl::Channel &ch = model.channel_context(channel);
+  ch.commit.pending = true;
+  ch.commit.mask |= 0x08;
+  ch.commit.interval_epochs = epochs;
+  channels_[channel].commit_mask |= 0x08;
 }
 
 void Bench::feed_block() {

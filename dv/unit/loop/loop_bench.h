@@ -81,8 +81,10 @@ class Bench {
   // Host commits, applied at the channel's next boundary with an apply marker.
   // Loop words are given as a mask of ST_LOOP words (bit w for word w).
   void commit_carrier(int channel, uint32_t carr_freq);
+  void commit_code_rate(int channel, uint32_t code_rate);
   void commit_loop(int channel, uint8_t word_mask, const std::array<uint32_t, 8> &words);
   void commit_input_mode(int channel, bool one_bit);
+  void commit_interval(int channel, uint8_t epochs);
   void stop(int channel);
   // Restarts a stopped channel on a new signal
   bool restart(int channel, const Signal &signal, const Start &start);
@@ -93,6 +95,8 @@ class Bench {
   csl::siggen::Satellite &satellite(int channel);
   const csl::Channel &context(int channel) const { return model.channel(channel); }
   uint32_t threshold() const { return model.threshold(); }
+  // True when the signal generator models a mid-rise converter
+  bool mid_rise() const { return mid_rise_; }
   std::array<uint32_t, 8> loop_cfg(int channel) const { return channels_[channel].loop_cfg; }
 
   csl::Model model;
@@ -134,6 +138,7 @@ class Bench {
   csl::Position position(int64_t block, int slot) const;
 
   std::array<Tracked, csl::kChannels> channels_;
+  bool mid_rise_ = false;
   int64_t block_ = 0;
   uint64_t fed_ = 0;
   size_t dumps_seen_ = 0;
