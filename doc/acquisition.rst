@@ -6,15 +6,16 @@ bin and can hand it to a tracking channel. Firmware describes a search as a
 job and pushes it into a 16-entry queue. The engine takes one job at a time:
 it writes one period of the job's code into a local code buffer, captures a
 snapshot of the input resampled to two samples per code unit if the job asks
-for one, runs the search bin by bin with 512 correlators, picks the four
-strongest cells and a noise floor, decides detection, starts the tracking
-channel if asked, and posts the result.
+for one, runs the search bin by bin with 512 correlators, picks four distinct
+peaks and a noise floor, decides detection, starts the tracking channel if
+asked, and posts the result into a four-entry result queue that the host
+reads and pops.
 
 .. code-block:: none
 
    conditioned samples
           |
-   [resampler] -> [snapshot SRAM 32,768 x 4 bit]
+   [resampler] -> [snapshot SRAM 32,768 x 8 bit]
                           |
                   [bin NCO wipe] -> [512 correlators] -> [holding bank]
                           ^               ^                    |
@@ -22,9 +23,9 @@ channel if asked, and posts the result.
                                                                |
                                               [noncoherent RF 512 x 32]
                                                                |
-                                     [top four, floor] -> [detection]
+                                  [four peaks, floor] -> [detection]
                                                                |
-                                       result registers, [handover] -> start command
+                                         [result queue], [handover] -> start command
 
 All search arithmetic is exact integer arithmetic, defined below against the
 snapshot sample index, so a model reproduces every power, peak and floor bit
@@ -72,21 +73,23 @@ input sample whose add carries is the last one of its snapshot sample.
 
 Snapshot sample ``k`` holds the sums ``Si`` and ``Sq`` of the values of its
 input samples, where a blanked sample adds 0, and the count ``n`` of its
-input samples, blanked ones included. It is requantized to a sign and a
-magnitude bit with the job's threshold ``T`` (13 bits, 2^-8 input LSB per
-input sample):
+input samples, blanked ones included. Each of ``Si`` and ``Sq`` is
+requantized to four bits, a sign and a 3-bit magnitude, with the job's step
+``T`` (13 bits, 2^-8 input LSB per input sample):
 
 .. code-block:: none
 
    s = 1 if S < 0, else 0
-   m = 1 if |S| >= n * T, else 0
-   v = (s ? -1 : +1) * (m ? 3 : 1)
+   m = number of j in 1 to 7 with |S| >= j * n * T
+   v = (s ? -1 : +1) * (2 m + 1)
 
-The threshold scales with ``n`` because ``n`` moves by one between snapshot
-samples (18 or 19 for C/A), and a fixed threshold would then favour the
-longer ones. For a Gaussian input of standard deviation ``sigma`` per sample,
-``T = sigma / sqrt(n)`` puts the magnitude threshold near one standard
-deviation of the sum, the usual choice for 2-bit samples.
+so ``v`` is one of the odd values -15 to 15. The step scales with ``n``
+because ``n`` moves by one between snapshot samples (18 or 19 for C/A), and a
+fixed step would then favour the longer ones. For a Gaussian input of
+standard deviation ``sigma`` per sample, ``T = 0.335 sigma / sqrt(n)`` gives
+the best step of a 16-level quantizer, about a third of the standard
+deviation of the sum, and costs about 0.05 dB. The 2-bit snapshot of the
+first revision lost 0.55 dB here.
 
 The code position of the signal at input sample ``S0`` is the start of
 snapshot sample 0, so snapshot sample ``k`` covers code units ``k / 2`` to
@@ -98,12 +101,23 @@ starts depends on the job's code fill.
 
 A capture takes ``K = min(2 Le Nc M, 32,768)`` snapshot samples, where ``Nc``
 is the coherent length in code periods and ``M`` the noncoherent count. The
-snapshot SRAM holds 32,768 samples of 4 bits (16 ms of C/A, 1.6 ms of L5),
-eight to a 32-bit word. The snapshot and its length stay until the next
-capture, so later jobs on the same band can search it again without
-capturing. Such a job must use the same ``R`` and BOC flag as the job that
-captured it. A job that needs more samples than the snapshot holds reads the
-missing samples as 0 (no contribution) and sets ``SHORT`` in its result.
+snapshot SRAM holds 32,768 samples of 8 bits (16 ms of C/A, 1.6 ms of L5),
+four to a 32-bit word with I in the low nibble of each byte. The snapshot and
+its length stay until the next capture, so later jobs on the same band can
+search it again without capturing. A job that needs more samples than the
+snapshot holds reads the missing samples as 0 (no contribution) and sets
+``SHORT`` in its result.
+
+A reused snapshot only makes sense at the rate it was taken at, so the
+engine keeps the ``R`` and BOC flag of the job whose capture started last.
+A job without ``NEW`` is refused when it starts if no capture has started
+since reset, or if its ``R`` or BOC flag differs from the kept ones. A
+refused job fills no code, searches nothing and starts no channel. It posts
+a result with ``JOB`` set to 1 (``MISMATCH``), ``SEQ`` counted, and every
+other field 0. The check is made when the job leaves the queue rather than
+at the push, because the capture it depends on may still be queued ahead of
+it. A capture that was aborted still counts as started, so a job of the same
+rate then searches an empty snapshot and reports ``SHORT``.
 
 Resampler limits: ``D`` must lie from 2^25 to 2^32 - 1, so ``n`` is at most
 128 and never 0. A push checks this as a limit on ``R`` (see the job fields
@@ -165,7 +179,7 @@ with the conjugate replica, exactly as tracking does in :doc:`numerics`:
    w_i = v_i * cos(i) + v_q * sin(i)
    w_q = v_q * cos(i) - v_i * sin(i)
 
-Each wiped value lies in -27 to 27. A positive ``f_b`` matches a signal
+Each wiped value lies in -135 to 135. A positive ``f_b`` matches a signal
 whose phase advances.
 
 Coherent sums
@@ -181,8 +195,8 @@ The replica of hypothesis ``h`` at sample ``k`` is entry ``((k + h) mod 2 Le)
    CI_m(h) = sum of w_i(k) * r(k + h)
    CQ_m(h) = sum of w_q(k) * r(k + h)
 
-A sum never exceeds 32,768 x 27 in magnitude, and the correlators are 21
-bits, so there is no overflow. At the end of each interval the 512 sums are
+A sum never exceeds 32,768 x 135 = 4,423,680 in magnitude, and the
+correlators are 23 bits, so there is no overflow. At the end of each interval the 512 sums are
 moved to a holding bank and squared while the next interval runs.
 
 Power
@@ -208,11 +222,48 @@ compare, so the small bias does no harm. The noncoherent sum saturates at
 computed as a running sum that saturates at each add (the same value, because
 every term is positive). A clipped ``r`` or a saturated ``N`` sets ``SAT`` in
 the result. Firmware chooses ``c`` so that the strongest expected sum fits:
-a noiseless full-scale C/A signal over 1 ms reaches 2,046 x 27 = 55,242 and
-needs ``c = 1``. Noise alone stays far lower: with the magnitude threshold at
-one standard deviation, ``v^2`` averages about 3.5 and a wiped value has a
-standard deviation of about 13, so a 1 ms sum has one of about 590 and a
-20 ms sum about 2,600.
+a noiseless full-scale C/A signal over 1 ms reaches 2,046 x 135 = 276,210
+and needs ``c = 4``. Noise alone stays far lower: with the step at 0.335
+standard deviations, ``v^2`` averages about 35 and a wiped value has a
+standard deviation of about 41, so a 1 ms sum has one of about 1,850 and a
+20 ms sum about 8,300. The rounding adds a variance of 1/12 LSB^2, so ``c``
+should also leave the noise of a rounded sum at 4 LSB or more, which keeps
+its loss under 0.03 dB. At 35 dB-Hz every ``c`` from 0 to 7 does.
+
+Sensitivity
+~~~~~~~~~~~
+
+Each step from the resampler to the noncoherent sum is kept close to a
+lossless search. The figures below are for Gaussian noise, computed from
+the quantizer and the carrier table, not measured on the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Width
+     - Loss
+   * - Box sums
+     - 21 bits, exact
+     - 0
+   * - Snapshot requantizer
+     - 4-bit I and Q, step ``T`` as above
+     - 0.05 dB
+   * - Wipe-off
+     - 32-phase table, 9-bit products
+     - 0.03 dB
+   * - Coherent sums
+     - 23 bits, exact
+     - 0
+   * - Rounding to 16 bits
+     - shift ``c`` with 4 LSB of noise or more
+     - under 0.03 dB
+   * - Squares and noncoherent sums
+     - 32 bits, exact below saturation
+     - 0
+
+The half-chip hypothesis grid and the bin spacing cost more than all of
+these, but they belong to the search plan, not to the arithmetic.
 
 Detection
 ---------
@@ -220,16 +271,64 @@ Detection
 The cells ``(b, h)`` of each pass's last interval, which hold the final
 noncoherent sums, are taken in search order:
 bins ascending, then ``h`` ascending, valid cells only. Over all of them the
-engine keeps:
-
-* the four largest ``N``, with their ``h`` and ``b``. A new cell goes ahead of
-  every kept cell whose power is strictly lower, so between equal powers the
-  earlier cell ranks first;
-* the floor sum ``F``, the sum of ``N`` over every valid cell (at most 2^53).
-
-Neighbours of a strong peak are cells of their own, so the four peaks often
-hold the main peak and its neighbours. The floor includes the peaks, and with
+engine keeps four distinct peaks and the floor sum ``F``, the sum of ``N``
+over every valid cell (at most 2^53). The floor includes the peaks, and with
 at least 1,024 cells a single peak moves it very little.
+
+Peaks
+~~~~~
+
+A strong signal lights up a patch of cells around its true code phase and
+Doppler, so a plain list of the four strongest cells would hold one signal
+four times. Instead, a cell next to a stronger kept cell is not kept. Two
+cells ``(h1, b1)`` and ``(h2, b2)`` are neighbours when both
+
+.. code-block:: none
+
+   min((h1 - h2) mod 2 Le, (h2 - h1) mod 2 Le) <= SEP_HYPS
+   |b1 - b2|                                   <= SEP_BINS
+
+hold, where ``SEP_HYPS`` (0 to 15) and ``SEP_BINS`` (0 to 3) are fields of
+the job. The hypotheses wrap at the code period, so ``h = 0`` and ``h = 2 Le
+- 1`` are next to each other. The bins do not wrap: bin 0 and bin ``NB - 1``
+are neighbours only when ``SEP_BINS`` reaches across the whole search. A
+cell is its own neighbour.
+
+The engine keeps a ranked list of at most four cells, strongest first, and
+takes every valid cell ``c`` in search order:
+
+#. If a kept cell that is a neighbour of ``c`` has ``N`` at least ``N(c)``,
+   ``c`` is dropped.
+#. Otherwise every kept neighbour of ``c`` is removed (each is weaker than
+   ``c``), and ``c`` is inserted behind every kept cell with ``N`` at least
+   ``N(c)``. If five cells are then kept, the last one is removed.
+
+The list after the last cell gives the peaks, and unused places read 0. Two
+kept cells are never neighbours, and peak 0 is the strongest cell of the
+search, the earliest in search order among equal powers. Note that the rule
+follows the search order. If ``A`` is stronger than ``B`` and ``B`` stronger
+than ``C``, with ``A`` next to ``B`` and ``B`` next to ``C`` but not ``A``
+next to ``C``, then ``C`` is dropped when it comes after ``B`` and before
+``A``, because ``B`` is still kept then, and kept in every other order. A
+model must take the cells in the same order.
+
+Each cell is compared with the four kept cells in one cycle as it leaves the
+power stage, so no pass over the noncoherent sums is needed. With
+``SEP_HYPS`` and ``SEP_BINS`` both 0 the list is the four strongest cells.
+The reset values (4 hypotheses, 1 bin) suit C/A with 500 Hz bins, because
+the main lobe of a half-chip grid is two hypotheses wide each side and, with
+1 ms coherent, the next bin but one is near a null.
+
+Example: a C/A job (``2 Le = 2,046``) with ``SEP_HYPS = 4`` and ``SEP_BINS =
+1`` has its six strongest cells at ``(h, b) = (600, 2)``, ``(601, 2)``, ``(2,
+3)``, ``(2,044, 3)``, ``(600, 4)`` and ``(1,200, 2)``, in falling power.
+The peaks are ``(600, 2)``, ``(2, 3)``, ``(600, 4)`` and ``(1,200, 2)``.
+``(601, 2)`` is dropped as a neighbour of ``(600, 2)``, and ``(2,044, 3)``
+as a neighbour of ``(2, 3)`` across the period (distance 4). ``(600, 4)`` is
+two bins from ``(600, 2)``, so it is kept.
+
+Decision
+~~~~~~~~
 
 With ``count = 2 Le x NB`` valid cells and the job's threshold ``THR`` (16
 bits, units of 1/256), the job detects when
@@ -362,21 +461,44 @@ job goes through these steps:
 #. Search, bins and passes as above.
 #. Detection, when the last cell has been taken.
 #. Handover, if enabled and detected, until the start command is answered.
-#. Result. The result registers are written in one cycle, and
+#. Result. The result enters the result queue in one cycle, and
    ``acq_host_done`` pulses for one cycle in the next, which sets
-   ``IRQ_STATUS.ACQ_DONE``. A window read taken in or after the cycle of the
-   pulse returns the new result.
+   ``IRQ_STATUS.ACQ_DONE``. If the result queue is full, the engine holds
+   the result, and the job, until the host pops one.
 
-The next job then leaves the queue. Results are not queued: firmware must read
-a result before the next job posts its own. A job takes at least the search
-time below, so that leaves milliseconds. ``RES_STATUS.SEQ`` counts posted
-results and shows a missed one.
+The next job then leaves the queue. A job without ``NEW`` whose snapshot
+was captured at another rate or BOC flag skips steps 1 to 5 (see
+"Resampler and snapshot").
+
+Result queue
+------------
+
+Results wait in a queue of four. The ``RES_*`` registers show the oldest
+result in it, and ``ACQ_STATUS.RESULTS`` gives how many are waiting.
+Firmware reads what it needs and then writes ``ACQ_CMD.POP``, which removes
+that result, so the next one shows. A window request taken after the pop
+write sees the next result, and a request taken in the cycle of the
+``acq_host_done`` pulse or later sees the result that the pulse announced
+(at the head of the queue if it was empty) and counts it in ``RESULTS``.
+With the queue empty every ``RES_*`` register reads 0, and a pop has no
+effect.
+
+A result is never overwritten or dropped. When four results are waiting, a
+finished job waits in its last step until a pop makes room, and the next
+job does not start meanwhile. A handover is made before the result is
+posted, so a slow host delays the following jobs but never a start.
+
+A typical interrupt handler reads ``ACQ_STATUS``, then for each waiting
+result reads ``RES_STATUS`` and the fields it needs and writes ``ACQ_CMD``
+with ``POP``. ``RES_STATUS.SEQ`` runs on by one from result to result, so
+it also shows that none was skipped.
 
 Abort and reset
 ---------------
 
-Writing ``ACQ_CMD.ABORT`` empties the queue and stops the running job without
-a result. The engine first lets an open code SRAM read and an open start
+Writing ``ACQ_CMD.ABORT`` empties the job queue and stops the running job
+without a result, also one that is waiting for room in the result queue.
+Results already in the result queue stay there. The engine first lets an open code SRAM read and an open start
 command finish, because both are held until answered. ``ACQ_STATUS.ABORT``
 reads 1 until then, and pushes are refused meanwhile. A start already
 accepted by tracking stays accepted, and firmware must stop or abort that
@@ -384,8 +506,9 @@ channel itself. An abort during a capture leaves an empty snapshot (length
 0). An abort with no job running empties the queue and finishes in the
 next cycle.
 
-The block reset (``rst_n``) clears the queue, the engine, the snapshot length
-and every register to its reset value. The request and command valids are
+The block reset (``rst_n``) clears both queues, the engine, the snapshot
+length and its kept rate and BOC flag, and every register to its reset
+value. The request and command valids are
 reset flops, so a reset in mid-job leaves no request on the code SRAM and no
 half-posted start, and since the code SRAM port and the start path reset
 together with us, nothing is left waiting on the other side. SRAM contents are
@@ -406,6 +529,9 @@ Results
      - Meaning
    * - ``RES_STATUS.DETECTED``
      - The detection rule held
+   * - ``RES_STATUS.JOB``
+     - 0 searched, 1 ``MISMATCH`` (refused, the snapshot was captured at
+       another ``R`` or BOC flag, or none was captured)
    * - ``RES_STATUS.SAT``
      - A coherent sum was clipped to 16 bits or a noncoherent sum saturated,
        anywhere in the job, the hypotheses past ``2 Le`` of a last pass
@@ -419,8 +545,8 @@ Results
    * - ``RES_STATUS.SEQ``
      - Results posted since reset, wrapping at 2^16, this one included
    * - ``RES_PEAK_CELL[k]``, ``RES_PEAK_POWER[k]``
-     - Peak ``k`` (0 strongest): hypothesis ``h`` in half code units, bin ``b``,
-       power ``N``
+     - Peak ``k`` (0 strongest, see "Peaks"): hypothesis ``h`` in half code
+       units, bin ``b``, power ``N``
    * - ``RES_FLOOR``
      - The floor sum ``F``
    * - ``RES_SNAP_START``
@@ -430,7 +556,8 @@ Results
        snapshot word, 0 without a capture
    * - ``RES_SEARCH_CYCLES``
      - Cycles from the first snapshot read of the search up to the cycle
-       before the result is written, so detection and handover count
+       before the result enters the queue, so detection, handover and a
+       wait for room in the result queue count
    * - ``RES_HO_BLOCK``, ``RES_HO_CHIP``, ``RES_HO_FRAC``
      - ``B``, ``code_chip`` and ``code_frac`` of the start that was posted,
        also when tracking refused it, and 0 when none was posted
@@ -458,19 +585,36 @@ Implementation
    * - Store
      - Form
    * - Snapshot
-     - 4,096 words of 32 bits, single port (``csl_sram_1p``)
+     - 8,192 words of 32 bits, single port (``csl_sram_1p``), four 2,048 x
+       39 macros
    * - Code buffer
      - 512 words of 32 bits, single port
    * - Noncoherent sums
      - 512 words of 32 bits, one read and one write port (``csl_rf_1r1w``)
    * - Job queue
      - 16 jobs, one read and one write port
+   * - Result queue
+     - Four results in flops
    * - Correlators, holding bank, tap register and its copies
      - Flops
 
-The correlator add is one 21-bit add per stage, and the power path takes the
+The correlator add is one 23-bit add per stage, and the power path takes the
 rounding, the two 16 x 16 squares, their sum and the saturating add in
 separate stages. The detection and handover products are formed one 16-bit
 digit per cycle with one 16 x 16 multiply and one add of at most 34 bits per
 stage, and the ``N`` search adds ``P`` once per cycle, so the handover takes
 about ``N`` cycles plus the command.
+
+The requantizer compares ``|S|`` with the seven multiples of ``n T``, formed
+by shifts and adds from ``n T``, in a few pipelined steps. Input samples come
+at most one in ten cycles, so this never limits the capture. The peak list
+compares each cell with the four kept cells in the cycle it arrives. The
+distance test uses ``|h1 - h2| <= SEP_HYPS`` or ``|h1 - h2| >= 2 Le -
+SEP_HYPS``, with ``2 Le - SEP_HYPS`` formed once per job.
+
+Paired cells
+------------
+
+A statistic that adds the powers of two neighbouring hypotheses of a bin
+would recover part of the half-chip grid loss. It is kept as an option for a
+later revision, and bit 24 of ``JOB_DETECT`` is left free for it.

@@ -959,8 +959,8 @@ Acquisition
 The acquisition unit's registers sit at 0x0800 to 0x08FF. The job registers
 stage one search job, which ``ACQ_CMD.PUSH`` copies into the 16-job queue.
 The handover template holds the tracking setup that a handover adds to the
-job's code fields. The result registers hold the last posted result. The
-search, the result fields and the handover arithmetic are defined in
+job's code fields. The result registers show the oldest result in the
+four-entry result queue, and ``ACQ_CMD.POP`` removes it. The search, the result fields and the handover arithmetic are defined in
 :doc:`acquisition`. Offsets in the range that no table lists answer with an
 error.
 
@@ -978,14 +978,16 @@ error.
      - RW
      - 0
      - Write: [0] ``PUSH`` (queues the staged job), [1] ``ABORT`` (wins over
-       a push in the same write). Read: [1:0] result of the last push (0
-       accepted, 1 full, 2 bad field, 3 aborting)
+       a push in the same write), [2] ``POP`` (removes the oldest result,
+       acts with either of the others). Read: [1:0] result of the last push
+       (0 accepted, 1 full, 2 bad field, 3 aborting)
    * - 0x0804
      - ``ACQ_STATUS``
      - RO
      - 0
      - [4:0] ``QUEUED`` jobs, [8] ``BUSY`` (a job is running), [9]
-       ``CAPTURE`` in progress, [10] ``ABORT`` in progress, [31:16]
+       ``CAPTURE`` in progress, [10] ``ABORT`` in progress, [14:12]
+       ``RESULTS`` (waiting in the result queue, 0 to 4), [31:16]
        ``SNAP_LEN`` (samples held by the snapshot)
    * - 0x0808
      - ``JOB_GEN_CTRL``
@@ -1055,13 +1057,14 @@ error.
      - ``JOB_SNAP``
      - RW
      - 0
-     - [12:0] ``THRESH`` (``T``, requantizer), [16] ``NEW`` (take a new
+     - [12:0] ``THRESH`` (``T``, requantizer step), [16] ``NEW`` (take a new
        snapshot)
    * - 0x0850
      - ``JOB_DETECT``
      - RW
-     - 0
-     - [15:0] ``THR`` (detection threshold, units of 1/256)
+     - 0x00140000
+     - [15:0] ``THR`` (detection threshold, units of 1/256), [19:16]
+       ``SEP_HYPS`` and [21:20] ``SEP_BINS`` (peak neighbourhood)
    * - 0x0854
      - ``JOB_HANDOVER``
      - RW
@@ -1119,7 +1122,9 @@ error.
      - RO
      - 0
      - [0] ``DETECTED``, [1] ``SAT``, [2] ``SHORT`` (snapshot too short),
-       [6:4] ``HANDOVER`` (outcome), [31:16] ``SEQ`` (result count)
+       [6:4] ``HANDOVER`` (outcome), [9:8] ``JOB`` (0 searched, 1 refused
+       for a snapshot of another rate or BOC flag), [31:16] ``SEQ`` (result
+       count)
    * - 0x08B4
      - ``RES_SNAP_START_LO``
      - RO
