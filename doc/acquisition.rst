@@ -308,9 +308,10 @@ kept cells are never neighbours, and peak 0 is the strongest cell of the
 search, the earliest in search order among equal powers. Note that the rule
 follows the search order. If ``A`` is stronger than ``B`` and ``B`` stronger
 than ``C``, with ``A`` next to ``B`` and ``B`` next to ``C`` but not ``A``
-next to ``C``, then ``C`` is dropped when it comes after ``B`` and before
-``A``, because ``B`` is still kept then, and kept in every other order. A
-model must take the cells in the same order.
+next to ``C``, then ``C`` is lost when ``A`` comes last of the three,
+because ``B`` is kept while ``C`` arrives or arrives after ``C`` and removes
+it. In every other order ``C`` is kept. A model must take the cells in the
+same order.
 
 Each cell is compared with the four kept cells in one cycle as it leaves the
 power stage, so no pass over the noncoherent sums is needed. With
