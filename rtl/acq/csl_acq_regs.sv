@@ -107,9 +107,8 @@ module csl_acq_regs
   logic              [              5:0] lfsr_offset;
   logic              [              1:0] peak_index;
 
-  // Request capture. A requester may hold valid until done, so valid is
-  // ignored in the cycle of done.
-  assign request = host_acq_win_valid && !acq_host_win_done;
+  // Request capture
+  assign request = host_acq_win_valid;
   assign write = host_acq_win_req.write;
   assign in_window = host_acq_win_req.addr < 10'(CSL_ACQ_WINDOW_BYTES);
   assign word = host_acq_win_req.addr[7:2];

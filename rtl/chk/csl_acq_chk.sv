@@ -80,10 +80,12 @@ module csl_acq_chk
   command_done_only_when_asked :
   assume property (@(posedge clk) disable iff (!rst_n) track_acq_cmd_done |-> acq_track_cmd_valid);
 
-  // Window: every request answered in the next cycle, with one-cycle dones
+  // Window: one-cycle requests, each answered in the next cycle
+  window_request_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) host_acq_win_valid |=> !host_acq_win_valid);
+
   window_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      host_acq_win_valid && !acq_host_win_done |=> acq_host_win_done);
+  assert property (@(posedge clk) disable iff (!rst_n) host_acq_win_valid |=> acq_host_win_done);
 
   window_done_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) acq_host_win_done |=> !acq_host_win_done);
