@@ -234,8 +234,10 @@ Sensitivity
 ~~~~~~~~~~~
 
 Each step from the resampler to the noncoherent sum is kept close to a
-lossless search. The figures below are for Gaussian noise, computed from
-the quantizer and the carrier table, not measured on the design.
+lossless search on the same grid. The losses below were measured on the
+model at 35 dB-Hz over 200 trials, as the loss of correlation against a
+floating-point search of the same input (``unit/acqmodel +loss_study
++trials=200``, ``make test-long``).
 
 .. list-table::
    :header-rows: 1
@@ -245,22 +247,25 @@ the quantizer and the carrier table, not measured on the design.
      - Loss
    * - Box sums
      - 21 bits, exact
-     - 0
+     - 0.000 dB
    * - Snapshot requantizer
      - 4-bit I and Q, step ``T`` as above
-     - 0.05 dB
+     - 0.051 dB
    * - Wipe-off
      - 32-phase table, 9-bit products
-     - 0.03 dB
+     - 0.037 dB
    * - Coherent sums
      - 23 bits, exact
      - 0
    * - Rounding to 16 bits
-     - shift ``c`` with 4 LSB of noise or more
-     - under 0.03 dB
+     - shift ``c`` from 1 to 3
+     - 0.000 dB
    * - Squares and noncoherent sums
      - 32 bits, exact below saturation
      - 0
+
+The snapshot's own loss stays under 0.1 dB, and every later step under
+0.05 dB.
 
 The half-chip hypothesis grid and the bin spacing cost more than all of
 these, but they belong to the search plan, not to the arithmetic.
@@ -613,9 +618,7 @@ compares each cell with the four kept cells in the cycle it arrives. The
 distance test uses ``|h1 - h2| <= SEP_HYPS`` or ``|h1 - h2| >= 2 Le -
 SEP_HYPS``, with ``2 Le - SEP_HYPS`` formed once per job.
 
-Paired cells
-------------
-
-A statistic that adds the powers of two neighbouring hypotheses of a bin
-would recover part of the half-chip grid loss. It is kept as an option for a
-later revision, and bit 24 of ``JOB_DETECT`` is left free for it.
+A statistic that adds the powers of the two neighbouring hypotheses of a
+bin was tried in the same study. It located the signal no more often than
+the single cell, within the two points of its statistical error, so the
+search ranks single cells.
