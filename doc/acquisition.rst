@@ -109,10 +109,17 @@ snapshot holds reads the missing samples as 0 (no contribution) and sets
 ``SHORT`` in its result.
 
 A reused snapshot only makes sense at the rate it was taken at, so the
-engine keeps the ``R`` and BOC flag of the job whose capture started last.
-A job without ``NEW`` is refused when it starts if no capture has started
-since reset, or if its ``R`` or BOC flag differs from the kept ones. A
-refused job fills no code, searches nothing and starts no channel. It posts
+engine keeps the ``R`` (as ``Rk``) and the BOC flag of the job whose capture
+started last. A job without ``NEW`` is refused when it starts if no capture
+has started since reset, if its BOC flag differs from the kept one, or if
+its ``R`` lies outside ``Rk - (Rk >> 16)`` to ``Rk + (Rk >> 16)``, which is
+about 15 parts per million. Satellites seen from the ground differ in code
+Doppler by well under 10 parts per million, so every satellite of a band can
+search one snapshot with its own ``R``, and the handover uses that ``R``. The search
+itself does not use ``R``, because the snapshot's samples are already
+spaced by ``Rk``. At the limit, the code drifts by a quarter chip over a
+16 ms C/A snapshot. A refused job fills no code, searches nothing and starts
+no channel. It posts
 a result with ``JOB`` set to 1 (``MISMATCH``), ``SEQ`` counted, and every
 other field 0. The check is made when the job leaves the queue rather than
 at the push, because the capture it depends on may still be queued ahead of
@@ -196,8 +203,9 @@ The replica of hypothesis ``h`` at sample ``k`` is entry ``((k + h) mod 2 Le)
    CQ_m(h) = sum of w_q(k) * r(k + h)
 
 A sum never exceeds 32,768 x 135 = 4,423,680 in magnitude, and the
-correlators are 23 bits, so there is no overflow. At the end of each interval the 512 sums are
-moved to a holding bank and squared while the next interval runs.
+correlators are 24 bits, so there is no overflow. At the end of each
+interval the 512 sums are moved to a holding bank and squared while the
+next interval runs.
 
 Power
 ~~~~~
@@ -255,7 +263,7 @@ floating-point search of the same input (``unit/acqmodel +loss_study
      - 32-phase table, 9-bit products
      - 0.037 dB
    * - Coherent sums
-     - 23 bits, exact
+     - 24 bits, exact
      - 0
    * - Rounding to 16 bits
      - shift ``c`` from 1 to 3
@@ -299,17 +307,21 @@ the job. The hypotheses wrap at the code period, so ``h = 0`` and ``h = 2 Le
 are neighbours only when ``SEP_BINS`` reaches across the whole search. A
 cell is its own neighbour.
 
-The engine keeps a ranked list of at most four cells, strongest first, and
-takes every valid cell ``c`` in search order:
+The engine keeps a ranked list of at most eight cells, strongest first,
+and takes every valid cell ``c`` in search order:
 
 #. If a kept cell that is a neighbour of ``c`` has ``N`` at least ``N(c)``,
    ``c`` is dropped.
 #. Otherwise every kept neighbour of ``c`` is removed (each is weaker than
    ``c``), and ``c`` is inserted behind every kept cell with ``N`` at least
-   ``N(c)``. If five cells are then kept, the last one is removed.
+   ``N(c)``. If nine cells are then kept, the last one is removed.
 
-The list after the last cell gives the peaks, and unused places read 0. Two
-kept cells are never neighbours, and peak 0 is the strongest cell of the
+The first four places of the list after the last cell give the peaks, and
+unused places read 0. The four spare places refill the peaks when a strong
+cell removes several weaker neighbours. Even so, a peak can in rare cases
+read a weaker cell, or 0, although a further cell that is no neighbour of
+the others was seen: this needs more removals after it fell off the list
+than the spare places cover. Two kept cells are never neighbours, and peak 0 is the strongest cell of the
 search, the earliest in search order among equal powers. Note that the rule
 follows the search order. If ``A`` is stronger than ``B`` and ``B`` stronger
 than ``C``, with ``A`` next to ``B`` and ``B`` next to ``C`` but not ``A``
@@ -318,9 +330,10 @@ because ``B`` is kept while ``C`` arrives or arrives after ``C`` and removes
 it. In every other order ``C`` is kept. A model must take the cells in the
 same order.
 
-Each cell is compared with the four kept cells in one cycle as it leaves the
-power stage, so no pass over the noncoherent sums is needed. With
-``SEP_HYPS`` and ``SEP_BINS`` both 0 the list is the four strongest cells.
+Each cell is compared with the eight kept cells in one cycle as it leaves
+the power stage, so no pass over the noncoherent sums is needed. With
+``SEP_HYPS`` and ``SEP_BINS`` both 0 the peaks are the four strongest
+cells.
 The reset values (4 hypotheses, 1 bin) suit C/A with 500 Hz bins, because
 the main lobe of a half-chip grid is two hypotheses wide each side and, with
 1 ms coherent, the next bin but one is near a null.
@@ -503,8 +516,12 @@ Abort and reset
 ---------------
 
 Writing ``ACQ_CMD.ABORT`` empties the job queue and stops the running job
-without a result, also one that is waiting for room in the result queue.
-Results already in the result queue stay there. The engine first lets an open code SRAM read and an open start
+without a result. A job that has reached its result step and waits for room
+in the result queue is not stopped, because its handover may already have
+started a channel that firmware must learn about. Its result enters the
+queue when a pop makes room, ``ACQ_STATUS.ABORT`` does not wait for it, and
+``BUSY`` reads 1 until then. Results already in the result queue stay
+there. The engine first lets an open code SRAM read and an open start
 command finish, because both are held until answered. ``ACQ_STATUS.ABORT``
 reads 1 until then, and pushes are refused meanwhile. A start already
 accepted by tracking stays accepted, and firmware must stop or abort that
@@ -537,7 +554,7 @@ Results
      - The detection rule held
    * - ``RES_STATUS.JOB``
      - 0 searched, 1 ``MISMATCH`` (refused, the snapshot was captured at
-       another ``R`` or BOC flag, or none was captured)
+       another rate or BOC flag, or none was captured)
    * - ``RES_STATUS.SAT``
      - A coherent sum was clipped to 16 bits or a noncoherent sum saturated,
        anywhere in the job, the hypotheses past ``2 Le`` of a last pass
@@ -562,8 +579,8 @@ Results
        snapshot word, 0 without a capture
    * - ``RES_SEARCH_CYCLES``
      - Cycles from the first snapshot read of the search up to the cycle
-       before the result enters the queue, so detection, handover and a
-       wait for room in the result queue count
+       before the result is ready, so detection and handover count but a
+       wait for room in the result queue does not
    * - ``RES_HO_BLOCK``, ``RES_HO_CHIP``, ``RES_HO_FRAC``
      - ``B``, ``code_chip`` and ``code_frac`` of the start that was posted,
        also when tracking refused it, and 0 when none was posted
@@ -604,7 +621,7 @@ Implementation
    * - Correlators, holding bank, tap register and its copies
      - Flops
 
-The correlator add is one 23-bit add per stage, and the power path takes the
+The correlator add is one 24-bit add per stage, and the power path takes the
 rounding, the two 16 x 16 squares, their sum and the saturating add in
 separate stages. The detection and handover products are formed one 16-bit
 digit per cycle with one 16 x 16 multiply and one add of at most 34 bits per
@@ -614,7 +631,7 @@ about ``N`` cycles plus the command.
 The requantizer compares ``|S|`` with the seven multiples of ``n T``, formed
 by shifts and adds from ``n T``, in a few pipelined steps. Input samples come
 at most one in ten cycles, so this never limits the capture. The peak list
-compares each cell with the four kept cells in the cycle it arrives. The
+compares each cell with the eight kept cells in the cycle it arrives. The
 distance test uses ``|h1 - h2| <= SEP_HYPS`` or ``|h1 - h2| >= 2 Le -
 SEP_HYPS``, with ``2 Le - SEP_HYPS`` formed once per job.
 
