@@ -54,6 +54,7 @@ module csl_acq
   logic              [   CSL_ACQ_SNAP_LEN_W-1:0] ctrl_regs_snap_len;
   logic                                          ctrl_regs_post;
   csl_acq_result_t                               ctrl_regs_result;
+  logic                                          regs_ctrl_result_room;
 
   // Job steps
   csl_acq_job_t                                  ctrl_job;
@@ -143,8 +144,9 @@ module csl_acq
       .ctrl_regs_capture (ctrl_regs_capture),
       .ctrl_regs_aborting(ctrl_regs_aborting),
       .ctrl_regs_snap_len(ctrl_regs_snap_len),
-      .ctrl_regs_post    (ctrl_regs_post),
-      .ctrl_regs_result  (ctrl_regs_result)
+      .ctrl_regs_post       (ctrl_regs_post),
+      .ctrl_regs_result     (ctrl_regs_result),
+      .regs_ctrl_result_room(regs_ctrl_result_room)
   );
 
   csl_acq_queue u_queue (
@@ -172,6 +174,7 @@ module csl_acq
       .ctrl_regs_snap_len       (ctrl_regs_snap_len),
       .ctrl_regs_post           (ctrl_regs_post),
       .ctrl_regs_result         (ctrl_regs_result),
+      .regs_ctrl_result_room    (regs_ctrl_result_room),
       .ctrl_job                 (ctrl_job),
       .ctrl_fill_start          (ctrl_fill_start),
       .fill_ctrl_done           (fill_ctrl_done),
@@ -341,10 +344,13 @@ module csl_acq
   );
 
   csl_acq_detect u_detect (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .power_detect_cell(power_detect_cell),
-      .ctrl_detect_clear(ctrl_clear),
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .power_detect_cell    (power_detect_cell),
+      .ctrl_detect_clear    (ctrl_clear),
+      .ctrl_detect_period   (ctrl_period),
+      .ctrl_detect_sep_hyps (ctrl_job.sep_hyps),
+      .ctrl_detect_sep_bins (ctrl_job.sep_bins),
       .detect_ctrl_peaks(detect_ctrl_peaks),
       .detect_ctrl_floor(detect_ctrl_floor),
       .detect_ctrl_done (detect_ctrl_done)

@@ -1,8 +1,10 @@
 // Job sequencer of the acquisition unit. It takes one job from the queue,
-// runs the code fill, the capture and the search bin by bin and pass by
-// pass, waits for the last cells to be ranked, hands the result to the
-// decision and handover step and posts it. An abort stops every step, waits
-// for the open code read and start command, and empties the queue.
+// refuses it if it would reuse a snapshot of another rate, runs the code
+// fill, the capture and the search bin by bin and pass by pass, waits for
+// the last cells to be ranked, hands the result to the decision and
+// handover step and posts it once the result queue has room. An abort stops
+// every step but a held result, waits for the open code read and start
+// command, and empties the queue.
 module csl_acq_ctrl
   import csl_pkg::*;
   import csl_acq_pkg::*;
@@ -22,6 +24,7 @@ module csl_acq_ctrl
     output logic            [   CSL_ACQ_SNAP_LEN_W-1:0] ctrl_regs_snap_len,
     output logic                                        ctrl_regs_post,
     output csl_acq_result_t                             ctrl_regs_result,
+    input  logic                                        regs_ctrl_result_room,
 
     // Current job
     output csl_acq_job_t ctrl_job,
@@ -88,6 +91,7 @@ module csl_acq_ctrl
     CTRL_SEARCH_READY,
     CTRL_FINISH,
     CTRL_POST,
+    CTRL_HOLD,
     CTRL_ABORT
   } ctrl_state_e;
 
@@ -105,10 +109,17 @@ module csl_acq_ctrl
   logic                                  job_last;
   logic         [     CSL_ACQ_LEN_W-1:0] next_entry_sum;
 
-  // Snapshot
+  // Snapshot, with the rate and BOC flag of the capture that started last
   logic         [CSL_ACQ_SNAP_LEN_W-1:0] snap_len;
   logic         [CSL_SAMPLE_COUNT_W-1:0] snap_start;
   logic                                  short_snap;
+  logic                                  snap_held;
+  logic                                  snap_boc;
+  logic         [        CSL_RATE_W-1:0] snap_rate;
+  logic         [        CSL_RATE_W-1:0] snap_rate_low;
+  logic         [        CSL_RATE_W-1:0] snap_rate_high;
+  logic                                  reuse_refused;
+  logic                                  refused;
 
   // Cycle counts
   logic                                  capture_counting;
@@ -129,6 +140,17 @@ module csl_acq_ctrl
 
   assign ctrl_job = job;
 
+  // Reuse window of the kept rate, about 15 ppm each side. It is registered
+  // because the kept rate only moves at a capture start, long before the
+  // next job can check against it.
+  always_ff @(posedge clk) begin
+    snap_rate_low  <= snap_rate - (snap_rate >> 16);
+    snap_rate_high <= snap_rate + (snap_rate >> 16);
+  end
+
+  assign reuse_refused = !job.new_snapshot &&
+      (!snap_held || job.boc != snap_boc || job.rate < snap_rate_low || job.rate > snap_rate_high);
+
   // The pass after this one starts 512 hypotheses later, or at the next bin
   assign base_next = {1'b0, base} + (CSL_ACQ_HYP_W + 1)'(CSL_ACQ_HYPS);
   assign next_from_first = base_next >= (CSL_ACQ_HYP_W + 1)'(ctrl_period);
@@ -146,8 +168,9 @@ module csl_acq_ctrl
   assign ctrl_feed_job_last = job_last;
   assign ctrl_post_snap_start = snap_start;
 
-  // Abort reaches the window at once, so a push in the next cycle is refused
-  assign ctrl_regs_aborting = aborting || regs_ctrl_abort;
+  // Abort reaches the window at once, so a push in the next cycle is refused,
+  // and it shows until the queue is empty
+  assign ctrl_regs_aborting = aborting || regs_ctrl_abort || ctrl_queue_flush;
   assign ctrl_stop = regs_ctrl_abort;
   assign ctrl_regs_busy = state != CTRL_IDLE;
   assign ctrl_regs_capture = state == CTRL_CAPTURE;
@@ -169,6 +192,10 @@ module csl_acq_ctrl
       ctrl_post_start    <= 1'b0;
       ctrl_regs_post     <= 1'b0;
       snap_len           <= '0;
+      snap_held          <= 1'b0;
+      snap_boc           <= 1'b0;
+      snap_rate          <= '0;
+      refused            <= 1'b0;
       centre_steps       <= '0;
       base               <= '0;
       bin                <= '0;
@@ -193,11 +220,15 @@ module csl_acq_ctrl
         bin_freq     <= bin_freq - job.freq_step;
       end
 
-      if (regs_ctrl_abort) begin
+      // A held result may tell of a channel already started, so an abort
+      // keeps it and only empties the queue
+      if (regs_ctrl_abort && state != CTRL_HOLD) begin
         aborting <= 1'b1;
         state    <= CTRL_ABORT;
         if (state == CTRL_CAPTURE) snap_len <= '0;
       end else begin
+        if (regs_ctrl_abort) ctrl_queue_flush <= 1'b1;
+
         case (state)
           CTRL_IDLE: begin
             if (queue_count != '0 && !ctrl_queue_flush) begin
@@ -211,20 +242,28 @@ module csl_acq_ctrl
             state <= CTRL_SETUP;
           end
           CTRL_SETUP: begin
-            ctrl_fill_start <= 1'b1;
-            ctrl_clear      <= 1'b1;
-            short_snap      <= 1'b0;
-            bin_freq        <= job.freq;
-            centre_steps    <= job.bin_count[CSL_ACQ_BINS_W-1:1];
-            base            <= '0;
-            bin             <= '0;
-            state           <= CTRL_FILL;
+            refused <= reuse_refused;
+            if (reuse_refused) begin
+              state <= CTRL_HOLD;
+            end else begin
+              ctrl_fill_start <= 1'b1;
+              ctrl_clear      <= 1'b1;
+              short_snap      <= 1'b0;
+              bin_freq        <= job.freq;
+              centre_steps    <= job.bin_count[CSL_ACQ_BINS_W-1:1];
+              base            <= '0;
+              bin             <= '0;
+              state           <= CTRL_FILL;
+            end
           end
           CTRL_FILL: begin
             if (fill_ctrl_done) begin
               if (job.new_snapshot) begin
                 ctrl_capture_start <= 1'b1;
                 snap_len           <= '0;
+                snap_held          <= 1'b1;
+                snap_boc           <= job.boc;
+                snap_rate          <= job.rate;
                 state              <= CTRL_CAPTURE;
               end else begin
                 state <= CTRL_PREFILL_START;
@@ -296,6 +335,18 @@ module csl_acq_ctrl
           end
           CTRL_POST: begin
             if (post_ctrl_done) begin
+              if (regs_ctrl_result_room) begin
+                ctrl_regs_post <= 1'b1;
+                state          <= CTRL_IDLE;
+              end else begin
+                state <= CTRL_HOLD;
+              end
+            end
+          end
+
+          // Result ready, waiting for room in the result queue
+          CTRL_HOLD: begin
+            if (regs_ctrl_result_room) begin
               ctrl_regs_post <= 1'b1;
               state          <= CTRL_IDLE;
             end
@@ -334,25 +385,31 @@ module csl_acq_ctrl
 
       if (ctrl_feed_start) search_counting <= 1'b1;
       if (ctrl_regs_post || regs_ctrl_abort) search_counting <= 1'b0;
-      if (search_counting && search_cycles != '1) search_cycles <= search_cycles + 1'b1;
+      if (search_counting && search_cycles != '1 && state != CTRL_HOLD) begin
+        search_cycles <= search_cycles + 1'b1;
+      end
     end
   end
 
-  // Result
+  // Result, all 0 but its status for a refused job
   always_comb begin
-    ctrl_regs_result                = '0;
-    ctrl_regs_result.detected       = post_ctrl_detected;
-    ctrl_regs_result.saturated      = power_ctrl_saturated;
-    ctrl_regs_result.short_snap     = short_snap;
-    ctrl_regs_result.handover       = post_ctrl_handover;
-    ctrl_regs_result.snap_start     = snap_start;
-    ctrl_regs_result.floor_sum      = detect_ctrl_floor;
-    ctrl_regs_result.capture_cycles = capture_cycles;
-    ctrl_regs_result.search_cycles  = search_cycles;
-    ctrl_regs_result.peaks          = detect_ctrl_peaks;
-    ctrl_regs_result.ho_block       = post_ctrl_block;
-    ctrl_regs_result.ho_chip        = post_ctrl_chip;
-    ctrl_regs_result.ho_frac        = post_ctrl_frac;
+    ctrl_regs_result = '0;
+    if (refused) begin
+      ctrl_regs_result.job_status = CSL_ACQ_JOB_MISMATCH;
+    end else begin
+      ctrl_regs_result.detected       = post_ctrl_detected;
+      ctrl_regs_result.saturated      = power_ctrl_saturated;
+      ctrl_regs_result.short_snap     = short_snap;
+      ctrl_regs_result.handover       = post_ctrl_handover;
+      ctrl_regs_result.snap_start     = snap_start;
+      ctrl_regs_result.floor_sum      = detect_ctrl_floor;
+      ctrl_regs_result.capture_cycles = capture_cycles;
+      ctrl_regs_result.search_cycles  = search_cycles;
+      ctrl_regs_result.peaks          = detect_ctrl_peaks;
+      ctrl_regs_result.ho_block       = post_ctrl_block;
+      ctrl_regs_result.ho_chip        = post_ctrl_chip;
+      ctrl_regs_result.ho_frac        = post_ctrl_frac;
+    end
   end
 
 endmodule

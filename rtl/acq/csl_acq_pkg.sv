@@ -8,6 +8,9 @@ package csl_acq_pkg;
   localparam int unsigned CSL_ACQ_QUEUE_COUNT_W = 5;
   localparam int unsigned CSL_ACQ_WINDOW_BYTES = 256;
   localparam int unsigned CSL_ACQ_SEQ_W = 16;
+  localparam int unsigned CSL_ACQ_RESULT_DEPTH = 4;
+  localparam int unsigned CSL_ACQ_RESULT_ADDR_W = 2;
+  localparam int unsigned CSL_ACQ_RESULT_COUNT_W = 3;
 
   // Code buffer, one bit per entry
   localparam int unsigned CSL_ACQ_ENTRIES_MAX = 16384;
@@ -48,6 +51,9 @@ package csl_acq_pkg;
 
   // Detection and handover
   localparam int unsigned CSL_ACQ_PEAKS = 4;
+  localparam int unsigned CSL_ACQ_PEAK_LIST = 8;
+  localparam int unsigned CSL_ACQ_SEP_HYPS_W = 4;
+  localparam int unsigned CSL_ACQ_SEP_BINS_W = 2;
   localparam int unsigned CSL_ACQ_FLOOR_W = 56;
   localparam int unsigned CSL_ACQ_THR_W = 16;
   localparam int unsigned CSL_ACQ_PERIOD_W = 16;
@@ -71,6 +77,11 @@ package csl_acq_pkg;
     CSL_ACQ_HO_RANGE    = 3'd5
   } csl_acq_ho_e;
 
+  typedef enum logic [1:0] {
+    CSL_ACQ_JOB_SEARCHED = 2'd0,
+    CSL_ACQ_JOB_MISMATCH = 2'd1
+  } csl_acq_job_status_e;
+
   // One queued job
   typedef struct packed {
     csl_lfsr_setup_t [1:0]       lfsr;
@@ -90,6 +101,8 @@ package csl_acq_pkg;
     logic [CSL_ACQ_THRESH_W-1:0] thresh;
     logic                        new_snapshot;
     logic [CSL_ACQ_THR_W-1:0]    thr;
+    logic [CSL_ACQ_SEP_HYPS_W-1:0] sep_hyps;
+    logic [CSL_ACQ_SEP_BINS_W-1:0] sep_bins;
     logic                        handover;
     logic [CSL_CHANNEL_W-1:0]    channel;
     logic [CSL_ACQ_PERIOD_W-1:0] period;
@@ -123,6 +136,7 @@ package csl_acq_pkg;
 
   // Posted result of one job
   typedef struct packed {
+    csl_acq_job_status_e               job_status;
     logic                              detected;
     logic                              saturated;
     logic                              short_snap;

@@ -1,6 +1,7 @@
 // Register window of the acquisition unit: job staging, the handover
-// template, commands, status and the last posted result. Every request is
-// answered one cycle after it is taken.
+// template, commands, status and the result queue. Posted results wait in
+// a queue of four, the window shows the oldest, and a pop command removes
+// it. Every request is answered one cycle after it is taken.
 module csl_acq_regs
   import csl_pkg::*;
   import csl_acq_pkg::*;
@@ -27,9 +28,10 @@ module csl_acq_regs
     input logic                             ctrl_regs_aborting,
     input logic [   CSL_ACQ_SNAP_LEN_W-1:0] ctrl_regs_snap_len,
 
-    // Result
-    input logic            ctrl_regs_post,
-    input csl_acq_result_t ctrl_regs_result
+    // Result queue
+    input  logic            ctrl_regs_post,
+    input  csl_acq_result_t ctrl_regs_result,
+    output logic            regs_ctrl_result_room
 );
 
   // Word offsets in the window
@@ -77,6 +79,8 @@ module csl_acq_regs
   localparam logic [CSL_ACQ_NONCOH_W-1:0] SEARCH_NONCOHERENT_RESET = 7'd10;
   localparam logic [CSL_ACQ_SHIFT_W-1:0] SEARCH_SHIFT_RESET = 3'd1;
   localparam logic [CSL_OFFSET_W-1:0] OFFSET_RESET = 5'd8;
+  localparam logic [CSL_ACQ_SEP_HYPS_W-1:0] SEP_HYPS_RESET = 4'd4;
+  localparam logic [CSL_ACQ_SEP_BINS_W-1:0] SEP_BINS_RESET = 2'd1;
 
   logic                                  request;
   logic                                  write;
@@ -91,9 +95,18 @@ module csl_acq_regs
   csl_acq_job_t                          job;
   logic                                  job_mux;
   csl_acq_template_t                     template;
-  csl_acq_result_t                       result;
-  logic              [CSL_ACQ_SEQ_W-1:0] result_seq;
   csl_acq_push_e                         push_result;
+
+  // Result queue
+  csl_acq_result_t                       results      [CSL_ACQ_RESULT_DEPTH];
+  logic              [CSL_ACQ_SEQ_W-1:0] results_seq  [CSL_ACQ_RESULT_DEPTH];
+  logic [CSL_ACQ_RESULT_ADDR_W-1:0] result_head;
+  logic [CSL_ACQ_RESULT_ADDR_W-1:0] result_tail;
+  logic [CSL_ACQ_RESULT_COUNT_W-1:0] result_count;
+  logic              [CSL_ACQ_SEQ_W-1:0] result_seq;
+  logic                                  result_pop;
+  csl_acq_result_t                       result;
+  logic              [CSL_ACQ_SEQ_W-1:0] result_shown_seq;
 
   logic                                  push_request;
   logic                                  abort_request;
@@ -143,6 +156,8 @@ module csl_acq_regs
 
   assign push_request  = request && in_window && write && word == ADDR_CMD && wdata[0] && !wdata[1];
   assign abort_request = request && in_window && write && word == ADDR_CMD && wdata[1];
+  assign result_pop = request && in_window && write && word == ADDR_CMD && wdata[2] &&
+      result_count != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,6 +217,8 @@ module csl_acq_regs
       job.coherent               <= SEARCH_COHERENT_RESET;
       job.noncoherent            <= SEARCH_NONCOHERENT_RESET;
       job.shift                  <= SEARCH_SHIFT_RESET;
+      job.sep_hyps               <= SEP_HYPS_RESET;
+      job.sep_bins               <= SEP_BINS_RESET;
       job_mux                    <= 1'b0;
       template                   <= '0;
       template.offset_early      <= OFFSET_RESET;
@@ -253,7 +270,11 @@ module csl_acq_regs
             job.thresh       <= wdata[CSL_ACQ_THRESH_W-1:0];
             job.new_snapshot <= wdata[16];
           end
-          ADDR_DETECT:       job.thr <= wdata[CSL_ACQ_THR_W-1:0];
+          ADDR_DETECT: begin
+            job.thr      <= wdata[CSL_ACQ_THR_W-1:0];
+            job.sep_hyps <= wdata[16+:CSL_ACQ_SEP_HYPS_W];
+            job.sep_bins <= wdata[20+:CSL_ACQ_SEP_BINS_W];
+          end
           ADDR_HANDOVER: begin
             job.channel  <= wdata[CSL_CHANNEL_W-1:0];
             job.handover <= wdata[8];
@@ -284,16 +305,37 @@ module csl_acq_regs
     end
   end
 
-  // Result
+  // Result queue. The engine posts only with room, and a pop in the cycle
+  // of a post leaves the count as it was.
+  assign regs_ctrl_result_room = result_count != CSL_ACQ_RESULT_COUNT_W'(CSL_ACQ_RESULT_DEPTH);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result     <= '0;
-      result_seq <= '0;
-    end else if (ctrl_regs_post) begin
-      result     <= ctrl_regs_result;
-      result_seq <= result_seq + CSL_ACQ_SEQ_W'(1);
+      result_head  <= '0;
+      result_tail  <= '0;
+      result_count <= '0;
+      result_seq   <= '0;
+    end else begin
+      if (ctrl_regs_post) begin
+        result_tail <= result_tail + CSL_ACQ_RESULT_ADDR_W'(1);
+        result_seq  <= result_seq + CSL_ACQ_SEQ_W'(1);
+      end
+      if (result_pop) result_head <= result_head + CSL_ACQ_RESULT_ADDR_W'(1);
+      result_count <= result_count + CSL_ACQ_RESULT_COUNT_W'(ctrl_regs_post) -
+          CSL_ACQ_RESULT_COUNT_W'(result_pop);
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (ctrl_regs_post) begin
+      results[result_tail]     <= ctrl_regs_result;
+      results_seq[result_tail] <= result_seq + CSL_ACQ_SEQ_W'(1);
+    end
+  end
+
+  // Oldest result, or 0 with the queue empty
+  assign result = result_count != '0 ? results[result_head] : '0;
+  assign result_shown_seq = result_count != '0 ? results_seq[result_head] : '0;
 
   // Read data
   always_comb begin
@@ -332,6 +374,7 @@ module csl_acq_regs
           rdata[8]                         = ctrl_regs_busy;
           rdata[9]                         = ctrl_regs_capture;
           rdata[10]                        = ctrl_regs_aborting;
+          rdata[12+:CSL_ACQ_RESULT_COUNT_W] = result_count;
           rdata[31:16]                     = ctrl_regs_snap_len;
         end
         ADDR_GEN_CTRL:        rdata = {27'd0, job.boc, 1'b0, job_mux, job.data_mem, job.pilot_mem};
@@ -353,7 +396,11 @@ module csl_acq_regs
           rdata[CSL_ACQ_THRESH_W-1:0] = job.thresh;
           rdata[16]                   = job.new_snapshot;
         end
-        ADDR_DETECT:          rdata = 32'(job.thr);
+        ADDR_DETECT: begin
+          rdata[CSL_ACQ_THR_W-1:0]      = job.thr;
+          rdata[16+:CSL_ACQ_SEP_HYPS_W] = job.sep_hyps;
+          rdata[20+:CSL_ACQ_SEP_BINS_W] = job.sep_bins;
+        end
         ADDR_HANDOVER: begin
           rdata[CSL_CHANNEL_W-1:0]    = job.channel;
           rdata[8]                    = job.handover;
@@ -383,7 +430,8 @@ module csl_acq_regs
           rdata[1]     = result.saturated;
           rdata[2]     = result.short_snap;
           rdata[6:4]   = result.handover;
-          rdata[31:16] = result_seq;
+          rdata[9:8]   = result.job_status;
+          rdata[31:16] = result_shown_seq;
         end
         ADDR_RES_SNAP_LO:     rdata = result.snap_start[31:0];
         ADDR_RES_SNAP_HI:     rdata = result.snap_start[63:32];

@@ -23,6 +23,11 @@ module csl_acq_chk
     input logic                             queue_flush,
     input logic [CSL_ACQ_QUEUE_COUNT_W-1:0] queue_count,
 
+    // Result queue
+    input logic                              result_post,
+    input logic                              result_room,
+    input logic [CSL_ACQ_RESULT_COUNT_W-1:0] result_count,
+
     // Memories
     input logic capture_snap_write,
     input logic feed_snap_en,
@@ -114,6 +119,14 @@ module csl_acq_chk
       queue_pop && queue_count != '0
   )));
 
+  // Result queue: a result is never posted without room, so none is lost
+  result_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_count <= CSL_ACQ_RESULT_COUNT_W'(CSL_ACQ_RESULT_DEPTH));
+
+  result_post_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) result_post |-> result_room);
+
   // Single-port memories are never written and read in one cycle
   snapshot_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(capture_snap_write && feed_snap_en));
@@ -167,6 +180,9 @@ bind csl_acq csl_acq_chk u_acq_chk (
     .queue_pop          (ctrl_queue_pop),
     .queue_flush        (ctrl_queue_flush),
     .queue_count        (queue_count),
+    .result_post        (ctrl_regs_post),
+    .result_room        (regs_ctrl_result_room),
+    .result_count       (u_regs.result_count),
     .capture_snap_write (capture_snap_write),
     .feed_snap_en       (feed_snap_en),
     .fill_code_write    (fill_code_write),
