@@ -1,7 +1,8 @@
 // Code-rate resampler and snapshot writer. Conditioned samples are summed
 // into boxes of two per code unit, paced by a 32-bit rate NCO whose carry
-// closes a box, then requantized against a threshold that grows by T with
-// every sample of the box. Eight 4-bit samples make one snapshot word.
+// closes a box, then requantized to a sign and a 3-bit magnitude against
+// seven multiples of a step that grows by T with every sample of the box.
+// Four samples of 4-bit I and Q make one snapshot word.
 module csl_acq_capture
   import csl_pkg::*;
   import csl_acq_pkg::*;
@@ -32,6 +33,8 @@ module csl_acq_capture
 );
 
   localparam int unsigned SUM_W = CSL_ACQ_BOX_SUM_W;
+  localparam int unsigned MULTIPLE_W = SUM_W + 3;
+  localparam int unsigned LEVELS = 2 ** CSL_ACQ_MAG_W - 1;
 
   logic                                       active;
   logic                                       first_pending;
@@ -56,9 +59,18 @@ module csl_acq_capture
   logic signed      [              SUM_W-1:0] box_i_s3;
   logic signed      [              SUM_W-1:0] box_q_s3;
   logic             [              SUM_W-1:0] box_thresh_s3;
-  logic             [              SUM_W-1:0] mag_i;
-  logic             [              SUM_W-1:0] mag_q;
-  logic             [   CSL_ACQ_SAMPLE_W-1:0] nibble;
+
+  // Requantizer
+  logic                                       box_valid_s4;
+  logic                                       sign_i_s4;
+  logic                                       sign_q_s4;
+  logic             [              SUM_W-1:0] mag_i_s4;
+  logic             [              SUM_W-1:0] mag_q_s4;
+  logic             [         MULTIPLE_W-1:0] step_s3;
+  logic             [         MULTIPLE_W-1:0] multiples_s4 [1:LEVELS];
+  logic             [      CSL_ACQ_MAG_W-1:0] level_i;
+  logic             [      CSL_ACQ_MAG_W-1:0] level_q;
+  logic             [   CSL_ACQ_SAMPLE_W-1:0] sample_byte;
 
   // Box position
   logic             [        CSL_ACQ_LEN_W:0] box_in_period;
@@ -84,7 +96,7 @@ module csl_acq_capture
       active        <= 1'b1;
       first_pending <= 1'b1;
     end else begin
-      if (box_valid_s3 && box_last) active <= 1'b0;
+      if (box_valid_s4 && box_last) active <= 1'b0;
       if (sample_valid_s1) first_pending <= 1'b0;
     end
   end
@@ -95,7 +107,7 @@ module csl_acq_capture
       sample_valid_s1 <= 1'b0;
     end else begin
       sample_valid_s1 <= front_acq_valid && active && !ctrl_capture_stop && !ctrl_capture_start &&
-          !(box_valid_s3 && box_last);
+          !(box_valid_s4 && box_last);
     end
   end
 
@@ -120,9 +132,11 @@ module csl_acq_capture
       thresh_sum   <= '0;
       close_s2     <= 1'b0;
       box_valid_s3 <= 1'b0;
+      box_valid_s4 <= 1'b0;
     end else begin
       close_s2     <= sample_valid_s1 && phase_sum[CSL_RATE_W] && !ctrl_capture_start;
       box_valid_s3 <= close_s2 && !ctrl_capture_stop && !ctrl_capture_start;
+      box_valid_s4 <= box_valid_s3 && !ctrl_capture_stop && !ctrl_capture_start;
       if (ctrl_capture_start || close_s2) begin
         if (ctrl_capture_start) phase <= '0;
         sum_i      <= '0;
@@ -149,12 +163,36 @@ module csl_acq_capture
     if (sample_valid_s1 && first_pending) capture_ctrl_start_count <= sample_s1.count;
   end
 
-  // Requantizer
-  assign mag_i = box_i_s3[SUM_W-1] ? SUM_W'(-box_i_s3) : SUM_W'(box_i_s3);
-  assign mag_q = box_q_s3[SUM_W-1] ? SUM_W'(-box_q_s3) : SUM_W'(box_q_s3);
-  assign nibble = {
-    box_i_s3[SUM_W-1], mag_i >= box_thresh_s3, box_q_s3[SUM_W-1], mag_q >= box_thresh_s3
-  };
+  // Requantizer: magnitudes and the multiples of the step, then the count
+  // of multiples that each magnitude reaches
+  assign step_s3 = MULTIPLE_W'(box_thresh_s3);
+
+  always_ff @(posedge clk) begin
+    if (box_valid_s3) begin
+      sign_i_s4       <= box_i_s3[SUM_W-1];
+      sign_q_s4       <= box_q_s3[SUM_W-1];
+      mag_i_s4        <= box_i_s3[SUM_W-1] ? SUM_W'(-box_i_s3) : SUM_W'(box_i_s3);
+      mag_q_s4        <= box_q_s3[SUM_W-1] ? SUM_W'(-box_q_s3) : SUM_W'(box_q_s3);
+      multiples_s4[1] <= step_s3;
+      multiples_s4[2] <= step_s3 << 1;
+      multiples_s4[3] <= step_s3 + (step_s3 << 1);
+      multiples_s4[4] <= step_s3 << 2;
+      multiples_s4[5] <= step_s3 + (step_s3 << 2);
+      multiples_s4[6] <= (step_s3 << 1) + (step_s3 << 2);
+      multiples_s4[7] <= (step_s3 << 3) - step_s3;
+    end
+  end
+
+  always_comb begin
+    level_i = '0;
+    level_q = '0;
+    for (int level = 1; level <= LEVELS; level++) begin
+      level_i = level_i + CSL_ACQ_MAG_W'(MULTIPLE_W'(mag_i_s4) >= multiples_s4[level]);
+      level_q = level_q + CSL_ACQ_MAG_W'(MULTIPLE_W'(mag_q_s4) >= multiples_s4[level]);
+    end
+  end
+
+  assign sample_byte = {sign_q_s4, level_q, sign_i_s4, level_i};
 
   // Box position: the capture ends with the job's last sample or a full snapshot
   assign box_last = (box_in_period == ctrl_capture_period - (CSL_ACQ_LEN_W + 1)'(1) &&
@@ -173,7 +211,7 @@ module csl_acq_capture
       box_period    <= '0;
       box_interval  <= '0;
       box_count     <= '0;
-    end else if (box_valid_s3) begin
+    end else if (box_valid_s4) begin
       box_count <= box_count + 1'b1;
       if (box_in_period == ctrl_capture_period - (CSL_ACQ_LEN_W + 1)'(1)) begin
         box_in_period <= '0;
@@ -192,7 +230,7 @@ module csl_acq_capture
   // Word packing
   always_comb begin
     word_next = word;
-    word_next[CSL_ACQ_SAMPLE_W*lane+:CSL_ACQ_SAMPLE_W] = nibble;
+    word_next[CSL_ACQ_SAMPLE_W*lane+:CSL_ACQ_SAMPLE_W] = sample_byte;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -210,7 +248,7 @@ module csl_acq_capture
       if (ctrl_capture_start || ctrl_capture_stop) begin
         word <= '0;
         lane <= '0;
-      end else if (box_valid_s3) begin
+      end else if (box_valid_s4) begin
         lane <= lane + CSL_ACQ_LANE_W'(1);
         if (lane == '1 || box_last) begin
           word               <= '0;

@@ -1,5 +1,5 @@
 // Snapshot feed of the search. For one pass it issues snapshot samples
-// 0 to 2 Le Nc M - 1, one per cycle, reads a snapshot word every eight
+// 0 to 2 Le Nc M - 1, one per cycle, reads a snapshot word every four
 // samples, and wipes each sample with the bin NCO through the 32-phase
 // carrier table. The tag that travels with each sample tells the correlators
 // where intervals and the pass end.
@@ -36,7 +36,7 @@ module csl_acq_feed
 );
 
   typedef logic signed [CSL_CARR_VALUE_W-1:0] carrier_t;
-  typedef logic signed [2:0] value_t;
+  typedef logic signed [CSL_ACQ_MAG_W+1:0] value_t;
   typedef logic signed [CSL_ACQ_WIPE_W-1:0] wipe_t;
 
   logic                                running;
@@ -84,15 +84,11 @@ module csl_acq_feed
     return table_cos(3'd7 - step);
   endfunction
 
-  function automatic value_t sample_value(input logic sign, input logic mag);
-    case ({
-      sign, mag
-    })
-      2'b00:   return 3'sd1;
-      2'b01:   return 3'sd3;
-      2'b10:   return -3'sd1;
-      default: return -3'sd3;
-    endcase
+  // Odd value 2 m + 1 with the sample's sign
+  function automatic value_t sample_value(input logic sign, input logic [CSL_ACQ_MAG_W-1:0] level);
+    value_t odd;
+    odd = value_t'({level, 1'b1});
+    return sign ? -odd : odd;
   endfunction
 
   // Position in the pass
@@ -153,7 +149,7 @@ module csl_acq_feed
     tag_issue.bin             = ctrl_feed_bin;
   end
 
-  // Snapshot word every eight samples
+  // Snapshot word every four samples
   assign feed_snap_en   = running && index[CSL_ACQ_LANE_W-1:0] == '0 && !tag_issue.zero;
   assign feed_snap_addr = index[CSL_ACQ_SNAP_ADDR_W+CSL_ACQ_LANE_W-1:CSL_ACQ_LANE_W];
 
@@ -200,9 +196,10 @@ module csl_acq_feed
     endcase
   end
 
-  assign value_i = sample_value(sample_w[3], sample_w[2]);
-  assign value_q = sample_value(sample_w[1], sample_w[0]);
-  // Operands are widened first so that no product is formed at 4 bits
+  assign value_i = sample_value(sample_w[3], sample_w[2:0]);
+  assign value_q = sample_value(sample_w[7], sample_w[6:4]);
+  // Operands are widened first so that no product is formed at the narrow
+  // width of a sample
   always_comb begin
     wipe_t wide_i;
     wipe_t wide_q;

@@ -22,13 +22,14 @@ package csl_acq_pkg;
   localparam int unsigned CSL_ACQ_CODE_WORD_W = 32;
   localparam int unsigned CSL_ACQ_BIT_W = 5;
 
-  // Snapshot, eight 4-bit samples to a word
+  // Snapshot, four samples of 4-bit I and Q to a word
   localparam int unsigned CSL_ACQ_SNAP_LEN_W = 16;
-  localparam int unsigned CSL_ACQ_SNAP_WORDS = 4096;
-  localparam int unsigned CSL_ACQ_SNAP_ADDR_W = 12;
+  localparam int unsigned CSL_ACQ_SNAP_WORDS = 8192;
+  localparam int unsigned CSL_ACQ_SNAP_ADDR_W = 13;
   localparam int unsigned CSL_ACQ_SNAP_WORD_W = 32;
-  localparam int unsigned CSL_ACQ_SAMPLE_W = 4;
-  localparam int unsigned CSL_ACQ_LANE_W = 3;
+  localparam int unsigned CSL_ACQ_SAMPLE_W = 8;
+  localparam int unsigned CSL_ACQ_LANE_W = 2;
+  localparam int unsigned CSL_ACQ_MAG_W = 3;
   localparam int unsigned CSL_ACQ_INDEX_W = 26;
 
   // Resampler
@@ -44,8 +45,8 @@ package csl_acq_pkg;
   localparam int unsigned CSL_ACQ_COH_W = 5;
   localparam int unsigned CSL_ACQ_NONCOH_W = 7;
   localparam int unsigned CSL_ACQ_SHIFT_W = 3;
-  localparam int unsigned CSL_ACQ_WIPE_W = 6;
-  localparam int unsigned CSL_ACQ_COH_SUM_W = 21;
+  localparam int unsigned CSL_ACQ_WIPE_W = 9;
+  localparam int unsigned CSL_ACQ_COH_SUM_W = 24;
   localparam int unsigned CSL_ACQ_ROUND_W = 16;
   localparam int unsigned CSL_ACQ_POWER_W = 32;
 
