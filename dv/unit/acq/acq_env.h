@@ -71,9 +71,10 @@ inline AcqJob ca_job(int prn, double code_doppler_hz, double centre_hz, double s
   job.ho_freq = track_word(centre_hz);
   job.ho_freq_step = track_word(step_hz);
   job.new_snapshot = true;
-  // Near one standard deviation of a snapshot sum for the generator's noise
-  // (sigma 1 at scale 2, so 512 in conditioned units) over about 18.8 inputs
-  job.thresh = 118;
+  // A third of a standard deviation of a snapshot sum for the generator's
+  // noise (sigma 1 at scale 2, so 512 in conditioned units) over about 18.8
+  // inputs, the best step of the 4-bit snapshot
+  job.thresh = 40;
   job.detect_threshold = 768;
   return job;
 }
@@ -103,7 +104,8 @@ inline std::vector<std::pair<uint16_t, uint32_t>> job_writes(const AcqJob &job) 
   writes.push_back({kSearch, job.bins | (job.coherent << 8) | (job.noncoherent << 16) |
                                  (job.shift << 24)});
   writes.push_back({kSnap, job.thresh | (job.new_snapshot ? 1u << 16 : 0)});
-  writes.push_back({kDetect, job.detect_threshold});
+  writes.push_back({kDetect, job.detect_threshold | (job.separation_hypotheses << 16) |
+                                 (job.separation_bins << 20)});
   writes.push_back({kHandover, job.channel | (job.handover ? 1u << 8 : 0) | (job.period << 16)});
   writes.push_back({kHoFreq, job.ho_freq});
   writes.push_back({kHoFreqStep, job.ho_freq_step});

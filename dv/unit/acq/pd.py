@@ -64,7 +64,7 @@ def main():
     parser.add_argument("--loss-db", type=float, nargs="+", required=True,
                         help="signal loss of each trial in dB")
     parser.add_argument("--requant-sigmas", type=float, default=None,
-                        help="2-bit snapshot threshold in standard deviations of a snapshot sum")
+                        help="4-bit snapshot step in standard deviations of a snapshot sum")
     parser.add_argument("--input-sigma-lsb", type=float, default=None,
                         help="noise sigma per component at the 4-bit input, in LSB")
     parser.add_argument("--needed", type=int, required=True, help="successes the target asks for")
@@ -74,8 +74,9 @@ def main():
     coherent_s = args.coherent_ms * 1e-3
     common_loss = 0.0
     if args.requant_sigmas is not None:
-        requant = quantizer_loss_db([1.0, 3.0], [args.requant_sigmas])
-        print("2-bit snapshot loss %.2f dB" % requant)
+        requant = quantizer_loss_db([2.0 * m + 1.0 for m in range(8)],
+                                    [m * args.requant_sigmas for m in range(1, 8)])
+        print("4-bit snapshot loss %.2f dB" % requant)
         common_loss += requant
     if args.input_sigma_lsb is not None:
         quantization = input_loss_db(args.input_sigma_lsb)

@@ -19,6 +19,7 @@ namespace {
 
 using csl::AcqJob;
 using csl::AcqModel;
+using csl::AcqPeak;
 using csl::AcqResult;
 using csl::AcqSample;
 using csl::AcqStart;
@@ -372,6 +373,7 @@ class Bench {
     auto samples = [&](uint64_t count) { return sample_at(count); };
     auto memory = [&](uint32_t word) { return code_mem_[word % kCodeWords]; };
     AcqResult expected = model.search(job, s0, samples, memory);
+    const bool refused = expected.job_status != acq::kJobSearched;
 
     // Handover
     const size_t new_commands = commands.size() - commands_before;
@@ -390,7 +392,7 @@ class Bench {
     } else if (new_commands != 0) {
       fail(name + ": start command without a detection or with handover disabled");
     }
-    model.post(expected);
+    if (!model.post(expected)) fail(name + ": the model holds the result, the design posted it");
     outcome.expected = expected;
 
     // Every result register
@@ -417,17 +419,26 @@ class Bench {
            (job.new_snapshot ? " for a job with a capture" : " for a job without a capture"));
     }
     uint64_t span = outcome.done_cycle - outcome.push_cycle;
-    if (outcome.search_cycles == 0 || outcome.search_cycles > span) {
+    if (refused) {
+      if (outcome.search_cycles != 0) {
+        fail(name + ": search cycles " + std::to_string(outcome.search_cycles) +
+             " for a refused job");
+      }
+    } else if (outcome.search_cycles == 0 || outcome.search_cycles > span) {
       fail(name + ": search cycles " + std::to_string(outcome.search_cycles) +
            " outside 1 to the job's " + std::to_string(span) + " cycles");
     }
-    std::printf("%s: peak h %u bin %u power %u, floor %llu, %s, handover %d, capture %u cycles, "
-                "search %u cycles\n",
-                name.c_str(), expected.peaks[0].hypothesis, expected.peaks[0].bin,
-                expected.peaks[0].power, (unsigned long long)expected.floor,
+    std::printf("%s: %speak h %u bin %u power %u, floor %llu, %s, handover %d, capture %u "
+                "cycles, search %u cycles\n",
+                name.c_str(), refused ? "refused, " : "", expected.peaks[0].hypothesis,
+                expected.peaks[0].bin, expected.peaks[0].power,
+                (unsigned long long)expected.floor,
                 expected.detected ? "detected" : "not detected", expected.handover,
                 outcome.capture_cycles, outcome.search_cycles);
     std::fflush(stdout);
+
+    // Pop it, so the next result shows
+    write(acq::kCmd, 4);
   }
 
   // The start command against the model, for the block indices sent just
@@ -892,6 +903,8 @@ void l5_case(Bench &bench) {
 
 // Queue filled to 16 and one more, a push during an abort, and abort in mid-search
 void queue_cases(Bench &bench) {
+  AcqJob capture = acqenv::ca_job(9, 0.0, 0.0, 500.0, 1, 1);
+  bench.run_job(capture, "capture for the queue cases");
   AcqJob job = acqenv::ca_job(9, 0.0, 0.0, 500.0, 64, 10);
   job.new_snapshot = false;
   bench.stage(job);
@@ -949,6 +962,7 @@ void queue_cases(Bench &bench) {
     if (status & 0x200) break;
   }
   bench.check_eq("capture in progress", (status >> 9) & 1, 1u);
+  bench.model.start_capture(job);
   bench.run(3000);
   bench.write(acq::kCmd, 2);
   status = bench.status();
@@ -982,7 +996,7 @@ void abort_during_fill(Bench &bench) {
   job.bins = 1;
   job.coherent = 1;
   job.noncoherent = 1;
-  job.new_snapshot = false;
+  job.new_snapshot = true;
   bench.stage(job);
   bench.code_delay_min = 200;
   bench.code_delay_max = 200;
@@ -1041,6 +1055,172 @@ void reset_mid_job(Bench &bench) {
   }
   bench.read(acq::kResStatus);
   bench.read(acq::kSearch);
+}
+
+// Jobs that finish faster than the host pops: four results wait, the fifth
+// job holds its result, an abort keeps it, and nothing is lost
+void result_queue_case(Bench &bench) {
+  const double doppler = 1250.0;
+  AcqJob job = acqenv::ca_job(7, acqenv::kCaChipRate * doppler / acqenv::kL1, 1000.0, 500.0, 1,
+                              1);
+  job.new_snapshot = false;
+  job.detect_threshold = 4 * 256;
+  const int jobs = 6;
+  bench.stage(job);
+  const uint64_t pulses = bench.done_pulses;
+  const uint32_t first_seq = bench.model.result_count() + 1;
+  for (int n = 0; n < jobs; ++n) {
+    bench.check_eq("result queue: push " + std::to_string(n + 1), bench.push(),
+                   acq::kPushAccepted);
+  }
+
+  // The model's result of each job, posted as the design posts
+  auto samples = [&](uint64_t count) { return bench.sample_at(count); };
+  auto memory = [&](uint32_t word) { return bench.code_mem()[word % kCodeWords]; };
+  AcqResult expected = bench.model.search(job, 0, samples, memory);
+  uint64_t posted = 0;
+  auto follow = [&]() {
+    while (posted < bench.done_pulses - pulses) {
+      if (!bench.model.post(expected)) bench.fail("result queue: the model holds a posted result");
+      ++posted;
+    }
+  };
+
+  const uint64_t limit = bench.job_limit(job) * (jobs + 1);
+  for (uint64_t n = 0; n < limit && bench.done_pulses - pulses < 4; ++n) bench.step();
+  bench.check_eq("result queue: results posted before the first pop",
+                 bench.done_pulses - pulses, 4u);
+  // Long enough for two more jobs: the fifth must hold its result
+  bench.run(2 * bench.job_limit(job) / 3);
+  bench.check_eq("result queue: results posted with the queue full", bench.done_pulses - pulses,
+                 4u);
+  follow();
+  uint32_t status = bench.read(acq::kStatus);
+  bench.check_eq("result queue: RESULTS with the queue full", (status >> 12) & 7, 4u);
+  bench.check_eq("result queue: BUSY while a result is held", (status >> 8) & 1, 1u);
+  bench.check_eq("result queue: jobs left queued", status & 0x1F, 1u);
+
+  // An abort empties the job queue but keeps the held result. Five jobs
+  // have left the queue by now.
+  for (int n = 0; n < jobs - 1; ++n) bench.model.take();
+  bench.write(acq::kCmd, 2);
+  status = bench.status();
+  for (int n = 0; n < 20 && (status & 0x400); ++n) status = bench.status();
+  bench.check_eq("result queue: abort finished with a held result", (status >> 10) & 1, 0u);
+  bench.check_eq("result queue: jobs queued after the abort", status & 0x1F, 0u);
+  bench.check_eq("result queue: BUSY after the abort", (status >> 8) & 1, 1u);
+
+  // Pop them one by one: five results in order, none lost
+  std::vector<uint32_t> search_cycles;
+  for (int n = 0; n < jobs - 1; ++n) {
+    for (int wait = 0; wait < 100 && bench.done_pulses - pulses < uint64_t(n) + 1; ++wait) {
+      bench.step();
+    }
+    follow();
+    const uint32_t word = bench.read(acq::kResStatus);
+    bench.check_eq("result queue: SEQ of result " + std::to_string(n + 1), word >> 16,
+                   (first_seq + n) & 0xFFFF);
+    for (int k = 0; k < 4; ++k) {
+      bench.read(uint16_t(acq::kResPeakCell + 8 * k));
+      bench.read(uint16_t(acq::kResPeakPower + 8 * k));
+    }
+    bench.read(acq::kResFloorLo);
+    bench.read(acq::kResFloorHi);
+    uint32_t cycles = 0;
+    bench.window(false, acq::kResSearchCycles, 0, cycles);
+    search_cycles.push_back(cycles);
+    bench.write(acq::kCmd, 4);
+  }
+  bench.run(bench.job_limit(job));
+  follow();
+  bench.check_eq("result queue: results after the abort", bench.done_pulses - pulses,
+                 uint64_t(jobs - 1));
+  status = bench.read(acq::kStatus);
+  bench.check_eq("result queue: empty at the end", (status >> 12) & 7, 0u);
+  bench.check_eq("result queue: idle at the end", (status >> 8) & 1, 0u);
+  bench.read(acq::kResStatus);
+  bench.write(acq::kCmd, 4);
+  bench.read(acq::kResStatus);
+
+  // A held result does not count its wait in RES_SEARCH_CYCLES
+  for (size_t n = 1; n < search_cycles.size(); ++n) {
+    const int64_t difference = int64_t(search_cycles[n]) - int64_t(search_cycles[0]);
+    if (difference > 64 || difference < -64) {
+      bench.fail("result queue: search cycles " + std::to_string(search_cycles[n]) +
+                 " of result " + std::to_string(n + 1) + " against " +
+                 std::to_string(search_cycles[0]) + " of the first");
+    }
+  }
+}
+
+// Two signals of one code in one snapshot: the first two peaks, not two
+// cells of the stronger one
+void two_signals_case(Bench &bench) {
+  const int prn = 12;
+  put_satellite(bench, csl::codes::gps_ca(prn), 47.0, 500.0, 200.3, 0);
+  csl::siggen::Satellite second = bench.generator().satellites()[0];
+  second.code_phase = 700.6;
+  second.doppler = -1500.0;
+  second.code_rate = acqenv::kCaChipRate * (1.0 + second.doppler / acqenv::kL1);
+  second.cn0_dbhz = 45.0;
+  second.carrier_phase = 0.3;
+  bench.generator().satellites().push_back(second);
+  bench.run(2000);
+
+  AcqJob job = acqenv::ca_job(prn, acqenv::kCaChipRate * 500.0 / acqenv::kL1, 0.0, 500.0, 9, 2);
+  job.detect_threshold = 4 * 256;
+  Outcome outcome = bench.run_job(job, "two signals");
+  if (outcome.done) {
+    const uint64_t index = bench.generator_index(outcome.expected.snap_start);
+    for (int k = 0; k < 2; ++k) {
+      csl::siggen::Satellite &satellite = bench.generator().satellites()[k];
+      const AcqPeak &peak = outcome.expected.peaks[k];
+      acqenv::Truth truth = acqenv::truth(job, bench.generator(), satellite, index);
+      const double code = acqenv::code_error_chips(job, peak.hypothesis, truth);
+      const double bin = acqenv::bin_hz(job, peak.bin, 0.0, 500.0);
+      std::printf("two signals: peak %d at h %u, %.2f chip and %.0f Hz from signal %d\n", k,
+                  peak.hypothesis, code, bin - satellite.doppler, k);
+      if (code > 0.5 || std::fabs(bin - satellite.doppler) > 500.0) {
+        bench.fail("two signals: peak " + std::to_string(k) + " is not on signal " +
+                   std::to_string(k));
+      }
+    }
+  }
+  bench.generator().satellites().resize(1);
+}
+
+// Jobs that would search a snapshot of another rate or BOC flag, or none
+void reuse_cases(Bench &bench, bool after_reset) {
+  const int prn = 12;
+  AcqJob job = acqenv::ca_job(prn, acqenv::kCaChipRate * 500.0 / acqenv::kL1, 0.0, 500.0, 1, 1);
+  job.new_snapshot = false;
+  if (after_reset) {
+    Outcome outcome = bench.run_job(job, "reuse after reset");
+    if (outcome.done && outcome.expected.job_status != acq::kJobMismatch) {
+      bench.fail("reuse after reset: searched without a snapshot");
+    }
+    return;
+  }
+  const uint32_t kept = job.rate;
+  const uint32_t window = kept >> 16;
+
+  job.rate = kept + window;
+  bench.run_job(job, "reuse at the upper edge of the rate window");
+  job.rate = kept - window;
+  bench.run_job(job, "reuse at the lower edge of the rate window");
+  for (uint32_t rate : {kept + window + 1, kept - window - 1}) {
+    job.rate = rate;
+    Outcome outcome = bench.run_job(job, "reuse outside the rate window");
+    if (outcome.done && outcome.expected.job_status != acq::kJobMismatch) {
+      bench.fail("reuse outside the rate window was searched");
+    }
+  }
+  job.rate = kept;
+  job.boc = true;
+  Outcome outcome = bench.run_job(job, "reuse with the other BOC flag");
+  if (outcome.done && outcome.expected.job_status != acq::kJobMismatch) {
+    bench.fail("reuse with the other BOC flag was searched");
+  }
 }
 
 // The seeded 35 dB-Hz trials and the detection probability beside them
@@ -1173,12 +1353,16 @@ int main(int argc, char **argv) {
       register_checks(bench);
       first_cycle_after_reset(bench);
       handover_cases(bench);
+      result_queue_case(bench);
       reset_during_start(bench);
       queue_cases(bench);
       boc_case(bench);
       l5_case(bench);
+      two_signals_case(bench);
+      reuse_cases(bench, false);
       abort_during_fill(bench);
       reset_mid_job(bench);
+      reuse_cases(bench, true);
     }
     if (options.trials > 0) trials(bench, options, random);
     if (options.budget_bins > 0) budget(bench, options);
