@@ -1,9 +1,9 @@
 // Detection statistics of a job: four distinct peaks and the floor sum over
-// every valid cell. Each cell is compared in its own cycle with a ranked
-// list of eight kept cells: a stronger or equal kept neighbour drops it,
-// otherwise it removes its kept neighbours and takes its place by power. The
-// first four places are the peaks. The floor adds its low 32 bits in one
-// cycle and the carry into the high bits in the next.
+// every valid cell. Each cell is compared with a ranked list of eight kept
+// cells: a stronger or equal kept neighbour drops it, otherwise it removes
+// its kept neighbours and takes its place by power. The first four places
+// are the peaks. The floor adds its low 32 bits in one cycle and the carry
+// into the high bits in the next.
 module csl_acq_detect
   import csl_pkg::*;
   import csl_acq_pkg::*;
@@ -29,21 +29,36 @@ module csl_acq_detect
   localparam int unsigned PLACE_W = $clog2(LIST + 2);
   localparam int unsigned DISTANCE_W = CSL_ACQ_LEN_W + 1;
 
+  logic [DISTANCE_W-1:0] far;
+
+  // Kept cells
   csl_acq_peak_t [LIST-1:0] peaks;
   logic [LIST-1:0] filled;
   csl_acq_peak_t [LIST-1:0] peaks_next;
   logic [LIST-1:0] filled_next;
-  csl_acq_peak_t incoming;
-  logic take;
-  logic [DISTANCE_W-1:0] far;
 
-  // Comparison with the kept cells
+  // Arriving cell and its relations to the kept cells and the pending one
+  csl_acq_peak_t arriving;
+  logic arriving_take;
+  logic [LIST-1:0] arriving_near;
+  logic [LIST-1:0] arriving_weaker;
+  logic arriving_near_pending;
+  logic arriving_weaker_pending;
+
+  // Pending cell, placed this cycle from relations found in the last one
+  csl_acq_peak_t pending;
+  logic pending_take;
+  logic [LIST-1:0] pending_near;
+  logic [LIST-1:0] pending_weaker;
   logic [LIST-1:0] near;
   logic [LIST-1:0] stronger;
   logic [LIST-1:0] kept;
   logic dropped;
+  logic placed;
   logic [PLACE_W-1:0] rank;
   logic [PLACE_W-1:0] kept_ahead[LIST];
+  logic [LIST-1:0] near_next;
+  logic [LIST-1:0] weaker_next;
 
   logic [CSL_ACQ_POWER_W-1:0] floor_low;
   logic [FLOOR_HIGH_W-1:0] floor_high;
@@ -51,8 +66,25 @@ module csl_acq_detect
   logic floor_carry;
   logic last_seen;
 
-  assign take = power_detect_cell.valid && power_detect_cell.counted;
-  assign incoming = '{
+  function automatic logic neighbours(
+      input logic [CSL_ACQ_HYP_W-1:0] first_hyp, input logic [CSL_ACQ_BIN_W-1:0] first_bin,
+      input logic [CSL_ACQ_HYP_W-1:0] second_hyp, input logic [CSL_ACQ_BIN_W-1:0] second_bin,
+      input logic [CSL_ACQ_SEP_HYPS_W-1:0] sep_hyps, input logic [CSL_ACQ_SEP_BINS_W-1:0] sep_bins,
+      input logic [DISTANCE_W-1:0] wrap);
+    logic [DISTANCE_W-1:0] up;
+    logic [DISTANCE_W-1:0] down;
+    logic [DISTANCE_W-1:0] distance;
+    logic [CSL_ACQ_BIN_W-1:0] bin_distance;
+    up = DISTANCE_W'(first_hyp) - DISTANCE_W'(second_hyp);
+    down = DISTANCE_W'(second_hyp) - DISTANCE_W'(first_hyp);
+    distance = up[DISTANCE_W-1] ? down : up;
+    bin_distance = first_bin >= second_bin ? first_bin - second_bin : second_bin - first_bin;
+    return (distance <= DISTANCE_W'(sep_hyps) || distance >= wrap) &&
+        bin_distance <= CSL_ACQ_BIN_W'(sep_bins);
+  endfunction
+
+  assign arriving_take = power_detect_cell.valid && power_detect_cell.counted;
+  assign arriving = '{
           hyp: power_detect_cell.hyp,
           bin: power_detect_cell.bin,
           power: power_detect_cell.power
@@ -63,30 +95,37 @@ module csl_acq_detect
     far <= ctrl_detect_period - DISTANCE_W'(ctrl_detect_sep_hyps);
   end
 
-  // Neighbours and powers
+  // The arriving cell is compared one cycle ahead, against the kept cells and
+  // the pending one, and its relations move with the list as it changes.
+  // This keeps the subtracts and power compares out of the placing cycle.
   for (genvar place = 0; place < LIST; place++) begin : g_compare
-    logic [DISTANCE_W-1:0] up;
-    logic [DISTANCE_W-1:0] down;
-    logic [DISTANCE_W-1:0] distance;
-    logic [CSL_ACQ_BIN_W-1:0] bin_distance;
-
-    assign up = DISTANCE_W'(incoming.hyp) - DISTANCE_W'(peaks[place].hyp);
-    assign down = DISTANCE_W'(peaks[place].hyp) - DISTANCE_W'(incoming.hyp);
-    assign distance = up[DISTANCE_W-1] ? down : up;
-    assign bin_distance = incoming.bin >= peaks[place].bin ? incoming.bin - peaks[place].bin :
-        peaks[place].bin - incoming.bin;
-
-    assign near[place] = filled[place] &&
-        (distance <= DISTANCE_W'(ctrl_detect_sep_hyps) || distance >= far) &&
-        bin_distance <= CSL_ACQ_BIN_W'(ctrl_detect_sep_bins);
-    assign stronger[place] = filled[place] && peaks[place].power >= incoming.power;
-    assign kept[place] = filled[place] && !stronger[place] && !near[place];
+    assign arriving_near[place] = neighbours(
+        arriving.hyp,
+        arriving.bin,
+        peaks[place].hyp,
+        peaks[place].bin,
+        ctrl_detect_sep_hyps,
+        ctrl_detect_sep_bins,
+        far
+    );
+    assign arriving_weaker[place] = peaks[place].power >= arriving.power;
   end
 
-  assign dropped = |(near & stronger);
+  assign arriving_near_pending = neighbours(
+      arriving.hyp, arriving.bin, pending.hyp, pending.bin, ctrl_detect_sep_hyps,
+      ctrl_detect_sep_bins, far
+  );
+  assign arriving_weaker_pending = pending.power >= arriving.power;
 
-  // The stronger places form a prefix of the list, so the incoming cell
-  // goes in behind them and the weaker kept ones close up after it
+  // Placing the pending cell
+  assign near = pending_near & filled;
+  assign stronger = pending_weaker & filled;
+  assign kept = filled & ~near & ~stronger;
+  assign dropped = |(near & stronger);
+  assign placed = pending_take && !dropped;
+
+  // The stronger places form a prefix of the list, so the pending cell goes
+  // in behind them and the weaker kept ones close up after it
   always_comb begin
     rank = '0;
     for (int place = 0; place < LIST; place++) rank = rank + PLACE_W'(stronger[place]);
@@ -99,13 +138,19 @@ module csl_acq_detect
   always_comb begin
     peaks_next  = '0;
     filled_next = '0;
+    near_next   = '0;
+    weaker_next = '0;
     for (int place = 0; place < LIST; place++) begin
       if (PLACE_W'(place) < rank) begin
         peaks_next[place]  = peaks[place];
         filled_next[place] = 1'b1;
+        near_next[place]   = arriving_near[place];
+        weaker_next[place] = arriving_weaker[place];
       end else if (PLACE_W'(place) == rank) begin
-        peaks_next[place]  = incoming;
+        peaks_next[place]  = pending;
         filled_next[place] = 1'b1;
+        near_next[place]   = arriving_near_pending;
+        weaker_next[place] = arriving_weaker_pending;
       end
     end
     for (int place = 0; place < LIST; place++) begin
@@ -113,6 +158,8 @@ module csl_acq_detect
         if (kept[place] && rank + PLACE_W'(1) + kept_ahead[place] == PLACE_W'(slot)) begin
           peaks_next[slot]  = peaks[place];
           filled_next[slot] = 1'b1;
+          near_next[slot]   = arriving_near[place];
+          weaker_next[slot] = arriving_weaker[place];
         end
       end
     end
@@ -120,14 +167,28 @@ module csl_acq_detect
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      peaks  <= '0;
-      filled <= '0;
+      peaks          <= '0;
+      filled         <= '0;
+      pending        <= '0;
+      pending_take   <= 1'b0;
+      pending_near   <= '0;
+      pending_weaker <= '0;
     end else if (ctrl_detect_clear) begin
-      peaks  <= '0;
-      filled <= '0;
-    end else if (take && !dropped) begin
-      peaks  <= peaks_next;
-      filled <= filled_next;
+      peaks          <= '0;
+      filled         <= '0;
+      pending_take   <= 1'b0;
+    end else begin
+      pending      <= arriving;
+      pending_take <= arriving_take;
+      if (placed) begin
+        peaks          <= peaks_next;
+        filled         <= filled_next;
+        pending_near   <= near_next;
+        pending_weaker <= weaker_next;
+      end else begin
+        pending_near   <= arriving_near;
+        pending_weaker <= arriving_weaker;
+      end
     end
   end
 
@@ -144,13 +205,13 @@ module csl_acq_detect
       floor_high  <= '0;
       floor_carry <= 1'b0;
     end else begin
-      floor_carry <= take && floor_low_sum[CSL_ACQ_POWER_W];
-      if (take) floor_low <= floor_low_sum[CSL_ACQ_POWER_W-1:0];
+      floor_carry <= arriving_take && floor_low_sum[CSL_ACQ_POWER_W];
+      if (arriving_take) floor_low <= floor_low_sum[CSL_ACQ_POWER_W-1:0];
       floor_high <= floor_high + FLOOR_HIGH_W'(floor_carry);
     end
   end
 
-  // Done once the last cell's carry has landed
+  // Done once the last cell has been placed and its carry has landed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_seen        <= 1'b0;
