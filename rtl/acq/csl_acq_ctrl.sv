@@ -1,10 +1,8 @@
 // Job sequencer of the acquisition unit. It takes one job from the queue,
-// refuses it if it would reuse a snapshot of another rate, runs the code
-// fill, the capture and the search bin by bin and pass by pass, waits for
-// the last cells to be ranked, hands the result to the decision and
-// handover step and posts it once the result queue has room. An abort stops
-// every step but a held result, waits for the open code read and start
-// command, and empties the queue.
+// refuses a reuse of a snapshot of another rate, runs the fill, the capture
+// and the search pass by pass, waits for the last cells to be ranked, and
+// posts the result of detection and handover once the result queue has
+// room. An abort stops all but a held result and empties the queue.
 module csl_acq_ctrl
   import csl_pkg::*;
   import csl_acq_pkg::*;
@@ -116,8 +114,6 @@ module csl_acq_ctrl
   logic                                  snap_held;
   logic                                  snap_boc;
   logic         [        CSL_RATE_W-1:0] snap_rate;
-  logic         [        CSL_RATE_W-1:0] snap_rate_low;
-  logic         [        CSL_RATE_W-1:0] snap_rate_high;
   logic                                  reuse_refused;
   logic                                  refused;
 
@@ -140,17 +136,6 @@ module csl_acq_ctrl
 
   assign ctrl_job = job;
 
-  // Reuse window of the kept rate, about 15 ppm each side. It is registered
-  // because the kept rate only moves at a capture start, long before the
-  // next job can check against it.
-  always_ff @(posedge clk) begin
-    snap_rate_low  <= snap_rate - (snap_rate >> 16);
-    snap_rate_high <= snap_rate + (snap_rate >> 16);
-  end
-
-  assign reuse_refused = !job.new_snapshot &&
-      (!snap_held || job.boc != snap_boc || job.rate < snap_rate_low || job.rate > snap_rate_high);
-
   // The pass after this one starts 512 hypotheses later, or at the next bin
   assign base_next = {1'b0, base} + (CSL_ACQ_HYP_W + 1)'(CSL_ACQ_HYPS);
   assign next_from_first = base_next >= (CSL_ACQ_HYP_W + 1)'(ctrl_period);
@@ -168,8 +153,7 @@ module csl_acq_ctrl
   assign ctrl_feed_job_last = job_last;
   assign ctrl_post_snap_start = snap_start;
 
-  // Abort reaches the window at once, so a push in the next cycle is refused,
-  // and it shows until the queue is empty
+  // Abort shows at once and until the queue is empty, refusing pushes
   assign ctrl_regs_aborting = aborting || regs_ctrl_abort || ctrl_queue_flush;
   assign ctrl_stop = regs_ctrl_abort;
   assign ctrl_regs_busy = state != CTRL_IDLE;
@@ -192,10 +176,6 @@ module csl_acq_ctrl
       ctrl_post_start    <= 1'b0;
       ctrl_regs_post     <= 1'b0;
       snap_len           <= '0;
-      snap_held          <= 1'b0;
-      snap_boc           <= 1'b0;
-      snap_rate          <= '0;
-      refused            <= 1'b0;
       centre_steps       <= '0;
       base               <= '0;
       bin                <= '0;
@@ -242,7 +222,6 @@ module csl_acq_ctrl
             state <= CTRL_SETUP;
           end
           CTRL_SETUP: begin
-            refused <= reuse_refused;
             if (reuse_refused) begin
               state <= CTRL_HOLD;
             end else begin
@@ -261,9 +240,6 @@ module csl_acq_ctrl
               if (job.new_snapshot) begin
                 ctrl_capture_start <= 1'b1;
                 snap_len           <= '0;
-                snap_held          <= 1'b1;
-                snap_boc           <= job.boc;
-                snap_rate          <= job.rate;
                 state              <= CTRL_CAPTURE;
               end else begin
                 state <= CTRL_PREFILL_START;
@@ -366,6 +342,27 @@ module csl_acq_ctrl
       end
     end
   end
+
+  // Rate and BOC flag of the last capture started, and the refusal of a job
+  // that reuses its snapshot outside about 15 ppm of that rate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_held <= 1'b0;
+      snap_boc  <= 1'b0;
+      snap_rate <= '0;
+      refused   <= 1'b0;
+    end else begin
+      if (ctrl_capture_start) begin
+        snap_held <= 1'b1;
+        snap_boc  <= job.boc;
+        snap_rate <= job.rate;
+      end
+      if (state == CTRL_SETUP) refused <= reuse_refused;
+    end
+  end
+
+  assign reuse_refused = !job.new_snapshot && (!snap_held || job.boc != snap_boc ||
+      job.rate < snap_rate - (snap_rate >> 16) || job.rate > snap_rate + (snap_rate >> 16));
 
   // Cycle counts
   always_ff @(posedge clk or negedge rst_n) begin
