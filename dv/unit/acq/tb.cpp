@@ -331,9 +331,11 @@ class Bench {
   }
 
   // Run one job to its result and compare everything with the model
-  Outcome run_job(const AcqJob &job, const std::string &name) {
+  Outcome run_job(const AcqJob &job, const std::string &name,
+                  const std::function<void()> &before_push = nullptr) {
     Outcome outcome;
     stage(job);
+    if (before_push) before_push();
     const size_t commands_before = commands.size();
     outcome.push_count = next_count();
     outcome.push_cycle = cycle;
@@ -1223,6 +1225,48 @@ void reuse_cases(Bench &bench, bool after_reset) {
   }
 }
 
+// A clean full-scale signal over a 32,736-sample interval, so the coherent
+// sum reaches 2^22 and must not wrap. Every snapshot value must be 15 with
+// the carrier's sign, which needs the carrier phase on the table's phase and
+// chip edges on box edges at the snapshot start. A first capture measures
+// where that start falls.
+void full_scale_case(Bench &bench) {
+  const double doppler = 1000.0;
+  AcqJob job = acqenv::ca_job(21, 0.0, 0.0, 500.0, 1, 1);
+  job.rate = acqenv::rate_word(10.23e6 * (1.0 + doppler / acqenv::kL1));
+  job.coherent = 16;
+  job.shift = 7;
+  job.thresh = 1;
+  job.freq = acqenv::bin_word(job, doppler);
+
+  put_satellite(bench, csl::codes::gps_ca(21), 100.0, doppler, 0.0, 0);
+  csl::siggen::Satellite &satellite = bench.generator().satellites()[0];
+  satellite.code_rate = double(job.rate) * acqenv::kSampleRate / 4294967296.0;
+  bench.run(2000);
+  Outcome first = bench.run_job(job, "full-scale signal, first capture");
+  if (!first.done) return;
+  const uint64_t delay = first.expected.snap_start - first.push_count;
+
+  uint64_t predicted = 0;
+  auto align = [&]() {
+    predicted = bench.next_count() + delay;
+    const double index = double(bench.generator_index(predicted));
+    const double code = satellite.code_rate * index / acqenv::kSampleRate;
+    const double cycles = doppler * index / acqenv::kSampleRate;
+    satellite.code_phase = std::ceil(code) - code + 1e-4;
+    satellite.carrier_phase = 1.0 / 64.0 - (cycles - std::floor(cycles));
+  };
+  Outcome outcome = bench.run_job(job, "full-scale signal", align);
+  if (!outcome.done) return;
+  if (outcome.expected.snap_start != predicted) {
+    bench.fail("full-scale signal: snapshot started at " +
+               std::to_string(outcome.expected.snap_start) + ", " + std::to_string(predicted) +
+               " expected, so the signal is not aligned");
+  } else if (!outcome.expected.saturated) {
+    bench.fail("full-scale signal: the coherent sum stayed below 2^22");
+  }
+}
+
 // The seeded 35 dB-Hz trials and the detection probability beside them
 void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
@@ -1274,7 +1318,9 @@ void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
   std::printf("acquisition at 35 dB-Hz: located %d of %d trials (target at least %d), "
               "detected and located %d\n",
               located, options.trials, needed, detected_located);
-  if (located < needed) {
+  // The target holds over 20 trials. A shorter run only exercises the trial
+  // path, since about one trial in five misses even on the model.
+  if (options.trials >= 20 && located < needed) {
     bench.fail("acquisition target missed: " + std::to_string(located) + " of " +
                std::to_string(options.trials));
   }
@@ -1360,6 +1406,7 @@ int main(int argc, char **argv) {
       l5_case(bench);
       two_signals_case(bench);
       reuse_cases(bench, false);
+      full_scale_case(bench);
       abort_during_fill(bench);
       reset_mid_job(bench);
       reuse_cases(bench, true);
