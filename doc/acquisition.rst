@@ -330,8 +330,8 @@ because ``B`` is kept while ``C`` arrives or arrives after ``C`` and removes
 it. In every other order ``C`` is kept. A model must take the cells in the
 same order.
 
-Each cell is compared with the eight kept cells in one cycle as it leaves
-the power stage, so no pass over the noncoherent sums is needed. With
+Each cell is compared with the eight kept cells as it leaves the power
+stage, so no pass over the noncoherent sums is needed. With
 ``SEP_HYPS`` and ``SEP_BINS`` both 0 the peaks are the four strongest
 cells.
 The reset values (4 hypotheses, 1 bin) suit C/A with 500 Hz bins, because
@@ -631,8 +631,9 @@ about ``N`` cycles plus the command.
 The requantizer compares ``|S|`` with the seven multiples of ``n T``, formed
 by shifts and adds from ``n T``, in a few pipelined steps. Input samples come
 at most one in ten cycles, so this never limits the capture. The peak list
-compares each cell with the eight kept cells in the cycle it arrives. The
-distance test uses ``|h1 - h2| <= SEP_HYPS`` or ``|h1 - h2| >= 2 Le -
+compares an arriving cell with the kept cells, and with the cell being
+placed, a cycle before it is placed itself, and moves those results along
+with the list, so the placing cycle only selects. The distance test uses ``|h1 - h2| <= SEP_HYPS`` or ``|h1 - h2| >= 2 Le -
 SEP_HYPS``, with ``2 Le - SEP_HYPS`` formed once per job.
 
 A statistic that adds the powers of the two neighbouring hypotheses of a
