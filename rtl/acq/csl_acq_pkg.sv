@@ -8,6 +8,9 @@ package csl_acq_pkg;
   localparam int unsigned CSL_ACQ_QUEUE_COUNT_W = 5;
   localparam int unsigned CSL_ACQ_WINDOW_BYTES = 256;
   localparam int unsigned CSL_ACQ_SEQ_W = 16;
+  localparam int unsigned CSL_ACQ_RESULT_DEPTH = 4;
+  localparam int unsigned CSL_ACQ_RESULT_ADDR_W = 2;
+  localparam int unsigned CSL_ACQ_RESULT_COUNT_W = 3;
 
   // Code buffer, one bit per entry
   localparam int unsigned CSL_ACQ_ENTRIES_MAX = 16384;
@@ -19,13 +22,14 @@ package csl_acq_pkg;
   localparam int unsigned CSL_ACQ_CODE_WORD_W = 32;
   localparam int unsigned CSL_ACQ_BIT_W = 5;
 
-  // Snapshot, eight 4-bit samples to a word
+  // Snapshot, four samples of 4-bit I and Q to a word
   localparam int unsigned CSL_ACQ_SNAP_LEN_W = 16;
-  localparam int unsigned CSL_ACQ_SNAP_WORDS = 4096;
-  localparam int unsigned CSL_ACQ_SNAP_ADDR_W = 12;
+  localparam int unsigned CSL_ACQ_SNAP_WORDS = 8192;
+  localparam int unsigned CSL_ACQ_SNAP_ADDR_W = 13;
   localparam int unsigned CSL_ACQ_SNAP_WORD_W = 32;
-  localparam int unsigned CSL_ACQ_SAMPLE_W = 4;
-  localparam int unsigned CSL_ACQ_LANE_W = 3;
+  localparam int unsigned CSL_ACQ_SAMPLE_W = 8;
+  localparam int unsigned CSL_ACQ_LANE_W = 2;
+  localparam int unsigned CSL_ACQ_MAG_W = 3;
   localparam int unsigned CSL_ACQ_INDEX_W = 26;
 
   // Resampler
@@ -41,13 +45,16 @@ package csl_acq_pkg;
   localparam int unsigned CSL_ACQ_COH_W = 5;
   localparam int unsigned CSL_ACQ_NONCOH_W = 7;
   localparam int unsigned CSL_ACQ_SHIFT_W = 3;
-  localparam int unsigned CSL_ACQ_WIPE_W = 6;
-  localparam int unsigned CSL_ACQ_COH_SUM_W = 21;
+  localparam int unsigned CSL_ACQ_WIPE_W = 9;
+  localparam int unsigned CSL_ACQ_COH_SUM_W = 24;
   localparam int unsigned CSL_ACQ_ROUND_W = 16;
   localparam int unsigned CSL_ACQ_POWER_W = 32;
 
   // Detection and handover
   localparam int unsigned CSL_ACQ_PEAKS = 4;
+  localparam int unsigned CSL_ACQ_PEAK_LIST = 8;
+  localparam int unsigned CSL_ACQ_SEP_HYPS_W = 4;
+  localparam int unsigned CSL_ACQ_SEP_BINS_W = 2;
   localparam int unsigned CSL_ACQ_FLOOR_W = 56;
   localparam int unsigned CSL_ACQ_THR_W = 16;
   localparam int unsigned CSL_ACQ_PERIOD_W = 16;
@@ -71,6 +78,11 @@ package csl_acq_pkg;
     CSL_ACQ_HO_RANGE    = 3'd5
   } csl_acq_ho_e;
 
+  typedef enum logic [1:0] {
+    CSL_ACQ_JOB_SEARCHED = 2'd0,
+    CSL_ACQ_JOB_MISMATCH = 2'd1
+  } csl_acq_job_status_e;
+
   // One queued job
   typedef struct packed {
     csl_lfsr_setup_t [1:0]       lfsr;
@@ -90,6 +102,8 @@ package csl_acq_pkg;
     logic [CSL_ACQ_THRESH_W-1:0] thresh;
     logic                        new_snapshot;
     logic [CSL_ACQ_THR_W-1:0]    thr;
+    logic [CSL_ACQ_SEP_HYPS_W-1:0] sep_hyps;
+    logic [CSL_ACQ_SEP_BINS_W-1:0] sep_bins;
     logic                        handover;
     logic [CSL_CHANNEL_W-1:0]    channel;
     logic [CSL_ACQ_PERIOD_W-1:0] period;
@@ -123,6 +137,7 @@ package csl_acq_pkg;
 
   // Posted result of one job
   typedef struct packed {
+    csl_acq_job_status_e               job_status;
     logic                              detected;
     logic                              saturated;
     logic                              short_snap;

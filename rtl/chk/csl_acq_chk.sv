@@ -23,6 +23,11 @@ module csl_acq_chk
     input logic                             queue_flush,
     input logic [CSL_ACQ_QUEUE_COUNT_W-1:0] queue_count,
 
+    // Result queue
+    input logic                              result_post,
+    input logic                              result_room,
+    input logic [CSL_ACQ_RESULT_COUNT_W-1:0] result_count,
+
     // Memories
     input logic capture_snap_write,
     input logic feed_snap_en,
@@ -80,10 +85,12 @@ module csl_acq_chk
   command_done_only_when_asked :
   assume property (@(posedge clk) disable iff (!rst_n) track_acq_cmd_done |-> acq_track_cmd_valid);
 
-  // Window: every request answered in the next cycle, with one-cycle dones
+  // Window: one-cycle requests, each answered in the next cycle
+  window_request_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) host_acq_win_valid |=> !host_acq_win_valid);
+
   window_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      host_acq_win_valid && !acq_host_win_done |=> acq_host_win_done);
+  assert property (@(posedge clk) disable iff (!rst_n) host_acq_win_valid |=> acq_host_win_done);
 
   window_done_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) acq_host_win_done |=> !acq_host_win_done);
@@ -111,6 +118,14 @@ module csl_acq_chk
   )) - CSL_ACQ_QUEUE_COUNT_W'($past(
       queue_pop && queue_count != '0
   )));
+
+  // Result queue: a result is never posted without room, so none is lost
+  result_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_count <= CSL_ACQ_RESULT_COUNT_W'(CSL_ACQ_RESULT_DEPTH));
+
+  result_post_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) result_post |-> result_room);
 
   // Single-port memories are never written and read in one cycle
   snapshot_one_access :
@@ -165,6 +180,9 @@ bind csl_acq csl_acq_chk u_acq_chk (
     .queue_pop          (ctrl_queue_pop),
     .queue_flush        (ctrl_queue_flush),
     .queue_count        (queue_count),
+    .result_post        (ctrl_regs_post),
+    .result_room        (regs_ctrl_result_room),
+    .result_count       (u_regs.result_count),
     .capture_snap_write (capture_snap_write),
     .feed_snap_en       (feed_snap_en),
     .fill_code_write    (fill_code_write),
