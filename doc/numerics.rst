@@ -491,3 +491,57 @@ sample 16,005, ``0x40000000 + 5 x 0x00100000 = 0x40500000`` and no carry. A
 rate of 0xFFF00000 (a negative rate) from ``residual_phase`` 0x00200000 gives
 ``X = 0x00200000 - 5 x 0x00100000 = -0x00300000``, so ``RESIDUAL`` is
 0xFFD00000 and ``CARR_CYCLES`` is ``c_k - 1``.
+
+Input chain losses
+------------------
+
+Every step from the antenna samples to the accumulators costs a little
+correlation SNR. The figures below are closed forms for Gaussian noise of
+sigma 2 LSB at a mid-rise converter (code ``c`` stands for ``c + 1/2`` LSB,
+so no code sits at zero) with DC removal on, and they are losses from the
+analog samples. The servo step counts the 4-bit input as well, because the
+two quantizers act together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Setting
+     - Loss (dB)
+   * - 4-bit input
+     - 16 levels, sigma 2 LSB
+     - 0.09
+   * - Requantizer with the 4-bit input
+     - ``T`` between 1.5 and 2.5 LSB (for example 0x200)
+     - 0.55
+   * - Requantizer with the 4-bit input
+     - Servo settled at ``TARGET`` 676
+     - 0.58
+   * - Carrier table
+     - 32 phases, 4 bits
+     - 0.03
+   * - Pre-shift
+     - ``sum_shift`` 2 at 1 ms
+     - below 0.01
+   * - Chain
+     - Servo settled, ``sum_shift`` 0 to 2
+     - 0.61
+
+The servo can only meet its target by parking ``T`` on a converter level
+(``|y| = 384`` at this sigma), and then about 4% of the samples at that level
+get the magnitude bit. The closed form treats that share as random. In the
+design it is decided by the jitter of the DC estimate, so positive and
+negative samples at the level swap magnitudes together and the magnitude bits
+carry a slow bias. The code passes a slow error about 37 times more strongly
+than white noise of the same power (the ratio of the sample rate to the chip
+rate), so the chain measures about 0.3 dB worse than the table.
+``unit/model`` measures the chain on four C/A satellites at 45 dB-Hz against
+the floating-point correlation of the same samples (``make test
+UNITS=model``): 0.52 dB with ``T`` at 0x200 and 0.93 dB with the servo.
+
+Note that a mid-tread input (a level at zero) does not suit the requantizer.
+A zero sample has ``y = 0`` with DC removal off and takes the sign ``+1``, so
+about a fifth of the samples at sigma 2 LSB become a constant that the code
+passes like the slow error above. Such a chain at ``T`` 0xC0 loses 2.7 dB in
+the same test, against 1.4 dB for white noise, and the gap depends on the PRN
+and the Doppler.

@@ -21,8 +21,8 @@ int chip_at(const std::vector<int8_t> &chips, double position) {
 
 }  // namespace
 
-int quantize(double value, double scale) {
-  double scaled = std::round(value * scale);
+int quantize(double value, double scale, bool mid_rise) {
+  double scaled = mid_rise ? std::floor(value * scale) : std::round(value * scale);
   return int(std::clamp(scaled, -8.0, 7.0));
 }
 
@@ -111,8 +111,8 @@ void Generator::generate(size_t count, std::vector<int> &i_samples,
       i_value += sigma * normal();
       q_value += sigma * normal();
     }
-    i_samples[k] = quantize(i_value, scale);
-    q_samples[k] = quantize(q_value, scale);
+    i_samples[k] = quantize(i_value, scale, mid_rise);
+    q_samples[k] = quantize(q_value, scale, mid_rise);
     ++next_sample_;
   }
 }

@@ -53,6 +53,10 @@ class Generator {
   double sigma = 1.0;
   // Quantizer input gain: sample = clamp(round(scale * x), -8, 7)
   double scale = 2.0;
+  // Mid-rise converter: sample = clamp(floor(scale * x), -8, 7), so code c
+  // stands for c + 1/2 LSB and no code sits at zero. The default mid-tread
+  // quantizer puts a fifth of the samples on code 0 at a sigma of 2 LSB.
+  bool mid_rise = false;
 
   // Next count samples
   void generate(size_t count, std::vector<int> &i_samples, std::vector<int> &q_samples);
@@ -78,7 +82,7 @@ class Generator {
   double spare_ = 0.0;
 };
 
-int quantize(double value, double scale);
+int quantize(double value, double scale, bool mid_rise = false);
 
 }  // namespace siggen
 }  // namespace csl
