@@ -24,6 +24,7 @@ class LoopLink : public LoopUnit {
     dump.first = entry.first;
     dump.saturated = entry.saturated;
     dump.freq_committed = entry.freq_committed;
+    dump.gap = entry.gap;
     dump.boundary = entry.boundary;
     for (int c = 0; c < kCorrelators; ++c) {
       dump.sums[size_t(c)].i = entry.sums[c][0];

@@ -366,16 +366,31 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
   const bool pcpc = e.pcpc;
   const bool entry = pcpc && !s.pcpc_on;
   const bool exit = !pcpc && s.pcpc_on;
+  const uint64_t target = (dump.boundary >> 4) + kUpdateLatencyBlocks;
   if (entry) {
     s.theta = 0;
     s.omega = 0;
     s.g = 0;
     s.raw_valid = false;
     s.step_valid = false;
-    s.res_valid = false;
     s.a = 0;
     s.v = uint64_t(dump.carr_freq) << 32;
+
+    // The residual outside PCPC was 0, so the entry's cycle count continues from it
+    s.res_phase = 0;
+    s.res_rate = 0;
+    s.res_target = target;
+    s.res_valid = true;
   }
+
+  // History across a dropped dump
+  if (dump.gap) {
+    s.prev_valid = false;
+    s.raw_valid = false;
+    s.step_valid = false;
+    s.bound_valid = false;
+  }
+  const bool prev_valid = s.prev_valid;
 
   // Discriminators
   DiscRequest request;
@@ -397,8 +412,7 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
   uint32_t f_new = dump.carr_freq;
   bool carr_posted = false;
   LoopUpdate update;
-  update.target_block = (dump.boundary >> 4) + kUpdateLatencyBlocks;
-  const uint64_t target = update.target_block;
+  update.target_block = target;
   uint32_t residual_phase = 0, residual_rate = 0;
 
   if (pcpc) {
@@ -419,7 +433,7 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
     const uint32_t raw = s.theta + (uint32_t(uint16_t(e_p)) << 16);
     const int32_t dh1 = s.raw_valid ? s32(int64_t(raw) - int64_t(s.raw_prev) + int64_t(corr)) : 0;
     const int64_t diff = int64_t(dh1) - int64_t(int32_t(s.g));
-    s.g = uint32_t(int32_t(s.g) + int32_t(asr(diff, e.h2_shift)));
+    if (s.raw_valid) s.g = uint32_t(int32_t(s.g) + int32_t(asr(diff, e.h2_shift)));
     s.omega = uint32_t(s32(int64_t(int32_t(s.omega)) + asr(int64_t(term(e_p, e.k2)), 32)));
     s.theta = uint32_t(int64_t(s.theta) + int64_t(int32_t(s.omega)) + asr(int64_t(term(e_p, e.k1)), 32));
     s.raw_prev = raw;
@@ -551,7 +565,7 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
   const int32_t magnitude = std::min<int32_t>(std::abs(int32_t(e_p)), 0x7FFF);
   s.pli = uint16_t(int32_t(s.pli) + int32_t(asr(int64_t(magnitude) - int64_t(s.pli), e.pli_shift)));
   s.locked = s.pli < (uint32_t(e.lock_thr) << 7);
-  const bool jump = was && e.jump_thr != 0 &&
+  const bool jump = was && prev_valid && e.jump_thr != 0 &&
                     std::abs(int32_t(s16(int32_t(e_p) - int32_t(s.e_prev)))) > (int32_t(e.jump_thr) << 9);
   const bool half = was && e.carr_disc == kCarrDiscAtan2 && std::abs(int32_t(e_p)) >= 0x4000;
   const bool lock_loss = was && !s.locked;

@@ -44,6 +44,7 @@ struct DumpEntry {
   bool first = false;
   bool saturated = false;
   bool freq_committed = false;
+  bool gap = false;  // the channel's previous dump was dropped at the queue
   uint64_t boundary = 0;
   std::array<LoopSum, kLoopCorrelators> sums{};  // VE, E, P, L, VL, DP
   uint32_t start_phase = 0;

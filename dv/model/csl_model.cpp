@@ -522,9 +522,10 @@ void Model::process_slot(int64_t block, int slot) {
       }
       if (entry.mask & field::kSync) ch.setup.sync_cfg = entry.sync_cfg;
       if (entry.mask & 0x03) ch.freq_committed = true;
-      if (entry.mask & field::kInterval) {
+      if (entry.mask & (field::kInterval | field::kSync)) {
         ch.aligned = false;
         ch.align_pending = false;
+        ch.align_version = !ch.align_version;
       }
       ch.commit_wrote_carr = entry.mask & field::kCarrFreq;
       ch.commit_wrote_rate = entry.mask & field::kCodeRate;
@@ -914,6 +915,8 @@ void Model::apply_posts(Channel &ch, int64_t block) {
     const PendingPost post = *entry;
     entry->valid = false;
     if (post.generation != ch.generation) continue;
+    // An alignment from before a commit of ST_INTERVAL or ST_SYNC is stale
+    if (entry == &ch.align_post && post.align.version != ch.align_version) continue;
     if (int64_t(post.target_block) < block) {
       err_status_ |= err::kUpdateMissed;
       continue;
@@ -974,6 +977,7 @@ void Model::emit_dump(Channel &ch, int index, uint64_t boundary, bool last, int6
   b[2] = uint8_t((ch.generation & 3) | (ch.setup_version << 2) | (last << 3) |
                  (ch.saturated << 4) | (ch.freq_committed << 5) |
                  (ch.first_interval << 6));
+  b[3] = uint8_t(ch.setup.align != 0 && ch.aligned);
   put(b, 8, boundary, 8);
   for (int c = 0; c < kCorrelators; ++c) {
     put(b, 16 + 6 * c, uint32_t(ch.acc[c][0]) & 0xFFFFFF, 3);
@@ -1123,6 +1127,12 @@ bool Model::start_fields_legal(const Setup &setup) const {
   return true;
 }
 
+bool Model::too_fast(uint32_t epochs, uint8_t align, uint32_t code_len, uint32_t code_rate) {
+  const uint64_t shortest = align == 0 ? epochs : 1;
+  const unsigned __int128 interval = (unsigned __int128)(shortest * code_len) << 32;
+  return interval < (unsigned __int128)4352 * code_rate;
+}
+
 bool Model::commit_fields_legal(uint16_t mask) const {
   const Staging &s = staging_;
   if ((mask & 0x02) && s.code_rate > kRateMax) return false;
@@ -1162,6 +1172,8 @@ void Model::command(uint32_t data, Position when) {
           err_bit = err::kStartBusy;
         } else if (!start_fields_legal(setup)) {
           result = Result::BadField;
+        } else if (dump_rate_check && too_fast(setup.interval_epochs, setup.align, setup.code_len, staging_.code_rate)) {
+          result = Result::TooFast;
         } else if (when.sweep_block >= 0 && uint64_t(when.sweep_block) >= start_block) {
           result = Result::Late;
           err_bit = err::kStartLate;
@@ -1197,18 +1209,32 @@ void Model::command(uint32_t data, Position when) {
           ch.aligned = false;
           ch.commit_wrote_carr = false;
           ch.commit_wrote_rate = false;
+          ch.align_version = false;
+          ch.checked_rate = staging_.code_rate;
+          ch.checked_epochs = setup.interval_epochs;
+          ch.checked_align = setup.align;
           ch.state = ChannelState::Armed;
         }
         break;
       }
       case uint32_t(Op::Commit): {
         const uint16_t mask = uint16_t(staging_.mask & field::kAll);
+        const bool names_rate = mask & field::kCodeRate;
+        const bool names_interval = mask & field::kInterval;
+        const uint32_t rate = names_rate ? staging_.code_rate : ch.checked_rate;
+        const uint8_t epochs = names_interval ? uint8_t(staging_.interval & 0x1F) : ch.checked_epochs;
+        const uint8_t align = names_interval ? uint8_t((staging_.interval >> 8) & 3) : ch.checked_align;
         if (state != ChannelState::Armed && state != ChannelState::WaitEpoch &&
             state != ChannelState::Running) {
           result = Result::NotRunning;
         } else if (!commit_fields_legal(mask)) {
           result = Result::BadField;
+        } else if (dump_rate_check && (names_rate || names_interval) && too_fast(epochs, align, ch.setup.code_len, rate)) {
+          result = Result::TooFast;
         } else if (mask != 0) {
+          ch.checked_rate = rate;
+          ch.checked_epochs = epochs;
+          ch.checked_align = align;
           // A commit that names no field changes nothing
           CommitEntry &entry = ch.commit;
           entry.pending = true;
@@ -1331,7 +1357,9 @@ uint32_t Model::irq_write_mask() const {
   return units.plumbing ? 0x7001Fu : 0x1Fu;
 }
 
-uint32_t Model::err_write_mask() const { return units.plumbing ? 0xFFFu : 0x7FFu; }
+uint32_t Model::err_write_mask() const {
+  return (units.plumbing ? 0xFFFu : 0x7FFu) | err::kQueueDrop;
+}
 
 bool Model::listed(uint16_t addr) const {
   if (addr & 3) return false;
@@ -1340,7 +1368,7 @@ bool Model::listed(uint16_t addr) const {
     if (addr >= reg::kChLoop && addr < reg::kChLoop + 4 * kChannels) return true;
   }
   if (addr >= reg::kCodeMem) return addr <= 0x7FFC;
-  if (addr <= 0x0014 || (addr >= 0x0020 && addr <= 0x002C)) return true;
+  if (addr <= 0x0014 || (addr >= 0x0020 && addr <= 0x0034)) return true;
   if (addr >= 0x0040 && addr <= 0x0050) return true;
   if (addr >= 0x0060 && addr <= 0x0078) return true;
   if (addr >= 0x0100 && addr <= 0x011C) return true;
@@ -1712,6 +1740,9 @@ Resp Model::read(uint16_t addr, uint32_t &data, Position when) {
       last_read_mask = ~0xFu & ~(units.loop ? err::kLoopLate : 0u);
       break;
     case reg::kRefuseCount: data = refuse_count_; break;
+    // No dump is dropped at the queue under the dump rate check
+    case reg::kQueueDropCount: data = 0; break;
+    case reg::kQueueDropChan: data = 0; break;
     case reg::kPpsCmpLo: data = uint32_t(pps_.compare); break;
     case reg::kPpsCmpHi: data = uint32_t(pps_.compare >> 32); break;
     case reg::kPpsPeriod: data = pps_.period; break;

@@ -50,7 +50,8 @@ enum class Result : uint8_t {
   Late = 3,
   NotRunning = 4,
   BadField = 5,
-  Stopped = 6
+  Stopped = 6,
+  TooFast = 7
 };
 
 // Register offsets
@@ -65,6 +66,8 @@ constexpr uint16_t kIrqStatus = 0x0020;
 constexpr uint16_t kIrqEnable = 0x0024;
 constexpr uint16_t kErrStatus = 0x0028;
 constexpr uint16_t kRefuseCount = 0x002C;
+constexpr uint16_t kQueueDropCount = 0x0030;
+constexpr uint16_t kQueueDropChan = 0x0034;
 constexpr uint16_t kPpsCmpLo = 0x0040;
 constexpr uint16_t kPpsCmpHi = 0x0044;
 constexpr uint16_t kPpsPeriod = 0x0048;
@@ -177,6 +180,7 @@ constexpr uint32_t kCompareRefused = 1u << 8;
 constexpr uint32_t kStrobeRefused = 1u << 9;
 constexpr uint32_t kCmdRefused = 1u << 10;
 constexpr uint32_t kLoopLate = 1u << 11;
+constexpr uint32_t kQueueDrop = 1u << 12;
 }  // namespace err
 
 // Commit field mask bits
@@ -323,6 +327,7 @@ struct QueueEntry {
   bool first = false;
   bool saturated = false;
   bool freq_committed = false;
+  bool gap = false;  // the channel's previous dump was dropped at the queue
   uint64_t block = 0;  // block whose slot produced the entry
   uint64_t boundary = 0;
   // Samples the interval integrated and its first sample, for the tiling check
@@ -354,6 +359,7 @@ struct Alignment {
   bool valid = false;
   bool sec_valid = false;
   uint8_t sec_index = 0;
+  bool version = false;  // alignment version of the dump that posted it
 };
 
 // Dump-side results that travel with a dump (csl_sync_info_t)
@@ -505,11 +511,18 @@ struct Channel {
   uint64_t align_block = 0;
   Alignment pending_align;
   bool aligned = false;
+  bool align_version = false;
   LoopStatusWord loop_status;
   LoopStatusWord status_previous;
   uint64_t status_block = 0;
   bool commit_wrote_carr = false;
   bool commit_wrote_rate = false;
+
+  // What the dump rate check sees: the start's values and the commits
+  // accepted since, pending ones included, but no loop update
+  uint32_t checked_rate = 0;
+  uint8_t checked_epochs = 1;
+  uint8_t checked_align = 0;
 };
 
 struct Compare {
@@ -610,6 +623,9 @@ class Model {
 
   // Units present in the design. Set before the first access; reset() keeps it.
   Units units;
+  // The model's self-tests clear this to run the NCO and epoch rules on short
+  // codes that the design refuses with TOO_FAST
+  bool dump_rate_check = true;
   // Models of the units behind the dump queue, not owned. Without one, the
   // unit's results are 0 and it posts nothing, as in a design without it.
   DumpSide *dump_side = nullptr;
@@ -662,6 +678,9 @@ class Model {
   // Staging registers decoded into a setup, and its legality for a start
   Setup staged_setup() const;
   bool start_fields_legal(const Setup &setup) const;
+  // Dump rate check: the shortest interval of E epochs of L chips at rate R
+  // is below 4,352 samples
+  static bool too_fast(uint32_t epochs, uint8_t align, uint32_t code_len, uint32_t code_rate);
   // Chips 0 to count - 1 of a stream as the channel generator makes them,
   // reading the model's code SRAM
   std::vector<int8_t> generator_chips(const Setup &setup, bool data, int64_t count);

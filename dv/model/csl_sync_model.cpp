@@ -29,6 +29,7 @@ void SyncModel::restart(ChannelState &state) {
   fresh.valid = state.valid;
   fresh.generation = state.generation;
   fresh.sync_cfg = state.sync_cfg;
+  fresh.align_version = state.align_version;
   state = fresh;
 }
 
@@ -56,12 +57,18 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
   if (!state.valid || state.generation != entry.generation) return SyncResult{};
   if (entry.apply_marker) {
     state.sync_cfg = entry.sync_cfg;
-    if (entry.mask & (field::kInterval | field::kSync)) restart(state);
+    if (entry.mask & (field::kInterval | field::kSync)) {
+      restart(state);
+      state.align_version = !state.align_version;
+    }
     return SyncResult{};
   }
 
   const bool sync_dump = !entry.last && entry.align != 0 && !entry.aligned;
   if (!sync_dump) return flags(state);
+
+  // A dropped dump breaks the numbering, so the search starts again here
+  if (entry.gap) restart(state);
 
   const bool use_data = state.sync_cfg & kSyncUseData;
   const bool sign = entry.sums[use_data ? 5 : 2][0] < 0;
@@ -78,15 +85,15 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
       uint32_t &bin = state.bins[state.bit_position];
       if (state.dumps > 0 && sign != state.last_sign) bin = std::min<uint32_t>(bin + 1, 255);
       uint32_t best = 0;
-      for (uint32_t p = 1; p < bit_len; ++p) {
-        if (state.bins[p] > state.bins[best]) best = p;
-      }
-      uint32_t runner_up = 0;
+      uint64_t total = 0;
       for (uint32_t p = 0; p < bit_len; ++p) {
-        if (p != best) runner_up = std::max(runner_up, state.bins[p]);
+        if (state.bins[p] > state.bins[best]) best = p;
+        total += state.bins[p];
       }
-      const uint32_t top = state.bins[best];
-      if (top >= bit_count && top - runner_up >= bit_margin) {
+      // The best bin leads the mean of the others by BIT_MARGIN eighths
+      const uint64_t top = state.bins[best];
+      const bool leads = (8 * uint64_t(bit_len) + bit_margin) * top >= (8 + uint64_t(bit_margin)) * total;
+      if (top >= bit_count && leads) {
         state.bit_sync = true;
         state.edge = best;
         declared = true;
@@ -153,6 +160,7 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
       align.valid = true;
       align.sec_valid = entry.align == 2;
       align.sec_index = 0;
+      align.version = state.align_version;
       state.posted = true;
       state.after_post = 0;
     }

@@ -32,6 +32,7 @@ class SyncModel : public DumpSide {
     bool valid = false;
     uint8_t generation = 0;
     uint16_t sync_cfg = 0;
+    bool align_version = false;
 
     uint32_t dumps = 0;  // sync dumps since the start or restart, n
     uint32_t timeout_count = 0;

@@ -50,6 +50,7 @@ void check_eq(const std::string &what, A actual, B expected) {
 
 // Model with a sample source and simple positions
 struct Bench {
+  Bench() { model.dump_rate_check = false; }
   Model model;
   std::function<void(uint64_t, int &, int &)> source = [](uint64_t, int &i, int &q) {
     i = 0;
@@ -1580,6 +1581,63 @@ void test_strobes() {
 
 // Command results, refusals and registers
 
+// Dump rate check of starts and commits (TOO_FAST)
+void test_dump_rate_check() {
+  Bench bench;
+  bench.model.dump_rate_check = true;
+  Position p = bench.before(1);
+  const uint32_t too_fast = uint32_t(csl::Result::TooFast);
+
+  // The shortest legal 1-epoch C/A interval is 4,352 samples
+  const uint32_t edge_rate = uint32_t((uint64_t(1023) << 32) / 4352);
+  auto try_start = [&](int channel, uint32_t length, uint32_t epochs, uint32_t align, uint32_t rate) {
+    csl::Setup setup = plain_setup(length);
+    setup.interval_epochs = uint8_t(epochs);
+    setup.align = uint8_t(align);
+    bench.staging(setup, p);
+    return bench.start(channel, 40, 0, 0, rate, 0, 0, p);
+  };
+  const uint32_t refused_before = bench.read(reg::kRefuseCount, p);
+  check_eq("C/A at its own rate", try_start(0, 1023, 1, 0, 0x06D1EB85), 0);
+  check_eq("64 chips at 0x02000000", try_start(1, 64, 1, 0, 0x02000000), 0);
+  check_eq("16 chips at the rate limit, 20 epochs", try_start(2, 16, 20, 0, csl::kRateMax), too_fast);
+  check_eq("1-epoch interval on the bound", try_start(3, 1023, 1, 0, edge_rate), 0);
+  check_eq("1-epoch interval one step past the bound", try_start(4, 1023, 1, 0, edge_rate + 1), too_fast);
+  check_eq("two epochs past the bound, code aligned", try_start(5, 1023, 2, 0, edge_rate + 1), 0);
+  check_eq("two epochs past the bound, bit aligned", try_start(6, 1023, 2, 1, edge_rate + 1), too_fast);
+  check_eq("secondary aligned on the bound", try_start(7, 1023, 20, 2, edge_rate), 0);
+  check_eq("code rate 0", try_start(8, 16, 1, 0, 0), 0);
+  check_eq("TOO_FAST sets CMD_REFUSED", bench.read(reg::kErrStatus, p) & csl::err::kCmdRefused, csl::err::kCmdRefused);
+  check_eq("refusals counted", bench.read(reg::kRefuseCount, p) - refused_before, 3);
+
+  // A bad field is reported before the rate, and the rate before a late start
+  csl::Setup bad = plain_setup(16);
+  bad.interval_epochs = 21;
+  bench.staging(bad, p);
+  check_eq("bad field before the rate", bench.start(9, 40, 0, 0, csl::kRateMax, 0, 0, p), uint32_t(csl::Result::BadField));
+  bench.staging(plain_setup(16), p);
+  check_eq("rate before late", bench.start(9, 0, 0, 0, csl::kRateMax, 0, 0, p), too_fast);
+
+  // Commits on channel 5 (1,023 chips, two epochs, just past the 1-epoch bound)
+  auto commit = [&](uint32_t mask, uint32_t epochs, uint32_t align, uint32_t rate) {
+    bench.write(reg::kStInterval, epochs | (align << 8), p);
+    bench.write(reg::kStCodeRate, rate, p);
+    bench.write(reg::kStMask, mask, p);
+    return bench.command(5, csl::Op::Commit, p);
+  };
+  p = bench.before(30);
+  check_eq("commit of one epoch", commit(csl::field::kInterval, 1, 0, edge_rate + 1), too_fast);
+  check_eq("commit of bit alignment", commit(csl::field::kInterval, 4, 1, edge_rate + 1), too_fast);
+  check_eq("commit of loop words alone", commit(csl::field::kLoop, 1, 0, csl::kRateMax), 0);
+  check_eq("commit of ST_SYNC alone", commit(csl::field::kSync, 1, 0, csl::kRateMax), 0);
+  check_eq("commit of a rate the two epochs allow", commit(csl::field::kCodeRate, 1, 0, 2 * edge_rate), 0);
+  check_eq("commit of a rate past it", commit(csl::field::kCodeRate, 1, 0, 2 * edge_rate + 2), too_fast);
+  check_eq("commit of four epochs", commit(csl::field::kInterval, 4, 0, 0), 0);
+  check_eq("pending four epochs allow twice the rate", commit(csl::field::kCodeRate, 1, 0, 4 * edge_rate), 0);
+  check_eq("one epoch at that rate", commit(csl::field::kInterval, 1, 0, 0), too_fast);
+  check_eq("one epoch with the rate halved", commit(csl::field::kInterval | csl::field::kCodeRate, 1, 0, edge_rate), 0);
+}
+
 void test_commands_and_registers() {
   Bench bench;
   Position p = bench.before(1);
@@ -1752,6 +1810,7 @@ int main(int argc, char **argv) {
   test_saturation();
   test_strobes();
   test_commands_and_registers();
+  test_dump_rate_check();
   test_input_conditioning();
   test_sync_model(checks, failures);
   test_conditioning_model(checks, failures);

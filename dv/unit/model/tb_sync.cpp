@@ -175,6 +175,7 @@ void test_alignment_in_channel() {
   model.units.sync = true;
   model.dump_side = &sync;
   model.keep_chain = true;
+  model.dump_rate_check = false;
   model.reset();
 
   const uint32_t rate = 0x60000000;
@@ -253,6 +254,7 @@ void test_alignment_soak() {
   model.units.sync = true;
   model.dump_side = &sync;
   model.keep_chain = true;
+  model.dump_rate_check = false;
   model.reset();
 
   const uint32_t rate = 0x60000000;
