@@ -16,6 +16,8 @@ constexpr uint16_t IRQ_STATUS = 0x0020;
 constexpr uint16_t IRQ_ENABLE = 0x0024;
 constexpr uint16_t ERR_STATUS = 0x0028;
 constexpr uint16_t REFUSE_COUNT = 0x002C;
+constexpr uint16_t QUEUE_DROP_COUNT = 0x0030;
+constexpr uint16_t QUEUE_DROP_CHAN = 0x0034;
 
 // Time base
 constexpr uint16_t PPS_CMP_LO = 0x0040;
@@ -137,7 +139,8 @@ enum Result {
   RESULT_LATE = 3,
   RESULT_NOT_RUNNING = 4,
   RESULT_BAD_FIELD = 5,
-  RESULT_STOPPED = 6
+  RESULT_STOPPED = 6,
+  RESULT_TOO_FAST = 7
 };
 
 enum State { STATE_STOPPED = 0, STATE_ARMED = 1, STATE_WAIT_EPOCH = 2, STATE_RUNNING = 3, STATE_STOPPING = 4 };
@@ -157,6 +160,7 @@ constexpr uint32_t ERR_COMPARE_REFUSED = 1u << 8;
 constexpr uint32_t ERR_STROBE_REFUSED = 1u << 9;
 constexpr uint32_t ERR_CMD_REFUSED = 1u << 10;
 constexpr uint32_t ERR_LOOP_LATE = 1u << 11;
+constexpr uint32_t ERR_QUEUE_DROP = 1u << 12;
 
 constexpr uint32_t IRQ_DUMP_WATERMARK = 1u << 0;
 constexpr uint32_t IRQ_DUMP_TIMEOUT = 1u << 1;

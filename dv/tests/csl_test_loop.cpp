@@ -7,9 +7,12 @@
 namespace csl_tb {
 namespace {
 
-// C/A chips on a fast code clock, one epoch in 2,728 samples (71 us)
+// C/A chips on a fast code clock, one epoch in 2,728 samples (71 us). The
+// dump rate check asks for 4,352 samples an interval, so the loops close every
+// two epochs.
 constexpr uint32_t kFastRate = 0x60000000;
 constexpr uint64_t kEpoch = 2728;
+constexpr uint32_t kFastInterval = 2;
 constexpr uint64_t kSpan = 1023ull << 32;
 
 constexpr uint32_t kCarrEn = 1u << 0;
@@ -47,22 +50,24 @@ struct LoopDesign {
   double dll_bandwidth = 200.0;
   double fll_fraction = 0.05;
   double fll_rate_fraction = 0.0;
-  int epochs = 1;
+  int epochs = kFastInterval;
   bool carrier = true;
   bool code = true;
   bool pcpc = false;
   double pcpc_bandwidth = 300.0;
+  uint64_t epoch_samples = kEpoch;
+  uint32_t pli_shift = 4;
 };
 
 // Third-order PLL with FLL assist and a first-order DLL, no aiding because
 // the fast code clock is not tied to the carrier
 std::array<uint32_t, 8> loop_words(const LoopDesign &d) {
-  const double samples = static_cast<double>(d.epochs * kEpoch);
+  const double samples = static_cast<double>(d.epochs * d.epoch_samples);
   const double interval = samples / kSampleRate;
   const double w0 = d.pll_bandwidth / 0.7845;
   std::array<uint32_t, 8> w{};
   w[0] = (d.carrier ? kCarrEn : 0) | (d.code ? kCodeEn : 0) | kThird | kFllEn | kCostas | kFllData |
-         (d.pcpc ? kPcpc : 0) | (3u << 12) | (4u << 16) | (16u << 20) | (24u << 26);
+         (d.pcpc ? kPcpc : 0) | (3u << 12) | (d.pli_shift << 16) | (16u << 20) | (24u << 26);
   const uint16_t kp = gain_word(2.4 * w0 / kSampleRate);
   const uint16_t kf = gain_word(1.1 * w0 * w0 * interval / kSampleRate);
   const uint16_t ka = gain_word(w0 * w0 * w0 * interval * interval / kSampleRate);
@@ -83,6 +88,7 @@ std::array<uint32_t, 8> loop_words(const LoopDesign &d) {
 
 Image loop_image(const Image &base, const std::array<uint32_t, 8> &words) {
   Image image = base;
+  if ((image.interval & 0x1F) == 1) image.interval = (image.interval & ~0x1Fu) | kFastInterval;
   for (int w = 0; w < 8; ++w) image.loop[w] = words[w];
   return image;
 }
@@ -194,10 +200,51 @@ void check_pull_in(Harness &h, const std::vector<Truth> &truth, double start_hz)
 
 uint32_t err_status(Harness &h) { return h.read(reg::ERR_STATUS); }
 
+// Accumulated carrier phase of each measurement record of a channel, in
+// cycles, less the signal's own accumulated phase at the strobe sample
+std::vector<std::pair<uint64_t, double>> phase_track(Harness &h, int channel, const Component &sat) {
+  std::vector<std::pair<uint64_t, double>> out;
+  for (const auto &record : h.meas.seen) {
+    const csl::MeasFields m = record.meas();
+    if (m.channel != channel || m.state != STATE_RUNNING) continue;
+    const int64_t cycles = static_cast<int64_t>(m.carr_cycles << 24) >> 24;
+    const double measured =
+        static_cast<double>(cycles) + (static_cast<double>(m.carr_phase) + static_cast<double>(m.residual)) / 4294967296.0;
+    const __int128 signal = static_cast<__int128>(sat.carr_phase0) +
+                            static_cast<__int128>(m.strobe) * static_cast<int32_t>(sat.carr_freq);
+    const double truth = static_cast<double>(signal) / 4294967296.0;
+    out.push_back({m.strobe, measured - truth});
+  }
+  return out;
+}
+
+// Every strobe from `from` on lies within 0.05 cycle of the locked offset,
+// which is a whole or half cycle for a Costas loop
+void check_phase_track(Harness &h, const std::vector<std::pair<uint64_t, double>> &track, uint64_t from,
+                       const char *what) {
+  size_t first = 0;
+  while (first < track.size() && track[first].first < from) ++first;
+  if (!h.check(first >= 1 && first + 4 < track.size(), "%s: %zu strobes, %zu before the check", what, track.size(),
+               first)) {
+    return;
+  }
+  const double offset = track[first - 1].second;
+  const double locked = std::round(2.0 * offset) / 2.0;
+  double worst = 0.0;
+  for (size_t n = first - 1; n < track.size(); ++n) {
+    const double error = track[n].second - locked;
+    worst = std::max(worst, std::fabs(error));
+    h.check(std::fabs(error) < 0.05, "%s: strobe at sample %llu measures %.4f cycle off the locked phase", what,
+            static_cast<unsigned long long>(track[n].first), error);
+  }
+  h.note("%s: %zu strobes, largest error %.4f cycle", what, track.size() - first + 1, worst);
+}
+
+
 }  // namespace
 
 // Pull-in from 40 Hz, a tenth of a cycle and a quarter chip off
-CSL_TEST(loop_track, 1200000) {
+CSL_TEST(loop_track, 1600000) {
   bring_up(h);
   h.model.keep_chain = true;
   Composite signal(h.options.seed ^ 0x1007, 2.0);
@@ -210,7 +257,7 @@ CSL_TEST(loop_track, 1200000) {
   image = loop_image(image, loop_words(LoopDesign{}));
   start_channel(h, channel, image);
   strobe_every(h, 20011);
-  run_reading(h, {channel}, 620000);
+  run_reading(h, {channel}, 1100000);
   h.write(reg::STB_CTRL, 0);
   finish(h);
 
@@ -287,8 +334,8 @@ CSL_TEST(loop_commit_race, 1600000) {
         break;
       }
     }
-    uint64_t next = boundary + kEpoch;
-    while (next / 16 <= h.current_block() + 3) next += kEpoch;
+    uint64_t next = boundary + kFastInterval * kEpoch;
+    while (next / 16 <= h.current_block() + 3) next += kFastInterval * kEpoch;
     const uint32_t word = sat.carr_freq + freq_word(15.0 * (attempt + 1));
     h.write(reg::ST_CARR_FREQ, word);
     h.write(reg::ST_MASK, MASK_CARR_FREQ);
@@ -297,7 +344,7 @@ CSL_TEST(loop_commit_race, 1600000) {
     h.note("commit of %.0f Hz aimed %d cycles from the slot of block %llu, landed %lld off", 15.0 * (attempt + 1),
            attempt - 1, static_cast<unsigned long long>(next / 16), static_cast<long long>(offset));
     committed.push_back(word);
-    h.run(5 * kEpoch * kSampleCycles);
+    h.run(5 * kFastInterval * kEpoch * kSampleCycles);
   }
   finish(h);
 
@@ -330,7 +377,7 @@ CSL_TEST(loop_burst_96, 2000000) {
   const Image image = loop_image(aligned(ca_image(19, sat, 0), sat, start), loop_words(LoopDesign{}));
   for (int channel = 0; channel < kChannels; ++channel) start_channel(h, channel, image);
   h.check(h.current_block() < start, "the 96 starts ran past the start block");
-  run_reading(h, {0, 95}, 4 * kEpoch * kSampleCycles + 60000, 30000);
+  run_reading(h, {0, 95}, 4 * kFastInterval * kEpoch * kSampleCycles + 60000, 30000);
   finish(h);
 
   const uint32_t errors = err_status(h);
@@ -352,7 +399,7 @@ CSL_TEST(loop_partial_commit, 1600000) {
   image = loop_image(image, loop_words(LoopDesign{}));
   start_channel(h, channel, image);
   wait_state(h, channel, STATE_RUNNING, 200000);
-  h.run(80000);
+  h.run(120000);
 
   // Narrower PLL and DLL: words 1 to 3
   LoopDesign narrow;
@@ -364,14 +411,14 @@ CSL_TEST(loop_partial_commit, 1600000) {
   change.mask = (MASK_LOOP_WORD0 << 1) | (MASK_LOOP_WORD0 << 2) | (MASK_LOOP_WORD0 << 3);
   h.stage(change);
   h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "commit of loop words 1 to 3 refused");
-  run_reading(h, {channel}, 100000);
+  run_reading(h, {channel}, 200000);
 
   // Carrier loop opened by word 0 alone
   change.loop[0] &= ~kCarrEn;
   change.mask = MASK_LOOP_WORD0;
   h.stage(change);
   h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "commit of loop word 0 refused");
-  run_reading(h, {channel}, 120000);
+  run_reading(h, {channel}, 260000);
   finish(h);
 
   // Markers carry the words after each commit
@@ -418,7 +465,7 @@ CSL_TEST(loop_restart, 1600000) {
   old_image = loop_image(old_image, loop_words(LoopDesign{}));
   start_channel(h, channel, old_image);
   wait_state(h, channel, STATE_RUNNING, 200000);
-  run_reading(h, {channel}, 120000);
+  run_reading(h, {channel}, 200000);
   const int old_generation = status_generation(channel_status(h, channel));
 
   h.check(h.command(channel, OP_STOP) == RESULT_ACCEPTED, "stop refused");
@@ -437,7 +484,7 @@ CSL_TEST(loop_restart, 1600000) {
   const int64_t gap = static_cast<int64_t>(new_image.start_block) - static_cast<int64_t>(last_boundary / 16);
   h.note("restart %lld blocks after the last dump", static_cast<long long>(gap));
   h.check(gap > 0 && gap < 128, "restart %lld blocks after the last dump, not within 128", static_cast<long long>(gap));
-  run_reading(h, {channel}, 160000);
+  run_reading(h, {channel}, 300000);
   finish(h);
 
   // The new run starts from its own words and state
@@ -507,6 +554,176 @@ CSL_TEST(loop_pcpc_short, 1600000) {
     const double end = mean_abs(truth, truth.size() - 3, truth.size(), &Truth::phase);
     h.check(end < 0.05, "carrier phase error %.4f cycle after leaving PCPC", end);
   }
+}
+
+// PCPC entered and left on a locked channel, a strobe in every interval: the
+// measured phase (NCO cycles, fraction and residual) must follow the signal
+// without a cycle jump across the entry and the exit
+CSL_TEST(loop_pcpc_continuity, 1600000) {
+  bring_up(h);
+  h.model.keep_chain = true;
+  Composite signal(h.options.seed ^ 0x5C5C, 2.0);
+  Component sat = fast_sat(24, -1100.0, 83 + h.options.seed);
+  signal.add(sat);
+  h.source = signal.source();
+
+  const int channel = 35;
+  LoopDesign design;
+  design.pll_bandwidth = 250.0;
+  Image image = aligned(ca_image(24, sat, 0), sat, block_ahead(h, 20));
+  image = loop_image(image, loop_words(design));
+  start_channel(h, channel, image);
+  wait_state(h, channel, STATE_RUNNING, 200000);
+  strobe_every(h, kFastInterval * kEpoch + 13);
+  run_reading(h, {channel}, 8 * kFastInterval * kEpoch * kSampleCycles);
+
+  Image change = image;
+  change.loop[0] |= kPcpc;
+  change.mask = MASK_LOOP_WORD0;
+  h.stage(change);
+  h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "PCPC entry commit refused");
+  const uint64_t entry = h.samples();
+  run_reading(h, {channel}, 10 * kFastInterval * kEpoch * kSampleCycles);
+
+  change.loop[0] &= ~kPcpc;
+  h.stage(change);
+  h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "PCPC exit commit refused");
+  run_reading(h, {channel}, 8 * kFastInterval * kEpoch * kSampleCycles);
+  h.write(reg::STB_CTRL, 0);
+  finish(h);
+
+  int steps = 0;
+  for (const auto &link : h.model.chain) {
+    if (link.entry.channel == channel && !link.entry.marker() && (link.loop.flags & (1u << 6)) != 0) ++steps;
+  }
+  h.check(steps >= 6, "only %d dumps ran in PCPC mode", steps);
+  check_phase_track(h, phase_track(h, channel, sat), entry, "PCPC entry and exit");
+}
+
+// Interval length changed on a locked channel, first with the normal PLL
+// (two to four epochs), then in PCPC (four to two), with gains for the new
+// length committed alongside
+CSL_TEST(loop_interval_change, 4000000) {
+  bring_up(h);
+  h.model.keep_chain = true;
+  Composite signal(h.options.seed ^ 0x1C1C, 2.0);
+  Component sat = fast_sat(26, 1700.0, 89 + h.options.seed);
+  signal.add(sat);
+  h.source = signal.source();
+
+  const int channel = 47;
+  LoopDesign design;
+  design.pll_bandwidth = 200.0;
+  Image image = aligned(ca_image(26, sat, 0), sat, block_ahead(h, 20));
+  image = loop_image(image, loop_words(design));
+  start_channel(h, channel, image);
+  wait_state(h, channel, STATE_RUNNING, 200000);
+  strobe_every(h, kFastInterval * kEpoch + 29);
+  run_reading(h, {channel}, 8 * kFastInterval * kEpoch * kSampleCycles);
+
+  auto change_length = [&](int epochs, bool pcpc) {
+    LoopDesign next = design;
+    next.epochs = epochs;
+    const std::array<uint32_t, 8> words = loop_words(next);
+    Image change = image;
+    for (int w = 0; w < 8; ++w) change.loop[w] = words[w];
+    if (pcpc) change.loop[0] |= kPcpc;
+    change.interval = (image.interval & ~0x1Fu) | static_cast<uint32_t>(epochs);
+    change.mask = MASK_INTERVAL | (0xFFu * MASK_LOOP_WORD0);
+    h.stage(change);
+    h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "commit of %d-epoch intervals refused", epochs);
+    image = change;
+    return h.samples();
+  };
+
+  const uint64_t longer = change_length(4, false);
+  run_reading(h, {channel}, 6 * 4 * kEpoch * kSampleCycles);
+  Image entry = image;
+  entry.loop[0] |= kPcpc;
+  entry.mask = MASK_LOOP_WORD0;
+  h.stage(entry);
+  h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "PCPC entry commit refused");
+  image = entry;
+  run_reading(h, {channel}, 8 * 4 * kEpoch * kSampleCycles);
+  change_length(2, true);
+  run_reading(h, {channel}, 10 * 2 * kEpoch * kSampleCycles);
+  h.write(reg::STB_CTRL, 0);
+  finish(h);
+
+  int lengths[21] = {};
+  uint64_t previous = 0;
+  for (const auto &link : h.model.chain) {
+    if (link.entry.channel != channel || link.entry.marker()) continue;
+    if (previous != 0) {
+      const uint64_t epochs = (link.entry.boundary - previous + kEpoch / 2) / kEpoch;
+      if (epochs <= 20) ++lengths[epochs];
+    }
+    previous = link.entry.boundary;
+  }
+  h.check(lengths[2] >= 10 && lengths[4] >= 10, "%d intervals of two epochs and %d of four", lengths[2], lengths[4]);
+  check_phase_track(h, phase_track(h, channel, sat), longer, "interval changes");
+}
+
+// Narrow loops at 1 ms on the real C/A code rate: the channel locks, then the
+// signal is removed, and the lock loss must raise LOOP_EVENT with the lock
+// loss and slip flags in the records
+CSL_TEST(loop_lock_loss, 16000000) {
+  bring_up(h);
+  h.model.keep_chain = true;
+  h.write(reg::IRQ_ENABLE, IRQ_LOOP_EVENT);
+  Composite signal(h.options.seed ^ 0x10CC, 2.0);
+  Component sat;
+  sat.chips = ca_chips(8);
+  sat.code_rate = rate_word(1.023e6 * (1.0 + 1800.0 / 1575.42e6));
+  sat.code_pos0 = (h.rng() % 1023) << 32;
+  sat.carr_freq = freq_word(1800.0);
+  sat.carr_phase0 = h.random32();
+  sat.amplitude = 0.4;
+  signal.add(sat);
+  h.source = signal.source();
+
+  const int channel = 66;
+  LoopDesign design;
+  design.epochs = 1;
+  design.epoch_samples = 38400;
+  design.pll_bandwidth = 15.0;
+  design.dll_bandwidth = 2.0;
+  design.pli_shift = 2;
+  Image image = loop_image(aligned(ca_image(8, sat, 0), sat, block_ahead(h, 20)), loop_words(design));
+  image.interval = 1;
+  start_channel(h, channel, image);
+
+  // Locked: a dump with the lock flag and no event so far
+  auto flags_seen = [&](uint16_t bit, uint64_t from) {
+    for (const auto &link : h.model.chain) {
+      if (link.entry.channel == channel && !link.entry.marker() && link.entry.boundary > from &&
+          (link.loop.flags & bit)) {
+        return true;
+      }
+    }
+    return false;
+  };
+  h.wait_until([&] { h.model.advance(h.position_at(h.cycle())); return flags_seen(1u << 0, 0); }, 9000000,
+               "the lock flag");
+  h.run(5 * 384000);
+  h.check((h.read(reg::IRQ_STATUS) & IRQ_LOOP_EVENT) == 0, "LOOP_EVENT while the channel is locked");
+
+  // Signal removed
+  signal.parts[0].amplitude = 0.0;
+  const uint64_t removed = h.samples();
+  h.wait_until([&] { return (h.read(reg::IRQ_STATUS) & IRQ_LOOP_EVENT) != 0; }, 6000000, "LOOP_EVENT after the loss");
+  h.check(h.dut_irq(), "irq low with LOOP_EVENT enabled and set");
+  h.run(10 * 384000);
+  finish(h);
+
+  h.check(flags_seen(1u << 2, removed), "no dump after the removal carries LOCK_LOSS");
+  bool slipped = false;
+  for (const auto &record : h.dump.seen) {
+    if ((record.bytes[1] & 0x7F) != channel || record.dump().boundary <= removed) continue;
+    const uint16_t flags = record.dump().lock;
+    if ((flags & ((1u << 3) | (1u << 4))) || (flags >> 12) != 0) slipped = true;
+  }
+  h.check(slipped, "no slip flag or slip count in the records after the removal");
 }
 
 // PCPC on a 100 Hz/s Doppler ramp at 20 ms intervals, real C/A code rate

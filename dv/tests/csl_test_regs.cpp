@@ -30,6 +30,8 @@ std::vector<RegInfo> register_table(const csl::Units &units) {
       {reg::IRQ_ENABLE, "IRQ_ENABLE", RW, 0, true},
       {reg::ERR_STATUS, "ERR_STATUS", W1C, 0, false},
       {reg::REFUSE_COUNT, "REFUSE_COUNT", RO, 0, false},
+      {reg::QUEUE_DROP_COUNT, "QUEUE_DROP_COUNT", RO, 0, false},
+      {reg::QUEUE_DROP_CHAN, "QUEUE_DROP_CHAN", RO, 0, false},
       {reg::PPS_CMP_LO, "PPS_CMP_LO", RW, 0, true},
       {reg::PPS_CMP_HI, "PPS_CMP_HI", RW, 0, true},
       {reg::PPS_PERIOD, "PPS_PERIOD", RW, 38400000, true},
@@ -137,7 +139,7 @@ std::vector<RegInfo> register_table(const csl::Units &units) {
 }
 
 // Addresses that no register uses, reserved ranges included
-const uint16_t kUnlisted[] = {0x0002, 0x0018, 0x001C, 0x0030, 0x003C, 0x0054, 0x005C, 0x007C, 0x00FC,
+const uint16_t kUnlisted[] = {0x0002, 0x0018, 0x001C, 0x0038, 0x003C, 0x0054, 0x005C, 0x007C, 0x00FC,
                               0x0120, 0x012C, 0x013C, 0x01C0, 0x01FC, 0x0228, 0x022C, 0x0248, 0x026C, 0x0274,
                               0x02AC, 0x02B4, 0x02C0, 0x02FC, 0x0300, 0x0580, 0x05FC, 0x0624, 0x06FC,
                               0x0730, 0x073C, 0x0770, 0x0780, 0x0800, 0x08FC, 0x0900, 0x1000, 0x3FFC,

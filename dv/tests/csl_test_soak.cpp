@@ -6,16 +6,29 @@ namespace {
 
 constexpr uint32_t kFastRate = 0x60000000;
 
+// Highest code rate that keeps `epochs` epochs of a code at 4,352 samples or
+// more, the dump rate check's bound
+uint32_t legal_rate(uint32_t code_len, uint32_t epochs) {
+  const uint64_t rate = (static_cast<uint64_t>(code_len) * epochs << 32) / 4352;
+  return static_cast<uint32_t>(std::min<uint64_t>(rate, kFastRate));
+}
+
+// Rates run up to a sixteenth past the dump rate bound, so a few starts are
+// refused with TOO_FAST
 Image random_image(Harness &h, const Composite &signal) {
   Image image;
   const int kind = h.between(0, 5);
+  const uint32_t epochs = static_cast<uint32_t>(h.between(1, 6));
   const uint64_t start = h.current_block() + static_cast<uint64_t>(h.between(-3, 60));
   if (kind <= 1) {
     image = aligned(ca_image(1 + h.between(0, 2), signal.parts[static_cast<size_t>(h.between(0, 2))], 0),
                     signal.parts[static_cast<size_t>(h.between(0, 2))], start);
   } else {
     const uint32_t len = static_cast<uint32_t>(h.between(16, 700));
-    image = short_code_image(len, static_cast<uint32_t>(h.between(0x08000000, kFastRate)), start,
+    const uint32_t bound = legal_rate(len, epochs);
+    const uint32_t rate = static_cast<uint32_t>(
+        h.between(static_cast<int>(bound / 8), static_cast<int>(std::min<uint64_t>(bound + bound / 16, kFastRate))));
+    image = short_code_image(len, rate, start,
                              (static_cast<uint64_t>(h.random32()) << 20) % (static_cast<uint64_t>(len) << 32));
     image.carr_freq = h.random32() >> 6;
     image.carr_phase = h.random32();
@@ -43,7 +56,7 @@ Image random_image(Harness &h, const Composite &signal) {
       }
     }
   }
-  image.interval = static_cast<uint32_t>(h.between(1, 6)) | (static_cast<uint32_t>(h.between(0, 2)) << 12) |
+  image.interval = epochs | (static_cast<uint32_t>(h.between(0, 2)) << 12) |
                    (h.between(0, 3) == 0 ? 1u << 16 : 0u);
   image.corr = static_cast<uint32_t>(h.between(1, 16)) | (static_cast<uint32_t>(h.between(1, 16)) << 8);
 
@@ -76,7 +89,7 @@ CSL_TEST(random_soak, 2000000) {
   for (int n = 0; n < 3; ++n) {
     Component sat;
     sat.chips = ca_chips(1 + n);
-    sat.code_rate = kFastRate;
+    sat.code_rate = kFastRate / 2;
     sat.code_pos0 = (h.rng() % 1023) << 32;
     sat.carr_freq = freq_word(-2000.0 + 1500.0 * n);
     sat.carr_phase0 = h.random32();
@@ -174,7 +187,9 @@ CSL_TEST(ctx_unstarted, 200000) {
   h.run(4000);
 
   // Refused starts must leave the context as it was
+  // 300 chips at 0.25 chip per sample need four epochs for the dump rate check
   Image late = short_code_image(300, 0x40000000, h.current_block() - 2, 0x1000000000ull);
+  late.interval = 4;
   late.carr_phase = 0x12345678;
   late.carr_freq = 0x00ABCDEF;
   start_channel(h, 5, late, RESULT_LATE);
@@ -202,6 +217,7 @@ CSL_TEST(ctx_unstarted, 200000) {
 CSL_TEST(commit_empty_mask, 400000) {
   bring_up(h);
   Image image = short_code_image(300, 0x40000000, block_ahead(h, 20), 0x1000000000ull);
+  image.interval = 4;
   start_channel(h, 12, image);
   wait_state(h, 12, STATE_RUNNING, 100000);
   h.run(20000);

@@ -1,4 +1,5 @@
 // Dump side: bit sync, secondary-code sync, failure and interval alignment
+#include <algorithm>
 #include <map>
 #include <set>
 
@@ -8,10 +9,13 @@
 namespace csl_tb {
 namespace {
 
-constexpr uint32_t kFastRate = 0x60000000;  // C/A epoch in exactly 2,728 samples
+// A searching channel runs 1-epoch intervals, and the dump rate check asks for
+// at least 4,352 samples, so the C/A epoch is stretched to exactly 5,456
+constexpr uint32_t kFastRate = 0x30000000;
+constexpr uint32_t kL5Rate = 0x60000000;  // 27,280-sample epochs
 constexpr uint64_t kCaLength = 1023;
 constexpr uint64_t kCaSpan = kCaLength << 32;
-constexpr uint64_t kFastEpoch = 2728;
+constexpr uint64_t kFastEpoch = 5456;
 
 bool dump_side_built(Harness &h) {
   if (h.model.units.plumbing && h.model.units.sync) return true;
@@ -86,6 +90,28 @@ Component fast_ca_secondary(Harness &h, int prn, uint32_t code, uint32_t length)
   }
   sat.code_pos0 = h.rng() % (static_cast<uint64_t>(length) * 8 * kCaSpan);
   return sat;
+}
+
+// A stop takes effect at the end of the open interval: its closing epoch
+// comes at most `epochs` code periods after the stop, the block holding it is
+// complete 16 samples later, and the channel reads stopped 40 + 95 + 32 cycles
+// after that block. We add one status poll and its read to the bound.
+void wait_stopped(Harness &h, int channel, uint32_t epochs, uint64_t code_len, uint32_t code_rate) {
+  const unsigned __int128 span = static_cast<unsigned __int128>(epochs) * (code_len << 32);
+  const uint64_t samples = static_cast<uint64_t>((span + code_rate - 1) / code_rate) + 16;
+  const uint64_t bound = samples * kSampleCycles + 40 + 95 + 32;
+  const uint64_t poll = 200 + 64;
+  const uint64_t begin = h.cycle();
+  while (status_state(channel_status(h, channel)) != STATE_STOPPED) {
+    if (h.cycle() - begin > bound + poll) {
+      h.fail("channel %d not stopped %llu cycles after its stop, the bound for %u epochs is %llu", channel,
+             static_cast<unsigned long long>(h.cycle() - begin), epochs, static_cast<unsigned long long>(bound));
+      throw TestAbort{"stop bound"};
+    }
+    h.run(200);
+  }
+  h.note("channel %d stopped %llu cycles after its stop (bound %llu)", channel,
+         static_cast<unsigned long long>(h.cycle() - begin), static_cast<unsigned long long>(bound));
 }
 
 struct ChannelDumps {
@@ -184,7 +210,7 @@ void bit_sync_run(Harness &h, bool stray_flip) {
     }
     return count;
   };
-  h.wait_until([&] { return aligned_dumps() >= 3; }, 2000000, "three aligned intervals");
+  h.wait_until([&] { return aligned_dumps() >= 3; }, 4000000, "three aligned intervals");
   const uint32_t irq_status = h.read(reg::IRQ_STATUS);
   h.check((irq_status & IRQ_SYNC_EVENT) != 0, "IRQ_STATUS.SYNC_EVENT not set after bit sync");
   h.check(h.dut_irq(), "irq low with SYNC_EVENT enabled and set");
@@ -245,7 +271,7 @@ void secondary_short_run(Harness &h) {
     }
     return count;
   };
-  h.wait_until([&] { return aligned_dumps() >= 2; }, 3000000, "two aligned intervals");
+  h.wait_until([&] { return aligned_dumps() >= 2; }, 6000000, "two aligned intervals");
   h.check((h.read(reg::IRQ_STATUS) & IRQ_SYNC_EVENT) != 0, "IRQ_STATUS.SYNC_EVENT not set after secondary sync");
   h.check(((h.read(reg::SYNC_COUNT) >> 8) & 0xFF) == 1, "SYNC_COUNT.SEC is not 1");
   finish(h);
@@ -280,11 +306,11 @@ void secondary_short_run(Harness &h) {
 
 }  // namespace
 
-CSL_TEST(sync_bit_ca, 2600000) { bit_sync_run(h, false); }
+CSL_TEST(sync_bit_ca, 5200000) { bit_sync_run(h, false); }
 
-CSL_TEST(sync_bit_flip, 2600000) { bit_sync_run(h, true); }
+CSL_TEST(sync_bit_flip, 5200000) { bit_sync_run(h, true); }
 
-CSL_TEST(sync_sec_short, 3400000) { secondary_short_run(h); }
+CSL_TEST(sync_sec_short, 6800000) { secondary_short_run(h); }
 
 // L5 with I5 on NH10 and Q5 on NH20, synchronised on the pilot, 20-epoch
 // pilot intervals after alignment
@@ -301,7 +327,7 @@ CSL_TEST(sync_sec_l5, 24000000) {
   Composite signal(h.options.seed, 1.0);
   Component pilot;
   pilot.chips = csl::codes::chip_sequence(code, false, static_cast<int64_t>(20 * primary));
-  pilot.code_rate = kFastRate;
+  pilot.code_rate = kL5Rate;
   pilot.code_pos0 = h.rng() % (40 * span);
   pilot.carr_freq = freq_word(450.0);
   pilot.carr_phase0 = h.random32();
@@ -347,7 +373,7 @@ CSL_TEST(sync_sec_l5, 24000000) {
 
 // A restart on another PRN begins with an empty histogram: with a count of 4
 // and a margin of 3 the second run needs its own transitions
-CSL_TEST(sync_restart_prn, 3000000) {
+CSL_TEST(sync_restart_prn, 6000000) {
   bring_up(h);
   if (!dump_side_built(h)) return;
   const uint32_t bit_len = 4;
@@ -370,10 +396,10 @@ CSL_TEST(sync_restart_prn, 3000000) {
 
   // Let the first run count a few transitions, then stop before its sync
   const uint64_t begin = 16 * image.start_block;
-  h.wait_until([&] { return h.samples() > begin + 9 * kFastEpoch; }, 400000, "nine epochs of the first run");
+  h.wait_until([&] { return h.samples() > begin + 9 * kFastEpoch; }, 800000, "nine epochs of the first run");
   h.check(!h.sync_model.channel(channel).bit_sync, "first run synchronised too soon for the test");
   h.command(channel, OP_STOP);
-  wait_state(h, channel, STATE_STOPPED, 100000);
+  wait_stopped(h, channel, 1, kCaLength, kFastRate);
 
   signal.parts[0].amplitude = 0.0;
   signal.parts[1].amplitude = 3.0;
@@ -393,7 +419,7 @@ CSL_TEST(sync_restart_prn, 3000000) {
   for (uint32_t bin : state.bins) total += bin;
   h.check(total == 0 && state.dumps == 0, "the model kept %u histogram counts across the restart", total);
 
-  h.wait_until([&] { return h.sync_model.channel(channel).bit_sync; }, 2000000, "bit sync of the second run");
+  h.wait_until([&] { return h.sync_model.channel(channel).bit_sync; }, 4000000, "bit sync of the second run");
   const uint32_t edge = static_cast<uint32_t>(
       (bit_len - arm_epoch(second, kCaSpan, other.start_block) % bit_len) % bit_len);
   h.check(state.edge == edge, "second run found position %u, its signal has %u", state.edge, edge);
@@ -404,7 +430,7 @@ CSL_TEST(sync_restart_prn, 3000000) {
 }
 
 // Noise only: the search times out, and the channel keeps 1-epoch intervals
-CSL_TEST(sync_fail_noise, 1200000) {
+CSL_TEST(sync_fail_noise, 2400000) {
   bring_up(h);
   if (!dump_side_built(h)) return;
   sync_globals(h, 8, 4, 0, 3, 12);
@@ -424,7 +450,7 @@ CSL_TEST(sync_fail_noise, 1200000) {
   secondary.interval = interval_word(10, ALIGN_SECONDARY, 0);
   start_channel(h, 61, secondary);
 
-  h.wait_until([&] { return h.samples() > 16 * bit.start_block + 20 * kFastEpoch; }, 1000000, "twenty epochs");
+  h.wait_until([&] { return h.samples() > 16 * bit.start_block + 20 * kFastEpoch; }, 2000000, "twenty epochs");
   h.check((h.read(reg::IRQ_STATUS) & IRQ_SYNC_EVENT) != 0, "no SYNC_EVENT after the time-out");
   h.check(((h.read(reg::SYNC_COUNT) >> 16) & 0xFF) == 2, "SYNC_COUNT.FAIL is not 2");
   finish(h);
@@ -440,9 +466,134 @@ CSL_TEST(sync_fail_noise, 1200000) {
   check_tiling(h);
 }
 
+// Two channels on one C/A signal with a bit edge every four epochs, each
+// edge a sign change. Channel 50 is aligned and then committed ST_SYNC alone,
+// so its search restarts and must run to a new alignment. Channel 51 gets a
+// commit of ST_INTERVAL timed so that it is applied after the dump that posts
+// its alignment but before the post's target block: the post is stale and
+// must be dropped, so no interval runs aligned until the restarted search has
+// declared again.
+CSL_TEST(sync_commit_restart, 3600000) {
+  bring_up(h);
+  if (!dump_side_built(h)) return;
+  const uint32_t bit_len = 4;
+  sync_globals(h, 2, 3, 1, 3, 0);
+  h.model.keep_chain = true;
+
+  Composite signal(h.options.seed, 1.0);
+  Component sat = fast_ca(h, 14, 0);
+  const std::vector<int8_t> primary = ca_chips(14);
+  sat.chips.clear();
+  for (uint32_t e = 0; e < 2 * bit_len; ++e) {
+    for (int8_t chip : primary) sat.chips.push_back(static_cast<int8_t>(e < bit_len ? chip : -chip));
+  }
+  sat.code_pos0 = h.rng() % (2 * bit_len * kCaSpan);
+  signal.add(sat);
+  h.source = signal.source();
+
+  const int restarted = 50;
+  const int stale = 51;
+  Image image = place(ca_image(14, sat, 0), sat, kCaSpan, block_ahead(h, 20));
+  image.interval = interval_word(bit_len, ALIGN_BIT, 0);
+  image.sync = bit_len;
+  start_channel(h, restarted, image);
+  start_channel(h, stale, image);
+
+  auto catch_up = [&] { h.model.advance(h.position_at(h.cycle())); };
+  auto last_event = [&](int channel) -> const csl::Model::ChainRecord * {
+    const csl::Model::ChainRecord *found = nullptr;
+    for (const auto &link : h.model.chain) {
+      if (link.entry.channel == channel && !link.entry.marker() && link.sync.sync_event) found = &link;
+    }
+    return found;
+  };
+  auto aligned_after = [&](int channel, uint64_t boundary) {
+    int count = 0;
+    for (const auto &link : h.model.chain) {
+      if (link.entry.channel == channel && !link.entry.marker() && link.entry.aligned &&
+          link.entry.boundary > boundary) {
+        ++count;
+      }
+    }
+    return count;
+  };
+
+  // Channel 51: its post comes with the dump two epochs after the declaring
+  // one, so the commit goes in during the epoch before that dump closes
+  h.wait_until([&] { catch_up(); return last_event(stale) != nullptr; }, 1200000, "bit sync of channel 51");
+  const uint64_t declared = signal_epoch(sat, kCaSpan, last_event(stale)->entry.boundary);
+  h.wait_until([&] { return h.samples() > epoch_start(sat, kCaSpan, declared + 1) + 600; }, 200000,
+               "the epoch before the post");
+  h.check(h.samples() + 600 < epoch_start(sat, kCaSpan, declared + 2), "too late for the commit before the post");
+  Image change = image;
+  change.mask = MASK_INTERVAL;
+  h.stage(change);
+  h.check(h.command(stale, OP_COMMIT) == RESULT_ACCEPTED, "commit of ST_INTERVAL on channel 51 refused");
+  const uint64_t stale_commit = h.samples();
+
+  // Channel 50: ST_SYNC alone once it runs aligned
+  h.wait_until([&] { catch_up(); return aligned_after(restarted, 0) >= 1; }, 800000, "channel 50 aligned");
+  change = image;
+  change.mask = MASK_SYNC;
+  h.stage(change);
+  h.check(h.command(restarted, OP_COMMIT) == RESULT_ACCEPTED, "commit of ST_SYNC on channel 50 refused");
+  const uint64_t sync_commit = h.samples();
+
+  h.wait_until(
+      [&] {
+        catch_up();
+        return aligned_after(restarted, sync_commit) >= 2 && aligned_after(stale, stale_commit) >= 2;
+      },
+      2400000, "both channels aligned again");
+  finish(h);
+
+  // The post of channel 51 was made, and no dump ran aligned before its new declaration
+  bool posted = false;
+  for (const auto &link : h.model.chain) {
+    if (link.entry.channel == stale && !link.entry.marker() && link.sync.align.valid &&
+        signal_epoch(sat, kCaSpan, link.entry.boundary) == declared + 2) {
+      posted = true;
+    }
+  }
+  h.check(posted, "channel 51 posted no alignment two epochs after its declaration");
+  for (int channel : {restarted, stale}) {
+    const uint64_t commit = channel == stale ? stale_commit : sync_commit;
+    const auto *event = last_event(channel);
+    h.check(event != nullptr && event->entry.boundary > commit, "channel %d declared no sync after its commit",
+            channel);
+    const uint64_t redeclared = event ? event->entry.boundary : UINT64_MAX;
+    // The commit is applied after the first boundary that follows it
+    const ChannelDumps dumps = dumps_of(h, channel);
+    uint64_t applied = UINT64_MAX;
+    for (uint64_t boundary : dumps.boundaries) {
+      if (boundary > commit) {
+        applied = boundary;
+        break;
+      }
+    }
+    int early = 0, aligned = 0;
+    for (const auto &record : h.dump.seen) {
+      if ((record.bytes[1] & 0x7F) != channel || !(record.bytes[3] & 1)) continue;
+      const uint64_t boundary = record.dump().boundary;
+      if (boundary <= applied) continue;
+      if (boundary <= redeclared) ++early;
+      ++aligned;
+      const uint64_t opened = signal_epoch(sat, kCaSpan, boundary) - bit_len;
+      h.check(opened % bit_len == 0, "channel %d: aligned interval opens at epoch %llu, off the bit edges", channel,
+              static_cast<unsigned long long>(opened));
+    }
+    h.check(early == 0, "channel %d ran %d aligned intervals after its commit before it declared again", channel,
+            early);
+    h.check(aligned >= 2, "channel %d: %d aligned records after its commit", channel, aligned);
+    h.note("channel %d: %zu dumps, %d aligned after the commit", channel, dumps.boundaries.size(), aligned);
+  }
+  h.check((h.read(reg::SYNC_COUNT) & 0xFF) == 4, "SYNC_COUNT.BIT is not 4 after two searches on two channels");
+  check_tiling(h);
+}
+
 // Random alignment switches on eight channels: commits of ST_INTERVAL and
 // ST_SYNC, stops and restarts, with the tiling checked on every dump
-CSL_TEST(sync_soak, 3000000) {
+CSL_TEST(sync_soak, 4000000) {
   bring_up(h);
   if (!dump_side_built(h)) return;
   sync_globals(h, 3, 2, 1, 1, 40);
@@ -469,23 +620,28 @@ CSL_TEST(sync_soak, 3000000) {
     }
     return image;
   };
+  // The longest interval each run may have open: its start's and every
+  // accepted commit's interval_epochs
   std::vector<Image> images;
+  std::vector<uint32_t> longest;
   for (int n = 0; n < 8; ++n) {
     images.push_back(image_for(n));
+    longest.push_back(images.back().interval & 0x1F);
     start_channel(h, 10 * n + 3, images.back());
   }
 
   int commits = 0;
   int restarts = 0;
-  const uint64_t end = h.samples() + 90 * kFastEpoch;
+  const uint64_t end = h.samples() + 45 * kFastEpoch;
   while (h.samples() < end) {
     h.run(static_cast<uint64_t>(h.between(2000, 30000)));
     const int n = h.between(0, 7);
     const int channel = 10 * n + 3;
     if (h.between(0, 4) == 0) {
       if (h.command(channel, OP_STOP) == RESULT_ACCEPTED) {
-        wait_state(h, channel, STATE_STOPPED, 100000);
+        wait_stopped(h, channel, longest[n], kCaLength, kFastRate);
         images[n] = image_for(n);
+        longest[n] = images[n].interval & 0x1F;
         start_channel(h, channel, images[n]);
         ++restarts;
       }
@@ -496,7 +652,10 @@ CSL_TEST(sync_soak, 3000000) {
     change.sync = static_cast<uint32_t>(h.between(0, 6));
     change.mask = (h.between(0, 1) ? MASK_INTERVAL : 0) | (h.between(0, 1) ? MASK_SYNC : 0);
     h.stage(change);
-    if (h.command(channel, OP_COMMIT) == RESULT_ACCEPTED) ++commits;
+    if (h.command(channel, OP_COMMIT) == RESULT_ACCEPTED) {
+      ++commits;
+      if (change.mask & MASK_INTERVAL) longest[n] = std::max(longest[n], change.interval & 0x1F);
+    }
   }
   finish(h);
   h.note("%d commits, %d restarts", commits, restarts);
