@@ -1618,24 +1618,32 @@ void test_dump_rate_check() {
   bench.staging(plain_setup(16), p);
   check_eq("rate before late", bench.start(9, 0, 0, 0, csl::kRateMax, 0, 0, p), too_fast);
 
-  // Commits on channel 5 (1,023 chips, two epochs, just past the 1-epoch bound)
+  // Commits on channel 10: 816 chips in two epochs at 0x30000001, one step past
+  // the 1-epoch bound, where the 2-epoch bound is the rate limit itself
+  csl::Setup commits = plain_setup(816);
+  commits.interval_epochs = 2;
+  bench.staging(commits, p);
+  check_eq("816 chips, two epochs", bench.start(10, 40, 0, 0, 0x30000001, 0, 0, p), 0);
   auto commit = [&](uint32_t mask, uint32_t epochs, uint32_t align, uint32_t rate) {
     bench.write(reg::kStInterval, epochs | (align << 8), p);
     bench.write(reg::kStCodeRate, rate, p);
     bench.write(reg::kStMask, mask, p);
-    return bench.command(5, csl::Op::Commit, p);
+    return bench.command(10, csl::Op::Commit, p);
   };
   p = bench.before(30);
-  check_eq("commit of one epoch", commit(csl::field::kInterval, 1, 0, edge_rate + 1), too_fast);
-  check_eq("commit of bit alignment", commit(csl::field::kInterval, 4, 1, edge_rate + 1), too_fast);
-  check_eq("commit of loop words alone", commit(csl::field::kLoop, 1, 0, csl::kRateMax), 0);
-  check_eq("commit of ST_SYNC alone", commit(csl::field::kSync, 1, 0, csl::kRateMax), 0);
-  check_eq("commit of a rate the two epochs allow", commit(csl::field::kCodeRate, 1, 0, 2 * edge_rate), 0);
-  check_eq("commit of a rate past it", commit(csl::field::kCodeRate, 1, 0, 2 * edge_rate + 2), too_fast);
+  const uint16_t both = csl::field::kInterval | csl::field::kCodeRate;
+  check_eq("commit of one epoch", commit(csl::field::kInterval, 1, 0, 0), too_fast);
+  check_eq("commit of bit alignment", commit(csl::field::kInterval, 4, 1, 0), too_fast);
+  check_eq("commit of loop words alone", commit(csl::field::kLoop, 1, 0, 0), 0);
+  check_eq("commit of ST_SYNC alone", commit(csl::field::kSync, 1, 0, 0), 0);
+  check_eq("commit of the rate limit", commit(csl::field::kCodeRate, 1, 0, csl::kRateMax), 0);
+  check_eq("one epoch at the rate limit", commit(csl::field::kInterval, 1, 0, 0), too_fast);
   check_eq("commit of four epochs", commit(csl::field::kInterval, 4, 0, 0), 0);
-  check_eq("pending four epochs allow twice the rate", commit(csl::field::kCodeRate, 1, 0, 4 * edge_rate), 0);
-  check_eq("one epoch at that rate", commit(csl::field::kInterval, 1, 0, 0), too_fast);
-  check_eq("one epoch with the rate halved", commit(csl::field::kInterval | csl::field::kCodeRate, 1, 0, edge_rate), 0);
+  check_eq("the rate limit with four epochs", commit(csl::field::kCodeRate, 1, 0, csl::kRateMax), 0);
+  check_eq("one epoch a step past the bound", commit(both, 1, 0, 0x30000001), too_fast);
+  check_eq("one epoch at half the limit", commit(both, 1, 0, 0x30000000), 0);
+  check_eq("the pending one epoch counts", commit(csl::field::kCodeRate, 1, 0, 0x30000001), too_fast);
+  check_eq("commit of code rate 0", commit(csl::field::kCodeRate, 1, 0, 0), 0);
 }
 
 void test_commands_and_registers() {

@@ -83,17 +83,21 @@ void test_bit_histogram() {
   expect(posted_at == 27, "last repost on dump " + std::to_string(posted_at) + ", expected 27");
   expect(sync.count_bit == 1, "SYNC_COUNT.BIT");
 
-  // Two bins that take turns never lead by the margin
-  csl::SyncModel tie;
-  tie.bit_count = 3;
-  tie.bit_margin = 2;
-  tie.process(start_marker(0, 4), post, align);
-  bool any = false;
-  for (int n = 0; n < 40; ++n) {
-    const bool negative = (n / 2) % 2 == 1;
-    any |= tie.process(sync_dump(0, 10 + n, negative, 1), post, align).bit_sync;
+  // A sign change on every dump fills all bins alike, and the best bin never
+  // leads the mean of the others by 6/8 (3 against 2 at most); two bins taking
+  // turns lead it 3 to 2/3
+  for (bool every : {true, false}) {
+    csl::SyncModel tie;
+    tie.bit_count = 3;
+    tie.bit_margin = 6;
+    tie.process(start_marker(0, 4), post, align);
+    bool any = false;
+    for (int n = 0; n < 40; ++n) {
+      const bool negative = every ? n % 2 == 1 : (n / 2) % 2 == 1;
+      any |= tie.process(sync_dump(0, 10 + n, negative, 1), post, align).bit_sync;
+    }
+    expect(any != every, every ? "changes in every bin declared" : "two bins taking turns declared nothing");
   }
-  expect(!any, "two bins taking turns declare nothing");
 }
 
 // Secondary code 0b0010 of length 4: a hit needs four raw signs, and with
