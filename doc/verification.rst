@@ -105,7 +105,8 @@ written in the test from the specification.
        and order, reset with requests in flight. Prints the NB-DPD experiment
    * - ``unit/model``
      - Self-tests of the model and the code library against published code
-       chips and direct evaluation
+       chips and direct evaluation, the dump rate check, and the losses of
+       the input chain against the closed forms of :doc:`numerics`
    * - ``unit/loopmodel``
      - Self-tests of the loop unit model: discriminator corners and random
        sums against double precision, marker packing, one filter step worked
@@ -246,6 +247,13 @@ Top-level tests
    * - ``ring_full_wrap``, ``axi_lossless``, ``axi_long_stall``
      - Ring full and wrap, backpressure below the lossless bound (no loss)
        and above it (counted drops, no corruption)
+   * - ``dump_rate``
+     - Starts refused with ``TOO_FAST`` (a 16-chip code at 20 epochs, one chip
+       short of the bound, bit alignment), commits refused for one epoch and
+       for alignment while a loop word commit passes, then a frozen bus behind
+       95 channels at the shortest legal interval: records lost at the ring
+       only, as ``DROP_COUNT`` counts them, with ``QUEUE_DROP``,
+       ``QUEUE_DROP_COUNT``, ``LOOP_LATE`` and ``UPDATE_MISSED`` clear
    * - ``axi_errors``, ``ring_disable``, ``reset_traffic``
      - SLVERR and DECERR among eight outstanding bursts, disable and
        re-enable under traffic, reset in mid-burst
@@ -278,7 +286,15 @@ Top-level tests
    * - ``sync_soak``
      - Eight channels with random commits of ``ST_INTERVAL`` and
        ``ST_SYNC``, stops and restarts, and the model's check that every
-       interval covers exactly the samples from the previous boundary
+       interval covers exactly the samples from the previous boundary. Each
+       stop must show within the stop bound of the longest interval the run
+       may have open, plus one status poll
+   * - ``sync_commit_restart``
+     - One channel committed ``ST_SYNC`` alone once aligned, and one
+       committed ``ST_INTERVAL`` after the dump that posts its alignment but
+       before the post's target block. Both must return to 1-epoch intervals,
+       run no aligned interval until their restarted search declares (the
+       stale post is dropped), and align again on true bit edges
    * - ``plumb_staging``, ``plumb_windows``
      - ``ST_LOOP``, ``ST_SYNC`` and ``ST_MASK`` read-back, start and commit
        markers carrying the words, unit windows answering SLVERR while the
@@ -297,8 +313,9 @@ Top-level tests
        to the new registers in the first cycle after reset
    * - ``loop_track``
      - A C/A signal with 20-epoch data bits on the fast code clock (71 us
-       epochs), tracked by a 500 Hz third-order Costas PLL with FLL assist
-       and a 200 Hz DLL from 40 Hz, 0.1 cycle and a quarter chip off.
+       epochs, two to an interval), tracked by a 500 Hz third-order Costas
+       PLL with FLL assist and a 200 Hz DLL from 40 Hz, 0.1 cycle and a
+       quarter chip off.
        Records, measurement records and ``CH_LOOP`` are compared bit for
        bit, and the model's dumps, set against the signal, must show the
        carrier phase, carrier frequency and code errors shrinking
@@ -324,6 +341,11 @@ Top-level tests
    * - ``loop_pcpc_short``
      - PCPC entered and left by commits of word 0 while the loops are
        closed, with measurement records carrying the residual
+   * - ``loop_pcpc_continuity``
+     - A strobe in every interval across a PCPC entry and exit on a locked
+       channel. The measured phase (``CARR_CYCLES``, ``CARR_PHASE`` and
+       ``RESIDUAL``) less the signal's accumulated phase stays within
+       0.05 cycle of its locked whole or half cycle, so no cycle jumps
 
 The tests that integrate 20 ms at the top level take about ten minutes each
 in the simulator, so they run in ``make test-long`` (``dv/tests/tests_long.txt``)
@@ -346,12 +368,30 @@ rather than in CI:
      - L5 with I5 on NH10 and Q5 on NH20 on the fast code clock,
        synchronised on the pilot, then 20-epoch pilot intervals that open on
        the NH20 edge
+   * - ``loop_interval_change``
+     - Interval length changed from two to four epochs with the normal PLL,
+       then PCPC entered, then four to two epochs in PCPC, each with gains for
+       the new length. The measured phase stays within 0.05 cycle of the
+       signal as in ``loop_pcpc_continuity``
+   * - ``loop_lock_loss``
+     - Narrow loops (15 Hz PLL, 2 Hz DLL) at 1 ms on the real C/A code rate.
+       Once the lock flag is up the signal is removed, and ``LOOP_EVENT`` must
+       rise with ``LOCK_LOSS`` and a slip flag or count in the records. It
+       takes about 16 million cycles
    * - ``loop_pcpc_ramp``
      - PCPC from the start on a 100 Hz/s Doppler ramp at the C/A code rate,
        20 ms intervals over 104 ms of signal (40 million cycles), with the
        FLL rate term ``KFA`` at a sixteenth of the error per interval. The
        carrier word must end within 15 Hz of the ramp and the phase error
        after rotation within 0.1 cycle
+
+The dump rate check refuses intervals below 4,352 samples, so the tests on
+the fast code clock run two epochs to an interval, and those that need
+1-epoch intervals (bit and secondary search, ``commit_race``,
+``restart_other_prn``, the ``plumb_`` tests) run the C/A code at half that
+clock, 5,456 samples an epoch. The ring tests load the queue with 96
+channels of 1,632-chip codes at the bound instead of 16 short codes, which
+gives the same dump rate.
 
 Loop unit
 ---------
