@@ -313,9 +313,8 @@ Top-level tests
        to the new registers in the first cycle after reset
    * - ``loop_track``
      - A C/A signal with 20-epoch data bits on the fast code clock (71 us
-       epochs, two to an interval), tracked by a 500 Hz third-order Costas
-       PLL with FLL assist and a 200 Hz DLL from 40 Hz, 0.1 cycle and a
-       quarter chip off.
+       epochs), tracked by a 500 Hz third-order Costas PLL with FLL assist
+       and a 200 Hz DLL from 40 Hz, 0.1 cycle and a quarter chip off.
        Records, measurement records and ``CH_LOOP`` are compared bit for
        bit, and the model's dumps, set against the signal, must show the
        carrier phase, carrier frequency and code errors shrinking
@@ -385,13 +384,13 @@ rather than in CI:
        carrier word must end within 15 Hz of the ramp and the phase error
        after rotation within 0.1 cycle
 
-The dump rate check refuses intervals below 4,352 samples, so the tests on
-the fast code clock run two epochs to an interval, and those that need
-1-epoch intervals (bit and secondary search, ``commit_race``,
-``restart_other_prn``, the ``plumb_`` tests) run the C/A code at half that
-clock, 5,456 samples an epoch. The ring tests load the queue with 96
-channels of 1,632-chip codes at the bound instead of 16 short codes, which
-gives the same dump rate.
+The dump rate check refuses intervals below 2,176 samples. The fast code
+clock (2,728 samples an epoch) passes with 1-epoch intervals, but shorter
+codes do not, so the ring tests load the queue with 48 channels of 816-chip
+codes at the bound instead of 16 codes of 256 chips, which gives the same
+dump rate. The 16-chip code of ``epoch_edges`` runs 20 epochs to an interval
+at a rate that puts the interval on the bound, and the 300-chip codes of
+``ctx_unstarted`` and ``commit_empty_mask`` run two epochs.
 
 Loop unit
 ---------

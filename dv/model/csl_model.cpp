@@ -1130,7 +1130,7 @@ bool Model::start_fields_legal(const Setup &setup) const {
 bool Model::too_fast(uint32_t epochs, uint8_t align, uint32_t code_len, uint32_t code_rate) {
   const uint64_t shortest = align == 0 ? epochs : 1;
   const unsigned __int128 interval = (unsigned __int128)(shortest * code_len) << 32;
-  return interval < (unsigned __int128)4352 * code_rate;
+  return interval < (unsigned __int128)2176 * code_rate;
 }
 
 bool Model::commit_fields_legal(uint16_t mask) const {

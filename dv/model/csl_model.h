@@ -679,7 +679,7 @@ class Model {
   Setup staged_setup() const;
   bool start_fields_legal(const Setup &setup) const;
   // Dump rate check: the shortest interval of E epochs of L chips at rate R
-  // is below 4,352 samples
+  // is below 2,176 samples
   static bool too_fast(uint32_t epochs, uint8_t align, uint32_t code_len, uint32_t code_rate);
   // Chips 0 to count - 1 of a stream as the channel generator makes them,
   // reading the model's code SRAM

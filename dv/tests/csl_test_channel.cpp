@@ -7,8 +7,6 @@ namespace csl_tb {
 namespace {
 
 constexpr uint32_t kFastRate = 0x60000000;  // 0.375 chip per sample, C/A epoch in 2,728 samples
-// The dump rate check asks for 4,352 samples an interval, so two epochs
-constexpr uint32_t kFastInterval = 2;
 
 // C/A signal on a fast code clock so that epochs come every 27,280 cycles
 Component fast_ca(int prn, uint64_t seed, double doppler, uint64_t run_seed) {
@@ -99,7 +97,6 @@ CSL_TEST(start_timing, 900000) {
 
   Image image = ca_image(3, signal.parts[0], 0);
   image.code_rate = kFastRate;
-  image.interval = kFastInterval;
 
   // A block whose sweep is long past
   image = aligned(image, signal.parts[0], h.current_block() - 2);
@@ -192,7 +189,7 @@ CSL_TEST(stop_start, 900000) {
 
   // Start again with other NCO words
   Image again = aligned(image, signal.parts[0], block_ahead(h, 20));
-  again.interval = 3;
+  again.interval = 1;
   start_channel(h, 5, again);
   h.check(status_generation(channel_status(h, 5)) == ((generation + 1) & 3), "generation did not move on");
   wait_state(h, 5, STATE_RUNNING, 200000);
@@ -219,7 +216,6 @@ CSL_TEST(abort_cases, 700000) {
   signal.add(fast_ca(12, 5, 300.0, h.options.seed));
   h.source = signal.source();
   Image image = ca_image(12, signal.parts[0], 0);
-  image.interval = kFastInterval;
 
   // Armed for a far block
   start_channel(h, 20, aligned(image, signal.parts[0], block_ahead(h, 100000)));
@@ -274,12 +270,10 @@ CSL_TEST(abort_cases, 700000) {
   finish(h);
 }
 
-CSL_TEST(commit_race, 1800000) {
+CSL_TEST(commit_race, 1200000) {
   bring_up(h);
   Composite signal(h.options.seed, 2.0);
   signal.add(fast_ca(4, 17, 1500.0, h.options.seed));
-  // Every epoch closes an interval here, so the code clock runs at half speed
-  signal.parts[0].code_rate = kFastRate / 2;
   h.source = signal.source();
 
   const int channel = 37;
@@ -336,7 +330,6 @@ CSL_TEST(epoch_edges, 900000) {
   h.source = signal.source();
   Image base = ca_image(1, signal.parts[0], 0);
   base.code_rate = kFastRate;
-  base.interval = kFastInterval;
 
   struct Case {
     int channel;
@@ -361,8 +354,9 @@ CSL_TEST(epoch_edges, 900000) {
   past.code_frac = kFastRate;
   start_channel(h, 44, past);
 
-  // Shortest code: twenty epochs in the shortest legal interval, an epoch every 13.6 blocks
-  const uint32_t shortest_rate = static_cast<uint32_t>((static_cast<uint64_t>(16 * 20) << 32) / 4352);
+  // Shortest code: twenty epochs in the shortest interval the dump rate check
+  // allows (2,176 samples), an epoch every 6.8 blocks
+  const uint32_t shortest_rate = static_cast<uint32_t>((static_cast<uint64_t>(16 * 20) << 32) / 2176);
   Image shortest = short_code_image(16, shortest_rate, start, 0);
   shortest.interval = 20;
   start_channel(h, 45, shortest);
@@ -379,7 +373,7 @@ CSL_TEST(epoch_edges, 900000) {
   h.write(reg::STB_CMP_LO, static_cast<uint32_t>(strobe_last));
   h.write(reg::STB_CTRL, CMP_ARM);
   h.wait_until([&] { return h.samples() > strobe_last + 64; }, 400000, "the second strobe");
-  h.run(100000);
+  h.run(40000);
   finish(h);
 
   // Dump boundaries against the code NCO arithmetic
@@ -463,7 +457,6 @@ CSL_TEST(status_timing, 600000) {
   const uint32_t code_len = 1023;
   const uint64_t start = block_ahead(h, 40);
   Image image = short_code_image(code_len, 0x60000000, start, position_for_epoch(code_len, 0x60000000, 7, 6));
-  image.interval = kFastInterval;
   h.stage(image);
   for (int k = 0; k < 32; ++k) h.command(3 * k, OP_START);
 
@@ -475,7 +468,7 @@ CSL_TEST(status_timing, 600000) {
 
   for (int round = 0; round < 2; ++round) {
     // Round 0 sees waiting turn to running, round 1 stopping turn to stopped
-    const uint64_t epoch_block = round == 0 ? start + 6 : (16 * start + 16 * 6 + 7 + kFastInterval * 2728) / 16;
+    const uint64_t epoch_block = round == 0 ? start + 6 : (16 * start + 16 * 6 + 7 + 2728) / 16;
     const int64_t sweep = h.predict_sweep(static_cast<int64_t>(epoch_block));
     std::vector<std::pair<int64_t, TxnPtr>> reads;
     for (int k = 0; k < 32; ++k) {

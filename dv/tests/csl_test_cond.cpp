@@ -101,9 +101,7 @@ CSL_TEST(cond_cw_notch, 1500000) {
   signal.add(sat);
   signal.add(tone(offset, 4.0, h.random32()));
   h.source = signal.source();
-  // Two-epoch intervals keep the dump rate check, so 40 epochs give 20 dumps
-  Image image = aligned(ca_image(6, sat, 0), sat, block_ahead(h, 20));
-  image.interval = 2;
+  const Image image = aligned(ca_image(6, sat, 0), sat, block_ahead(h, 20));
   start_channel(h, 5, image);
 
   h.run(40 * kFastEpoch * kSampleCycles);
@@ -118,7 +116,7 @@ CSL_TEST(cond_cw_notch, 1500000) {
   h.note("CW at %.2f MHz: power through the notches down %.1f dB; channel 5 prompt over very early %.1f dB in %d dumps",
          offset / 1e6, suppression, ratio, stats.dumps);
   h.note("C/N0 of the channel needs the loop unit and is not printed");
-  h.check(stats.dumps >= 15, "only %d dumps of channel 5", stats.dumps);
+  h.check(stats.dumps >= 30, "only %d dumps of channel 5", stats.dumps);
 
   // Very early leads prompt by d2/32 chip and keeps 1 - d2/32 of its amplitude
   // on the correlation triangle, so the reset d2 of 8 allows at most 2.5 dB
@@ -182,7 +180,7 @@ CSL_TEST(cond_pulse_blank, 1200000) {
   };
   for (int channel : {0, 47, 95}) {
     Image image = aligned(ca_image(21, sat, 0), sat, block_ahead(h, 20));
-    image.interval = static_cast<uint32_t>(2 + channel % 3);
+    image.interval = static_cast<uint32_t>(1 + channel % 3);
     start_channel(h, channel, image);
   }
   h.run(30 * kFastEpoch * kSampleCycles);
@@ -224,9 +222,7 @@ CSL_TEST(cond_change_midrun, 1500000) {
     if (n % 777 < 3) i = -8;
   };
   for (int channel : {2, 3, 64}) {
-    Image image = aligned(ca_image(13, sat, 0), sat, block_ahead(h, 20));
-    image.interval = 2;
-    start_channel(h, channel, image);
+    start_channel(h, channel, aligned(ca_image(13, sat, 0), sat, block_ahead(h, 20)));
   }
 
   for (int change = 0; change < 24; ++change) {

@@ -7,12 +7,9 @@
 namespace csl_tb {
 namespace {
 
-// C/A chips on a fast code clock, one epoch in 2,728 samples (71 us). The
-// dump rate check asks for 4,352 samples an interval, so the loops close every
-// two epochs.
+// C/A chips on a fast code clock, one epoch in 2,728 samples (71 us)
 constexpr uint32_t kFastRate = 0x60000000;
 constexpr uint64_t kEpoch = 2728;
-constexpr uint32_t kFastInterval = 2;
 constexpr uint64_t kSpan = 1023ull << 32;
 
 constexpr uint32_t kCarrEn = 1u << 0;
@@ -50,7 +47,7 @@ struct LoopDesign {
   double dll_bandwidth = 200.0;
   double fll_fraction = 0.05;
   double fll_rate_fraction = 0.0;
-  int epochs = kFastInterval;
+  int epochs = 1;
   bool carrier = true;
   bool code = true;
   bool pcpc = false;
@@ -88,7 +85,6 @@ std::array<uint32_t, 8> loop_words(const LoopDesign &d) {
 
 Image loop_image(const Image &base, const std::array<uint32_t, 8> &words) {
   Image image = base;
-  if ((image.interval & 0x1F) == 1) image.interval = (image.interval & ~0x1Fu) | kFastInterval;
   for (int w = 0; w < 8; ++w) image.loop[w] = words[w];
   return image;
 }
@@ -244,7 +240,7 @@ void check_phase_track(Harness &h, const std::vector<std::pair<uint64_t, double>
 }  // namespace
 
 // Pull-in from 40 Hz, a tenth of a cycle and a quarter chip off
-CSL_TEST(loop_track, 1600000) {
+CSL_TEST(loop_track, 1200000) {
   bring_up(h);
   h.model.keep_chain = true;
   Composite signal(h.options.seed ^ 0x1007, 2.0);
@@ -257,7 +253,7 @@ CSL_TEST(loop_track, 1600000) {
   image = loop_image(image, loop_words(LoopDesign{}));
   start_channel(h, channel, image);
   strobe_every(h, 20011);
-  run_reading(h, {channel}, 1100000);
+  run_reading(h, {channel}, 620000);
   h.write(reg::STB_CTRL, 0);
   finish(h);
 
@@ -334,8 +330,8 @@ CSL_TEST(loop_commit_race, 1600000) {
         break;
       }
     }
-    uint64_t next = boundary + kFastInterval * kEpoch;
-    while (next / 16 <= h.current_block() + 3) next += kFastInterval * kEpoch;
+    uint64_t next = boundary + kEpoch;
+    while (next / 16 <= h.current_block() + 3) next += kEpoch;
     const uint32_t word = sat.carr_freq + freq_word(15.0 * (attempt + 1));
     h.write(reg::ST_CARR_FREQ, word);
     h.write(reg::ST_MASK, MASK_CARR_FREQ);
@@ -344,7 +340,7 @@ CSL_TEST(loop_commit_race, 1600000) {
     h.note("commit of %.0f Hz aimed %d cycles from the slot of block %llu, landed %lld off", 15.0 * (attempt + 1),
            attempt - 1, static_cast<unsigned long long>(next / 16), static_cast<long long>(offset));
     committed.push_back(word);
-    h.run(5 * kFastInterval * kEpoch * kSampleCycles);
+    h.run(5 * kEpoch * kSampleCycles);
   }
   finish(h);
 
@@ -377,7 +373,7 @@ CSL_TEST(loop_burst_96, 2000000) {
   const Image image = loop_image(aligned(ca_image(19, sat, 0), sat, start), loop_words(LoopDesign{}));
   for (int channel = 0; channel < kChannels; ++channel) start_channel(h, channel, image);
   h.check(h.current_block() < start, "the 96 starts ran past the start block");
-  run_reading(h, {0, 95}, 4 * kFastInterval * kEpoch * kSampleCycles + 60000, 30000);
+  run_reading(h, {0, 95}, 4 * kEpoch * kSampleCycles + 60000, 30000);
   finish(h);
 
   const uint32_t errors = err_status(h);
@@ -399,7 +395,7 @@ CSL_TEST(loop_partial_commit, 1600000) {
   image = loop_image(image, loop_words(LoopDesign{}));
   start_channel(h, channel, image);
   wait_state(h, channel, STATE_RUNNING, 200000);
-  h.run(120000);
+  h.run(80000);
 
   // Narrower PLL and DLL: words 1 to 3
   LoopDesign narrow;
@@ -411,14 +407,14 @@ CSL_TEST(loop_partial_commit, 1600000) {
   change.mask = (MASK_LOOP_WORD0 << 1) | (MASK_LOOP_WORD0 << 2) | (MASK_LOOP_WORD0 << 3);
   h.stage(change);
   h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "commit of loop words 1 to 3 refused");
-  run_reading(h, {channel}, 200000);
+  run_reading(h, {channel}, 100000);
 
   // Carrier loop opened by word 0 alone
   change.loop[0] &= ~kCarrEn;
   change.mask = MASK_LOOP_WORD0;
   h.stage(change);
   h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "commit of loop word 0 refused");
-  run_reading(h, {channel}, 260000);
+  run_reading(h, {channel}, 120000);
   finish(h);
 
   // Markers carry the words after each commit
@@ -465,7 +461,7 @@ CSL_TEST(loop_restart, 1600000) {
   old_image = loop_image(old_image, loop_words(LoopDesign{}));
   start_channel(h, channel, old_image);
   wait_state(h, channel, STATE_RUNNING, 200000);
-  run_reading(h, {channel}, 200000);
+  run_reading(h, {channel}, 120000);
   const int old_generation = status_generation(channel_status(h, channel));
 
   h.check(h.command(channel, OP_STOP) == RESULT_ACCEPTED, "stop refused");
@@ -484,7 +480,7 @@ CSL_TEST(loop_restart, 1600000) {
   const int64_t gap = static_cast<int64_t>(new_image.start_block) - static_cast<int64_t>(last_boundary / 16);
   h.note("restart %lld blocks after the last dump", static_cast<long long>(gap));
   h.check(gap > 0 && gap < 128, "restart %lld blocks after the last dump, not within 128", static_cast<long long>(gap));
-  run_reading(h, {channel}, 300000);
+  run_reading(h, {channel}, 160000);
   finish(h);
 
   // The new run starts from its own words and state
@@ -574,8 +570,8 @@ CSL_TEST(loop_pcpc_continuity, 1600000) {
   image = loop_image(image, loop_words(design));
   start_channel(h, channel, image);
   wait_state(h, channel, STATE_RUNNING, 200000);
-  strobe_every(h, kFastInterval * kEpoch + 13);
-  run_reading(h, {channel}, 8 * kFastInterval * kEpoch * kSampleCycles);
+  strobe_every(h, kEpoch + 13);
+  run_reading(h, {channel}, 12 * kEpoch * kSampleCycles);
 
   Image change = image;
   change.loop[0] |= kPcpc;
@@ -583,12 +579,12 @@ CSL_TEST(loop_pcpc_continuity, 1600000) {
   h.stage(change);
   h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "PCPC entry commit refused");
   const uint64_t entry = h.samples();
-  run_reading(h, {channel}, 10 * kFastInterval * kEpoch * kSampleCycles);
+  run_reading(h, {channel}, 16 * kEpoch * kSampleCycles);
 
   change.loop[0] &= ~kPcpc;
   h.stage(change);
   h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "PCPC exit commit refused");
-  run_reading(h, {channel}, 8 * kFastInterval * kEpoch * kSampleCycles);
+  run_reading(h, {channel}, 12 * kEpoch * kSampleCycles);
   h.write(reg::STB_CTRL, 0);
   finish(h);
 
@@ -596,7 +592,7 @@ CSL_TEST(loop_pcpc_continuity, 1600000) {
   for (const auto &link : h.model.chain) {
     if (link.entry.channel == channel && !link.entry.marker() && (link.loop.flags & (1u << 6)) != 0) ++steps;
   }
-  h.check(steps >= 6, "only %d dumps ran in PCPC mode", steps);
+  h.check(steps >= 10, "only %d dumps ran in PCPC mode", steps);
   check_phase_track(h, phase_track(h, channel, sat), entry, "PCPC entry and exit");
 }
 
@@ -614,12 +610,14 @@ CSL_TEST(loop_interval_change, 4000000) {
   const int channel = 47;
   LoopDesign design;
   design.pll_bandwidth = 200.0;
+  design.epochs = 2;
   Image image = aligned(ca_image(26, sat, 0), sat, block_ahead(h, 20));
   image = loop_image(image, loop_words(design));
+  image.interval = 2;
   start_channel(h, channel, image);
   wait_state(h, channel, STATE_RUNNING, 200000);
-  strobe_every(h, kFastInterval * kEpoch + 29);
-  run_reading(h, {channel}, 8 * kFastInterval * kEpoch * kSampleCycles);
+  strobe_every(h, 2 * kEpoch + 29);
+  run_reading(h, {channel}, 8 * 2 * kEpoch * kSampleCycles);
 
   auto change_length = [&](int epochs, bool pcpc) {
     LoopDesign next = design;

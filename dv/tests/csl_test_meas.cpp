@@ -16,9 +16,7 @@ void populate(Harness &h, Composite &signal) {
   sat.carr_freq = freq_word(-2200.0);
   sat.amplitude = 2.0;
   signal.add(sat);
-  // Two epochs of 2,728 samples meet the dump rate check
   Image image = ca_image(2, sat, 0);
-  image.interval = 2;
 
   start_channel(h, 0, aligned(image, sat, block_ahead(h, 12)));
   Image far = aligned(image, sat, block_ahead(h, 1000000));

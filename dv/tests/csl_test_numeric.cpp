@@ -521,10 +521,8 @@ CSL_TEST(restart_other_prn, 1500000) {
   bring_up_quiet(h);
   const Conditioning conditioning = read_conditioning(h);
   Composite signal(h.options.seed ^ 0x3E57ull, 2.0);
-  // Half-speed code clock: every epoch closes an interval, and the dump rate
-  // check asks for 4,352 samples an interval
-  signal.add(satellite_at(5, kFastRate / 2, 3200.0, 0, 0x123456789ull, 1.0, 0x2468ACE0));
-  signal.add(satellite_at(17, kFastRate / 2, -1500.0, 0, 0x2F0000000ull, 1.0, 0x13579BDF));
+  signal.add(satellite_at(5, kFastRate, 3200.0, 0, 0x123456789ull, 1.0, 0x2468ACE0));
+  signal.add(satellite_at(17, kFastRate, -1500.0, 0, 0x2F0000000ull, 1.0, 0x13579BDF));
   Recorder recorded;
   recorded.inner = signal.source();
   recorded.attach(h);
@@ -696,12 +694,12 @@ CSL_TEST(abort_running_rate0, 1500000) {
 
   // Start again on the same channel
   Image again = ca_image(12, signal.parts[0], block_ahead(h, 8));
-  again.interval = 2;
+  again.interval = 1;
   h.stage(again, true);
   h.check(h.command(channel, OP_START) == RESULT_ACCEPTED, "start after the abort refused");
   const int new_generation = (old_generation + 1) & 3;
   h.check(status_generation(channel_status(h, channel)) == new_generation, "generation did not move on");
-  h.wait_until([&] { return h.samples() > epoch_sample(again, 7) + 64; }, 600000, "three new intervals");
+  h.wait_until([&] { return h.samples() > epoch_sample(again, 4) + 64; }, 400000, "three new intervals");
   finish(h);
 
   std::vector<int8_t> vi;
@@ -759,7 +757,7 @@ void ram_scenario(Harness &x, RamRun &out) {
   }
 
   Image first = ca_image(3, signal.parts[0], 6);
-  first.interval = 2;
+  first.interval = 1;
   start_channel(x, 4, first);
   Image second = first;
   second.interval = 2 | (1u << 12);
@@ -771,7 +769,7 @@ void ram_scenario(Harness &x, RamRun &out) {
   x.write(reg::STB_CMP_LO, static_cast<uint32_t>(strobe));
   x.write(reg::STB_CMP_HI, 0);
   x.write(reg::STB_CTRL, CMP_ARM);
-  x.wait_until([&] { return x.samples() > epoch_sample(first, 9) + 64; }, 400000, "four intervals");
+  x.wait_until([&] { return x.samples() > epoch_sample(first, 5) + 64; }, 300000, "four intervals");
   finish(x);
   out.dumps = x.dump.seen;
   out.meas = x.meas.seen;

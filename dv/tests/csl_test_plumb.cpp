@@ -24,10 +24,8 @@ std::vector<Window> windows(const csl::Units &units) {
           {reg::ACQ_WINDOW, 0x100, units.acquisition, "acquisition"}};
 }
 
-// A bit-aligned channel may run 1-epoch intervals, and the dump rate check asks
-// for 4,352 samples an interval, so the C/A epoch takes 5,456 samples
-constexpr uint32_t kFastRate = 0x30000000;
-constexpr uint64_t kFastEpoch = 5456;
+constexpr uint32_t kFastRate = 0x60000000;
+constexpr uint64_t kFastEpoch = 2728;
 
 Component fast_signal(Harness &h, int prn) {
   Component sat;
@@ -46,7 +44,7 @@ Component fast_signal(Harness &h, int prn) {
 
 // Staging registers, their commit mask bits, and start and commit carrying
 // the loop and dump-side words to the units behind the queue
-CSL_TEST(plumb_staging, 2400000) {
+CSL_TEST(plumb_staging, 1600000) {
   bring_up(h);
   if (!plumbing_built(h)) return;
   h.model.keep_chain = true;
@@ -160,7 +158,7 @@ CSL_TEST(plumb_windows, 600000) {
 
 // The new IRQ_STATUS bits: write one to clear, enable, and the dump side's
 // event as a source
-CSL_TEST(plumb_irq, 2200000) {
+CSL_TEST(plumb_irq, 1400000) {
   bring_up(h);
   if (!plumbing_built(h)) return;
 
@@ -189,7 +187,7 @@ CSL_TEST(plumb_irq, 2200000) {
   image.sync = 4;
   start_channel(h, 90, image);
   h.check(!h.dut_irq(), "irq high before the event");
-  h.wait_until([&] { return h.samples() > 16 * image.start_block + 7 * kFastEpoch; }, 1200000, "the time-out");
+  h.wait_until([&] { return h.samples() > 16 * image.start_block + 7 * kFastEpoch; }, 600000, "the time-out");
   h.run(2000);
   h.check((h.read(reg::IRQ_STATUS) & IRQ_SYNC_EVENT) != 0, "SYNC_EVENT not set by the failure");
   h.check(h.dut_irq(), "irq low with SYNC_EVENT enabled and set");
@@ -225,7 +223,7 @@ CSL_TEST(plumb_reset, 1600000) {
       image.loop[3] = 0x5A5A5A5A;
       start_channel(h, channel, image);
     }
-    h.run(static_cast<uint64_t>(h.between(3, 6)) * kFastEpoch * kSampleCycles);
+    h.run(static_cast<uint64_t>(h.between(6, 12)) * kFastEpoch * kSampleCycles);
     h.wait_until([&] { return h.mem.outstanding() >= 1; }, 200000, "a burst in flight");
 
     h.assert_reset();
@@ -258,7 +256,7 @@ CSL_TEST(plumb_reset, 1600000) {
     h.set_input(true);
     h.source = signal.source();
   }
-  h.run(10 * kFastEpoch * kSampleCycles / 2);
+  h.run(20 * kFastEpoch * kSampleCycles / 2);
   finish(h);
 }
 

@@ -7,10 +7,11 @@ namespace {
 constexpr uint32_t kFastRate = 0x60000000;
 
 // Channels on short codes at the fastest code clock. Every channel dumps once per
-// code_len * interval / 6 blocks, and the dump rate check asks for 272 blocks or
-// more, that is code_len * interval of at least 1,632 chips. 96 channels at that
+// code_len * interval / 6 blocks, and the dump rate check asks for 136 blocks or
+// more, that is code_len * interval of at least 816 chips. 48 channels at that
 // bound give one dump every 45 samples.
-constexpr uint32_t kShortestCode = 1632;
+constexpr uint32_t kShortestCode = 816;
+constexpr int kBusyChannels = 48;
 
 void traffic(Harness &h, int first, int count, uint32_t code_len, int interval) {
   const uint64_t span = static_cast<uint64_t>(code_len) << 32;
@@ -39,7 +40,7 @@ CSL_TEST(ring_full_wrap, 900000) {
   bring_up(h, setup);
   h.write(reg::DUMP_RING + reg::RING_WATERMARK, 32);
   h.write(reg::DUMP_RING + reg::RING_TIMEOUT, 50);
-  traffic(h, 0, kChannels, kShortestCode, 1);
+  traffic(h, 0, kBusyChannels, kShortestCode, 1);
   h.run(30000);
 
   // Reader stops: the ring fills, then the FIFO, then dumps are dropped
@@ -47,7 +48,7 @@ CSL_TEST(ring_full_wrap, 900000) {
     h.write(reg::IRQ_STATUS, IRQ_DUMP_WATERMARK | IRQ_DUMP_TIMEOUT);
     // About 210 dumps arrive, more than the ring and the 96-record FIFO hold
     h.dump.quiet_for_timing();
-    h.run(100000);
+    h.run(90000);
     const uint32_t status = h.read(reg::IRQ_STATUS);
     h.check((status & IRQ_DUMP_WATERMARK) != 0, "DUMP_WATERMARK not set with the ring full");
     h.check((status & IRQ_DUMP_TIMEOUT) != 0, "DUMP_TIMEOUT not set after 50 sweeps without pointer movement");
@@ -102,7 +103,7 @@ CSL_TEST(axi_long_stall, 1200000) {
   BenchSetup setup;
   setup.dump_log2 = 8;
   bring_up(h, setup);
-  traffic(h, 0, kChannels, kShortestCode, 1);
+  traffic(h, 0, 32, 1023, 1);
   h.run(40000);
 
   // Bus frozen far past the bound, then slow responses past the bound
@@ -134,13 +135,13 @@ CSL_TEST(dump_rate, 1400000) {
   h.model.keep_chain = true;
 
   // Refused starts: a 16-chip code even with 20 epochs, one chip short of the
-  // bound, and bit alignment, whose shortest interval is one epoch
+  // bound, and bit alignment on 600 chips, whose shortest interval is one epoch
   const uint32_t refused_before = h.read(reg::REFUSE_COUNT);
   Image tiny = short_code_image(16, kFastRate, block_ahead(h, 10), 0);
   tiny.interval = 20;
   start_channel(h, 95, tiny, RESULT_TOO_FAST);
   start_channel(h, 95, short_code_image(kShortestCode - 1, kFastRate, block_ahead(h, 10), 0), RESULT_TOO_FAST);
-  Image bit = short_code_image(1023, kFastRate, block_ahead(h, 10), 0);
+  Image bit = short_code_image(600, kFastRate, block_ahead(h, 10), 0);
   bit.interval = interval_word(4, ALIGN_BIT, 0);
   start_channel(h, 95, bit, RESULT_TOO_FAST);
   h.check(h.read(reg::REFUSE_COUNT) - refused_before == 3, "REFUSE_COUNT did not count the three refusals");
@@ -148,20 +149,20 @@ CSL_TEST(dump_rate, 1400000) {
   h.check(status_state(channel_status(h, 95)) == STATE_STOPPED, "channel 95 left stopped by its refusals");
   h.write(reg::ERR_STATUS, ERR_CMD_REFUSED);
 
-  // Channel 95 at two epochs of 1,023 chips, the others at the bound
-  Image legal = short_code_image(1023, kFastRate, block_ahead(h, 10), 0);
-  legal.interval = 2;
+  // Channel 95 at four epochs of 600 chips (6,400 samples), the others at the bound
+  Image legal = short_code_image(600, kFastRate, block_ahead(h, 10), 0);
+  legal.interval = 4;
   start_channel(h, 95, legal);
   traffic(h, 0, kChannels - 1, kShortestCode, 1);
   h.run(40000);
 
-  // Refused commits leave channel 95 on two epochs: one epoch, and bit alignment
+  // Refused commits leave channel 95 on four epochs: one epoch, and bit alignment
   Image change = legal;
   change.interval = 1;
   change.mask = MASK_INTERVAL;
   h.stage(change);
-  h.check(h.command(95, OP_COMMIT) == RESULT_TOO_FAST, "commit of a 2,728-sample interval not refused");
-  change.interval = interval_word(2, ALIGN_BIT, 0);
+  h.check(h.command(95, OP_COMMIT) == RESULT_TOO_FAST, "commit of a 1,600-sample interval not refused");
+  change.interval = interval_word(4, ALIGN_BIT, 0);
   h.stage(change);
   h.check(h.command(95, OP_COMMIT) == RESULT_TOO_FAST, "commit of bit alignment not refused");
   change.mask = MASK_LOOP_WORD0;
@@ -184,10 +185,10 @@ CSL_TEST(dump_rate, 1400000) {
   uint64_t last = 0;
   for (const auto &link : h.model.chain) {
     if (link.entry.channel != 95 || link.entry.marker()) continue;
-    if (last != 0 && link.entry.boundary - last != 2 * 2728) ++other;
+    if (last != 0 && link.entry.boundary - last != 4 * 1600) ++other;
     last = link.entry.boundary;
   }
-  h.check(other == 0, "channel 95 closed %d intervals of other than two epochs", other);
+  h.check(other == 0, "channel 95 closed %d intervals of other than four epochs", other);
   h.note("ring dropped %u records, %llu written", h.dump.drop_count, static_cast<unsigned long long>(h.dump.records));
 }
 
@@ -199,7 +200,7 @@ CSL_TEST(axi_errors, 900000) {
   h.mem.policy.b_min = 4000;
   h.mem.policy.b_max = 4000;
   h.mem.inject(0, 30, BusResp::SlvErr);
-  traffic(h, 0, kChannels, kShortestCode, 1);
+  traffic(h, 0, kBusyChannels, kShortestCode, 1);
 
   // SLVERR in the middle of a full set of outstanding bursts
   h.wait_until([&] { return h.mem.errors_answered >= 1; }, 300000, "the injected SLVERR");
@@ -260,7 +261,7 @@ CSL_TEST(error_after_enable, 400000) {
   bring_up(h, setup);
   h.mem.policy.b_min = 100;
   h.mem.policy.b_max = 100;
-  traffic(h, 0, kChannels, kShortestCode, 1);
+  traffic(h, 0, kBusyChannels, kShortestCode, 1);
   h.run(20000);
 
   h.mem.inject(0, h.mem.ring_bursts(0) + 20, BusResp::SlvErr);
@@ -301,7 +302,7 @@ CSL_TEST(ring_disable, 900000) {
   // Slow responses so that bursts are still owed when the ring is disabled
   h.mem.policy.b_min = 2000;
   h.mem.policy.b_max = 3000;
-  traffic(h, 0, kChannels, kShortestCode, 1);
+  traffic(h, 0, kBusyChannels, kShortestCode, 1);
   h.run(30000);
 
   // Disable under traffic: geometry stays locked while quiescing
@@ -353,7 +354,7 @@ CSL_TEST(reset_traffic, 900000) {
   h.mem.policy.b_min = 400;
   h.mem.policy.b_max = 2000;
   h.mem.policy.w_stall = 0.4;
-  traffic(h, 0, kChannels, kShortestCode, 1);
+  traffic(h, 0, kBusyChannels, kShortestCode, 1);
   h.run(20000);
 
   for (int round = 0; round < 2; ++round) {
@@ -395,7 +396,7 @@ CSL_TEST(reset_traffic, 900000) {
       h.check(status_state(channel_status(h, channel)) == STATE_STOPPED, "channel %d not stopped after reset",
               channel);
     }
-    traffic(h, 0, kChannels, kShortestCode, 1);
+    traffic(h, 0, kBusyChannels, kShortestCode, 1);
     arm_strobe(h, 500);
     h.run(30000);
   }

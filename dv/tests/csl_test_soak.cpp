@@ -6,10 +6,10 @@ namespace {
 
 constexpr uint32_t kFastRate = 0x60000000;
 
-// Highest code rate that keeps `epochs` epochs of a code at 4,352 samples or
+// Highest code rate that keeps `epochs` epochs of a code at 2,176 samples or
 // more, the dump rate check's bound
 uint32_t legal_rate(uint32_t code_len, uint32_t epochs) {
-  const uint64_t rate = (static_cast<uint64_t>(code_len) * epochs << 32) / 4352;
+  const uint64_t rate = (static_cast<uint64_t>(code_len) * epochs << 32) / 2176;
   return static_cast<uint32_t>(std::min<uint64_t>(rate, kFastRate));
 }
 
@@ -89,7 +89,7 @@ CSL_TEST(random_soak, 2000000) {
   for (int n = 0; n < 3; ++n) {
     Component sat;
     sat.chips = ca_chips(1 + n);
-    sat.code_rate = kFastRate / 2;
+    sat.code_rate = kFastRate;
     sat.code_pos0 = (h.rng() % 1023) << 32;
     sat.carr_freq = freq_word(-2000.0 + 1500.0 * n);
     sat.carr_phase0 = h.random32();
@@ -187,9 +187,9 @@ CSL_TEST(ctx_unstarted, 200000) {
   h.run(4000);
 
   // Refused starts must leave the context as it was
-  // 300 chips at 0.25 chip per sample need four epochs for the dump rate check
+  // 300 chips at 0.25 chip per sample need two epochs for the dump rate check
   Image late = short_code_image(300, 0x40000000, h.current_block() - 2, 0x1000000000ull);
-  late.interval = 4;
+  late.interval = 2;
   late.carr_phase = 0x12345678;
   late.carr_freq = 0x00ABCDEF;
   start_channel(h, 5, late, RESULT_LATE);
@@ -217,7 +217,7 @@ CSL_TEST(ctx_unstarted, 200000) {
 CSL_TEST(commit_empty_mask, 400000) {
   bring_up(h);
   Image image = short_code_image(300, 0x40000000, block_ahead(h, 20), 0x1000000000ull);
-  image.interval = 4;
+  image.interval = 2;
   start_channel(h, 12, image);
   wait_state(h, 12, STATE_RUNNING, 100000);
   h.run(20000);

@@ -9,13 +9,10 @@
 namespace csl_tb {
 namespace {
 
-// A searching channel runs 1-epoch intervals, and the dump rate check asks for
-// at least 4,352 samples, so the C/A epoch is stretched to exactly 5,456
-constexpr uint32_t kFastRate = 0x30000000;
-constexpr uint32_t kL5Rate = 0x60000000;  // 27,280-sample epochs
+constexpr uint32_t kFastRate = 0x60000000;  // C/A epoch in exactly 2,728 samples
 constexpr uint64_t kCaLength = 1023;
 constexpr uint64_t kCaSpan = kCaLength << 32;
-constexpr uint64_t kFastEpoch = 5456;
+constexpr uint64_t kFastEpoch = 2728;
 
 bool dump_side_built(Harness &h) {
   if (h.model.units.plumbing && h.model.units.sync) return true;
@@ -210,7 +207,7 @@ void bit_sync_run(Harness &h, bool stray_flip) {
     }
     return count;
   };
-  h.wait_until([&] { return aligned_dumps() >= 3; }, 4000000, "three aligned intervals");
+  h.wait_until([&] { return aligned_dumps() >= 3; }, 2000000, "three aligned intervals");
   const uint32_t irq_status = h.read(reg::IRQ_STATUS);
   h.check((irq_status & IRQ_SYNC_EVENT) != 0, "IRQ_STATUS.SYNC_EVENT not set after bit sync");
   h.check(h.dut_irq(), "irq low with SYNC_EVENT enabled and set");
@@ -271,7 +268,7 @@ void secondary_short_run(Harness &h) {
     }
     return count;
   };
-  h.wait_until([&] { return aligned_dumps() >= 2; }, 6000000, "two aligned intervals");
+  h.wait_until([&] { return aligned_dumps() >= 2; }, 3000000, "two aligned intervals");
   h.check((h.read(reg::IRQ_STATUS) & IRQ_SYNC_EVENT) != 0, "IRQ_STATUS.SYNC_EVENT not set after secondary sync");
   h.check(((h.read(reg::SYNC_COUNT) >> 8) & 0xFF) == 1, "SYNC_COUNT.SEC is not 1");
   finish(h);
@@ -306,11 +303,11 @@ void secondary_short_run(Harness &h) {
 
 }  // namespace
 
-CSL_TEST(sync_bit_ca, 5200000) { bit_sync_run(h, false); }
+CSL_TEST(sync_bit_ca, 2600000) { bit_sync_run(h, false); }
 
-CSL_TEST(sync_bit_flip, 5200000) { bit_sync_run(h, true); }
+CSL_TEST(sync_bit_flip, 2600000) { bit_sync_run(h, true); }
 
-CSL_TEST(sync_sec_short, 6800000) { secondary_short_run(h); }
+CSL_TEST(sync_sec_short, 3400000) { secondary_short_run(h); }
 
 // L5 with I5 on NH10 and Q5 on NH20, synchronised on the pilot, 20-epoch
 // pilot intervals after alignment
@@ -327,7 +324,7 @@ CSL_TEST(sync_sec_l5, 24000000) {
   Composite signal(h.options.seed, 1.0);
   Component pilot;
   pilot.chips = csl::codes::chip_sequence(code, false, static_cast<int64_t>(20 * primary));
-  pilot.code_rate = kL5Rate;
+  pilot.code_rate = kFastRate;
   pilot.code_pos0 = h.rng() % (40 * span);
   pilot.carr_freq = freq_word(450.0);
   pilot.carr_phase0 = h.random32();
@@ -373,7 +370,7 @@ CSL_TEST(sync_sec_l5, 24000000) {
 
 // A restart on another PRN begins with an empty histogram: with a count of 4
 // and a margin of 3 the second run needs its own transitions
-CSL_TEST(sync_restart_prn, 6000000) {
+CSL_TEST(sync_restart_prn, 3000000) {
   bring_up(h);
   if (!dump_side_built(h)) return;
   const uint32_t bit_len = 4;
@@ -396,7 +393,7 @@ CSL_TEST(sync_restart_prn, 6000000) {
 
   // Let the first run count a few transitions, then stop before its sync
   const uint64_t begin = 16 * image.start_block;
-  h.wait_until([&] { return h.samples() > begin + 9 * kFastEpoch; }, 800000, "nine epochs of the first run");
+  h.wait_until([&] { return h.samples() > begin + 9 * kFastEpoch; }, 400000, "nine epochs of the first run");
   h.check(!h.sync_model.channel(channel).bit_sync, "first run synchronised too soon for the test");
   h.command(channel, OP_STOP);
   wait_stopped(h, channel, 1, kCaLength, kFastRate);
@@ -419,7 +416,7 @@ CSL_TEST(sync_restart_prn, 6000000) {
   for (uint32_t bin : state.bins) total += bin;
   h.check(total == 0 && state.dumps == 0, "the model kept %u histogram counts across the restart", total);
 
-  h.wait_until([&] { return h.sync_model.channel(channel).bit_sync; }, 4000000, "bit sync of the second run");
+  h.wait_until([&] { return h.sync_model.channel(channel).bit_sync; }, 2000000, "bit sync of the second run");
   const uint32_t edge = static_cast<uint32_t>(
       (bit_len - arm_epoch(second, kCaSpan, other.start_block) % bit_len) % bit_len);
   h.check(state.edge == edge, "second run found position %u, its signal has %u", state.edge, edge);
@@ -430,7 +427,7 @@ CSL_TEST(sync_restart_prn, 6000000) {
 }
 
 // Noise only: the search times out, and the channel keeps 1-epoch intervals
-CSL_TEST(sync_fail_noise, 2400000) {
+CSL_TEST(sync_fail_noise, 1200000) {
   bring_up(h);
   if (!dump_side_built(h)) return;
   sync_globals(h, 8, 4, 0, 3, 12);
@@ -450,7 +447,7 @@ CSL_TEST(sync_fail_noise, 2400000) {
   secondary.interval = interval_word(10, ALIGN_SECONDARY, 0);
   start_channel(h, 61, secondary);
 
-  h.wait_until([&] { return h.samples() > 16 * bit.start_block + 20 * kFastEpoch; }, 2000000, "twenty epochs");
+  h.wait_until([&] { return h.samples() > 16 * bit.start_block + 20 * kFastEpoch; }, 1000000, "twenty epochs");
   h.check((h.read(reg::IRQ_STATUS) & IRQ_SYNC_EVENT) != 0, "no SYNC_EVENT after the time-out");
   h.check(((h.read(reg::SYNC_COUNT) >> 16) & 0xFF) == 2, "SYNC_COUNT.FAIL is not 2");
   finish(h);
@@ -473,7 +470,7 @@ CSL_TEST(sync_fail_noise, 2400000) {
 // its alignment but before the post's target block: the post is stale and
 // must be dropped, so no interval runs aligned until the restarted search has
 // declared again.
-CSL_TEST(sync_commit_restart, 3600000) {
+CSL_TEST(sync_commit_restart, 2000000) {
   bring_up(h);
   if (!dump_side_built(h)) return;
   const uint32_t bit_len = 4;
@@ -520,9 +517,9 @@ CSL_TEST(sync_commit_restart, 3600000) {
 
   // Channel 51: its post comes with the dump two epochs after the declaring
   // one, so the commit goes in during the epoch before that dump closes
-  h.wait_until([&] { catch_up(); return last_event(stale) != nullptr; }, 1200000, "bit sync of channel 51");
+  h.wait_until([&] { catch_up(); return last_event(stale) != nullptr; }, 600000, "bit sync of channel 51");
   const uint64_t declared = signal_epoch(sat, kCaSpan, last_event(stale)->entry.boundary);
-  h.wait_until([&] { return h.samples() > epoch_start(sat, kCaSpan, declared + 1) + 600; }, 200000,
+  h.wait_until([&] { return h.samples() > epoch_start(sat, kCaSpan, declared + 1) + 600; }, 100000,
                "the epoch before the post");
   h.check(h.samples() + 600 < epoch_start(sat, kCaSpan, declared + 2), "too late for the commit before the post");
   Image change = image;
@@ -532,7 +529,7 @@ CSL_TEST(sync_commit_restart, 3600000) {
   const uint64_t stale_commit = h.samples();
 
   // Channel 50: ST_SYNC alone once it runs aligned
-  h.wait_until([&] { catch_up(); return aligned_after(restarted, 0) >= 1; }, 800000, "channel 50 aligned");
+  h.wait_until([&] { catch_up(); return aligned_after(restarted, 0) >= 1; }, 400000, "channel 50 aligned");
   change = image;
   change.mask = MASK_SYNC;
   h.stage(change);
@@ -544,7 +541,7 @@ CSL_TEST(sync_commit_restart, 3600000) {
         catch_up();
         return aligned_after(restarted, sync_commit) >= 2 && aligned_after(stale, stale_commit) >= 2;
       },
-      2400000, "both channels aligned again");
+      1200000, "both channels aligned again");
   finish(h);
 
   // The post of channel 51 was made, and no dump ran aligned before its new declaration
@@ -632,7 +629,7 @@ CSL_TEST(sync_soak, 4000000) {
 
   int commits = 0;
   int restarts = 0;
-  const uint64_t end = h.samples() + 45 * kFastEpoch;
+  const uint64_t end = h.samples() + 90 * kFastEpoch;
   while (h.samples() < end) {
     h.run(static_cast<uint64_t>(h.between(2000, 30000)));
     const int n = h.between(0, 7);

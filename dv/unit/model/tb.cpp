@@ -1581,15 +1581,16 @@ void test_strobes() {
 
 // Command results, refusals and registers
 
-// Dump rate check of starts and commits (TOO_FAST)
+// Dump rate check of starts and commits (TOO_FAST). At the rate limit of
+// 0.375 chip per sample the shortest legal interval of 2,176 samples holds 816
+// chips.
 void test_dump_rate_check() {
   Bench bench;
   bench.model.dump_rate_check = true;
   Position p = bench.before(1);
   const uint32_t too_fast = uint32_t(csl::Result::TooFast);
+  const uint32_t fastest = csl::kRateMax;
 
-  // The shortest legal 1-epoch C/A interval is 4,352 samples
-  const uint32_t edge_rate = uint32_t((uint64_t(1023) << 32) / 4352);
   auto try_start = [&](int channel, uint32_t length, uint32_t epochs, uint32_t align, uint32_t rate) {
     csl::Setup setup = plain_setup(length);
     setup.interval_epochs = uint8_t(epochs);
@@ -1600,12 +1601,12 @@ void test_dump_rate_check() {
   const uint32_t refused_before = bench.read(reg::kRefuseCount, p);
   check_eq("C/A at its own rate", try_start(0, 1023, 1, 0, 0x06D1EB85), 0);
   check_eq("64 chips at 0x02000000", try_start(1, 64, 1, 0, 0x02000000), 0);
-  check_eq("16 chips at the rate limit, 20 epochs", try_start(2, 16, 20, 0, csl::kRateMax), too_fast);
-  check_eq("1-epoch interval on the bound", try_start(3, 1023, 1, 0, edge_rate), 0);
-  check_eq("1-epoch interval one step past the bound", try_start(4, 1023, 1, 0, edge_rate + 1), too_fast);
-  check_eq("two epochs past the bound, code aligned", try_start(5, 1023, 2, 0, edge_rate + 1), 0);
-  check_eq("two epochs past the bound, bit aligned", try_start(6, 1023, 2, 1, edge_rate + 1), too_fast);
-  check_eq("secondary aligned on the bound", try_start(7, 1023, 20, 2, edge_rate), 0);
+  check_eq("16 chips at the rate limit, 20 epochs", try_start(2, 16, 20, 0, fastest), too_fast);
+  check_eq("816 chips on the bound", try_start(3, 816, 1, 0, fastest), 0);
+  check_eq("815 chips", try_start(4, 815, 1, 0, fastest), too_fast);
+  check_eq("408 chips in two epochs, code aligned", try_start(5, 408, 2, 0, fastest), 0);
+  check_eq("408 chips in two epochs, bit aligned", try_start(6, 408, 2, 1, fastest), too_fast);
+  check_eq("816 chips secondary aligned", try_start(7, 816, 20, 2, fastest), 0);
   check_eq("code rate 0", try_start(8, 16, 1, 0, 0), 0);
   check_eq("TOO_FAST sets CMD_REFUSED", bench.read(reg::kErrStatus, p) & csl::err::kCmdRefused, csl::err::kCmdRefused);
   check_eq("refusals counted", bench.read(reg::kRefuseCount, p) - refused_before, 3);
@@ -1614,16 +1615,16 @@ void test_dump_rate_check() {
   csl::Setup bad = plain_setup(16);
   bad.interval_epochs = 21;
   bench.staging(bad, p);
-  check_eq("bad field before the rate", bench.start(9, 40, 0, 0, csl::kRateMax, 0, 0, p), uint32_t(csl::Result::BadField));
+  check_eq("bad field before the rate", bench.start(9, 40, 0, 0, fastest, 0, 0, p), uint32_t(csl::Result::BadField));
   bench.staging(plain_setup(16), p);
-  check_eq("rate before late", bench.start(9, 0, 0, 0, csl::kRateMax, 0, 0, p), too_fast);
+  check_eq("rate before late", bench.start(9, 0, 0, 0, fastest, 0, 0, p), too_fast);
 
-  // Commits on channel 10: 816 chips in two epochs at 0x30000001, one step past
+  // Commits on channel 10: 408 chips in two epochs at 0x30000001, one step past
   // the 1-epoch bound, where the 2-epoch bound is the rate limit itself
-  csl::Setup commits = plain_setup(816);
+  csl::Setup commits = plain_setup(408);
   commits.interval_epochs = 2;
   bench.staging(commits, p);
-  check_eq("816 chips, two epochs", bench.start(10, 40, 0, 0, 0x30000001, 0, 0, p), 0);
+  check_eq("408 chips, two epochs", bench.start(10, 40, 0, 0, 0x30000001, 0, 0, p), 0);
   auto commit = [&](uint32_t mask, uint32_t epochs, uint32_t align, uint32_t rate) {
     bench.write(reg::kStInterval, epochs | (align << 8), p);
     bench.write(reg::kStCodeRate, rate, p);
@@ -1636,10 +1637,10 @@ void test_dump_rate_check() {
   check_eq("commit of bit alignment", commit(csl::field::kInterval, 4, 1, 0), too_fast);
   check_eq("commit of loop words alone", commit(csl::field::kLoop, 1, 0, 0), 0);
   check_eq("commit of ST_SYNC alone", commit(csl::field::kSync, 1, 0, 0), 0);
-  check_eq("commit of the rate limit", commit(csl::field::kCodeRate, 1, 0, csl::kRateMax), 0);
+  check_eq("commit of the rate limit", commit(csl::field::kCodeRate, 1, 0, fastest), 0);
   check_eq("one epoch at the rate limit", commit(csl::field::kInterval, 1, 0, 0), too_fast);
   check_eq("commit of four epochs", commit(csl::field::kInterval, 4, 0, 0), 0);
-  check_eq("the rate limit with four epochs", commit(csl::field::kCodeRate, 1, 0, csl::kRateMax), 0);
+  check_eq("the rate limit with four epochs", commit(csl::field::kCodeRate, 1, 0, fastest), 0);
   check_eq("one epoch a step past the bound", commit(both, 1, 0, 0x30000001), too_fast);
   check_eq("one epoch at half the limit", commit(both, 1, 0, 0x30000000), 0);
   check_eq("the pending one epoch counts", commit(csl::field::kCodeRate, 1, 0, 0x30000001), too_fast);
