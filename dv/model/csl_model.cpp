@@ -1737,12 +1737,15 @@ Resp Model::read(uint16_t addr, uint32_t &data, Position when) {
     case reg::kIrqEnable: data = irq_enable_; break;
     case reg::kErrStatus:
       data = err_status_;
-      last_read_mask = ~0xFu & ~(units.loop ? err::kLoopLate : 0u);
+      last_read_mask = ~0xFu & ~(units.loop ? err::kLoopLate : 0u) & ~err::kQueueDrop;
       break;
     case reg::kRefuseCount: data = refuse_count_; break;
-    // No dump is dropped at the queue under the dump rate check
-    case reg::kQueueDropCount: data = 0; break;
-    case reg::kQueueDropChan: data = 0; break;
+    // Queue drops depend on the loop unit's pace, which the model does not see
+    case reg::kQueueDropCount:
+    case reg::kQueueDropChan:
+      data = 0;
+      last_read_mask = 0;
+      break;
     case reg::kPpsCmpLo: data = uint32_t(pps_.compare); break;
     case reg::kPpsCmpHi: data = uint32_t(pps_.compare >> 32); break;
     case reg::kPpsPeriod: data = pps_.period; break;

@@ -1,6 +1,7 @@
 // Top-level testbench harness around the verilated csl_baseband
 #pragma once
 
+#include <array>
 #include <cstdarg>
 #include <cstdint>
 #include <deque>
@@ -241,11 +242,24 @@ class RingReader {
   uint32_t max_fill = 0;
   std::vector<csl::Record> seen;
 
+  // A dump dropped at the dump queue takes no sequence number, and the model
+  // does not know which ones the design drops. In this mode the dump ring
+  // matches records by channel and boundary, counts the model's records that
+  // never came as queue drops, and expects GAP on the channel's next record.
+  // The setup version bit is not compared (an apply can be held back), nor
+  // are the loop results of a channel after its first drop.
+  bool queue_lossy = false;
+  uint64_t queue_drops = 0;
+  int first_drop_channel = -1;
+
  private:
   void poll();
   void consume(uint32_t new_wr);
   void sweep_written();
   bool match(const csl::Record &got);
+  bool match_lossy(const csl::Record &got);
+  std::array<bool, 96> gap_due_{};
+  std::array<bool, 96> diverged_{};
 
   Harness &h_;
   int ring_;

@@ -13,11 +13,13 @@ uint32_t le32(const uint8_t *p) {
          static_cast<uint32_t>(p[3]) << 24;
 }
 
+uint64_t le64(const uint8_t *p) { return le32(p) | static_cast<uint64_t>(le32(p + 4)) << 32; }
+
 const char *dump_field(int byte) {
   if (byte == 0) return "TYPE";
   if (byte == 1) return "CHANNEL";
   if (byte == 2) return "FLAGS";
-  if (byte < 8) return byte == 3 ? "reserved" : "SEQ";
+  if (byte < 8) return byte == 3 ? "SYNC_FLAGS" : "SEQ";
   if (byte < 16) return "BOUNDARY";
   if (byte < 52) return "SUMS";
   if (byte < 56) return "START_PHASE";
@@ -194,6 +196,15 @@ bool RingReader::match(const csl::Record &got) {
     return false;
   }
 
+  if (queue_lossy && ring_ == 0) {
+    h_.check(last_seq_ < 0 || static_cast<int64_t>(seq) == last_seq_ + 1,
+             "ring %d: seq %u after %lld, but a queue drop takes no sequence number", ring_, seq,
+             static_cast<long long>(last_seq_));
+    last_seq_ = seq;
+    ++records;
+    seen.push_back(got);
+    return match_lossy(got);
+  }
   while (!queue.empty() && le32(queue.front().bytes + 4) < seq) {
     queue.pop_front();
     ++gaps;
@@ -225,6 +236,55 @@ bool RingReader::match(const csl::Record &got) {
       std::printf("  model %s\n", hex(want.bytes).c_str());
     }
   }
+  queue.pop_front();
+  return first < 0;
+}
+
+bool RingReader::match_lossy(const csl::Record &got) {
+  auto &queue = model_records();
+  const int channel = got.bytes[1] & 0x7F;
+  const uint64_t boundary = le64(got.bytes + 8);
+  size_t at = 0;
+  while (at < queue.size() &&
+         !((queue[at].bytes[1] & 0x7F) == channel && le64(queue[at].bytes + 8) == boundary)) {
+    ++at;
+  }
+  if (at == queue.size()) {
+    h_.fail("ring %d: no model record for channel %d boundary %llu", ring_, channel,
+            static_cast<unsigned long long>(boundary));
+    return false;
+  }
+
+  // The model's records before it were dropped at the queue
+  for (size_t n = 0; n < at; ++n) {
+    const int lost = queue.front().bytes[1] & 0x7F;
+    if (first_drop_channel < 0) first_drop_channel = lost;
+    gap_due_[lost] = true;
+    diverged_[lost] = true;
+    ++queue_drops;
+    queue.pop_front();
+  }
+
+  const csl::Record &want = queue.front();
+  const bool gap = (got.bytes[2] & 0x80) != 0;
+  h_.check(gap == gap_due_[channel], "ring %d: channel %d boundary %llu GAP %d, expected %d", ring_, channel,
+           static_cast<unsigned long long>(boundary), gap, gap_due_[channel]);
+  int first = -1;
+  for (int n = 0; n < 64 && first < 0; ++n) {
+    if (n >= 4 && n < 8) continue;
+    if (diverged_[channel] && n >= 56) continue;
+    const uint8_t mask = n == 2 ? 0x7B : 0xFF;
+    if ((got.bytes[n] ^ want.bytes[n]) & mask) first = n;
+  }
+  if (first >= 0) {
+    h_.fail("ring %d: channel %d boundary %llu differs from the model first at byte %d (%s)", ring_, channel,
+            static_cast<unsigned long long>(boundary), first, dump_field(first));
+    if (++mismatches_ <= 3) {
+      std::printf("  got   %s\n", hex(got.bytes).c_str());
+      std::printf("  model %s\n", hex(want.bytes).c_str());
+    }
+  }
+  gap_due_[channel] = false;
   queue.pop_front();
   return first < 0;
 }
@@ -269,7 +329,16 @@ void RingReader::drain(uint64_t quiet_cycles) {
   drop_count = h_.read(reg(reg::RING_DROP_COUNT));
 
   auto &queue = model_records();
-  const uint64_t trailing = queue.size();
+  uint64_t trailing = queue.size();
+  // With queue drops allowed, dumps the design never wrote while the ring
+  // dropped nothing were dropped at the queue
+  if (queue_lossy && ring_ == 0 && gaps == drop_count) {
+    for (const auto &record : queue) {
+      if (first_drop_channel < 0) first_drop_channel = record.bytes[1] & 0x7F;
+    }
+    queue_drops += trailing;
+    trailing = 0;
+  }
   h_.check(gaps + trailing == drop_count,
            "ring %d: %llu records read, %llu skipped and %llu never written, but DROP_COUNT is %u", ring_,
            static_cast<unsigned long long>(records), static_cast<unsigned long long>(gaps),

@@ -192,6 +192,52 @@ CSL_TEST(dump_rate, 1400000) {
   h.note("ring dropped %u records, %llu written", h.dump.drop_count, static_cast<unsigned long long>(h.dump.records));
 }
 
+// Commits on all 96 channels at the shortest legal interval add an apply
+// marker to every dump, which outruns the loop unit, so the queue drops dumps.
+// Each drop must be counted in QUEUE_DROP_COUNT, name its channel in
+// QUEUE_DROP_CHAN while QUEUE_DROP is clear, raise the error interrupt, take
+// no sequence number and set GAP on the channel's next record.
+CSL_TEST(queue_drop, 1600000) {
+  BenchSetup setup;
+  setup.dump_log2 = 10;
+  setup.meas_ring = false;
+  bring_up(h, setup);
+  h.dump.queue_lossy = true;
+  h.write(reg::IRQ_ENABLE, IRQ_ERROR);
+  traffic(h, 0, kChannels, kShortestCode, 1);
+  h.run(40000);
+  h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) == 0, "QUEUE_DROP before the commits");
+
+  // Loop word 0 with both loops open, so the loop unit posts nothing that
+  // steers a channel
+  int commits = 0;
+  const uint64_t end = h.cycle() + 700000;
+  while (h.cycle() < end) {
+    for (int channel = 0; channel < kChannels && h.cycle() < end; ++channel) {
+      h.write(reg::ST_LOOP, 3u << 12);
+      h.write(reg::ST_MASK, MASK_LOOP_WORD0);
+      if (h.command(channel, OP_COMMIT) == RESULT_ACCEPTED) ++commits;
+    }
+  }
+  h.run(60000);
+  finish(h);
+
+  const uint32_t count = h.read(reg::QUEUE_DROP_COUNT);
+  const uint32_t first = h.read(reg::QUEUE_DROP_CHAN) & 0x7F;
+  h.note("%d commits, %llu dumps dropped at the queue, QUEUE_DROP_COUNT %u, first channel %d (register %u)", commits,
+         static_cast<unsigned long long>(h.dump.queue_drops), count, h.dump.first_drop_channel, first);
+  if (!h.check(h.dump.queue_drops > 0, "no dump dropped at the queue with a commit at every interval")) return;
+  h.check(count == static_cast<uint32_t>(h.dump.queue_drops), "QUEUE_DROP_COUNT %u, %llu records missing", count,
+          static_cast<unsigned long long>(h.dump.queue_drops));
+  h.check(static_cast<int>(first) == h.dump.first_drop_channel, "QUEUE_DROP_CHAN %u, first missing record on %d",
+          first, h.dump.first_drop_channel);
+  h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) != 0, "QUEUE_DROP not set");
+  h.check((h.read(reg::IRQ_STATUS) & IRQ_ERROR) != 0 && h.dut_irq(), "error interrupt not raised by the drops");
+  h.check(h.dump.drop_count == 0, "the ring dropped %u records as well", h.dump.drop_count);
+  h.write(reg::ERR_STATUS, ERR_QUEUE_DROP);
+  h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) == 0, "QUEUE_DROP not cleared by writing one");
+}
+
 CSL_TEST(axi_errors, 900000) {
   BenchSetup setup;
   setup.dump_log2 = 8;
