@@ -338,6 +338,7 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
     s.v = uint64_t(dump.carr_freq) << 32;
     s.vc = uint64_t(dump.code_rate) << 32;
     s.f_ref = dump.carr_freq;
+    s.r_ref = dump.code_rate;
     s.epochs = dump.interval_epochs;
     s.one_bit = dump.one_bit;
     s.pcpc_on = decode_loop_setup(s.buffer[0]).pcpc;
@@ -348,6 +349,7 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
     const Marker marker = decode_marker(dump);
     s.buffer[dump.setup_version ? 1 : 0] = marker.loop_cfg;
     if (marker.mask & ((1u << 3) | (1u << 4))) restart_windows(s);
+    if (marker.mask & (1u << 1)) s.r_ref = dump.code_rate;
     return result;
   }
   if (!s.valid || s.generation != dump.generation) return result;
@@ -522,7 +524,8 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
     const int64_t aid =
         e.aid_en ? asr(int64_t(e.ratio) * int64_t(s32(int64_t(f_new) - int64_t(s.f_ref))), 28) : 0;
     const int64_t base = asr(int64_t(s.vc + term(e_c, e.kdp) + (uint64_t(1) << 31)), 32);
-    r_new = uint32_t(std::min(std::max(base + aid, int64_t(0)), kRateLimit));
+    const int64_t r_max = std::min(int64_t(s.r_ref) + int64_t(s.r_ref >> 4), kRateLimit);
+    r_new = uint32_t(std::min(std::max(base + aid, int64_t(0)), r_max));
     code_posted = true;
   }
 

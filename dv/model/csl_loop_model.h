@@ -190,6 +190,7 @@ class LoopModel {
     std::array<std::array<uint32_t, kLoopWords>, 2> buffer{};
     uint64_t v = 0, a = 0, vc = 0;
     uint32_t f_ref = 0;
+    uint32_t r_ref = 0;  // code rate the dump rate check last saw
     int32_t prev_i = 0, prev_q = 0;
     bool prev_valid = false;
     int16_t e_prev = 0;
