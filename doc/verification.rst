@@ -33,7 +33,9 @@ read values and bus responses. It marks which bits of each read it predicts,
 because ring pointers and bus-related status depend on bus timing. The signal
 generator (``dv/siggen``) makes samples with known code delay, code and
 carrier Doppler, Doppler rate, phase, data bits, secondary codes, C/N0 and
-4-bit quantization. Its code library gives the staging register values and
+4-bit quantization, rounding or mid-rise. Tests that quote a C/N0 use the
+mid-rise converter with DC removal on, the chain that :doc:`numerics` gives
+the losses for. Its code library gives the staging register values and
 the chip sequences of GPS C/A, L5 I5 and Q5, L2C CM and CL, and BOC(1,1)
 memory codes, built from the LFSR definitions of :doc:`numerics`.
 
@@ -254,6 +256,16 @@ Top-level tests
        95 channels at the shortest legal interval: records lost at the ring
        only, as ``DROP_COUNT`` counts them, with ``QUEUE_DROP``,
        ``QUEUE_DROP_COUNT``, ``LOOP_LATE`` and ``UPDATE_MISSED`` clear
+   * - ``queue_drop``
+     - A loop word commit on all 96 channels at every interval of the
+       shortest legal length, so apply markers outrun the loop unit and the
+       dump queue drops dumps. The dump ring reader matches records by
+       channel and boundary in this test, counts the dumps that never came,
+       and checks consecutive ``SEQ``, ``GAP`` on each channel's next record,
+       ``QUEUE_DROP_COUNT``, ``QUEUE_DROP_CHAN``, ``QUEUE_DROP`` and the
+       error interrupt. The model cannot know which dumps drop, so the setup
+       version bit and the loop results after a channel's first drop are not
+       compared
    * - ``axi_errors``, ``ring_disable``, ``reset_traffic``
      - SLVERR and DECERR among eight outstanding bursts, disable and
        re-enable under traffic, reset in mid-burst

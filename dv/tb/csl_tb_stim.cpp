@@ -68,6 +68,11 @@ void Composite::sample(uint64_t n, int &i, int &q) {
     si += value * std::cos(angle);
     sq += value * std::sin(angle);
   }
+  if (mid_rise) {
+    i = std::clamp(static_cast<int>(std::floor(si)), -8, 7);
+    q = std::clamp(static_cast<int>(std::floor(sq)), -8, 7);
+    return;
+  }
   i = std::clamp(static_cast<int>(std::lround(si)), -8, 7);
   q = std::clamp(static_cast<int>(std::lround(sq)), -8, 7);
 }

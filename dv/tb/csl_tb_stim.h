@@ -42,6 +42,8 @@ class Composite {
     return [this](uint64_t n, int &i, int &q) { sample(n, i, q); };
   }
   std::vector<Component> parts;
+  // Mid-rise converter (code c stands for c + 1/2 LSB) instead of rounding
+  bool mid_rise = false;
 
  private:
   std::mt19937_64 rng_;

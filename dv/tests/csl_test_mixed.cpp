@@ -18,6 +18,7 @@ CSL_TEST(mixed_96, 2600000) {
   auto &generator = library.generator;
   generator.sigma = 1.0;
   generator.scale = 2.0;
+  generator.mid_rise = true;
   std::vector<csl::siggen::Satellite> sats;
   for (int prn = 1; prn <= 6; ++prn) {
     csl::siggen::Satellite sat;
