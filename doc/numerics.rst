@@ -499,8 +499,8 @@ Every step from the antenna samples to the accumulators costs a little
 correlation SNR. The figures below are closed forms for Gaussian noise of
 sigma 2 LSB at a mid-rise converter (code ``c`` stands for ``c + 1/2`` LSB,
 so no code sits at zero) with DC removal on, and they are losses from the
-analog samples. The servo step counts the 4-bit input as well, because the
-two quantizers act together.
+analog samples. The requantizer rows count the 4-bit input as well, because
+the two quantizers act together.
 
 .. list-table::
    :header-rows: 1
@@ -516,7 +516,7 @@ two quantizers act together.
      - 0.55
    * - Requantizer with the 4-bit input
      - Servo settled at ``TARGET`` 676
-     - 0.58
+     - 0.80
    * - Carrier table
      - 32 phases, 4 bits
      - 0.03
@@ -525,23 +525,23 @@ two quantizers act together.
      - below 0.01
    * - Chain
      - Servo settled, ``sum_shift`` 0 to 2
-     - 0.61
+     - 0.83
 
-The servo can only meet its target by parking ``T`` on a converter level
-(``|y| = 384`` at this sigma), and then about 4% of the samples at that level
-get the magnitude bit. The closed form treats that share as random. In the
-design it is decided by the jitter of the DC estimate, so positive and
-negative samples at the level swap magnitudes together and the magnitude bits
-carry a slow bias. The code passes a slow error about 37 times more strongly
-than white noise of the same power (the ratio of the sample rate to the chip
-rate), so the chain measures about 0.3 dB worse than the table.
-``unit/model`` measures the chain on four C/A satellites at 45 dB-Hz against
-the floating-point correlation of the same samples (``make test
-UNITS=model``): 0.52 dB with ``T`` at 0x200 and 0.93 dB with the servo.
+With DC removal on, ``y`` sits on the levels 128, 384, 640 and so on (and
+their negatives). No threshold meets ``TARGET`` (33%) here, because the
+occupancy is 62% with ``T`` at 384 and 32% just above it, so the servo
+alternates between 384 and 388 from one window to the next. The settled row
+is the mean of the two quantizers, 0.86 and 0.55 dB, taken over the signal
+gain and the noise power. ``unit/model`` measures the chain on four C/A
+satellites at 45 dB-Hz against the floating-point correlation of the same
+samples (``make test UNITS=model``): 0.81 dB with the servo and 0.52 dB with
+``T`` at 0x200, against closed forms of 0.83 and 0.58 dB.
 
 Note that a mid-tread input (a level at zero) does not suit the requantizer.
 A zero sample has ``y = 0`` with DC removal off and takes the sign ``+1``, so
-about a fifth of the samples at sigma 2 LSB become a constant that the code
-passes like the slow error above. Such a chain at ``T`` 0xC0 loses 2.7 dB in
-the same test, against 1.4 dB for white noise, and the gap depends on the PRN
-and the Doppler.
+about a fifth of the samples at sigma 2 LSB become a constant. After wipe-off
+the constant lands on the code's spectral line next to the Doppler, and the
+code passes such a slow error about 37 times more strongly than white noise
+of the same power (the ratio of the sample rate to the chip rate). Such a
+chain at ``T`` 0xC0 loses about 2.7 dB in the same test, against 1.4 dB for
+white noise, and the gap depends on the PRN and the Doppler.

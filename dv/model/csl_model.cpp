@@ -223,8 +223,9 @@ void Model::condition(int i4, int q4) {
     IcPath &path = *paths[p];
     int x = inputs[p];
     if (dc_enable) {
+      // The estimate is subtracted on the half-LSB grid, so y stays on the levels
       int32_t d = path.acc >> 8;
-      value[p] = 256 * x - d;
+      value[p] = 256 * x - ((d + 64) >> 7) * 128;
       int32_t next = path.acc + ((65536 * x - path.acc) >> dc_shift);
       // 24-bit two's complement register
       path.acc = int32_t(uint32_t(next) << 8) >> 8;

@@ -103,7 +103,7 @@ void requantize(const Recorder &recorded, const Conditioning &c, std::vector<int
     int v[2];
     for (int path = 0; path < 2; ++path) {
       const int64_t d = acc[path] >> 8;
-      const int64_t y = 256 * x[path] - d;
+      const int64_t y = 256 * x[path] - ((d + 64) >> 7) * 128;
       if (c.dc_enable) acc[path] += (65536 * static_cast<int64_t>(x[path]) - acc[path]) >> c.dc_shift;
       const bool magnitude = (y < 0 ? -y : y) >= c.threshold;
       v[path] = (y < 0 ? -1 : 1) * (magnitude ? 3 : 1);
