@@ -208,13 +208,14 @@ CSL_TEST(queue_drop, 1600000) {
   h.run(40000);
   h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) == 0, "QUEUE_DROP before the commits");
 
-  // Loop word 0 with both loops open, so the loop unit posts nothing that
-  // steers a channel
+  // Both loops closed with all gains 0, so the loop unit runs its filters on
+  // every dump but posts the words the channel already has, and a dropped
+  // dump cannot steer a channel away from the model
   int commits = 0;
   const uint64_t end = h.cycle() + 700000;
   while (h.cycle() < end) {
     for (int channel = 0; channel < kChannels && h.cycle() < end; ++channel) {
-      h.write(reg::ST_LOOP, 3u << 12);
+      h.write(reg::ST_LOOP, 0x3u | (1u << 4) | (3u << 12));
       h.write(reg::ST_MASK, MASK_LOOP_WORD0);
       if (h.command(channel, OP_COMMIT) == RESULT_ACCEPTED) ++commits;
     }
