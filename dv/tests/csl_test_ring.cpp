@@ -193,7 +193,8 @@ CSL_TEST(dump_rate, 1400000) {
 }
 
 // Commits on all 96 channels at the shortest legal interval add an apply
-// marker to every dump, which outruns the loop unit, so the queue drops dumps.
+// marker to every dump, and with every channel closing in the same block the
+// bursts outrun the loop unit, so the queue drops dumps.
 // Each drop must be counted in QUEUE_DROP_COUNT, name its channel in
 // QUEUE_DROP_CHAN while QUEUE_DROP is clear, raise the error interrupt, take
 // no sequence number and set GAP on the channel's next record.
@@ -204,7 +205,16 @@ CSL_TEST(queue_drop, 1600000) {
   bring_up(h, setup);
   h.dump.queue_lossy = true;
   h.write(reg::IRQ_ENABLE, IRQ_ERROR);
-  traffic(h, 0, kChannels, kShortestCode, 1);
+
+  // Every channel closes in the same block, so each interval brings a burst of
+  // 96 dumps and, a block later, 96 apply markers
+  const uint64_t start = block_ahead(h, 400);
+  for (int channel = 0; channel < kChannels; ++channel) {
+    Image image = short_code_image(kShortestCode, kFastRate, start, 0);
+    image.carr_freq = static_cast<uint32_t>(channel) * 0x01234567u;
+    start_channel(h, channel, image);
+  }
+  h.check(h.current_block() < start, "the 96 starts ran past the start block");
   h.run(40000);
   h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) == 0, "QUEUE_DROP before the commits");
 
