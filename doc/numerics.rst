@@ -502,3 +502,57 @@ sample 16,005, ``0x40000000 + 5 x 0x00100000 = 0x40500000`` and no carry. A
 rate of 0xFFF00000 (a negative rate) from ``residual_phase`` 0x00200000 gives
 ``X = 0x00200000 - 5 x 0x00100000 = -0x00300000``, so ``RESIDUAL`` is
 0xFFD00000 and ``CARR_CYCLES`` is ``c_k - 1``.
+
+Input chain losses
+------------------
+
+Every step from the antenna samples to the accumulators costs a little
+correlation SNR. The figures below are closed forms for Gaussian noise of
+sigma 2 LSB at a mid-rise converter (code ``c`` stands for ``c + 1/2`` LSB,
+so no code sits at zero) with DC removal on, and they are losses from the
+analog samples. The requantizer rows count the 4-bit input as well, because
+the two quantizers act together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Setting
+     - Loss (dB)
+   * - 4-bit input
+     - 16 levels, sigma 2 LSB
+     - 0.09
+   * - Requantizer with the 4-bit input
+     - ``T`` between 1.5 and 2.5 LSB (for example 0x200)
+     - 0.55
+   * - Requantizer with the 4-bit input
+     - Servo settled at ``TARGET`` 676
+     - 0.80
+   * - Carrier table
+     - 32 phases, 4 bits
+     - 0.03
+   * - Pre-shift
+     - ``sum_shift`` 2 at 1 ms
+     - below 0.01
+   * - Chain
+     - Servo settled, ``sum_shift`` 0 to 2
+     - 0.83
+
+With DC removal on, ``y`` sits on the levels 128, 384, 640 and so on (and
+their negatives). No threshold meets ``TARGET`` (33%) here, because the
+occupancy is 62% with ``T`` at 384 and 32% just above it, so the servo
+alternates between 384 and 388 from one window to the next. The settled row
+is the mean of the two quantizers, 0.86 and 0.55 dB, taken over the signal
+gain and the noise power. ``unit/model`` measures the chain on four C/A
+satellites at 45 dB-Hz against the floating-point correlation of the same
+samples (``make test UNITS=model``): 0.81 dB with the servo and 0.52 dB with
+``T`` at 0x200, against closed forms of 0.83 and 0.58 dB.
+
+Note that a mid-tread input (a level at zero) does not suit the requantizer.
+A zero sample has ``y = 0`` with DC removal off and takes the sign ``+1``, so
+about a fifth of the samples at sigma 2 LSB become a constant. After wipe-off
+the constant lands on the code's spectral line next to the Doppler, and the
+code passes such a slow error about 37 times more strongly than white noise
+of the same power (the ratio of the sample rate to the chip rate). Such a
+chain at ``T`` 0xC0 loses about 2.7 dB in the same test, against 1.4 dB for
+white noise, and the gap depends on the PRN and the Doppler.

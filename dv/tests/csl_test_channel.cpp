@@ -354,8 +354,11 @@ CSL_TEST(epoch_edges, 900000) {
   past.code_frac = kFastRate;
   start_channel(h, 44, past);
 
-  // Shortest code: an epoch every 2.7 blocks
-  Image shortest = short_code_image(16, kFastRate, start, 0);
+  // Shortest code: twenty epochs in the shortest interval the dump rate check
+  // allows (2,176 samples), an epoch every 6.8 blocks
+  const uint32_t shortest_rate = static_cast<uint32_t>((static_cast<uint64_t>(16 * 20) << 32) / 2176);
+  Image shortest = short_code_image(16, shortest_rate, start, 0);
+  shortest.interval = 20;
   start_channel(h, 45, shortest);
 
   // Strobes on epoch samples of the first and second case

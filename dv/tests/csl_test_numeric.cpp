@@ -103,7 +103,7 @@ void requantize(const Recorder &recorded, const Conditioning &c, std::vector<int
     int v[2];
     for (int path = 0; path < 2; ++path) {
       const int64_t d = acc[path] >> 8;
-      const int64_t y = 256 * x[path] - d;
+      const int64_t y = 256 * x[path] - ((d + 64) >> 7) * 128;
       if (c.dc_enable) acc[path] += (65536 * static_cast<int64_t>(x[path]) - acc[path]) >> c.dc_shift;
       const bool magnitude = (y < 0 ? -y : y) >= c.threshold;
       v[path] = (y < 0 ? -1 : 1) * (magnitude ? 3 : 1);
@@ -319,7 +319,10 @@ CSL_TEST(sum_rounding_bias, 9000000) {
   const double noise = 2.0;
   const double cn0 = 45.0;
   const double amplitude = noise * std::sqrt(2.0 * std::pow(10.0, cn0 / 10.0) / kSampleRate);
+  // A mid-rise converter with DC removal, so the quoted C/N0 meets the input
+  // chain of doc/numerics.rst
   Composite signal(h.options.seed ^ 0x5EEDull, noise);
+  signal.mid_rise = true;
   Recorder recorded;
   const uint64_t start = 4;
 

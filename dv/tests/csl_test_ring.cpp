@@ -7,8 +7,12 @@ namespace {
 constexpr uint32_t kFastRate = 0x60000000;
 
 // Channels on short codes at the fastest code clock. Every channel dumps once per
-// code_len * interval / 6 blocks of 160 cycles, and count * 12 <= code_len * interval
-// keeps the total under half a dump per block, the rate the loop unit keeps up with.
+// code_len * interval / 6 blocks, and the dump rate check asks for 136 blocks or
+// more, that is code_len * interval of at least 816 chips. 48 channels at that
+// bound give one dump every 45 samples.
+constexpr uint32_t kShortestCode = 816;
+constexpr int kBusyChannels = 48;
+
 void traffic(Harness &h, int first, int count, uint32_t code_len, int interval) {
   const uint64_t span = static_cast<uint64_t>(code_len) << 32;
   for (int n = 0; n < count; ++n) {
@@ -36,7 +40,7 @@ CSL_TEST(ring_full_wrap, 900000) {
   bring_up(h, setup);
   h.write(reg::DUMP_RING + reg::RING_WATERMARK, 32);
   h.write(reg::DUMP_RING + reg::RING_TIMEOUT, 50);
-  traffic(h, 0, 16, 256, 1);
+  traffic(h, 0, kBusyChannels, kShortestCode, 1);
   h.run(30000);
 
   // Reader stops: the ring fills, then the FIFO, then dumps are dropped
@@ -120,6 +124,131 @@ CSL_TEST(axi_long_stall, 1200000) {
   h.check(h.dump.records > 0, "no dump written at all");
 }
 
+// Dump rate: starts and commits that would close intervals too fast are
+// refused, and a frozen bus behind 95 channels at the shortest legal interval
+// loses records at the ring only, never at the dump queue, while every
+// channel's loop and dump-side results stay on time
+CSL_TEST(dump_rate, 1400000) {
+  BenchSetup setup;
+  setup.dump_log2 = 8;
+  bring_up(h, setup);
+  h.model.keep_chain = true;
+
+  // Refused starts: a 16-chip code even with 20 epochs, one chip short of the
+  // bound, and bit alignment on 600 chips, whose shortest interval is one epoch
+  const uint32_t refused_before = h.read(reg::REFUSE_COUNT);
+  Image tiny = short_code_image(16, kFastRate, block_ahead(h, 10), 0);
+  tiny.interval = 20;
+  start_channel(h, 95, tiny, RESULT_TOO_FAST);
+  start_channel(h, 95, short_code_image(kShortestCode - 1, kFastRate, block_ahead(h, 10), 0), RESULT_TOO_FAST);
+  Image bit = short_code_image(600, kFastRate, block_ahead(h, 10), 0);
+  bit.interval = interval_word(4, ALIGN_BIT, 0);
+  start_channel(h, 95, bit, RESULT_TOO_FAST);
+  h.check(h.read(reg::REFUSE_COUNT) - refused_before == 3, "REFUSE_COUNT did not count the three refusals");
+  h.check((h.read(reg::ERR_STATUS) & ERR_CMD_REFUSED) != 0, "CMD_REFUSED not set by TOO_FAST");
+  h.check(status_state(channel_status(h, 95)) == STATE_STOPPED, "channel 95 left stopped by its refusals");
+  h.write(reg::ERR_STATUS, ERR_CMD_REFUSED);
+
+  // Channel 95 at four epochs of 600 chips (6,400 samples), the others at the bound
+  Image legal = short_code_image(600, kFastRate, block_ahead(h, 10), 0);
+  legal.interval = 4;
+  start_channel(h, 95, legal);
+  traffic(h, 0, kChannels - 1, kShortestCode, 1);
+  h.run(40000);
+
+  // Refused commits leave channel 95 on four epochs: one epoch, and bit alignment
+  Image change = legal;
+  change.interval = 1;
+  change.mask = MASK_INTERVAL;
+  h.stage(change);
+  h.check(h.command(95, OP_COMMIT) == RESULT_TOO_FAST, "commit of a 1,600-sample interval not refused");
+  change.interval = interval_word(4, ALIGN_BIT, 0);
+  h.stage(change);
+  h.check(h.command(95, OP_COMMIT) == RESULT_TOO_FAST, "commit of bit alignment not refused");
+  change.mask = MASK_LOOP_WORD0;
+  h.stage(change);
+  h.check(h.command(95, OP_COMMIT) == RESULT_ACCEPTED, "commit of a loop word refused for the rate");
+
+  // Bus frozen past the FIFO's depth
+  h.mem.policy.hold_from = h.cycle() + 1000;
+  h.mem.policy.hold_until = h.cycle() + 121000;
+  h.run(140000);
+  h.run(60000);
+  finish(h);
+
+  const uint32_t errors = h.read(reg::ERR_STATUS);
+  h.check(h.dump.drop_count > 0 && (errors & ERR_DUMP_DROP) != 0, "frozen bus dropped no record at the ring");
+  h.check((errors & (ERR_QUEUE_DROP | ERR_LOOP_LATE | ERR_UPDATE_MISSED)) == 0,
+          "ERR_STATUS 0x%08x: queue drop, late or missed update behind a legal channel set", errors);
+  h.check(h.read(reg::QUEUE_DROP_COUNT) == 0, "dump queue dropped dumps behind a legal channel set");
+  int other = 0;
+  uint64_t last = 0;
+  for (const auto &link : h.model.chain) {
+    if (link.entry.channel != 95 || link.entry.marker()) continue;
+    if (last != 0 && link.entry.boundary - last != 4 * 1600) ++other;
+    last = link.entry.boundary;
+  }
+  h.check(other == 0, "channel 95 closed %d intervals of other than four epochs", other);
+  h.note("ring dropped %u records, %llu written", h.dump.drop_count, static_cast<unsigned long long>(h.dump.records));
+}
+
+// Commits on all 96 channels at the shortest legal interval add an apply
+// marker to every dump, and with every channel closing in the same block the
+// bursts outrun the loop unit, so the queue drops dumps.
+// Each drop must be counted in QUEUE_DROP_COUNT, name its channel in
+// QUEUE_DROP_CHAN while QUEUE_DROP is clear, raise the error interrupt, take
+// no sequence number and set GAP on the channel's next record.
+CSL_TEST(queue_drop, 1600000) {
+  BenchSetup setup;
+  setup.dump_log2 = 10;
+  setup.meas_ring = false;
+  bring_up(h, setup);
+  h.dump.queue_lossy = true;
+  h.write(reg::IRQ_ENABLE, IRQ_ERROR);
+
+  // Every channel closes in the same block, so each interval brings a burst of
+  // 96 dumps and, a block later, 96 apply markers
+  const uint64_t start = block_ahead(h, 400);
+  for (int channel = 0; channel < kChannels; ++channel) {
+    Image image = short_code_image(kShortestCode, kFastRate, start, 0);
+    image.carr_freq = static_cast<uint32_t>(channel) * 0x01234567u;
+    start_channel(h, channel, image);
+  }
+  h.check(h.current_block() < start, "the 96 starts ran past the start block");
+  h.run(40000);
+  h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) == 0, "QUEUE_DROP before the commits");
+
+  // Both loops closed with all gains 0, so the loop unit runs its filters on
+  // every dump but posts the words the channel already has, and a dropped
+  // dump cannot steer a channel away from the model
+  int commits = 0;
+  const uint64_t end = h.cycle() + 700000;
+  while (h.cycle() < end) {
+    for (int channel = 0; channel < kChannels && h.cycle() < end; ++channel) {
+      h.write(reg::ST_LOOP, 0x3u | (1u << 4) | (3u << 12));
+      h.write(reg::ST_MASK, MASK_LOOP_WORD0);
+      if (h.command(channel, OP_COMMIT) == RESULT_ACCEPTED) ++commits;
+    }
+  }
+  h.run(60000);
+  finish(h);
+
+  const uint32_t count = h.read(reg::QUEUE_DROP_COUNT);
+  const uint32_t first = h.read(reg::QUEUE_DROP_CHAN) & 0x7F;
+  h.note("%d commits, %llu dumps dropped at the queue, QUEUE_DROP_COUNT %u, first channel %d (register %u)", commits,
+         static_cast<unsigned long long>(h.dump.queue_drops), count, h.dump.first_drop_channel, first);
+  if (!h.check(h.dump.queue_drops > 0, "no dump dropped at the queue with a commit at every interval")) return;
+  h.check(count == static_cast<uint32_t>(h.dump.queue_drops), "QUEUE_DROP_COUNT %u, %llu records missing", count,
+          static_cast<unsigned long long>(h.dump.queue_drops));
+  h.check(static_cast<int>(first) == h.dump.first_drop_channel, "QUEUE_DROP_CHAN %u, first missing record on %d",
+          first, h.dump.first_drop_channel);
+  h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) != 0, "QUEUE_DROP not set");
+  h.check((h.read(reg::IRQ_STATUS) & IRQ_ERROR) != 0 && h.dut_irq(), "error interrupt not raised by the drops");
+  h.check(h.dump.drop_count == 0, "the ring dropped %u records as well", h.dump.drop_count);
+  h.write(reg::ERR_STATUS, ERR_QUEUE_DROP);
+  h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) == 0, "QUEUE_DROP not cleared by writing one");
+}
+
 CSL_TEST(axi_errors, 900000) {
   BenchSetup setup;
   setup.dump_log2 = 8;
@@ -128,7 +257,7 @@ CSL_TEST(axi_errors, 900000) {
   h.mem.policy.b_min = 4000;
   h.mem.policy.b_max = 4000;
   h.mem.inject(0, 30, BusResp::SlvErr);
-  traffic(h, 0, 16, 256, 1);
+  traffic(h, 0, kBusyChannels, kShortestCode, 1);
 
   // SLVERR in the middle of a full set of outstanding bursts
   h.wait_until([&] { return h.mem.errors_answered >= 1; }, 300000, "the injected SLVERR");
@@ -189,7 +318,7 @@ CSL_TEST(error_after_enable, 400000) {
   bring_up(h, setup);
   h.mem.policy.b_min = 100;
   h.mem.policy.b_max = 100;
-  traffic(h, 0, 16, 256, 1);
+  traffic(h, 0, kBusyChannels, kShortestCode, 1);
   h.run(20000);
 
   h.mem.inject(0, h.mem.ring_bursts(0) + 20, BusResp::SlvErr);
@@ -230,7 +359,7 @@ CSL_TEST(ring_disable, 900000) {
   // Slow responses so that bursts are still owed when the ring is disabled
   h.mem.policy.b_min = 2000;
   h.mem.policy.b_max = 3000;
-  traffic(h, 0, 16, 256, 1);
+  traffic(h, 0, kBusyChannels, kShortestCode, 1);
   h.run(30000);
 
   // Disable under traffic: geometry stays locked while quiescing
@@ -282,7 +411,7 @@ CSL_TEST(reset_traffic, 900000) {
   h.mem.policy.b_min = 400;
   h.mem.policy.b_max = 2000;
   h.mem.policy.w_stall = 0.4;
-  traffic(h, 0, 16, 256, 1);
+  traffic(h, 0, kBusyChannels, kShortestCode, 1);
   h.run(20000);
 
   for (int round = 0; round < 2; ++round) {
@@ -324,7 +453,7 @@ CSL_TEST(reset_traffic, 900000) {
       h.check(status_state(channel_status(h, channel)) == STATE_STOPPED, "channel %d not stopped after reset",
               channel);
     }
-    traffic(h, 0, 16, 256, 1);
+    traffic(h, 0, kBusyChannels, kShortestCode, 1);
     arm_strobe(h, 500);
     h.run(30000);
   }

@@ -15,6 +15,7 @@
 
 void test_sync_model(int &checks, int &failures);
 void test_conditioning_model(int &checks, int &failures);
+void test_input_chain(int &checks, int &failures);
 
 using csl::ChannelState;
 using csl::Model;
@@ -49,6 +50,7 @@ void check_eq(const std::string &what, A actual, B expected) {
 
 // Model with a sample source and simple positions
 struct Bench {
+  Bench() { model.dump_rate_check = false; }
   Model model;
   std::function<void(uint64_t, int &, int &)> source = [](uint64_t, int &i, int &q) {
     i = 0;
@@ -1579,6 +1581,72 @@ void test_strobes() {
 
 // Command results, refusals and registers
 
+// Dump rate check of starts and commits (TOO_FAST). At the rate limit of
+// 0.375 chip per sample the shortest legal interval of 2,176 samples holds 816
+// chips.
+void test_dump_rate_check() {
+  Bench bench;
+  bench.model.dump_rate_check = true;
+  Position p = bench.before(1);
+  const uint32_t too_fast = uint32_t(csl::Result::TooFast);
+  const uint32_t fastest = csl::kRateMax;
+
+  auto try_start = [&](int channel, uint32_t length, uint32_t epochs, uint32_t align, uint32_t rate) {
+    csl::Setup setup = plain_setup(length);
+    setup.interval_epochs = uint8_t(epochs);
+    setup.align = uint8_t(align);
+    bench.staging(setup, p);
+    return bench.start(channel, 40, 0, 0, rate, 0, 0, p);
+  };
+  const uint32_t refused_before = bench.read(reg::kRefuseCount, p);
+  check_eq("C/A at its own rate", try_start(0, 1023, 1, 0, 0x06D1EB85), 0);
+  check_eq("64 chips at 0x02000000", try_start(1, 64, 1, 0, 0x02000000), 0);
+  check_eq("16 chips at the rate limit, 20 epochs", try_start(2, 16, 20, 0, fastest), too_fast);
+  check_eq("816 chips on the bound", try_start(3, 816, 1, 0, fastest), 0);
+  check_eq("815 chips", try_start(4, 815, 1, 0, fastest), too_fast);
+  check_eq("408 chips in two epochs, code aligned", try_start(5, 408, 2, 0, fastest), 0);
+  check_eq("408 chips in two epochs, bit aligned", try_start(6, 408, 2, 1, fastest), too_fast);
+  check_eq("816 chips secondary aligned", try_start(7, 816, 20, 2, fastest), 0);
+  check_eq("code rate 0", try_start(8, 16, 1, 0, 0), 0);
+  check_eq("TOO_FAST sets CMD_REFUSED", bench.read(reg::kErrStatus, p) & csl::err::kCmdRefused, csl::err::kCmdRefused);
+  check_eq("refusals counted", bench.read(reg::kRefuseCount, p) - refused_before, 3);
+
+  // A bad field is reported before the rate, and the rate before a late start
+  csl::Setup bad = plain_setup(16);
+  bad.interval_epochs = 21;
+  bench.staging(bad, p);
+  check_eq("bad field before the rate", bench.start(9, 40, 0, 0, fastest, 0, 0, p), uint32_t(csl::Result::BadField));
+  bench.staging(plain_setup(16), p);
+  check_eq("rate before late", bench.start(9, 0, 0, 0, fastest, 0, 0, p), too_fast);
+
+  // Commits on channel 10: 408 chips in two epochs at 0x30000001, one step past
+  // the 1-epoch bound, where the 2-epoch bound is the rate limit itself
+  csl::Setup commits = plain_setup(408);
+  commits.interval_epochs = 2;
+  bench.staging(commits, p);
+  check_eq("408 chips, two epochs", bench.start(10, 40, 0, 0, 0x30000001, 0, 0, p), 0);
+  auto commit = [&](uint32_t mask, uint32_t epochs, uint32_t align, uint32_t rate) {
+    bench.write(reg::kStInterval, epochs | (align << 8), p);
+    bench.write(reg::kStCodeRate, rate, p);
+    bench.write(reg::kStMask, mask, p);
+    return bench.command(10, csl::Op::Commit, p);
+  };
+  p = bench.before(30);
+  const uint16_t both = csl::field::kInterval | csl::field::kCodeRate;
+  check_eq("commit of one epoch", commit(csl::field::kInterval, 1, 0, 0), too_fast);
+  check_eq("commit of bit alignment", commit(csl::field::kInterval, 4, 1, 0), too_fast);
+  check_eq("commit of loop words alone", commit(csl::field::kLoop, 1, 0, 0), 0);
+  check_eq("commit of ST_SYNC alone", commit(csl::field::kSync, 1, 0, 0), 0);
+  check_eq("commit of the rate limit", commit(csl::field::kCodeRate, 1, 0, fastest), 0);
+  check_eq("one epoch at the rate limit", commit(csl::field::kInterval, 1, 0, 0), too_fast);
+  check_eq("commit of four epochs", commit(csl::field::kInterval, 4, 0, 0), 0);
+  check_eq("the rate limit with four epochs", commit(csl::field::kCodeRate, 1, 0, fastest), 0);
+  check_eq("one epoch a step past the bound", commit(both, 1, 0, 0x30000001), too_fast);
+  check_eq("one epoch at half the limit", commit(both, 1, 0, 0x30000000), 0);
+  check_eq("the pending one epoch counts", commit(csl::field::kCodeRate, 1, 0, 0x30000001), too_fast);
+  check_eq("commit of code rate 0", commit(csl::field::kCodeRate, 1, 0, 0), 0);
+}
+
 void test_commands_and_registers() {
   Bench bench;
   Position p = bench.before(1);
@@ -1751,9 +1819,11 @@ int main(int argc, char **argv) {
   test_saturation();
   test_strobes();
   test_commands_and_registers();
+  test_dump_rate_check();
   test_input_conditioning();
   test_sync_model(checks, failures);
   test_conditioning_model(checks, failures);
+  test_input_chain(checks, failures);
   std::printf("%d checks, %d failures\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
