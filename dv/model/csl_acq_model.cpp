@@ -47,7 +47,7 @@ uint32_t rw_mask(uint16_t offset) {
     case kHoFreqStep: return 0xFFFFFFFFu;
     case kSearch: return 0x077F1F7Fu;
     case kSnap: return 0x00011FFFu;
-    case kDetect: return 0xFFFFu;
+    case kDetect: return 0x003FFFFFu;
     case kHandover: return 0xFFFF017Fu;
     case kHoSecCtrl: return 0x7FFF7FFFu;
     case kHoCorr: return 0x1F1Fu;
@@ -69,16 +69,23 @@ void AcqModel::reset() {
   taps_ = init_ = mask_p_ = mask_d_ = mode_ = {};
   code_len_ = rate_ = freq_ = freq_step_ = 0;
   search_ = acq::kSearchReset;
-  snap_ = detect_ = handover_ = 0;
+  snap_ = handover_ = 0;
+  detect_ = acq::kDetectReset;
   ho_freq_ = ho_freq_step_ = 0;
   templ_ = AcqTemplate();
   snap_i_.clear();
   snap_q_.clear();
   snap_len_ = 0;
   snap_start_ = 0;
+  captured_ = false;
+  captured_rate_ = 0;
+  captured_boc_ = false;
   powers_.clear();
   result_ = AcqResult();
   seq_ = 0;
+  results_.clear();
+  held_ = AcqResult();
+  held_valid_ = false;
   last_read_mask = 0xFFFFFFFFu;
 }
 
@@ -87,6 +94,7 @@ void AcqModel::reset() {
 bool AcqModel::write(uint16_t offset, uint32_t data) {
   using namespace acq;
   if (offset == kCmd) {
+    if (data & 4) pop();
     if (data & 2) {
       abort(false);
     } else if (data & 1) {
@@ -150,14 +158,15 @@ bool AcqModel::read(uint16_t offset, uint32_t &data) {
   using namespace acq;
   data = 0;
   last_read_mask = 0xFFFFFFFFu;
-  const AcqResult &r = result_;
+  static const AcqResult kEmpty;
+  const AcqResult &r = results_.empty() ? kEmpty : results_.front();
   if (offset == kCmd) {
     data = last_push_;
     return false;
   }
   if (offset == kStatus) {
     data = uint32_t(std::min<size_t>(queue_.size(), 31)) | (aborting_ ? 1u << 10 : 0) |
-           (snap_len_ << 16);
+           (uint32_t(results_.size()) << 12) | (snap_len_ << 16);
     last_read_mask = 0xFFFF0000u;
     return false;
   }
@@ -170,7 +179,7 @@ bool AcqModel::read(uint16_t offset, uint32_t &data) {
   switch (offset) {
     case kResStatus:
       data = (r.detected ? 1u : 0) | (r.saturated ? 2u : 0) | (r.short_snapshot ? 4u : 0) |
-             (uint32_t(r.handover) << 4) | (seq_ << 16);
+             (uint32_t(r.handover) << 4) | (uint32_t(r.job_status) << 8) | (r.sequence << 16);
       return false;
     case kResSnapLo: data = uint32_t(r.snap_start); return false;
     case kResSnapHi: data = uint32_t(r.snap_start >> 32); return false;
@@ -252,6 +261,8 @@ AcqJob AcqModel::staged_job() const {
   job.thresh = snap_ & 0x1FFF;
   job.new_snapshot = (snap_ >> 16) & 1;
   job.detect_threshold = detect_ & 0xFFFF;
+  job.separation_hypotheses = (detect_ >> 16) & 0xF;
+  job.separation_bins = (detect_ >> 20) & 0x3;
   job.channel = handover_ & 0x7F;
   job.handover = (handover_ >> 8) & 1;
   job.period = handover_ >> 16;
@@ -280,6 +291,7 @@ void AcqModel::take() {
 
 void AcqModel::abort(bool during_capture) {
   queue_.clear();
+  held_valid_ = false;
   if (during_capture) {
     snap_len_ = 0;
     snap_i_.clear();
@@ -348,11 +360,33 @@ std::vector<uint8_t> AcqModel::code_buffer(const AcqJob &job, const CodeMemory &
 
 // Resampler and snapshot
 
+int AcqModel::requantize(int64_t sum, int64_t count, uint32_t step) {
+  const int64_t magnitude = sum < 0 ? -sum : sum;
+  int m = 0;
+  for (int64_t j = 1; j <= 7; ++j) m += magnitude >= j * count * int64_t(step);
+  return sum < 0 ? -(2 * m + 1) : 2 * m + 1;
+}
+
+void AcqModel::start_capture(const AcqJob &job) {
+  captured_ = true;
+  captured_rate_ = job.rate;
+  captured_boc_ = job.boc;
+  snap_len_ = 0;
+  snap_i_.clear();
+  snap_q_.clear();
+}
+
+bool AcqModel::reuse_refused(const AcqJob &job) const {
+  if (job.new_snapshot) return false;
+  return !captured_ || job.rate != captured_rate_ || job.boc != captured_boc_;
+}
+
 void AcqModel::capture(const AcqJob &job, uint64_t snap_start, const SampleSource &samples) {
   const uint64_t step = job.entry_rate() << 1;
   if (step < (uint64_t(1) << 25) || step > 0xFFFFFFFFu) {
     throw std::runtime_error("csl::AcqModel: resampler step out of range");
   }
+  start_capture(job);
   const uint32_t length = uint32_t(std::min<uint64_t>(job.samples_needed(), acq::kSnapshotSamples));
   std::vector<int64_t> sum_i(length, 0), sum_q(length, 0), count(length, 0);
   for (uint64_t t = 0;; ++t) {
@@ -366,15 +400,11 @@ void AcqModel::capture(const AcqJob &job, uint64_t snap_start, const SampleSourc
     count[k] += 1;
   }
 
-  auto requantize = [&](int64_t sum, int64_t n) {
-    int magnitude = (sum < 0 ? -sum : sum) >= n * int64_t(job.thresh) ? 3 : 1;
-    return int8_t(sum < 0 ? -magnitude : magnitude);
-  };
   snap_i_.assign(length, 0);
   snap_q_.assign(length, 0);
   for (uint32_t k = 0; k < length; ++k) {
-    snap_i_[k] = requantize(sum_i[k], count[k]);
-    snap_q_[k] = requantize(sum_q[k], count[k]);
+    snap_i_[k] = int8_t(requantize(sum_i[k], count[k], job.thresh));
+    snap_q_[k] = int8_t(requantize(sum_q[k], count[k], job.thresh));
   }
   snap_len_ = length;
   snap_start_ = snap_start;
@@ -400,6 +430,10 @@ void AcqModel::carrier_replica(uint32_t phase, int &cos_value, int &sin_value) {
 AcqResult AcqModel::search(const AcqJob &job, uint64_t snap_start, const SampleSource &samples,
                            const CodeMemory &memory) {
   AcqResult result;
+  if (reuse_refused(job)) {
+    result.job_status = acq::kJobMismatch;
+    return result;
+  }
   std::vector<uint8_t> code = code_buffer(job, memory);
   if (job.new_snapshot) capture(job, snap_start, samples);
   result.snap_start = snap_start_;
@@ -424,7 +458,6 @@ AcqResult AcqModel::search(const AcqJob &job, uint64_t snap_start, const SampleS
   std::vector<uint64_t> noncoherent(static_cast<size_t>(computed));
   uint64_t floor = 0;
   const uint64_t count = uint64_t(hypotheses) * job.bins;
-  int kept = 0;
 
   for (uint32_t b = 0; b < job.bins; ++b) {
     const int64_t offset = int64_t(b) - int64_t(job.bins >> 1);
@@ -464,32 +497,61 @@ AcqResult AcqModel::search(const AcqJob &job, uint64_t snap_start, const SampleS
       }
     }
 
-    // Peaks and floor over the valid cells, in search order
+    // Floor over the valid cells
     for (int64_t h = 0; h < hypotheses; ++h) {
       const uint32_t n = uint32_t(noncoherent[size_t(h)]);
       powers_[b][size_t(h)] = n;
       floor += n;
-      AcqPeak cell{uint32_t(h), b, n};
-      int place = kept;
-      for (int p = 0; p < kept; ++p) {
-        if (result.peaks[p].power < n) {
-          place = p;
-          break;
-        }
-      }
-      if (place < 4) {
-        for (int p = std::min(kept, 3); p > place; --p) result.peaks[p] = result.peaks[p - 1];
-        result.peaks[place] = cell;
-        kept = std::min(kept + 1, 4);
-      }
     }
   }
 
+  result.peaks = distinct_peaks(job, powers_);
   result.floor = floor;
   const u128 left = u128(result.peaks[0].power) * count * 256;
   const u128 right = u128(job.detect_threshold) * floor;
   result.detected = left >= right && floor != 0;
   return result;
+}
+
+// Peaks
+
+std::array<AcqPeak, acq::kPeaks> AcqModel::distinct_peaks(
+    const AcqJob &job, const std::vector<std::vector<uint32_t>> &powers) {
+  const int64_t hypotheses = int64_t(job.hypotheses());
+  auto neighbours = [&](const AcqPeak &a, const AcqPeak &b) {
+    const int64_t forward = ((int64_t(a.hypothesis) - int64_t(b.hypothesis)) % hypotheses +
+                             hypotheses) % hypotheses;
+    const int64_t distance = std::min(forward, hypotheses - forward);
+    const int64_t bins = std::abs(int64_t(a.bin) - int64_t(b.bin));
+    return distance <= int64_t(job.separation_hypotheses) && bins <= int64_t(job.separation_bins);
+  };
+
+  std::vector<AcqPeak> kept;
+  for (uint32_t b = 0; b < powers.size(); ++b) {
+    for (int64_t h = 0; h < hypotheses; ++h) {
+      const AcqPeak cell{uint32_t(h), b, powers[b][size_t(h)]};
+
+      // Dropped next to a kept cell at least as strong
+      bool dropped = false;
+      for (const AcqPeak &peak : kept) {
+        dropped |= neighbours(peak, cell) && peak.power >= cell.power;
+      }
+      if (dropped) continue;
+
+      // Weaker kept neighbours go, the cell ranks behind every equal or stronger one
+      kept.erase(std::remove_if(kept.begin(), kept.end(),
+                                [&](const AcqPeak &peak) { return neighbours(peak, cell); }),
+                 kept.end());
+      size_t place = 0;
+      while (place < kept.size() && kept[place].power >= cell.power) ++place;
+      kept.insert(kept.begin() + long(place), cell);
+      if (kept.size() > size_t(acq::kPeaks)) kept.pop_back();
+    }
+  }
+
+  std::array<AcqPeak, acq::kPeaks> peaks{};
+  for (size_t p = 0; p < kept.size(); ++p) peaks[p] = kept[p];
+  return peaks;
 }
 
 // Handover
@@ -533,9 +595,29 @@ bool AcqModel::handover_start(const AcqJob &job, const AcqResult &result, uint64
   return true;
 }
 
-void AcqModel::post(const AcqResult &result) {
+// Result queue
+
+bool AcqModel::post(const AcqResult &result) {
+  if (held_valid_) throw std::runtime_error("csl::AcqModel: post while a result is held");
   result_ = result;
   seq_ = (seq_ + 1) & 0xFFFF;
+  result_.sequence = seq_;
+  if (int(results_.size()) >= acq::kResultDepth) {
+    held_ = result_;
+    held_valid_ = true;
+    return false;
+  }
+  results_.push_back(result_);
+  return true;
+}
+
+void AcqModel::pop() {
+  if (results_.empty()) return;
+  results_.pop_front();
+  if (held_valid_) {
+    results_.push_back(held_);
+    held_valid_ = false;
+  }
 }
 
 }  // namespace csl

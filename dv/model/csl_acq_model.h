@@ -54,15 +54,20 @@ constexpr uint16_t kResHoChip = 0xF8;
 constexpr uint16_t kResHoFrac = 0xFC;
 
 constexpr uint32_t kSearchReset = 0x010A0115;
+constexpr uint32_t kDetectReset = 0x00140000;
 constexpr uint32_t kHoCorrReset = 0x00000808;
 constexpr uint32_t kHoIntervalReset = 0x00000001;
 
 constexpr int kQueueDepth = 16;
+constexpr int kResultDepth = 4;
+constexpr int kPeaks = 4;
 constexpr uint32_t kSnapshotSamples = 32768;
 constexpr uint32_t kHypothesesPerPass = 512;
 constexpr int64_t kHandoverMargin = 64;
 
 enum PushResult { kPushAccepted = 0, kPushFull = 1, kPushBadField = 2, kPushAborting = 3 };
+
+enum JobStatus { kJobSearched = 0, kJobMismatch = 1 };
 
 enum Handover {
   kHandoverNone = 0,
@@ -106,6 +111,8 @@ struct AcqJob {
   uint32_t thresh = 0;
   bool new_snapshot = false;
   uint32_t detect_threshold = 0;
+  uint32_t separation_hypotheses = 4;
+  uint32_t separation_bins = 1;
   uint32_t channel = 0;
   bool handover = false;
   uint32_t period = 0;
@@ -150,15 +157,18 @@ struct AcqPeak {
 };
 
 struct AcqResult {
+  int job_status = acq::kJobSearched;
   bool detected = false;
   bool saturated = false;
   bool short_snapshot = false;
   int handover = acq::kHandoverNone;
-  std::array<AcqPeak, 4> peaks{};
+  std::array<AcqPeak, acq::kPeaks> peaks{};
   uint64_t floor = 0;
   uint64_t snap_start = 0;
   bool posted = false;
   AcqStart start;
+  // RES_STATUS.SEQ of this result, set when it is posted
+  uint32_t sequence = 0;
 };
 
 // One conditioned sample from the front end
@@ -187,23 +197,36 @@ class AcqModel {
   const std::deque<AcqJob> &queue() const { return queue_; }
   // The engine took the oldest job
   void take();
-  // An abort emptied the queue and dropped the running job; a capture in
-  // progress leaves an empty snapshot
+  // An abort emptied the job queue and dropped the running job, also one
+  // holding its result; queued results stay. A capture in progress leaves an
+  // empty snapshot
   void abort(bool during_capture);
   // The aborting state as the design shows it; pushes meanwhile are refused
   void set_aborting(bool aborting) { aborting_ = aborting; }
 
   // The search of a job, without its handover: capture (from snap_start
   // when the job asks for a new snapshot), code buffer, powers, peaks,
-  // floor and detection
+  // floor and detection. A job that reuses a snapshot of another rate or
+  // BOC flag, or finds none, returns the MISMATCH result and leaves the
+  // snapshot as it was.
   AcqResult search(const AcqJob &job, uint64_t snap_start, const SampleSource &samples,
                    const CodeMemory &memory);
   // The start command of a detected job for a current block `cur`, or
   // false when nothing is posted (X out of range, or a gap of 2^31 blocks)
   bool handover_start(const AcqJob &job, const AcqResult &result, uint64_t cur,
                       AcqStart &start) const;
-  // Post a result with the handover outcome, as the result registers show it
-  void post(const AcqResult &result);
+  // Post a result with the handover outcome into the result queue. With
+  // four results waiting it is held, as the engine holds its job, and
+  // false is returned; the next pop moves it in.
+  bool post(const AcqResult &result);
+  // ACQ_CMD.POP
+  void pop();
+  const std::deque<AcqResult> &results() const { return results_; }
+  bool holding() const { return held_valid_; }
+  // Refusal of a job that reuses a snapshot, checked when the job starts
+  bool reuse_refused(const AcqJob &job) const;
+  // A capture started for the job; the snapshot is empty until it completes
+  void start_capture(const AcqJob &job);
 
   // Pieces exposed for the self-tests
   std::vector<uint8_t> code_buffer(const AcqJob &job, const CodeMemory &memory) const;
@@ -217,7 +240,12 @@ class AcqModel {
   const AcqTemplate &staged_template() const { return templ_; }
   static int push_check(const AcqJob &job);
   static void carrier_replica(uint32_t phase, int &cos_value, int &sin_value);
+  static int requantize(int64_t sum, int64_t count, uint32_t step);
+  // Distinct peaks of a job's cells, taken in search order
+  static std::array<AcqPeak, acq::kPeaks> distinct_peaks(
+      const AcqJob &job, const std::vector<std::vector<uint32_t>> &powers);
 
+  // The last result posted, and the count of results posted since reset
   const AcqResult &last_result() const { return result_; }
   uint32_t result_count() const { return seq_; }
 
@@ -230,7 +258,7 @@ class AcqModel {
   uint32_t gen_ctrl_ = 0, mem_base_ = 0;
   std::array<uint32_t, 2> taps_{}, init_{}, mask_p_{}, mask_d_{}, mode_{};
   uint32_t code_len_ = 0, rate_ = 0, freq_ = 0, freq_step_ = 0;
-  uint32_t search_ = acq::kSearchReset, snap_ = 0, detect_ = 0, handover_ = 0;
+  uint32_t search_ = acq::kSearchReset, snap_ = 0, detect_ = acq::kDetectReset, handover_ = 0;
   uint32_t ho_freq_ = 0, ho_freq_step_ = 0;
   AcqTemplate templ_;
 
@@ -238,10 +266,17 @@ class AcqModel {
   std::vector<int8_t> snap_i_, snap_q_;
   uint32_t snap_len_ = 0;
   uint64_t snap_start_ = 0;
+  // Rate and BOC flag of the capture that started last
+  bool captured_ = false;
+  uint32_t captured_rate_ = 0;
+  bool captured_boc_ = false;
 
   std::vector<std::vector<uint32_t>> powers_;
   AcqResult result_;
   uint32_t seq_ = 0;
+  std::deque<AcqResult> results_;
+  AcqResult held_;
+  bool held_valid_ = false;
 };
 
 }  // namespace csl

@@ -1,5 +1,7 @@
 // Self-tests of the acquisition model against the specification's example,
 // the code library and the signal generator's known delay and Doppler
+#include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <random>
@@ -7,6 +9,7 @@
 #include <vector>
 
 #include "../acq/acq_env.h"
+#include "loss_study.h"
 
 using csl::AcqJob;
 using csl::AcqModel;
@@ -136,6 +139,260 @@ void register_file() {
   }
   model.read(acq::kCmd, data);
   check_eq("push with bad staged fields", data, acq::kPushBadField);
+
+  model.read(acq::kDetect, data);
+  check_eq("JOB_DETECT reset", data, acq::kDetectReset);
+  model.write(acq::kDetect, 0xFFFFFFFFu);
+  model.read(acq::kDetect, data);
+  check_eq("JOB_DETECT undefined bits", data, 0x003FFFFFu);
+  model.write(acq::kDetect, 0x00351234u);
+  AcqJob job = model.staged_job();
+  check_eq("SEP_HYPS", job.separation_hypotheses, 5);
+  check_eq("SEP_BINS", job.separation_bins, 3);
+  check_eq("THR", job.detect_threshold, 0x1234);
+}
+
+// Requantizer steps at exact multiples of n T
+void requantizer() {
+  const int64_t n = 19, step = 40;
+  check_eq("zero sum", AcqModel::requantize(0, n, step), 1);
+  check_eq("small negative sum", AcqModel::requantize(-1, n, step), -1);
+  check_eq("just below n T", AcqModel::requantize(n * step - 1, n, step), 1);
+  check_eq("at n T", AcqModel::requantize(n * step, n, step), 3);
+  check_eq("at -3 n T", AcqModel::requantize(-3 * n * step, n, step), -7);
+  check_eq("just below 7 n T", AcqModel::requantize(7 * n * step - 1, n, step), 13);
+  check_eq("at 7 n T", AcqModel::requantize(7 * n * step, n, step), 15);
+  check_eq("far past 7 n T", AcqModel::requantize(-100 * n * step, n, step), -15);
+  check_eq("step 0", AcqModel::requantize(0, n, 0), 15);
+
+  // Snapshot of a constant input: every sample lands on the same level
+  AcqModel model;
+  AcqJob job = acqenv::ca_job(1, 0.0, 0.0, 500.0, 1, 1);
+  job.thresh = 100;
+  auto source = [](uint64_t) { return AcqSample{250, -450, false}; };
+  model.capture(job, 0, source);
+  check_eq("snapshot length", model.snapshot_length(), 2046);
+  int wrong = 0;
+  for (uint32_t k = 0; k < model.snapshot_length(); ++k) {
+    wrong += model.snapshot_i()[k] != 5 || model.snapshot_q()[k] != -9;
+  }
+  check_eq("constant input levels that differ", wrong, 0);
+}
+
+// Peak lists for hand-placed powers
+std::vector<std::vector<uint32_t>> cells(uint32_t bins, uint32_t hypotheses,
+                                         const std::vector<std::array<uint32_t, 3>> &list) {
+  std::vector<std::vector<uint32_t>> powers(bins, std::vector<uint32_t>(hypotheses, 0));
+  for (const auto &cell : list) powers[cell[1]][cell[0]] = cell[2];
+  return powers;
+}
+
+void check_peaks(const std::string &what, const std::array<csl::AcqPeak, 4> &peaks,
+                 const std::vector<std::array<uint32_t, 2>> &expected) {
+  for (size_t p = 0; p < 4; ++p) {
+    uint32_t h = p < expected.size() ? expected[p][0] : 0;
+    uint32_t b = p < expected.size() ? expected[p][1] : 0;
+    check(peaks[p].hypothesis == h && peaks[p].bin == b,
+          what + " peak " + std::to_string(p) + " at (" + std::to_string(peaks[p].hypothesis) +
+              ", " + std::to_string(peaks[p].bin) + "), expected (" + std::to_string(h) + ", " +
+              std::to_string(b) + ")");
+  }
+}
+
+void peak_rules() {
+  AcqJob job = acqenv::ca_job(1, 0.0, 0.0, 500.0, 5, 1);
+  job.separation_hypotheses = 4;
+  job.separation_bins = 1;
+
+  // The worked example: six strongest cells in falling power
+  auto powers = cells(5, 2046, {{600, 2, 900}, {601, 2, 800}, {2, 3, 700}, {2044, 3, 600},
+                                {600, 4, 500}, {1200, 2, 400}, {7, 0, 3}, {1500, 1, 2}});
+  check_peaks("example", AcqModel::distinct_peaks(job, powers),
+              {{600, 2}, {2, 3}, {600, 4}, {1200, 2}});
+
+  // A chain of three neighbours: C is lost only when A comes last. Cells of
+  // power 0 are cells too and fill the list from bin 0.
+  job.separation_hypotheses = 2;
+  job.separation_bins = 0;
+  powers = cells(5, 2046, {{10, 1, 10}, {12, 1, 20}, {14, 1, 30}});
+  check_peaks("chain with A last", AcqModel::distinct_peaks(job, powers), {{14, 1}, {0, 0}, {3, 0}, {6, 0}});
+  powers = cells(5, 2046, {{10, 1, 30}, {12, 1, 20}, {14, 1, 10}});
+  check_peaks("chain with A first", AcqModel::distinct_peaks(job, powers), {{10, 1}, {14, 1}, {0, 0}, {3, 0}});
+  powers = cells(5, 2046, {{10, 1, 20}, {12, 1, 30}, {14, 1, 10}});
+  check_peaks("chain with A between", AcqModel::distinct_peaks(job, powers), {{12, 1}, {0, 0}, {3, 0}, {6, 0}});
+
+  // Equal powers: the earlier cell ranks first and drops an equal neighbour
+  powers = cells(5, 2046, {{100, 0, 50}, {101, 0, 50}, {900, 3, 50}, {5, 4, 60}});
+  check_peaks("equal powers", AcqModel::distinct_peaks(job, powers), {{5, 4}, {100, 0}, {900, 3}});
+
+  // Bins do not wrap; a separation over the whole search reaches across
+  job.separation_hypotheses = 0;
+  job.separation_bins = 3;
+  powers = cells(5, 2046, {{40, 0, 70}, {40, 4, 80}});
+  check_peaks("bins 0 and 4, separation 3", AcqModel::distinct_peaks(job, powers),
+              {{40, 4}, {40, 0}, {0, 0}, {1, 0}});
+  job.bins = 4;
+  powers = cells(4, 2046, {{40, 0, 70}, {40, 3, 80}});
+  check_peaks("bins 0 and 3, separation 3", AcqModel::distinct_peaks(job, powers),
+              {{40, 3}, {0, 0}, {1, 0}, {2, 0}});
+
+  // No separation: the four strongest, ties in search order
+  job.bins = 5;
+  job.separation_hypotheses = 0;
+  job.separation_bins = 0;
+  powers = cells(5, 2046, {{1, 0, 5}, {2, 0, 9}, {3, 0, 9}, {0, 1, 7}, {2045, 4, 9}, {8, 2, 1}});
+  check_peaks("no separation", AcqModel::distinct_peaks(job, powers),
+              {{2, 0}, {3, 0}, {2045, 4}, {0, 1}});
+
+  // Random powers against the rule's properties
+  std::mt19937_64 random(7);
+  int separated = 0, strongest = 0, plain = 0;
+  for (int round = 0; round < 200; ++round) {
+    job.separation_hypotheses = uint32_t(random() % 16);
+    job.separation_bins = uint32_t(random() % 4);
+    const uint32_t hypotheses = uint32_t(job.hypotheses());
+    std::vector<std::vector<uint32_t>> grid(5, std::vector<uint32_t>(hypotheses));
+    for (auto &row : grid) {
+      for (auto &power : row) power = uint32_t(random() % 64);
+    }
+    auto peaks = AcqModel::distinct_peaks(job, grid);
+    for (int p = 0; p < 4; ++p) {
+      for (int q = p + 1; q < 4; ++q) {
+        int64_t d = std::abs(int64_t(peaks[p].hypothesis) - int64_t(peaks[q].hypothesis));
+        d = std::min<int64_t>(d, hypotheses - d);
+        separated += d <= job.separation_hypotheses &&
+                     std::abs(int(peaks[p].bin) - int(peaks[q].bin)) <= int(job.separation_bins);
+      }
+    }
+    uint32_t best = 0, best_h = 0, best_b = 0;
+    for (uint32_t b = 0; b < 5; ++b) {
+      for (uint32_t h = 0; h < hypotheses; ++h) {
+        if (grid[b][h] > best) best = grid[b][h], best_h = h, best_b = b;
+      }
+    }
+    strongest += peaks[0].hypothesis != best_h || peaks[0].bin != best_b;
+
+    // Without separation the list is a stable sort by falling power
+    job.separation_hypotheses = 0;
+    job.separation_bins = 0;
+    std::vector<std::array<uint32_t, 3>> order;
+    for (uint32_t b = 0; b < 5; ++b) {
+      for (uint32_t h = 0; h < hypotheses; ++h) order.push_back({grid[b][h], b, h});
+    }
+    std::stable_sort(order.begin(), order.end(),
+                     [](const auto &x, const auto &y) { return x[0] > y[0]; });
+    peaks = AcqModel::distinct_peaks(job, grid);
+    for (int p = 0; p < 4; ++p) plain += peaks[p].bin != order[p][1] || peaks[p].hypothesis != order[p][2];
+  }
+  check_eq("random rounds with two kept neighbours", separated, 0);
+  check_eq("random rounds whose peak 0 is not the first strongest cell", strongest, 0);
+  check_eq("random rounds whose plain list is not the stable sort", plain, 0);
+}
+
+AcqResult numbered(uint32_t floor) {
+  AcqResult result;
+  result.floor = floor;
+  return result;
+}
+
+uint32_t window_read(AcqModel &model, uint16_t offset) {
+  uint32_t data = 0;
+  model.read(offset, data);
+  return data;
+}
+
+// Result queue of four, with the finished job held behind it
+void result_queue() {
+  AcqModel model;
+  check_eq("empty queue RES_STATUS", window_read(model, acq::kResStatus), 0);
+  model.write(acq::kCmd, 4);
+  check_eq("pop of an empty queue", window_read(model, acq::kResStatus), 0);
+
+  for (uint32_t n = 1; n <= 4; ++n) check(model.post(numbered(100 * n)), "post " + std::to_string(n));
+  check_eq("RESULTS with four", (window_read(model, acq::kStatus) >> 12) & 7, 4);
+  check(!model.post(numbered(500)), "fifth result held");
+  check(model.holding(), "held result");
+  check_eq("oldest floor", window_read(model, acq::kResFloorLo), 100);
+  check_eq("oldest SEQ", window_read(model, acq::kResStatus) >> 16, 1);
+
+  for (uint32_t n = 1; n <= 5; ++n) {
+    check_eq("floor of result " + std::to_string(n), window_read(model, acq::kResFloorLo), 100 * n);
+    check_eq("SEQ of result " + std::to_string(n), window_read(model, acq::kResStatus) >> 16, n);
+    model.write(acq::kCmd, 4);
+    check(!model.holding(), "nothing held after pop " + std::to_string(n));
+  }
+  check_eq("RESULTS after five pops", (window_read(model, acq::kStatus) >> 12) & 7, 0);
+  check_eq("RES_FLOOR of an empty queue", window_read(model, acq::kResFloorLo), 0);
+
+  // An abort drops a held result and keeps the queued ones
+  for (uint32_t n = 6; n <= 10; ++n) model.post(numbered(100 * n));
+  model.write(acq::kCmd, 2);
+  check(!model.holding(), "abort drops the held result");
+  check_eq("RESULTS after the abort", (window_read(model, acq::kStatus) >> 12) & 7, 4);
+  model.write(acq::kCmd, 6);
+  check_eq("pop with abort", window_read(model, acq::kResFloorLo), 700);
+
+  // A pop and a push in one write both act
+  AcqJob job = acqenv::ca_job(1, 0.0, 0.0, 500.0, 5, 10);
+  for (auto &write : acqenv::job_writes(job)) model.write(write.first, write.second);
+  model.write(acq::kCmd, 5);
+  check_eq("push with pop queued", model.queue().size(), 1);
+  check_eq("pop with push", window_read(model, acq::kResFloorLo), 800);
+
+  model.reset();
+  check_eq("RESULTS after reset", (window_read(model, acq::kStatus) >> 12) & 7, 0);
+  model.post(numbered(1));
+  check_eq("SEQ restarts after reset", window_read(model, acq::kResStatus) >> 16, 1);
+}
+
+// A job without NEW needs a capture of its own rate and BOC flag
+void snapshot_reuse() {
+  AcqModel model;
+  AcqJob job = acqenv::ca_job(3, 0.0, 0.0, 500.0, 1, 1);
+  job.new_snapshot = false;
+  auto noise = [](uint64_t count) {
+    return AcqSample{int32_t((count * 2654435761u) % 1024) - 512, int32_t((count * 40503u) % 1000) - 500, false};
+  };
+  AcqResult result = model.search(job, 0, noise, no_memory);
+  check_eq("reuse after reset refused", result.job_status, acq::kJobMismatch);
+  check(!result.detected && result.floor == 0 && result.peaks[0].power == 0 && result.snap_start == 0,
+        "refused result is all 0");
+  model.post(result);
+  check_eq("refused RES_STATUS", window_read(model, acq::kResStatus), (1u << 8) | (1u << 16));
+
+  AcqJob capture = job;
+  capture.new_snapshot = true;
+  result = model.search(capture, 1234, noise, no_memory);
+  check_eq("capture searched", result.job_status, acq::kJobSearched);
+  const uint64_t floor = result.floor;
+  result = model.search(job, 999, noise, no_memory);
+  check_eq("reuse at the same rate searched", result.job_status, acq::kJobSearched);
+  check_eq("reuse keeps the snapshot start", result.snap_start, 1234);
+  check_eq("reuse gives the same floor", result.floor, floor);
+
+  AcqJob other = job;
+  other.rate += 1;
+  check_eq("reuse at another rate", model.search(other, 0, noise, no_memory).job_status,
+           acq::kJobMismatch);
+  other = job;
+  other.boc = true;
+  other.rate = job.rate >> 1;
+  check(model.reuse_refused(other), "reuse with another BOC flag");
+  check_eq("snapshot kept after a refusal", model.snapshot_length(), 2046);
+
+  // An aborted capture still counts as started, with an empty snapshot
+  other = capture;
+  other.rate += 16;
+  model.start_capture(other);
+  model.abort(true);
+  AcqJob reuse = other;
+  reuse.new_snapshot = false;
+  result = model.search(reuse, 0, noise, no_memory);
+  check_eq("reuse after an aborted capture searched", result.job_status, acq::kJobSearched);
+  check(result.short_snapshot && result.floor == 0, "empty snapshot is SHORT with floor 0");
+  check(model.reuse_refused(job), "first rate refused after the aborted capture of another");
+  model.reset();
+  check(model.reuse_refused(job), "reuse refused after reset");
 }
 
 struct Trial {
@@ -163,6 +420,9 @@ Trial search_trial(uint64_t seed, double cn0, int noncoherent, double doppler, b
 
   AcqJob job = acqenv::ca_job(prn, acqenv::kCaChipRate * doppler / acqenv::kL1, 0.0, 500.0, 5,
                               noncoherent);
+  // Step near a third of the sum's deviation for the 4-bit snapshot
+  job.thresh = 40;
+  job.shift = 3;
   const uint64_t start = 1000 + seed % 777;
   std::vector<int> i_samples, q_samples;
   generator.generate(start + 400000, i_samples, q_samples);
@@ -203,15 +463,29 @@ Trial search_trial(uint64_t seed, double cn0, int noncoherent, double doppler, b
 
 int main(int argc, char **argv) {
   int trials = 4;
+  bool study = false;
+  int model_checks = 2;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     if (arg.rfind("+trials=", 0) == 0) trials = std::stoi(arg.substr(8));
+    if (arg == "+loss_study") study = true;
+    if (arg.rfind("+model_checks=", 0) == 0) model_checks = std::stoi(arg.substr(14));
+  }
+
+  if (study) {
+    int study_failures = csl::acqstudy::run(trials, model_checks);
+    std::printf("%s\n", study_failures ? "FAILED" : "PASSED");
+    return study_failures ? 1 : 0;
   }
 
   handover_example();
   code_buffers();
   push_limits();
   register_file();
+  requantizer();
+  peak_rules();
+  result_queue();
+  snapshot_reuse();
 
   // A strong signal must be found where the generator put it
   for (uint64_t seed = 1; seed <= 2; ++seed) {
