@@ -167,7 +167,7 @@ bool AcqModel::read(uint16_t offset, uint32_t &data) {
   if (offset == kStatus) {
     data = uint32_t(std::min<size_t>(queue_.size(), 31)) | (aborting_ ? 1u << 10 : 0) |
            (uint32_t(results_.size()) << 12) | (snap_len_ << 16);
-    last_read_mask = 0xFFFF0000u;
+    last_read_mask = 0xFFFF7000u;
     return false;
   }
   if (offset >= kResPeakCell && offset < kResPeakCell + 32) {

@@ -190,7 +190,9 @@ class AcqModel {
   bool write(uint16_t offset, uint32_t data);
   bool read(uint16_t offset, uint32_t &data);
   // Bits of the last read that the model predicts. ACQ_STATUS QUEUED, BUSY,
-  // CAPTURE and ABORT and the two cycle counts depend on timing
+  // CAPTURE and ABORT and the two cycle counts depend on timing. RESULTS and
+  // SNAP_LEN are predicted, so a bench posts and captures in the model before
+  // it reads them.
   uint32_t last_read_mask = 0xFFFFFFFFu;
 
   // Jobs in the model's queue, the oldest first
