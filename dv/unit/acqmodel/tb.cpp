@@ -497,7 +497,7 @@ int main(int argc, char **argv) {
   int located = 0;
   int detected = 0;
   for (int t = 0; t < trials; ++t) {
-    Trial trial = search_trial(100 + uint64_t(t), 35.0, 10, -1000.0 + 97.0 * t, true);
+    Trial trial = search_trial(100 + uint64_t(t), 35.0, 10, -1000.0 + std::fmod(97.0 * t, 2000.0), true);
     located += trial.located;
     detected += trial.detected && trial.located;
   }
