@@ -258,6 +258,7 @@ void Model::condition(int i4, int q4) {
     value[1] = 0;
     blank_count_ += 1;
   }
+  if (on_conditioned) on_conditioned(n, value[0], value[1], blank);
 
   uint8_t sign[2];
   uint8_t mag[2];
@@ -1138,6 +1139,61 @@ bool Model::commit_fields_legal(uint16_t mask) const {
     if (epochs < 1 || epochs > 20 || align > 2 || shift > 2) return false;
   }
   return true;
+}
+
+// Acquisition hooks
+
+void Model::acq_done(Position when) {
+  advance(when);
+  irq_status_ |= irq::kAcqDone;
+}
+
+Result Model::acq_start(int channel, const Setup &setup, uint64_t start_block, uint32_t carr_phase,
+                        uint32_t carr_freq, uint32_t code_rate, uint32_t code_chip,
+                        uint32_t code_frac, Position when) {
+  if (channel < 0 || channel >= kChannels) return Result::BadChannel;
+  advance(when);
+
+  // The start runs through the host's start path on its own staging image, so
+  // both keep the same checks. The host's staging and CMD result are restored.
+  const Staging saved = staging_;
+  const uint32_t saved_result = cmd_result_;
+  Staging &s = staging_;
+  s.carr_phase = carr_phase;
+  s.carr_freq = carr_freq;
+  s.code_rate = code_rate;
+  s.code_frac = code_frac;
+  s.code_chip = code_chip;
+  s.code_len = setup.code_len;
+  s.start_lo = uint32_t(start_block);
+  s.start_hi = uint32_t(start_block >> 32);
+  s.gen_ctrl = (setup.pilot_mem ? 1u : 0) | (setup.data_mem ? 2u : 0) | (setup.mux ? 4u : 0) |
+               (uint32_t(setup.boc_log2) << 4);
+  s.mem_base = setup.mem_base_pilot | (uint32_t(setup.mem_base_data) << 16);
+  for (int g = 0; g < 2; ++g) {
+    const LfsrSetup &lfsr = setup.lfsr[g];
+    s.taps[g] = lfsr.taps;
+    s.init[g] = lfsr.init;
+    s.mask_p[g] = lfsr.mask_pilot;
+    s.mask_d[g] = lfsr.mask_data;
+    s.short_len[g] = lfsr.short_len;
+    s.mode[g] = lfsr.stages | (lfsr.galois ? 1u << 8 : 0) | (lfsr.epoch_reset ? 1u << 9 : 0);
+  }
+  s.sec_ctrl = setup.sec_pilot_len | (uint32_t(setup.sec_pilot_init) << 8) |
+               (uint32_t(setup.sec_data_len) << 16) | (uint32_t(setup.sec_data_init) << 24);
+  s.sec_pilot = setup.sec_pilot;
+  s.sec_data = setup.sec_data;
+  s.corr = setup.offset_early | (uint32_t(setup.offset_very_early) << 8);
+  s.interval = setup.interval_epochs | (uint32_t(setup.align) << 8) |
+               (uint32_t(setup.sum_shift) << 12) | (setup.one_bit ? 1u << 16 : 0);
+  s.loop = setup.loop_cfg;
+  s.sync = setup.sync_cfg;
+
+  command(uint32_t(channel & 0x7F) | (uint32_t(Op::Start) << 8), when);
+  const Result result = channels_[channel].last_result;
+  staging_ = saved;
+  cmd_result_ = saved_result;
+  return result;
 }
 
 void Model::command(uint32_t data, Position when) {

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <vector>
 
@@ -615,6 +616,17 @@ class Model {
   DumpSide *dump_side = nullptr;
   // Register window of acquisition; its searches are not modelled here
   RegisterWindow *acq_window = nullptr;
+
+  // Acquisition hooks for a bench that runs the searches beside the model.
+  // Every conditioned sample (after the notches and the blanker) as it is made
+  std::function<void(uint64_t count, int32_t i, int32_t q, bool blank)> on_conditioned;
+  // The design posted an acquisition result: IRQ_STATUS.ACQ_DONE from `when` on
+  void acq_done(Position when);
+  // A handover start, decided at `when` with the checks and refusal
+  // effects of a host start, leaving the host's CMD register alone
+  Result acq_start(int channel, const Setup &setup, uint64_t start_block, uint32_t carr_phase,
+                   uint32_t carr_freq, uint32_t code_rate, uint32_t code_chip, uint32_t code_frac,
+                   Position when);
   LoopUnit *loop_unit = nullptr;
   // Every dump and marker in queue order, with the dump side's results, for
   // tests that look at the chain. Tests clear it as they like.
