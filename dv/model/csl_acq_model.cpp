@@ -291,7 +291,6 @@ void AcqModel::take() {
 
 void AcqModel::abort(bool during_capture) {
   queue_.clear();
-  held_valid_ = false;
   if (during_capture) {
     snap_len_ = 0;
     snap_i_.clear();
@@ -378,7 +377,10 @@ void AcqModel::start_capture(const AcqJob &job) {
 
 bool AcqModel::reuse_refused(const AcqJob &job) const {
   if (job.new_snapshot) return false;
-  return !captured_ || job.rate != captured_rate_ || job.boc != captured_boc_;
+  const uint64_t window = captured_rate_ >> 16;
+  const bool near = uint64_t(job.rate) + window >= captured_rate_ &&
+                    uint64_t(job.rate) <= uint64_t(captured_rate_) + window;
+  return !captured_ || job.boc != captured_boc_ || !near;
 }
 
 void AcqModel::capture(const AcqJob &job, uint64_t snap_start, const SampleSource &samples) {
@@ -545,12 +547,12 @@ std::array<AcqPeak, acq::kPeaks> AcqModel::distinct_peaks(
       size_t place = 0;
       while (place < kept.size() && kept[place].power >= cell.power) ++place;
       kept.insert(kept.begin() + long(place), cell);
-      if (kept.size() > size_t(acq::kPeaks)) kept.pop_back();
+      if (kept.size() > size_t(acq::kPeakList)) kept.pop_back();
     }
   }
 
   std::array<AcqPeak, acq::kPeaks> peaks{};
-  for (size_t p = 0; p < kept.size(); ++p) peaks[p] = kept[p];
+  for (size_t p = 0; p < kept.size() && p < peaks.size(); ++p) peaks[p] = kept[p];
   return peaks;
 }
 

@@ -61,6 +61,7 @@ constexpr uint32_t kHoIntervalReset = 0x00000001;
 constexpr int kQueueDepth = 16;
 constexpr int kResultDepth = 4;
 constexpr int kPeaks = 4;
+constexpr int kPeakList = 8;
 constexpr uint32_t kSnapshotSamples = 32768;
 constexpr uint32_t kHypothesesPerPass = 512;
 constexpr int64_t kHandoverMargin = 64;
@@ -199,9 +200,9 @@ class AcqModel {
   const std::deque<AcqJob> &queue() const { return queue_; }
   // The engine took the oldest job
   void take();
-  // An abort emptied the job queue and dropped the running job, also one
-  // holding its result; queued results stay. A capture in progress leaves an
-  // empty snapshot
+  // An abort emptied the job queue and dropped the running job. A job that
+  // holds its result for room keeps it, and queued results stay. A capture
+  // in progress leaves an empty snapshot
   void abort(bool during_capture);
   // The aborting state as the design shows it; pushes meanwhile are refused
   void set_aborting(bool aborting) { aborting_ = aborting; }
@@ -268,7 +269,7 @@ class AcqModel {
   std::vector<int8_t> snap_i_, snap_q_;
   uint32_t snap_len_ = 0;
   uint64_t snap_start_ = 0;
-  // Rate and BOC flag of the capture that started last
+  // Rate (Rk) and BOC flag of the capture that started last
   bool captured_ = false;
   uint32_t captured_rate_ = 0;
   bool captured_boc_ = false;

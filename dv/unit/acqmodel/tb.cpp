@@ -210,6 +210,18 @@ void peak_rules() {
   check_peaks("example", AcqModel::distinct_peaks(job, powers),
               {{600, 2}, {2, 3}, {600, 4}, {1200, 2}});
 
+  // The review's case: a strong cell removes two kept neighbours, and the
+  // spare places of the list bring back the cell pushed off before
+  powers = cells(7, 2046, {{100, 0, 50}, {400, 0, 40}, {700, 0, 20}, {1000, 5, 35}, {1008, 5, 30},
+                           {1004, 6, 45}});
+  for (auto &row : powers) {
+    for (auto &power : row) power = std::max<uint32_t>(power, 1);
+  }
+  job.bins = 7;
+  check_peaks("removals refilled", AcqModel::distinct_peaks(job, powers),
+              {{100, 0}, {1004, 6}, {400, 0}, {700, 0}});
+  job.bins = 5;
+
   // A chain of three neighbours: C is lost only when A comes last. Cells of
   // power 0 are cells too and fill the list from bin 0.
   job.separation_hypotheses = 2;
@@ -324,13 +336,15 @@ void result_queue() {
   check_eq("RESULTS after five pops", (window_read(model, acq::kStatus) >> 12) & 7, 0);
   check_eq("RES_FLOOR of an empty queue", window_read(model, acq::kResFloorLo), 0);
 
-  // An abort drops a held result and keeps the queued ones
+  // An abort keeps a held result and the queued ones
   for (uint32_t n = 6; n <= 10; ++n) model.post(numbered(100 * n));
   model.write(acq::kCmd, 2);
-  check(!model.holding(), "abort drops the held result");
+  check(model.holding(), "abort keeps the held result");
   check_eq("RESULTS after the abort", (window_read(model, acq::kStatus) >> 12) & 7, 4);
   model.write(acq::kCmd, 6);
   check_eq("pop with abort", window_read(model, acq::kResFloorLo), 700);
+  check(!model.holding(), "the held result entered at the pop");
+  check_eq("RESULTS after the pop", (window_read(model, acq::kStatus) >> 12) & 7, 4);
 
   // A pop and a push in one write both act
   AcqJob job = acqenv::ca_job(1, 0.0, 0.0, 500.0, 5, 10);
@@ -338,6 +352,10 @@ void result_queue() {
   model.write(acq::kCmd, 5);
   check_eq("push with pop queued", model.queue().size(), 1);
   check_eq("pop with push", window_read(model, acq::kResFloorLo), 800);
+  for (uint32_t n = 9; n <= 10; ++n) {
+    model.pop();
+    check_eq("result after the abort", window_read(model, acq::kResFloorLo), 100 * n);
+  }
 
   model.reset();
   check_eq("RESULTS after reset", (window_read(model, acq::kStatus) >> 12) & 7, 0);
@@ -370,10 +388,20 @@ void snapshot_reuse() {
   check_eq("reuse keeps the snapshot start", result.snap_start, 1234);
   check_eq("reuse gives the same floor", result.floor, floor);
 
+  // Reuse within Rk >> 16 of the capture's rate either way
+  const uint32_t window = job.rate >> 16;
   AcqJob other = job;
-  other.rate += 1;
-  check_eq("reuse at another rate", model.search(other, 0, noise, no_memory).job_status,
+  other.rate = job.rate + window;
+  check_eq("reuse at Rk + window", model.search(other, 0, noise, no_memory).job_status,
+           acq::kJobSearched);
+  other.rate = job.rate - window;
+  check_eq("reuse at Rk - window", model.search(other, 0, noise, no_memory).job_status,
+           acq::kJobSearched);
+  other.rate = job.rate + window + 1;
+  check_eq("reuse past Rk + window", model.search(other, 0, noise, no_memory).job_status,
            acq::kJobMismatch);
+  other.rate = job.rate - window - 1;
+  check(model.reuse_refused(other), "reuse below Rk - window");
   other = job;
   other.boc = true;
   other.rate = job.rate >> 1;
@@ -382,7 +410,7 @@ void snapshot_reuse() {
 
   // An aborted capture still counts as started, with an empty snapshot
   other = capture;
-  other.rate += 16;
+  other.rate += 4 * window;
   model.start_capture(other);
   model.abort(true);
   AcqJob reuse = other;
