@@ -118,7 +118,10 @@ written in the test from the specification.
        bit for bit, the 35 dB-Hz detection target and the search budget
    * - ``unit/acqmodel``
      - Self-tests of ``csl::AcqModel`` against the specification's handover
-       example, the code library and the generator's known delay and Doppler
+       and peak-list examples, hand-placed peak cells, requantizer steps,
+       the result queue and snapshot reuse rules, the code library and the
+       generator's known delay and Doppler. With ``+loss_study`` it runs the
+       loss study below
 
 Acquisition unit test
 ~~~~~~~~~~~~~~~~~~~~~
@@ -212,6 +215,64 @@ A capture takes real time (10 ms of signal is 3.84 million cycles), so
 test-long`` runs the 20 trials and the budget run from
 ``dv/tests/units_long.txt``, and 20 trials of the model alone in
 ``unit/acqmodel``.
+
+Acquisition loss study
+~~~~~~~~~~~~~~~~~~~~~~
+
+``unit/acqmodel +loss_study +trials=200`` measures what each step of the
+search costs against a lossless search on the same grid. Every trial puts
+one C/A signal at 35 dB-Hz through the generator's 4-bit front end and
+searches it with 1 ms coherent, 10 noncoherent and five 500 Hz bins over
+plus or minus 1 kHz. The same input then runs through chains that stop after
+each step: the ideal search wipes every input sample with a floating-point
+carrier before the box sums, which equals a full-rate correlation because
+the replica is constant over a snapshot sample. Then come the box sums,
+the requantizer, the carrier table and the rounding of the sums. The loss of
+a chain is ``-10 log10(rho^2)``, where ``rho`` is the correlation of its
+coherent sums with the ideal chain's over every noise cell of every trial.
+For the first five trials the study also checks that the 4-bit chain gives
+exactly the snapshot and the powers of ``csl::AcqModel``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - 2-bit (first revision)
+     - 4-bit (``T`` = 40)
+   * - Box sums
+     - 0.000 dB
+     - 0.000 dB
+   * - Requantizer
+     - 0.553 dB
+     - 0.051 dB
+   * - Carrier table
+     - 0.037 dB
+     - 0.037 dB
+   * - Rounding to 16 bits
+     - 0.000 dB
+     - 0.000 dB
+   * - Located in 200 trials
+     - 66.5%
+     - 79.0%
+
+The ideal search locates 81.5% of the 200 trials. Adding the powers of two
+neighbouring cells, or the larger neighbour to each cell, located no more
+often than the single cell.
+
+Acquisition at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level acquisition tests run on the fast code clock (rate
+0x60000000), where one 1,023-chip period is 2,728 samples, so a
+one-period capture and a three-bin search take about 55,000 cycles. The
+model hands every conditioned sample to the test through
+``Model::on_conditioned``. When a job posts, the test reads ``S0`` from
+``RES_SNAP_START`` without comparing it, runs ``csl::AcqModel`` on those
+samples and posts the model's result, and then every result register is
+compared. For a handover the test looks for the block index ``cur`` that
+gives the design's start block, and puts the model's start into the channel
+model through ``Model::acq_start``, which takes the host start's checks.
+From then on the channel's records are compared like any other.
 
 Top-level tests
 ---------------
@@ -324,6 +385,42 @@ Top-level tests
    * - ``loop_pcpc_short``
      - PCPC entered and left by commits of word 0 while the loops are
        closed, with measurement records carrying the residual
+   * - ``acq_search``, ``acq_two_peaks``
+     - Capture and search of a strong C/A signal, and of two copies of one
+       code 400 chips apart, with every result register against the model.
+       The model's peaks must sit on the generator's delay and bin
+   * - ``acq_handover``
+     - A detected job starts a free channel, which then runs from the start
+       block with every dump record against the model and its prompt power
+       well above the very early one
+   * - ``acq_handover_outcomes``
+     - Handover to a channel the host already runs (``BUSY``, with the
+       refusal in ``ERR_STATUS``, ``REFUSE_COUNT`` and ``CH_STATUS``), a
+       period that puts the position out of range (``RANGE``), and a start
+       accepted on the same snapshot
+   * - ``acq_queue_full``
+     - One running job and 16 queued, the 17th push refused as full, a bad
+       field reported ahead of a full queue, and an abort of all of them
+   * - ``acq_abort_search``
+     - An abort in mid-search posts nothing and raises no ``ACQ_DONE``,
+       keeps the snapshot, and the next job runs normally
+   * - ``acq_reset_midjob``
+     - The block reset during a capture, reads and a write taken from the
+       first cycle after it, no trace of the old job, and a new job after it
+   * - ``acq_irq``
+     - ``ACQ_DONE`` with its enable masked and unmasked, the ``irq`` line,
+       and the bit cleared by a write of 1
+   * - ``acq_result_queue``
+     - Six jobs, read by the host only after four results wait and the
+       fifth holds its job. An abort then drops the sixth job but not the
+       held result, and five pops give the results in order
+   * - ``acq_reuse_refused``
+     - Reuse with no capture since reset, outside the rate window, and with
+       another BOC flag, each refused as ``MISMATCH``, and a reuse at the
+       capture's rate searched
+   * - ``acq_code_contention``
+     - A memory-code job filling from the code SRAM while eight channels
+       read the same code and the host writes and reads other words
 
 The tests that integrate 20 ms at the top level take about ten minutes each
 in the simulator, so they run in ``make test-long`` (``dv/tests/tests_long.txt``)
@@ -560,4 +657,7 @@ Line and branch coverage, formal proofs of the protocols and layout are not
 part of the checks yet. The jitter and dynamics targets are measured on the
 loop unit alone (``unit/loop``), not over 50 ms at the top level. The
 acquisition targets are measured at the unit level only, in ``make
-test-long``. There is no top-level acquisition test.
+test-long``. A handover refused as ``LATE`` is not reached at the top level,
+because the start block lies at least 64 blocks ahead and a start command is
+decided within a few cycles, so only ``unit/acq`` covers it with its
+responder.
