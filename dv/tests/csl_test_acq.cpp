@@ -774,4 +774,47 @@ CSL_TEST(acq_handover_outcomes, 1200000) {
   finish(h);
 }
 
+// Full-size C/A search at the nominal code clock: 10 ms captured at 45 dB-Hz,
+// five 500 Hz bins, and a handover tracked for three code periods
+CSL_TEST(acq_full_ca, 7000000) {
+  AcqBench bench(h);
+  LibrarySource library(h.options.seed);
+  csl::siggen::Satellite satellite;
+  const int prn = 12;
+  satellite.pilot_chips = csl::codes::chip_sequence(csl::codes::gps_ca(prn), false, 1023);
+  satellite.pilot_weight = 1.0;
+  satellite.data_weight = 0.0;
+  satellite.doppler = 730.0;
+  satellite.code_rate = 1.023e6 * (1.0 + satellite.doppler / 1575.42e6);
+  satellite.code_phase = 1023.0 * h.uniform();
+  satellite.carrier_phase = h.uniform();
+  satellite.cn0_dbhz = 45.0;
+  library.generator.add(satellite);
+  bench.start(library.source());
+
+  AcqJob job = ca_job(prn, rate_word(satellite.code_rate), 0.0, 5);
+  const double snapshot_rate = kSampleRate * 2.0 * double(job.rate) / 4294967296.0;
+  job.freq_step = static_cast<uint32_t>(std::llround(500.0 / snapshot_rate * 4294967296.0));
+  job.ho_freq_step = freq_word(500.0);
+  job.noncoherent = 10;
+  job.thresh = 40;
+  job.shift = 3;
+  job.detect_threshold = 768;
+  job.handover = true;
+  job.channel = 12;
+  job.period = 2400;
+  const AcqResult result = bench.run(job, "full C/A search", 5000000);
+
+  const double chips = library.generator.code_position(satellite, result.snap_start);
+  const double truth = 2.0 * (chips - 1023.0 * std::floor(chips / 1023.0));
+  const double error = std::fabs(std::remainder(result.peaks[0].hypothesis - truth, 2046.0));
+  h.check(result.detected && error <= 1.0 && result.peaks[0].bin == 3,
+          "model peak h %u bin %u for a signal at h %.2f and 730 Hz (%s)", result.peaks[0].hypothesis,
+          result.peaks[0].bin, truth, result.detected ? "detected" : "not detected");
+  h.check(result.handover == acq::kHandoverAccepted, "handover outcome %d", result.handover);
+  wait_state(h, 12, STATE_RUNNING, 600000);
+  h.run(3ull * 38400 * kSampleCycles);
+  finish(h);
+}
+
 }  // namespace csl_tb
