@@ -449,6 +449,11 @@ rather than in CI:
        FLL rate term ``KFA`` at a sixteenth of the error per interval. The
        carrier word must end within 15 Hz of the ramp and the phase error
        after rotation within 0.1 cycle
+   * - ``acq_full_ca``
+     - A C/A signal at 45 dB-Hz and 730 Hz on the nominal code clock, a
+       10 ms capture searched in five 500 Hz bins with every result register
+       against the model, and a handover with a 2,400-block period tracked
+       for three code periods
 
 Loop unit
 ---------
