@@ -391,8 +391,9 @@ Top-level tests
        The model's peaks must sit on the generator's delay and bin
    * - ``acq_handover``
      - A detected job starts a free channel, which then runs from the start
-       block with every dump record against the model and its prompt power
-       well above the very early one
+       block with every dump record against the model. The start position
+       must lie within 0.3 chip of the generator's code position at that
+       block
    * - ``acq_handover_outcomes``
      - Handover to a channel the host already runs (``BUSY``, with the
        refusal in ``ERR_STATUS``, ``REFUSE_COUNT`` and ``CH_STATUS``), a

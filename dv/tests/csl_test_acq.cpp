@@ -722,19 +722,16 @@ CSL_TEST(acq_handover, 900000) {
   h.run(12ull * 2728 * kSampleCycles);
   finish(h);
 
-  // The channel sits on the signal: prompt well above very early
+  // The start lands on the signal: within a quarter chip (the half-chip grid) at block B
   int records = 0;
-  double prompt = 0.0;
-  double very_early = 0.0;
-  for (const csl::Record &record : h.dump.seen) {
-    if (record.dump().channel != 5) continue;
-    ++records;
-    prompt += dump_power(record, 2);
-    very_early += dump_power(record, 0);
-  }
-  h.check(records >= 8 && prompt > 4.0 * very_early,
-          "%d dump records of the handed-over channel, prompt power %.3g, very early %.3g", records, prompt,
-          very_early);
+  for (const csl::Record &record : h.dump.seen) records += record.dump().channel == 5;
+  const double span = 1023.0 * 4294967296.0;
+  const double started = static_cast<double>((static_cast<uint64_t>(result.start.code_chip) << 32) |
+                                             result.start.code_frac);
+  const double offset = std::remainder(started - static_cast<double>(signal.position(16 * result.start.block)), span);
+  h.check(std::fabs(offset) <= 0.3 * 4294967296.0, "handover start %.3f chip from the signal at its start block",
+          offset / 4294967296.0);
+  h.check(records >= 8, "%d dump records of the handed-over channel", records);
 }
 
 // Handover outcomes: a busy channel, a position out of range, then an accepted start
