@@ -416,9 +416,10 @@ Top-level tests
        fifth holds its job. An abort then drops the sixth job but not the
        held result, and five pops give the results in order
    * - ``acq_reuse_refused``
-     - Reuse with no capture since reset, outside the rate window, and with
-       another BOC flag, each refused as ``MISMATCH``, and a reuse at the
-       capture's rate searched
+     - Reuse with no capture since reset, one step outside the rate window
+       on either side, and with another BOC flag, each refused as
+       ``MISMATCH``, and reuses on the window's edge and at the capture's
+       rate searched
    * - ``acq_code_contention``
      - A memory-code job filling from the code SRAM while eight channels
        read the same code and the host writes and reads other words

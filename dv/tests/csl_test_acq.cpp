@@ -636,10 +636,18 @@ CSL_TEST(acq_reuse_refused, 800000) {
   job.new_snapshot = true;
   bench.run(job, "capture");
 
+  // Refused just outside Rk +- (Rk >> 16), searched on its edge and with the BOC flag refused
   AcqJob other = job;
   other.new_snapshot = false;
-  other.rate = job.rate + 1;
-  bench.run(other, "reuse at another rate");
+  const uint32_t reach = job.rate >> 16;
+  other.rate = job.rate + reach + 1;
+  h.check(bench.run(other, "reuse above the rate window").job_status == acq::kJobMismatch,
+          "reuse above the window not refused by the model");
+  other.rate = job.rate - reach - 1;
+  bench.run(other, "reuse below the rate window");
+  other.rate = job.rate - reach;
+  h.check(bench.run(other, "reuse on the window's edge").job_status == acq::kJobSearched,
+          "reuse on the window's edge refused by the model");
   other.rate = job.rate;
   other.boc = true;
   bench.run(other, "reuse with the BOC flag");
