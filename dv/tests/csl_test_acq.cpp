@@ -98,7 +98,7 @@ class AcqBench {
 
   csl::AcqModel &model() { return h_.acq_window.model; }
 
-  // The model's conditioned samples are kept for the searches
+  // Conditioned samples from the model
   void start(const SampleSource &source) {
     h_.model.on_conditioned = [this](uint64_t n, int32_t i, int32_t q, bool blank) {
       if (n >= conditioned_.size()) conditioned_.resize(n + 1);
@@ -147,7 +147,7 @@ class AcqBench {
     }
   }
 
-  // Waits for IRQ_STATUS.ACQ_DONE and clears it
+  // ACQ_DONE, then clear it
   void wait_done(uint64_t limit, const char *what) {
     const uint64_t end = h_.cycle() + limit;
     while (!(raw(reg::IRQ_STATUS) & IRQ_ACQ_DONE)) {
@@ -267,7 +267,7 @@ class AcqBench {
     return setup;
   }
 
-  // Every result register against the model's head
+  // Result registers against the model
   void compare_head() {
     h_.read(window(acq::kResStatus));
     h_.read(window(acq::kResSnapLo));
@@ -288,7 +288,7 @@ class AcqBench {
 
   void pop() { h_.write(window(acq::kCmd), 4); }
 
-  // Push, search and compare one job that runs on an idle engine
+  // One job on an idle engine
   AcqResult run(const AcqJob &job, const char *what, uint64_t limit = 400000) {
     stage(job);
     h_.check(push() == acq::kPushAccepted, "%s: push refused", what);
@@ -362,7 +362,7 @@ CSL_TEST(acq_queue_full, 400000) {
   h.check(bench.push() == acq::kPushFull, "push with 16 jobs waiting not refused as full");
   h.check((bench.status() & 0x1F) == 16, "a refused push changed QUEUED");
 
-  // A bad field is reported ahead of a full queue
+  // Bad field ahead of full
   AcqJob bad = job;
   bad.bins = 0;
   bench.stage(bad);
@@ -390,7 +390,7 @@ CSL_TEST(acq_abort_search, 600000) {
   bench.model().take();
   h.check(bench.push() == acq::kPushAccepted, "second push refused");
 
-  // Wait for the search: busy, the capture over and its length posted
+  // Wait for the search
   const uint64_t end = h.cycle() + 200000;
   while (!((bench.status() & (1u << 8)) && !(bench.status() & (1u << 9)) && (bench.status() >> 16) != 0)) {
     if (h.cycle() > end) {
@@ -408,7 +408,7 @@ CSL_TEST(acq_abort_search, 600000) {
           bench.status() >> 16);
   h.check(!(bench.raw(reg::IRQ_STATUS) & IRQ_ACQ_DONE) && !h.dut_irq(), "ACQ_DONE after an aborted search");
 
-  // The engine runs the next job normally
+  // Next job
   bench.run(job, "search after the abort");
   finish(h);
 }
@@ -440,7 +440,7 @@ CSL_TEST(acq_reset_midjob, 600000) {
   h.run(5);
   h.release_reset();
 
-  // Reads and a write submitted for the first cycle after reset
+  // Accesses right after reset
   std::vector<TxnPtr> first;
   for (uint16_t offset : {acq::kStatus, acq::kResStatus, acq::kDetect, acq::kSearch, acq::kCmd}) {
     auto txn = std::make_shared<AxilTxn>();
@@ -458,7 +458,7 @@ CSL_TEST(acq_reset_midjob, 600000) {
   h.check(first[0]->accept_cycle >= 0, "read after reset not taken");
   h.read(window(acq::kDetect));
 
-  // Nothing of the old job survives, and the engine runs a new one
+  // No trace of the old job
   h.run(20000);
   h.check(bench.results_waiting() == 0 && !(bench.status() & (1u << 8)), "a job survived the block reset");
   h.fe_running = true;
@@ -505,7 +505,7 @@ CSL_TEST(acq_irq, 500000) {
   bench.compare_head();
   bench.pop();
 
-  // The line rises for the next result while enabled, and not before it
+  // Line rises with the next result
   job.new_snapshot = false;
   bench.stage(job);
   h.check(bench.push() == acq::kPushAccepted, "second push refused");
@@ -552,7 +552,7 @@ CSL_TEST(acq_result_queue, 700000) {
   }
   bench.model().take();
 
-  // Four results wait and the fifth job holds its result
+  // Four waiting, fifth held
   bench.wait_results(4, 400000, "four results");
   h.run(30000);
   h.check(bench.results_waiting() == 4, "%u results waiting, the queue holds 4", bench.results_waiting());
@@ -569,7 +569,7 @@ CSL_TEST(acq_result_queue, 700000) {
   }
   h.check(bench.model().holding(), "the model holds the fifth result");
 
-  // The abort finishes without waiting for the held result
+  // Abort with a held result
   h.write(window(acq::kCmd), 2);
   const uint64_t end = h.cycle() + 20000;
   while (bench.status() & (1u << 10)) {
@@ -636,7 +636,7 @@ CSL_TEST(acq_reuse_refused, 800000) {
   job.new_snapshot = true;
   bench.run(job, "capture");
 
-  // Refused just outside Rk +- (Rk >> 16), searched on its edge and with the BOC flag refused
+  // Rate window and BOC flag
   AcqJob other = job;
   other.new_snapshot = false;
   const uint32_t reach = job.rate >> 16;
@@ -676,7 +676,7 @@ CSL_TEST(acq_code_contention, 900000) {
     bench.code_words[(code.memory_base + w) % reg::CODE_MEM_WORDS] = code.memory[w];
   }
 
-  // Eight channels on the memory code, at other phases, from the same block
+  // Eight channels on the memory code
   const uint64_t start_block = block_ahead(h, 200);
   for (int c = 0; c < 8; ++c) {
     Image image = image_from(code);
@@ -687,7 +687,7 @@ CSL_TEST(acq_code_contention, 900000) {
   }
   while (h.current_block() < start_block + 4) h.run(500);
 
-  // The job fills from memory while tracking reads it and the host writes and reads other words
+  // Fill, tracking and host together
   AcqJob job = ca_job(1, kFastRate, 0.0, 3);
   job.pilot_mem = true;
   job.mem_base_pilot = code.memory_base;
@@ -730,7 +730,7 @@ CSL_TEST(acq_handover, 900000) {
   h.run(12ull * 2728 * kSampleCycles);
   finish(h);
 
-  // The start lands on the signal: within a quarter chip (the half-chip grid) at block B
+  // Start position against the signal
   int records = 0;
   for (const csl::Record &record : h.dump.seen) records += record.dump().channel == 5;
   const double span = 1023.0 * 4294967296.0;
@@ -750,7 +750,7 @@ CSL_TEST(acq_handover_outcomes, 1200000) {
   composite.add(signal);
   bench.start(composite.source());
 
-  // Channel 8 tracks the same signal from the host
+  // Host starts channel 8
   start_channel(h, 8, ca_image(17, signal, block_ahead(h, 30)));
   wait_state(h, 8, STATE_RUNNING, 200000);
 
@@ -763,7 +763,7 @@ CSL_TEST(acq_handover_outcomes, 1200000) {
   h.read(reg::REFUSE_COUNT);
   channel_status(h, 8);
 
-  // A period that does not match the code puts the position out of range
+  // Wrong period, out of range
   job.new_snapshot = false;
   job.channel = 9;
   job.period = 20;
