@@ -533,14 +533,14 @@ std::array<AcqPeak, acq::kPeaks> AcqModel::distinct_peaks(
     for (int64_t h = 0; h < hypotheses; ++h) {
       const AcqPeak cell{uint32_t(h), b, powers[b][size_t(h)]};
 
-      // Dropped next to a kept cell at least as strong
+      // Stronger kept neighbour
       bool dropped = false;
       for (const AcqPeak &peak : kept) {
         dropped |= neighbours(peak, cell) && peak.power >= cell.power;
       }
       if (dropped) continue;
 
-      // Weaker kept neighbours go, the cell ranks behind every equal or stronger one
+      // Weaker neighbours out, cell placed
       kept.erase(std::remove_if(kept.begin(), kept.end(),
                                 [&](const AcqPeak &peak) { return neighbours(peak, cell); }),
                  kept.end());

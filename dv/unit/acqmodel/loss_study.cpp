@@ -31,7 +31,7 @@ constexpr double kCn0 = 35.0;
 constexpr double kSignalGuard = 4.0;
 constexpr int kModelQuantizer = 2;
 
-// Radix-2 transform without normalization; `inverse` uses the positive exponent
+// Radix-2 transform without normalization. `inverse` uses the positive exponent.
 class Fft {
  public:
   Fft() : twiddle_(kFftSize / 2), reversed_(kFftSize) {
