@@ -201,8 +201,8 @@ and noncentrality ``2 x 10 x (C/N0) x 1 ms``. The signal is reduced by the
 loss of the nearest cell (code offset from the half-chip grid and the Doppler
 sinc) and by the quantization, which it computes as the efficiency of each
 quantizer on Gaussian noise. The 4-bit input at a noise sigma of 2 LSB costs
-0.09 dB, and the 2-bit snapshot at the trials' threshold (118, about one
-standard deviation of a snapshot sum) costs 0.55 dB. The boxcar resampler
+0.09 dB, and the 4-bit snapshot at the trials' step (40, about a third of a
+standard deviation of a snapshot sum) costs 0.05 dB. The boxcar resampler
 needs no term of its own. The replica is constant over each snapshot
 sample, so the search's sum is the correlation of the input with a replica
 whose chip edges sit on the half-chip grid, and the grid term already holds
