@@ -455,7 +455,7 @@ rather than in CI:
      - A C/A signal at 45 dB-Hz and 730 Hz on the nominal code clock, a
        10 ms capture searched in five 500 Hz bins with every result register
        against the model, and a handover with a 2,400-block period tracked
-       for three code periods
+       for two code periods
 
 Loop unit
 ---------

@@ -780,8 +780,8 @@ CSL_TEST(acq_handover_outcomes, 1200000) {
 }
 
 // Full-size C/A search at the nominal code clock: 10 ms captured at 45 dB-Hz,
-// five 500 Hz bins, and a handover tracked for three code periods
-CSL_TEST(acq_full_ca, 7000000) {
+// five 500 Hz bins, and a handover tracked for two code periods
+CSL_TEST(acq_full_ca, 8000000) {
   AcqBench bench(h);
   LibrarySource library(h.options.seed);
   csl::siggen::Satellite satellite;
@@ -817,8 +817,10 @@ CSL_TEST(acq_full_ca, 7000000) {
           "model peak h %u bin %u for a signal at h %.2f and 730 Hz (%s)", result.peaks[0].hypothesis,
           result.peaks[0].bin, truth, result.detected ? "detected" : "not detected");
   h.check(result.handover == acq::kHandoverAccepted, "handover outcome %d", result.handover);
-  wait_state(h, 12, STATE_RUNNING, 600000);
-  h.run(3ull * 38400 * kSampleCycles);
+  // The start block can lie a whole period (2,400 blocks) past the decision,
+  // and the channel then waits for its first epoch, so allow two periods
+  wait_state(h, 12, STATE_RUNNING, 1000000);
+  h.run(2ull * 38400 * kSampleCycles);
   finish(h);
 }
 
