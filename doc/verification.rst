@@ -219,8 +219,9 @@ test-long`` runs the 20 trials and the budget run from
 Acquisition loss study
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``unit/acqmodel +loss_study +trials=200`` measures what each step of the
-search costs against a lossless search on the same grid. Every trial puts
+``unit/acqmodel +loss_study +trials=200``, run by ``make test-long``, measures
+what each step of the search costs against a lossless search on the same
+grid. Every trial puts
 one C/A signal at 35 dB-Hz through the generator's 4-bit front end and
 searches it with 1 ms coherent, 10 noncoherent and five 500 Hz bins over
 plus or minus 1 kHz. The same input then runs through chains that stop after
