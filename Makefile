@@ -17,7 +17,7 @@ MACRO_MODELS = dv/macros/csl_macro_pkg.sv dv/macros/csl_sram_model.sv dv/macros/
 
 include tools/flow.mk
 
-.PHONY: ci mutants header test-long lint lint-rtl lint-sim slang-rtl slang-sim lint-module test clean
+.PHONY: ci mutants header test-long lint lint-rtl lint-sim slang-rtl slang-sim lint-module test clean formal
 
 # Lint both shipped builds: the synthesizable one and the one with models and checkers
 lint: lint-rtl lint-sim slang-rtl slang-sim header
@@ -53,6 +53,10 @@ lint-module:
 test:
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --units "$(UNITS)" --tests "$(TESTS)" --ram-seed "$(RAM_SEED)" \
 	  --run-timeout $(RUN_TIMEOUT) --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)"
+
+# Proofs of dv/formal/proofs.txt, one line each; anything but PASS fails
+formal:
+	python3 scripts/formal.py --build $(BUILD) --jobs $(JOBS)
 
 # Deliberate one-line faults of the units listed in dv/mutants/ci_units.txt,
 # each applied to a copy of the tree and run against its test

@@ -1,0 +1,34 @@
+// Stand-in for the register file in proofs: the flop array of the real
+// wrapper at any size, so proofs need no macro models
+module csl_rf_1r1w_mask #(
+    parameter int unsigned WORDS  = 64,
+    parameter int unsigned WIDTH  = 32,
+    parameter bit          MASKED = 1'b1
+) (
+    input  logic                     clk,
+    input  logic                     write,
+    input  logic [$clog2(WORDS)-1:0] write_addr,
+    input  logic [        WIDTH-1:0] wdata,
+    input  logic [        WIDTH-1:0] wmask,
+    input  logic                     read,
+    input  logic [$clog2(WORDS)-1:0] read_addr,
+    output logic [        WIDTH-1:0] rdata
+);
+
+  localparam int unsigned ADDR_W = $clog2(WORDS);
+
+  logic [WIDTH-1:0] mem[WORDS];
+
+  always_ff @(posedge clk) begin
+    for (int word = 0; word < WORDS; word++) begin
+      if (write && (write_addr == ADDR_W'(word))) begin
+        mem[word] <= MASKED ? ((mem[word] & ~wmask) | (wdata & wmask)) : wdata;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read) rdata <= (32'(read_addr) < WORDS) ? mem[read_addr] : '0;
+  end
+
+endmodule

@@ -1,0 +1,37 @@
+// Stand-in for the register file that keeps only the low eight bits of each
+// word, for proofs that number the entries there. The other bits read free.
+module csl_rf_1r1w_mask #(
+    parameter int unsigned WORDS  = 64,
+    parameter int unsigned WIDTH  = 32,
+    parameter bit          MASKED = 1'b1
+) (
+    input  logic                     clk,
+    input  logic                     write,
+    input  logic [$clog2(WORDS)-1:0] write_addr,
+    input  logic [        WIDTH-1:0] wdata,
+    input  logic [        WIDTH-1:0] wmask,
+    input  logic                     read,
+    input  logic [$clog2(WORDS)-1:0] read_addr,
+    output logic [        WIDTH-1:0] rdata
+);
+
+  localparam int unsigned ADDR_W = $clog2(WORDS);
+  localparam int unsigned KEEP_W = 8;
+
+  logic [KEEP_W-1:0] mem[WORDS];
+  (* anyseq *) logic [WIDTH-1:0] free_data;
+
+  always_ff @(posedge clk) begin
+    for (int word = 0; word < WORDS; word++) begin
+      if (write && (write_addr == ADDR_W'(word))) begin
+        mem[word] <= MASKED ? ((mem[word] & ~wmask[KEEP_W-1:0]) | (wdata[KEEP_W-1:0] &
+            wmask[KEEP_W-1:0])) : wdata[KEEP_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read) rdata <= {free_data[WIDTH-1:KEEP_W], mem[read_addr]};
+  end
+
+endmodule
