@@ -17,7 +17,8 @@ module csl_rf_1r1w_mask #(
 
   localparam int unsigned ADDR_W = $clog2(WORDS);
 
-  logic [WIDTH-1:0] mem[WORDS];
+  // A packed vector, not a memory, so the solver sees plain flops
+  logic [WORDS-1:0][WIDTH-1:0] mem;
 
   always_ff @(posedge clk) begin
     for (int word = 0; word < WORDS; word++) begin

@@ -16,9 +16,10 @@ module csl_rf_1r1w_mask #(
 );
 
   localparam int unsigned ADDR_W = $clog2(WORDS);
-  localparam int unsigned KEEP_W = 8;
+  localparam int unsigned KEEP_W = WIDTH < 8 ? WIDTH : 8;
 
-  logic [KEEP_W-1:0] mem[WORDS];
+  // A packed vector, not a memory, so the solver sees plain flops
+  logic [WORDS-1:0][KEEP_W-1:0] mem;
   (* anyseq *) logic [WIDTH-1:0] free_data;
 
   always_ff @(posedge clk) begin
@@ -31,7 +32,8 @@ module csl_rf_1r1w_mask #(
   end
 
   always_ff @(posedge clk) begin
-    if (read) rdata <= {free_data[WIDTH-1:KEEP_W], mem[read_addr]};
+    if (read) rdata <= free_data;
+    if (read) rdata[KEEP_W-1:0] <= mem[read_addr];
   end
 
 endmodule
