@@ -1,0 +1,168 @@
+// Pending loop updates of one freely chosen channel against the rules of
+// the specification
+module csl_update_file_fv
+  import csl_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                loop_track_update_valid,
+    input logic            [CSL_CHANNEL_W-1:0] loop_track_update_channel,
+    input csl_update_t                         loop_track_update,
+    input logic                                sync_track_align_valid,
+    input logic            [CSL_CHANNEL_W-1:0] sync_track_align_channel,
+    input csl_align_post_t                     sync_track_align,
+    input logic                                life_store_start,
+    input logic            [CSL_CHANNEL_W-1:0] life_store_start_channel,
+    input logic                                sched_slot_valid,
+    input logic            [CSL_CHANNEL_W-1:0] sched_slot_channel,
+    input logic                                life_read_abort,
+    input logic                                prep_update_clear,
+    input logic                                prep_align_clear,
+    input logic            [CSL_CHANNEL_W-1:0] prep_update_channel
+);
+
+  logic            update_read_valid;
+  csl_update_t     update_slot_entry_s1;
+  logic            align_read_valid;
+  csl_align_post_t align_slot_entry_s1;
+
+  csl_update_file u_dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .loop_track_update_valid  (loop_track_update_valid),
+      .loop_track_update_channel(loop_track_update_channel),
+      .loop_track_update        (loop_track_update),
+      .sync_track_align_valid   (sync_track_align_valid),
+      .sync_track_align_channel (sync_track_align_channel),
+      .sync_track_align         (sync_track_align),
+      .life_store_start         (life_store_start),
+      .life_store_start_channel (life_store_start_channel),
+      .sched_slot_valid         (sched_slot_valid),
+      .sched_slot_channel       (sched_slot_channel),
+      .life_read_abort          (life_read_abort),
+      .update_read_valid        (update_read_valid),
+      .update_slot_entry_s1     (update_slot_entry_s1),
+      .align_read_valid         (align_read_valid),
+      .align_slot_entry_s1      (align_slot_entry_s1),
+      .prep_update_clear        (prep_update_clear),
+      .prep_align_clear         (prep_align_clear),
+      .prep_update_channel      (prep_update_channel)
+  );
+
+  // Channel picked freely at the start, then held (a flop with no reset
+  // stands in for anyconst, which the SystemVerilog reader ignores)
+  logic [CSL_CHANNEL_W-1:0] tracked;
+  always_ff @(posedge clk) tracked <= tracked;
+
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+
+  // Stage 1 consumes only the channel read in the cycle before
+  logic                     read_before;
+  logic [CSL_CHANNEL_W-1:0] read_channel_before;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    assume (32'(tracked) < CSL_CHANNELS);
+    assume (!life_read_abort || sched_slot_valid);
+    if (rst_n && (prep_update_clear || prep_align_clear)) begin
+      assume (read_before && prep_update_channel == read_channel_before);
+    end
+  end
+
+  // Events of the tracked channel
+  logic post_here;
+  logic align_here;
+  logic read_here;
+  logic drop_here;
+
+  assign post_here = loop_track_update_valid && loop_track_update_channel == tracked;
+  assign align_here = sync_track_align_valid && sync_track_align_channel == tracked;
+  assign read_here = sched_slot_valid && sched_slot_channel == tracked;
+  assign drop_here = (life_store_start && life_store_start_channel == tracked) ||
+      (life_read_abort && read_here);
+
+  // Reference: a post makes the update pending and replaces the one before.
+  // Stage 1 consumes the update read in the cycle before, unless a newer
+  // post came in the read cycle or in the consume cycle.
+  logic       pending;
+  logic       align_pending;
+  logic       posted_at_read;
+  logic       aligned_at_read;
+  logic       written;
+  logic [7:0] last_word;
+  logic       word_due;
+  logic [7:0] word_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      align_pending <= 1'b0;
+      posted_at_read <= 1'b0;
+      aligned_at_read <= 1'b0;
+      read_before <= 1'b0;
+      read_channel_before <= '0;
+      written <= 1'b0;
+      last_word <= '0;
+      word_due <= 1'b0;
+      word_expected <= '0;
+    end else begin
+      if (post_here) begin
+        pending <= 1'b1;
+      end else if (drop_here || (prep_update_clear && prep_update_channel == tracked &&
+                                 !posted_at_read)) begin
+        pending <= 1'b0;
+      end
+      if (align_here) begin
+        align_pending <= 1'b1;
+      end else if (drop_here || (prep_align_clear && prep_update_channel == tracked &&
+                                 !aligned_at_read)) begin
+        align_pending <= 1'b0;
+      end
+      posted_at_read <= post_here && read_here;
+      aligned_at_read <= align_here && read_here;
+      read_before <= sched_slot_valid;
+      read_channel_before <= sched_slot_channel;
+      if (post_here) begin
+        written <= 1'b1;
+        last_word <= loop_track_update[7:0];
+      end
+      word_due <= read_here && written;
+      word_expected <= last_word;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_one_pending : assert (!read_here || update_read_valid == pending);
+      a_one_alignment : assert (!read_here || align_read_valid == align_pending);
+      a_latest_update : assert (!word_due || update_slot_entry_s1[7:0] == word_expected);
+    end
+  end
+
+  // Induction helpers, copied at constant indices
+  logic [CSL_CHANNELS-1:0]      valid_copy;
+  logic [CSL_CHANNELS-1:0]      align_copy;
+  logic [CSL_CHANNELS-1:0][7:0] word_copy;
+
+  for (genvar channel = 0; channel < CSL_CHANNELS; channel++) begin : g_copy
+    assign valid_copy[channel] = u_dut.valid[channel];
+    assign align_copy[channel] = u_dut.align_valid[channel];
+    assign word_copy[channel]  = u_dut.u_entry.u_rf.mem[channel];
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (valid_copy[tracked] == pending);
+      assert (align_copy[tracked] == align_pending);
+      assert (!written || word_copy[tracked] == last_word);
+      if (read_before && read_channel_before == tracked) begin
+        assert (u_dut.posted_at_read == posted_at_read);
+        assert (u_dut.align_posted_at_read == aligned_at_read);
+      end else begin
+        assert (!posted_at_read && !aligned_at_read);
+      end
+    end
+  end
+
+endmodule

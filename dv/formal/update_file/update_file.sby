@@ -1,0 +1,20 @@
+# Run from the repository root: sby -f -d WORK dv/formal/update_file/update_file.sby
+# The register files keep the low eight bits of each word, the rest read free.
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang csl_pkg.sv csl_rf_1r1w_mask_low.sv csl_rf_1r1w.sv csl_update_file.sv csl_update_file_fv.sv --top csl_update_file_fv
+prep -top csl_update_file_fv
+async2sync
+
+[files]
+rtl/csl_pkg.sv
+dv/formal/common/csl_rf_1r1w_mask_low.sv
+rtl/common/csl_rf_1r1w.sv
+rtl/track/csl_update_file.sv
+dv/formal/update_file/csl_update_file_fv.sv
