@@ -20,7 +20,8 @@ module csl_rf_1r1w_mask #(
 
   // A packed vector, not a memory, so the solver sees plain flops
   logic [WORDS-1:0][KEEP_W-1:0] mem;
-  (* anyseq *) logic [WIDTH-1:0] free_data;
+  // Undriven, so the solver picks it freely in every cycle
+  logic [WIDTH-1:0] free_data;
 
   always_ff @(posedge clk) begin
     for (int word = 0; word < WORDS; word++) begin

@@ -12,7 +12,8 @@ module csl_sram_1p #(
     output logic [        WIDTH-1:0] rdata
 );
 
-  (* anyseq *) logic [WIDTH-1:0] free_data;
+  // Undriven, so the solver picks it freely in every cycle
+  logic [WIDTH-1:0] free_data;
 
   always_ff @(posedge clk) begin
     if (en && !write) rdata <= free_data;

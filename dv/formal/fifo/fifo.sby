@@ -12,9 +12,9 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-depth2: read_slang csl_ram_pkg.sv csl_rf_1r1w_mask.sv csl_rf_1r1w.sv csl_fifo.sv csl_fifo_fv.sv --top csl_fifo_fv -G DEPTH=2
-depth4: read_slang csl_ram_pkg.sv csl_rf_1r1w_mask.sv csl_rf_1r1w.sv csl_fifo.sv csl_fifo_fv.sv --top csl_fifo_fv -G DEPTH=4
-depth5: read_slang csl_ram_pkg.sv csl_rf_1r1w_mask.sv csl_rf_1r1w.sv csl_fifo.sv csl_fifo_fv.sv --top csl_fifo_fv -G DEPTH=5
+depth2: read_slang csl_ram_pkg.sv csl_rf_1r1w_mask.sv csl_rf_1r1w.sv csl_fifo.sv csl_fifo_inv.sv csl_fifo_fv.sv --top csl_fifo_fv -G DEPTH=2
+depth4: read_slang csl_ram_pkg.sv csl_rf_1r1w_mask.sv csl_rf_1r1w.sv csl_fifo.sv csl_fifo_inv.sv csl_fifo_fv.sv --top csl_fifo_fv -G DEPTH=4
+depth5: read_slang csl_ram_pkg.sv csl_rf_1r1w_mask.sv csl_rf_1r1w.sv csl_fifo.sv csl_fifo_inv.sv csl_fifo_fv.sv --top csl_fifo_fv -G DEPTH=5
 prep -top csl_fifo_fv
 async2sync
 
@@ -23,4 +23,5 @@ rtl/common/csl_ram_pkg.sv
 rtl/common/csl_rf_1r1w_mask.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/common/csl_fifo.sv
+dv/formal/common/csl_fifo_inv.sv
 dv/formal/fifo/csl_fifo_fv.sv
