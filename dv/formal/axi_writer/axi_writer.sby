@@ -1,0 +1,20 @@
+# Run from the repository root: sby -f -d WORK dv/formal/axi_writer/axi_writer.sby
+# The bus rules (outstanding bursts, held handshakes, burst shape) are the
+# proof in dv/unit/host/formal, which runs in the same target.
+[options]
+mode prove
+depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang csl_pkg.sv csl_axi_writer.sv csl_axi_writer_fv.sv csl_axi_writer_bind.sv --top csl_axi_writer
+prep -top csl_axi_writer
+async2sync
+
+[files]
+rtl/csl_pkg.sv
+rtl/host/csl_axi_writer.sv
+dv/formal/axi_writer/csl_axi_writer_fv.sv
+dv/formal/axi_writer/csl_axi_writer_bind.sv
