@@ -16,9 +16,11 @@ dv/macros/fakeregfile_64x64.sv
 
 // Checkers
 rtl/chk/csl_acq_chk.sv
+rtl/chk/csl_acq_queue_order_chk.sv
 rtl/chk/csl_axi_wr_chk.sv
 rtl/chk/csl_axil_chk.sv
 rtl/chk/csl_codegen_chk.sv
+rtl/chk/csl_commit_order_chk.sv
 rtl/chk/csl_corr_chk.sv
 rtl/chk/csl_ctx_store_chk.sv
 rtl/chk/csl_dump_queue_chk.sv
@@ -30,8 +32,13 @@ rtl/chk/csl_ic_notch_chk.sv
 rtl/chk/csl_lifecycle_chk.sv
 rtl/chk/csl_loop_disc_chk.sv
 rtl/chk/csl_loop_chk.sv
+rtl/chk/csl_loop_order_chk.sv
 rtl/chk/csl_meas_buffer_chk.sv
 rtl/chk/csl_nco_chk.sv
+rtl/chk/csl_ring_order_chk.sv
 rtl/chk/csl_sync_chk.sv
+rtl/chk/csl_sync_order_chk.sv
 rtl/chk/csl_top_chk.sv
 rtl/chk/csl_track_chk.sv
+rtl/chk/csl_update_order_chk.sv
+rtl/chk/csl_writer_order_chk.sv

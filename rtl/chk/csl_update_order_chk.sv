@@ -1,0 +1,104 @@
+// Pending update checks against a copy of every channel's valid flags
+module csl_update_order_chk
+  import csl_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     loop_track_update_valid,
+    input logic [CSL_CHANNEL_W-1:0] loop_track_update_channel,
+    input logic                     sync_track_align_valid,
+    input logic [CSL_CHANNEL_W-1:0] sync_track_align_channel,
+    input logic                     life_store_start,
+    input logic [CSL_CHANNEL_W-1:0] life_store_start_channel,
+    input logic                     sched_slot_valid,
+    input logic [CSL_CHANNEL_W-1:0] sched_slot_channel,
+    input logic                     life_read_abort,
+    input logic                     update_read_valid,
+    input logic                     align_read_valid,
+    input logic                     prep_update_clear,
+    input logic                     prep_align_clear,
+    input logic [CSL_CHANNEL_W-1:0] prep_update_channel
+);
+
+  // A post is pending until a start, an abort or stage 1 consumes it. Stage
+  // 1 consumes the channel read one cycle before, so a post in that read
+  // cycle or in the consume cycle stays.
+  logic [CSL_CHANNELS-1:0] update_pending;
+  logic [CSL_CHANNELS-1:0] align_pending;
+  logic                    read_before;
+  logic [CSL_CHANNEL_W-1:0] read_channel_before;
+  logic                    update_at_read;
+  logic                    align_at_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_pending      <= '0;
+      align_pending       <= '0;
+      read_before         <= 1'b0;
+      read_channel_before <= '0;
+      update_at_read      <= 1'b0;
+      align_at_read       <= 1'b0;
+    end else begin
+      read_before         <= sched_slot_valid;
+      read_channel_before <= sched_slot_channel;
+      update_at_read      <= sched_slot_valid && loop_track_update_valid &&
+          loop_track_update_channel == sched_slot_channel;
+      align_at_read       <= sched_slot_valid && sync_track_align_valid &&
+          sync_track_align_channel == sched_slot_channel;
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        logic dropped;
+        dropped = (life_store_start && life_store_start_channel == CSL_CHANNEL_W'(channel)) ||
+            (life_read_abort && sched_slot_channel == CSL_CHANNEL_W'(channel));
+        if (loop_track_update_valid && loop_track_update_channel == CSL_CHANNEL_W'(channel)) begin
+          update_pending[channel] <= 1'b1;
+        end else if (dropped || (prep_update_clear && !update_at_read &&
+                                 prep_update_channel == CSL_CHANNEL_W'(channel))) begin
+          update_pending[channel] <= 1'b0;
+        end
+        if (sync_track_align_valid && sync_track_align_channel == CSL_CHANNEL_W'(channel)) begin
+          align_pending[channel] <= 1'b1;
+        end else if (dropped || (prep_align_clear && !align_at_read &&
+                                 prep_update_channel == CSL_CHANNEL_W'(channel))) begin
+          align_pending[channel] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stage 1 consumes only the channel read in the cycle before
+  consume_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prep_update_clear || prep_align_clear |->
+      read_before && prep_update_channel == read_channel_before);
+
+  // One entry of each kind per channel, kept until consumed
+  update_read_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid && 32'(sched_slot_channel) < CSL_CHANNELS |->
+      update_read_valid == update_pending[sched_slot_channel]);
+
+  align_read_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid && 32'(sched_slot_channel) < CSL_CHANNELS |->
+      align_read_valid == align_pending[sched_slot_channel]);
+
+endmodule
+
+bind csl_update_file csl_update_order_chk u_csl_update_order_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .loop_track_update_valid  (loop_track_update_valid),
+    .loop_track_update_channel(loop_track_update_channel),
+    .sync_track_align_valid   (sync_track_align_valid),
+    .sync_track_align_channel (sync_track_align_channel),
+    .life_store_start         (life_store_start),
+    .life_store_start_channel (life_store_start_channel),
+    .sched_slot_valid         (sched_slot_valid),
+    .sched_slot_channel       (sched_slot_channel),
+    .life_read_abort          (life_read_abort),
+    .update_read_valid        (update_read_valid),
+    .align_read_valid         (align_read_valid),
+    .prep_update_clear        (prep_update_clear),
+    .prep_align_clear         (prep_align_clear),
+    .prep_update_channel      (prep_update_channel)
+);
