@@ -26,6 +26,7 @@ rtl/chk/csl_ctx_store_chk.sv
 rtl/chk/csl_dump_queue_chk.sv
 rtl/chk/csl_fifo_chk.sv
 rtl/chk/csl_front_chk.sv
+rtl/chk/csl_generation_chk.sv
 rtl/chk/csl_host_chk.sv
 rtl/chk/csl_host_win_chk.sv
 rtl/chk/csl_ic_notch_chk.sv
