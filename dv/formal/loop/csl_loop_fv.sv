@@ -93,14 +93,18 @@ module csl_loop_fv
     if (rst_n) begin
       a_one_at_a_time : assert (!intake || !held);
       a_leaves_held : assert (!loop_host_valid || held);
+`ifndef CONSUMER_READY
       a_unchanged : assert (!loop_host_valid ||
                              (loop_host_dump == held_dump && loop_host_sync == held_info));
+`endif
       a_busy_until_left : assert (held == !idle);
       // Induction helpers
       assert (state <= StateOut);
       assert (loop_host_valid == (state == StateOut));
       assert (out_of_reset || idle);
+`ifndef CONSUMER_READY
       assert (idle || (dump_q == held_dump && info_q == held_info));
+`endif
 `ifdef CONSUMER_READY
       a_leave_bound : assert (age <= 5'd15);
 `endif

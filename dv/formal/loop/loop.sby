@@ -1,17 +1,20 @@
 # Run from the repository root: sby -f -d WORK dv/formal/loop/loop.sby TASK
 # The discriminators, step terms, lock detector and loop filters are cut to
 # stand-ins with free results that answer within three cycles, and the state
-# and setup SRAMs to free read data.
+# and setup SRAMs to free read data. Progress closes at depth 20 only, and
+# yices solves it about three times faster than bitwuzla.
 [tasks]
 order
 progress
 
 [options]
 mode prove
-depth 6
+order: depth 6
+progress: depth 20
 
 [engines]
-smtbmc bitwuzla
+order: smtbmc bitwuzla
+progress: smtbmc yices
 
 [script]
 order: read_slang csl_pkg.sv csl_loop_disc_pkg.sv csl_loop_pkg.sv csl_sram_1p_cut.sv csl_loop_disc_cut.sv csl_loop_step_cut.sv csl_loop_lock_cut.sv csl_loop_calc_cut.sv csl_loop.sv csl_loop_fv.sv csl_loop_bind.sv --top csl_loop
