@@ -553,11 +553,178 @@ one shared reset, proved by k-induction. It counts as equivalent only when the
 proof passes. At most two survivors may be waived, each with its reason in
 ``dv/mutants/waived.txt``.
 
+Formal proofs
+-------------
+
+``make formal`` runs every proof listed in ``dv/formal/proofs.txt`` with
+SymbiYosys and prints one line per proof: its name, mode, depth, result and
+time. Anything but a pass fails the target, a time-out or an undecided
+induction included. The proofs read the RTL with Yosys's SystemVerilog
+reader, which takes immediate assertions and one-expression clocked
+assertions only, so each property is written that way in a harness under
+``dv/formal``. The same property runs in every simulation as a concurrent
+assertion in the checker named in the table below.
+
+We prove the dump path one unit at a time. Each unit's proof shows that it
+passes every entry it takes exactly once, in the order taken, and the proofs
+chain from the dump queue to the AXI bursts. Entries are numbered where the
+data can carry a number (the FIFO, the job queue and the AXI writer), and
+counted in and out where they cannot. A proof that cuts a datapath says so in
+its ``.sby`` file. The stand-ins are in ``dv/formal/common`` and
+``dv/formal/loop``:
+
+* RAMs and register files whose read data are free, so that no proved
+  property can rest on what they hold;
+* a register file that keeps only the low eight bits of each word, where the
+  proof numbers its entries there, with the other bits read free;
+* the loop unit's discriminators, step terms, lock detector and loop filters,
+  with free results and an answer within three cycles of their start.
+
+A proof with a free channel (the commit and update files) picks it in the
+first cycle and holds it. Note that the reader ignores ``anyconst``, so a
+flop with no reset does this job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 16 18 16
+
+   * - Proof
+     - Property
+     - Method
+     - Harness
+     - Checker
+   * - ``fifo_2``, ``fifo_4``, ``fifo_5``
+     - ``csl_fifo`` (depth 2, 4 and 5, 8-bit words): numbered entries leave
+       in push order, each once, ``count`` and ``full`` follow the
+       handshakes, and the head is valid within 2 cycles while the consumer
+       is ready
+     - k-induction, depth 12
+     - ``fifo/``
+     - ``csl_fifo_chk``
+   * - ``sync_order``
+     - ``csl_sync``: every dump taken finds room in the dump buffer, its
+       sync info follows six stages later into a buffer that also has room,
+       the buffers stay paired (dumps held = infos held + entries in the
+       pipeline) and a dump leaves only with its info
+     - k-induction, depth 8
+     - ``sync/``
+     - ``csl_sync_order_chk``, ``csl_sync_chk``
+   * - ``sync_progress``
+     - ``csl_sync`` with the loop unit always ready: the queue head is taken
+       within 7 cycles, and while the unit holds a dump one leaves at least
+       every 9 cycles
+     - k-induction, depth 8
+     - ``sync/``
+     - ``csl_sync_order_chk``
+   * - ``loop_order``
+     - ``csl_loop``: one entry at a time, and every dump and marker taken
+       goes to the host once with its dump and sync info unchanged
+     - k-induction, depth 6
+     - ``loop/``
+     - ``csl_loop_order_chk``
+   * - ``loop_progress``
+     - ``csl_loop`` with the host ready and the stand-ins answering within
+       3 cycles: an entry leaves within 16 cycles of its intake
+     - k-induction, depth 20
+     - ``loop/``
+     - none
+   * - ``ring_writer``
+     - ``csl_ring_writer``: every dump from the loop unit is queued or
+       dropped, every queued dump leaves once (issued or flushed), every
+       measurement is issued or dropped once
+     - k-induction, depth 4
+     - ``ring_writer/``
+     - ``csl_ring_order_chk``
+   * - ``axi_writer_order``
+     - ``csl_axi_writer``: every beat carries the record issued for its
+       burst, bursts go out in issue order, and each response returns to
+       the ring that issued the burst
+     - k-induction, depth 20
+     - ``axi_writer/``
+     - ``csl_writer_order_chk``
+   * - ``axi_writer_bus``
+     - ``csl_axi_writer``: at most eight bursts outstanding, AW and W held
+       with a stable payload until ready, W beats after their AW, the burst
+       shape
+     - k-induction, depth 24
+     - ``dv/unit/host/formal``
+     - ``csl_axi_wr_chk``
+   * - ``commit_file``
+     - ``csl_commit_file``, one free channel and field: a field is pending
+       from the commit naming it until an apply, abort or start, a commit in
+       the clearing cycle stays pending, and the read returns the value of
+       the latest commit before it (carrier frequency and loop word 0)
+     - k-induction, depth 3
+     - ``commit_file/``
+     - ``csl_commit_order_chk``
+   * - ``update_file``
+     - ``csl_update_file``, one free channel: one update and one alignment
+       entry per channel, a later post replaces the earlier one, a post in
+       the read cycle or the consume cycle outlives the consume, and the
+       read returns the latest post
+     - k-induction, depth 3
+     - ``update_file/``
+     - ``csl_update_order_chk``
+   * - ``slot_prep``
+     - ``csl_slot_prep``: an update or alignment entry of another generation
+       is never used and is cleared when read
+     - k-induction, depth 2
+     - ``slot_prep/``
+     - ``csl_generation_chk``
+   * - ``acq_queue``
+     - ``csl_acq_queue``: numbered jobs leave in push order, each once, the
+       cycle after their pop, the count matches, and a flush empties the
+       queue
+     - k-induction, depth 4
+     - ``acq_queue/``
+     - ``csl_acq_queue_order_chk``
+   * - ``front_timebase``, ``front_strobe_gen``
+     - The front end's sample count and strobe timing
+     - k-induction, depth 12 and 8
+     - ``dv/unit/front/formal``
+     - ``csl_front_chk``
+
+The dump queue is a ``csl_fifo`` of 192 entries. It is proved at depths 2, 4
+and 5, which covers both the power-of-two and the other address wrap, and
+``csl_fifo_chk`` and ``csl_dump_queue_chk`` check it at full depth in
+simulation. Together the
+proofs give these progress bounds, each with its consumer ready:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Bound
+   * - Dump queue and every ``csl_fifo``
+     - The head is valid within 2 cycles of an entry being stored
+   * - Dump side
+     - The head waits at most 7 cycles to be taken, and dumps leave at least
+       every 9 cycles while any are held, so with ``k`` dumps ahead an entry
+       leaves within ``9(k + 1)`` cycles of its intake
+   * - Loop unit
+     - 16 cycles plus the latencies of the discriminators, step terms, lock
+       detector and loop filters
+   * - Ring writer
+     - A dump is taken in the cycle it is offered, because
+       ``host_loop_ready`` is high from the second cycle after reset (read
+       from the RTL, not proved)
+   * - Acquisition job queue
+     - The job is valid in the cycle after its pop
+
+Each proof also assumes what its neighbours guarantee: a producer holds
+valid and data until taken, the acquisition registers push nothing into a
+full queue or in the cycle of a flush, an abort read comes with a slot read,
+and stage 1 consumes only the channel read one cycle before. The checkers
+``csl_acq_queue_order_chk`` and ``csl_update_order_chk`` assert the last
+three in every simulation, and ``csl_fifo_chk`` and ``csl_sync_chk`` the
+first.
+
 Not yet run
 -----------
 
-Line and branch coverage, formal proofs of the protocols and layout are not
-part of the checks yet. The jitter and dynamics targets are measured on the
-loop unit alone (``unit/loop``), not over 50 ms at the top level. The
-acquisition targets are measured at the unit level only, in ``make
-test-long``. There is no top-level acquisition test.
+Line and branch coverage and the layout are not part of the checks yet, and
+the formal proofs cover only the units above. The jitter and dynamics targets
+are measured on the loop unit alone (``unit/loop``), not over 50 ms at the
+top level. The acquisition targets are measured at the unit level only, in
+``make test-long``. There is no top-level acquisition test.
