@@ -610,9 +610,9 @@ flop with no reset does this job.
      - ``sync/``
      - ``csl_sync_order_chk``, ``csl_sync_chk``
    * - ``sync_progress``
-     - ``csl_sync`` with the loop unit always ready: the queue head is taken
-       within 7 cycles, and while the unit holds a dump one leaves at least
-       every 9 cycles
+     - ``csl_sync`` with the loop unit always ready: the queue head waits at
+       most 6 cycles to be taken, and while the unit holds a dump one leaves
+       at least every 8 cycles
      - k-induction, depth 8
      - ``sync/``
      - ``csl_sync_order_chk``
@@ -699,9 +699,9 @@ proofs give these progress bounds, each with its consumer ready:
    * - Dump queue and every ``csl_fifo``
      - The head is valid within 2 cycles of an entry being stored
    * - Dump side
-     - The head waits at most 7 cycles to be taken, and dumps leave at least
-       every 9 cycles while any are held, so with ``k`` dumps ahead an entry
-       leaves within ``9(k + 1)`` cycles of its intake
+     - The head waits at most 6 cycles to be taken, and dumps leave at least
+       every 8 cycles while any are held, so with ``k`` dumps ahead an entry
+       leaves within ``8(k + 1)`` cycles of its intake
    * - Loop unit
      - 16 cycles plus the latencies of the discriminators, step terms, lock
        detector and loop filters

@@ -51,9 +51,9 @@ module csl_sync_order_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       buffer_count == info_count + 4'($countones(valid_stage)));
 
-  // The sync info of an entry is ready within eight cycles
+  // The sync info of an entry is ready within seven cycles
   output_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) output_gap <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) output_gap <= 4'd7);
 
 endmodule
 

@@ -60,8 +60,8 @@ module csl_sync_fv (
       a_paired : assert (buffer_count == info_count + 4'($countones(valid_stage)));
       a_dump_with_info : assert (!sync_loop_valid || dump_pop_valid);
 `ifdef CONSUMER_READY
-      a_offer_bound : assert (offer_wait <= 4'd7);
-      a_output_bound : assert (output_gap <= 4'd8);
+      a_offer_bound : assert (offer_wait <= 4'd6);
+      a_output_bound : assert (output_gap <= 4'd7);
 `endif
     end
   end
