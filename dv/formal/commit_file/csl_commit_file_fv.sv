@@ -134,9 +134,8 @@ module csl_commit_file_fv
     end
   end
 
-  // Induction helpers: the tracked words of the flops and register files.
-  // The arrays are copied at constant indices because a hierarchical
-  // reference with a variable index did not read the right word.
+  // Induction helpers: the tracked words of the flops and register files,
+  // copied at constant indices
   logic [CSL_CHANNELS-1:0][CSL_FIELDS-1:0] mask_copy;
   logic [CSL_CHANNELS-1:0][           7:0] carr_copy;
   logic [CSL_CHANNELS-1:0][           7:0] word_copy;
