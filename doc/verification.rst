@@ -600,7 +600,8 @@ flop with no reset does this job.
        is ready
      - k-induction, depth 12
      - ``fifo/``
-     - ``csl_fifo_chk``
+     - ``csl_fifo_chk`` (no order check), ``csl_dump_queue_chk`` and
+       ``csl_sync_order_chk`` (order)
    * - ``sync_order``
      - ``csl_sync``: every dump taken finds room in the dump buffer, its
        sync info follows six stages later into a buffer that also has room,
