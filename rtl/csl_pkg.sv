@@ -78,8 +78,14 @@ package csl_pkg;
   localparam int unsigned CSL_SHIFT_W = 2;
   localparam int unsigned CSL_GENERATION_W = 2;
 
+  // Dump rate: the shortest interval must reach this many samples at the
+  // checked code rate, 2,048 plus the loop's 6.25% of rate
+  localparam int unsigned CSL_MIN_INTERVAL_SAMPLES = 2176;
+
   // Queues and records
   localparam int unsigned CSL_DUMP_QUEUE_DEPTH = 192;
+  localparam int unsigned CSL_DUMP_QUEUE_DUMPS = 96;
+  localparam int unsigned CSL_DUMP_QUEUE_APPLY_LIMIT = 160;
   localparam int unsigned CSL_RECORD_FIFO_DEPTH = 96;
   localparam int unsigned CSL_RECORD_W = 512;
   localparam int unsigned CSL_RECORD_BEATS = 8;
@@ -128,7 +134,8 @@ package csl_pkg;
     CSL_RESULT_LATE        = 3'd3,
     CSL_RESULT_NOT_RUNNING = 3'd4,
     CSL_RESULT_BAD_FIELD   = 3'd5,
-    CSL_RESULT_STOPPED     = 3'd6
+    CSL_RESULT_STOPPED     = 3'd6,
+    CSL_RESULT_TOO_FAST    = 3'd7
   } csl_result_e;
 
   typedef enum logic [1:0] {
@@ -400,6 +407,7 @@ package csl_pkg;
     logic                           first;
     logic                           saturated;
     logic                           freq_committed;
+    logic                           gap;
     logic [CSL_SAMPLE_COUNT_W-1:0]  boundary;
     csl_sum_t [CSL_CORRELATORS-1:0] sums;
     logic [CSL_PHASE_W-1:0]         start_phase;
@@ -413,6 +421,11 @@ package csl_pkg;
     logic [CSL_SEC_LEN_W-1:0]       sec_len;
     logic [CSL_SEC_INDEX_W-1:0]     sec_index;
   } csl_dump_t;
+
+  // Dump or marker that found the dump queue full
+  typedef struct packed {
+    logic [CSL_CHANNEL_W-1:0] channel;
+  } csl_queue_drop_t;
 
   // Setup carried by a start or apply marker: the channel's loop and sync
   // setup after the commit, and the fields that the commit named

@@ -49,9 +49,13 @@ module csl_timebase
   logic                          pps_host_equals_count;
   logic                          pps_step_high;
   logic                          pps_carry;
+  logic [            HALF_W-1:0] pps_high_carried;
   logic [              HALF_W:0] pps_sum_low;
   logic [                  23:0] pps_remaining;
   logic [                  23:0] pps_width_load;
+  logic [                  23:0] pps_width_held;
+  logic [CSL_SAMPLE_COUNT_W-1:0] host_compare;
+  logic [                  31:0] host_period;
   logic                          unused_on_pps;
 
   // Ten-cycle rule
@@ -120,15 +124,28 @@ module csl_timebase
   // The PPS compare has no on_pps mode
   assign unused_on_pps = host_front_pps_cmp.on_pps;
 
+  // Host compare and period
+  // Both are copied a cycle late, to keep the input port off the arm check.
+  // They come from writes that end several cycles before the arm.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_compare <= '0;
+      host_period  <= '0;
+    end else begin
+      host_compare <= host_front_pps_cmp.compare;
+      host_period  <= host_front_pps_cmp.period;
+    end
+  end
+
   // PPS arm check
   // The arm is late if its sample was accepted before this cycle or is
   // accepted in it. The 64-bit compare is split into two 32-bit halves.
   assign pps_host_before_count =
-      (host_front_pps_cmp.compare[CSL_SAMPLE_COUNT_W-1:HALF_W] < count[CSL_SAMPLE_COUNT_W-1:HALF_W])
-      || ((host_front_pps_cmp.compare[CSL_SAMPLE_COUNT_W-1:HALF_W]
+      (host_compare[CSL_SAMPLE_COUNT_W-1:HALF_W] < count[CSL_SAMPLE_COUNT_W-1:HALF_W])
+      || ((host_compare[CSL_SAMPLE_COUNT_W-1:HALF_W]
            == count[CSL_SAMPLE_COUNT_W-1:HALF_W])
-          && (host_front_pps_cmp.compare[HALF_W-1:0] < count[HALF_W-1:0]));
-  assign pps_host_equals_count = (host_front_pps_cmp.compare == count);
+          && (host_compare[HALF_W-1:0] < count[HALF_W-1:0]));
+  assign pps_host_equals_count = (host_compare == count);
   assign pps_arm_late = pps_host_before_count || (pps_host_equals_count && timebase_sample_accept);
   assign pps_arm_ok = host_front_pps_arm && !pps_arm_late;
   assign timebase_pps_refused = host_front_pps_arm && pps_arm_late;
@@ -152,8 +169,8 @@ module csl_timebase
     end else begin
       pps_step_high <= 1'b0;
       if (pps_arm_ok) begin
-        pps_compare  <= host_front_pps_cmp.compare;
-        pps_period   <= host_front_pps_cmp.period;
+        pps_compare  <= host_compare;
+        pps_period   <= host_period;
         pps_periodic <= host_front_pps_cmp.periodic;
         pps_armed    <= 1'b1;
       end else if (host_front_pps_arm || host_front_pps_disarm) begin
@@ -166,18 +183,37 @@ module csl_timebase
         end else begin
           pps_armed <= 1'b0;
         end
-      end else if (pps_step_high) begin
-        pps_compare[CSL_SAMPLE_COUNT_W-1:HALF_W] <= pps_compare[CSL_SAMPLE_COUNT_W-1:HALF_W]
-            + HALF_W'(pps_carry);
+      end else if (pps_step_high && pps_carry) begin
+        pps_compare[CSL_SAMPLE_COUNT_W-1:HALF_W] <= pps_high_carried;
       end
+    end
+  end
+
+  // The high half plus one is kept ready, because synthesis would otherwise
+  // fold the arm and disarm into the carry-in of the increment
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pps_high_carried <= '0;
+    end else begin
+      pps_high_carried <= pps_compare[CSL_SAMPLE_COUNT_W-1:HALF_W] + 1'b1;
     end
   end
 
   assign timebase_pps_armed = pps_armed;
 
   // PPS output
-  // A width of 0 is taken as 1 cycle.
+  // A width of 0 is taken as 1 cycle. The width is taken at the fire and the
+  // count is loaded one cycle later, with one cycle already spent, so the fire
+  // only sets pps_out and never reaches the decrement.
   assign pps_width_load = (host_front_pps_width == '0) ? '0 : host_front_pps_width - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pps_width_held <= '0;
+    end else if (timebase_pps_fire) begin
+      pps_width_held <= pps_width_load;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,12 +222,15 @@ module csl_timebase
       timebase_pps_pulse <= 1'b0;
     end else begin
       timebase_pps_pulse <= timebase_pps_fire;
-      if (timebase_pps_fire) begin
-        pps_remaining <= pps_width_load;
-        pps_out       <= 1'b1;
+      if (timebase_pps_pulse) begin
+        pps_remaining <= (pps_width_held == '0) ? '0 : pps_width_held - 1'b1;
       end else if (pps_remaining != '0) begin
         pps_remaining <= pps_remaining - 1'b1;
-        pps_out       <= 1'b1;
+      end
+      if (timebase_pps_fire) begin
+        pps_out <= 1'b1;
+      end else if (timebase_pps_pulse ? (pps_width_held != '0) : (pps_remaining != '0)) begin
+        pps_out <= 1'b1;
       end else begin
         pps_out <= 1'b0;
       end
