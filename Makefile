@@ -17,7 +17,7 @@ MACRO_MODELS = dv/macros/csl_macro_pkg.sv dv/macros/csl_sram_model.sv dv/macros/
 
 include tools/flow.mk
 
-.PHONY: ci mutants header test-long lint lint-rtl lint-sim slang-rtl slang-sim lint-module test clean coverage
+.PHONY: ci mutants header test-long lint lint-rtl lint-sim slang-rtl slang-sim lint-module test clean coverage formal
 
 # Lint both shipped builds: the synthesizable one and the one with models and checkers
 lint: lint-rtl lint-sim slang-rtl slang-sim header
@@ -68,6 +68,9 @@ coverage:
 	  --run-timeout $(RUN_TIMEOUT) --build-timeout 2400 --sim "$(COV_BUILD)" --sim-cpp "--cc --exe --build" --sim-sv "--binary --timing"
 	python3 scripts/coverage.py --dir $(COV_DIR)/counts --exclusions dv/coverage/exclusions.txt \
 	  --known dv/coverage/known_misses.txt --plan doc/verification.rst --report $(COV_DIR)/REPORT.txt
+# Proofs of dv/formal/proofs.txt, one line each; anything but PASS fails
+formal:
+	python3 scripts/formal.py --build $(BUILD) --jobs $(JOBS)
 
 # Deliberate one-line faults of the units listed in dv/mutants/ci_units.txt,
 # each applied to a copy of the tree and run against its test
