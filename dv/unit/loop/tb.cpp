@@ -996,7 +996,7 @@ int main(int argc, char **argv) {
   };
   // Failing tests listed in doc/known_issues.rst; they are reported but do not fail the run.
   // These disagree with the model until it has the PCPC entry, gap and rate clamp rules of doc/loop.rst.
-  const std::vector<std::string> known = {"mode_switch", "gap", "gap_pcpc", "rate_clamp"};
+  const std::vector<std::string> known = {};
   int unexpected = 0;
   for (const auto &t : tests) {
     if (!only.empty() && only != t.name) continue;
