@@ -995,7 +995,6 @@ int main(int argc, char **argv) {
       {"rate_clamp", test_rate_clamp},
   };
   // Failing tests listed in doc/known_issues.rst; they are reported but do not fail the run.
-  // These disagree with the model until it has the PCPC entry, gap and rate clamp rules of doc/loop.rst.
   const std::vector<std::string> known = {};
   int unexpected = 0;
   for (const auto &t : tests) {
