@@ -3,7 +3,9 @@
 module csl_rf_1r1w_mask #(
     parameter int unsigned WORDS  = 64,
     parameter int unsigned WIDTH  = 32,
-    parameter bit          MASKED = 1'b1
+    parameter bit          MASKED = 1'b1,
+    // Taken only so the wrapper's override elaborates, the stand-in ignores it
+    parameter bit          USE_MACRO = 1'b0
 ) (
     input  logic                     clk,
     input  logic                     write,
