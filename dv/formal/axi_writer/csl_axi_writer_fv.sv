@@ -22,8 +22,14 @@ module csl_axi_writer_order_fv
     input logic [1:0][CSL_RECORD_W-1:0]        buffer,
     input logic [1:0]                          aw_ahead,
     input logic                                aw_valid,
+    input logic                                w_valid,
+    input logic                                w_last,
+    input logic                                skid_valid,
+    input logic                                skid_last,
+    input logic [CSL_AXI_DATA_W-1:0]           skid_data,
     input logic [3:0]                          outstanding,
     input logic                                response_valid,
+    input logic                                head_ring,
     input logic [CSL_AXI_MAX_OUTSTANDING-1:0]  response_ring,
     input logic [2:0]                          response_head,
     input logic [2:0]                          response_tail
@@ -81,21 +87,33 @@ module csl_axi_writer_order_fv
     end
   end
 
-  // Induction helpers: the buffered records and the response queue
+  // Last beats taken from the buffer that have not left on W
+  logic [1:0] last_held;
+  assign last_held = 2'(w_valid && w_last) + 2'(skid_valid && skid_last);
+
+  // Induction helpers: the buffered records, the skid entry and the response queue
   always_comb begin
     if (rst_n) begin
       assert (buffer_count <= 2'd2);
       assert (3'(buffer_count) == 3'(aw_ahead) + 3'(aw_valid));
       assert (outstanding <= 4'd8);
-      assert (3'(outstanding) == response_tail - response_head);
-      assert (32'(outstanding) >= 32'(buffer_count) + 32'(written) + 32'(response_valid));
-      assert (issued == sent + 8'(buffer_count));
+      assert (3'(outstanding) - 3'(response_valid) == response_tail - response_head);
+      assert (32'(outstanding) >= 32'(buffer_count) + 32'(last_held) + 32'(written) +
+              32'(response_valid));
+      assert (issued == sent + 8'(last_held) + 8'(buffer_count));
       for (int index = 0; index < BEATS; index++) begin
-        assert (buffer_count == '0 || buffer[0][CSL_AXI_DATA_W*index+:8] == sent);
-        assert (buffer_count != 2'd2 || buffer[1][CSL_AXI_DATA_W*index+:8] == sent + 8'd1);
+        assert (buffer_count == '0 || buffer[0][CSL_AXI_DATA_W*index+:8] == sent + 8'(last_held));
+        assert (buffer_count != 2'd2 ||
+                buffer[1][CSL_AXI_DATA_W*index+:8] == sent + 8'(last_held) + 8'd1);
       end
+      assert (!skid_valid || w_valid);
+      assert (!w_valid || w_last == (beat == 3'(skid_valid)));
+      assert (!skid_valid || skid_last == (beat == '0));
+      assert (!skid_valid || skid_data[7:0] == sent + 8'(w_last));
+      assert (beat == '0 || aw_ahead != '0);
       assert (response_tail == issued[2:0]);
-      assert (response_head == answered);
+      assert (response_head == answered + 3'(response_valid));
+      assert (!response_valid || head_ring == issue_ring[answered]);
       for (int slot = 0; slot < CSL_AXI_MAX_OUTSTANDING; slot++) begin
         logic [2:0] distance;
         distance = 3'(slot) - answered;

@@ -67,6 +67,7 @@ module csl_axi_writer_fv
   logic [               4:0] outstanding;
   logic [               4:0] written;
   logic [               4:0] w_owed;
+  logic [               1:0] last_held;
 
   // Reset in the first cycle
   always_comb begin
@@ -99,6 +100,9 @@ module csl_axi_writer_fv
     end
   end
 
+  // Last beats taken from the writer's buffer that have not left on W
+  assign last_held = 2'(u_dut.w_valid && u_dut.w_last) + 2'(u_dut.skid_valid && u_dut.skid_last);
+
   // The slave answers only bursts whose beats are all in
   always_comb begin
     if (rst_n) assume (!m_axi_bvalid || written != '0);
@@ -113,18 +117,23 @@ module csl_axi_writer_fv
       a_shape : assert (m_axi_awlen == 8'd7 && m_axi_awsize == 3'd3 && m_axi_awburst == 2'b01);
       a_one_issue : assert (writer_ring_issue != 2'b11);
       // Invariants that tie the bus counts to the writer's own state
-      a_owed_matches : assert (w_owed == 5'(u_dut.aw_ahead));
-      a_beat_matches : assert (beat == u_dut.beat);
+      a_owed_matches : assert (w_owed == 5'(u_dut.aw_ahead) + 5'(last_held));
+      a_skid_behind_w : assert (!u_dut.skid_valid || u_dut.w_valid);
+      a_beat_matches : assert (beat + 3'(u_dut.w_valid) + 3'(u_dut.skid_valid) == u_dut.beat);
+      a_skid_last : assert (!u_dut.skid_valid || u_dut.skid_last == (beat == 3'd6));
       // A response counts until its registered copy reaches the rings
       a_loaded_matches : assert (outstanding + 5'(u_dut.aw_valid) + 5'(u_dut.response_valid) ==
                                  5'(u_dut.outstanding));
       a_written_matches : assert (written + w_owed == outstanding);
-      a_written_range : assert (written <= outstanding && w_owed <= 5'd2);
+      a_written_range : assert (written <= outstanding && w_owed <= 5'd3 && u_dut.aw_ahead <= 2'd2);
       a_buffer_matches : assert (u_dut.buffer_count == u_dut.aw_ahead + 2'(u_dut.aw_valid));
       a_buffer_limit : assert (u_dut.buffer_count <= 2'd2);
       a_loaded_limit : assert (u_dut.outstanding <= 4'd8);
       a_mid_burst : assert (beat == '0 || w_owed != '0);
-      a_queue_matches : assert (u_dut.response_tail - u_dut.response_head == 3'(u_dut.outstanding));
+      a_head_burst : assert (u_dut.beat == '0 || u_dut.aw_ahead != '0);
+      // The queue head moves on the B handshake, a cycle before the count drops
+      a_queue_matches : assert (u_dut.response_tail - u_dut.response_head ==
+                                3'(u_dut.outstanding) - 3'(u_dut.response_valid));
     end
   end
 
