@@ -19,8 +19,16 @@ module csl_ring_writer_fv (
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
 
+  // The tracking path holds a measurement until it is taken
+  logic meas_held;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) meas_held <= 1'b0;
+    else meas_held <= track_host_meas_valid && !meas_take;
+  end
+
   always_comb begin
     if (!started) assume (!rst_n);
+    if (rst_n && meas_held) assume (track_host_meas_valid);
   end
 
   always_comb begin
