@@ -489,6 +489,7 @@ quantization losses), that is 1.472 degrees.
      - Measured phase 341 degrees off from the PCPC entry on
      -
      - fails (DR-11)
+   * - ``pcpc_ramp``
      - Model only (``+model_only``), 40 intervals: largest error of the
        measured phase 41.0, RMS 23.8 degrees
      - Model only, 500 intervals: largest error 41.0, RMS 5.0 degrees, NCO
