@@ -719,8 +719,85 @@ valid and data until taken, the acquisition registers push nothing into a
 full queue or in the cycle of a flush, an abort read comes with a slot read,
 and stage 1 consumes only the channel read one cycle before. The checkers
 ``csl_acq_queue_order_chk`` and ``csl_update_order_chk`` assert the last
-three in every simulation, and ``csl_fifo_chk`` and ``csl_sync_chk`` the
-first.
+three in every simulation, and ``csl_fifo_chk``, ``csl_sync_chk`` and
+``csl_host_chk`` the first. The ring writer depends on it for measurements,
+because it issues one from the cycle after its valid is first seen.
+
+The AXI writer sends its W beats through a one-entry skid buffer, so a last
+beat can still wait in the W register while the next two bursts have had
+their AW handshake. The writer's proofs carry that state in their induction
+helpers. Beats are counted from the record buffer through the skid entry to
+the port, up to three bursts can owe their beats, and the response queue
+head moves on the B handshake, a cycle before the registered response
+reaches the rings.
+
+Results
+~~~~~~~
+
+The times below are wall-clock seconds of one ``make formal`` run with
+``JOBS=2``. They grow by two or three times when the machine is busy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Proof
+     - Result
+     - Seconds
+   * - ``fifo_2``
+     - pass
+     - 2.9
+   * - ``fifo_4``
+     - pass
+     - 5.6
+   * - ``fifo_5``
+     - pass
+     - 6.1
+   * - ``acq_queue``
+     - pass
+     - 43.8
+   * - ``sync_order``
+     - pass
+     - 11.6
+   * - ``sync_progress``
+     - pass
+     - 28.5
+   * - ``loop_order``
+     - pass
+     - 17.8
+   * - ``loop_progress``
+     - pass
+     - 12.3
+   * - ``commit_file``
+     - pass
+     - 18.8
+   * - ``update_file``
+     - pass
+     - 10.2
+   * - ``slot_prep``
+     - pass
+     - 3.7
+   * - ``ring_writer``
+     - pass
+     - 5.6
+   * - ``axi_writer_order``
+     - pass
+     - 11.4
+   * - ``axi_writer_bus``
+     - pass
+     - 14.7
+   * - ``front_timebase``
+     - pass
+     - 3.1
+   * - ``front_strobe_gen``
+     - fails, see below
+     - 1.4
+
+The front end's strobe proof fails in its base case because the strobe
+compare and period are now registered a cycle before use. The proof still expects the
+value on ``host_front_stb_cmp`` in the cycle of an arm, while the design steps
+from its copy of the cycle before. Either the proof or the rule for writing
+``STB_CMP`` ahead of an arm has to change.
 
 Not yet run
 -----------
