@@ -8,8 +8,7 @@ bind csl_strobe_gen step_prop u_stb_step (
     .step_high(step_high),
     .carry(carry),
     .compare(compare),
-    .expect_now((arm_ok ? host_front_stb_cmp.compare : compare)
-        + 64'(arm_ok ? host_front_stb_cmp.period : period))
+    .expect_now((arm_ok ? host_compare : compare) + 64'(arm_ok ? host_period : period))
 );
 
 bind csl_strobe_gen block_spacing u_block_spacing (
