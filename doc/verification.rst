@@ -258,8 +258,10 @@ Top-level tests
        ``QUEUE_DROP_COUNT``, ``LOOP_LATE`` and ``UPDATE_MISSED`` clear
    * - ``queue_drop``
      - A loop word commit on all 96 channels at every interval of the
-       shortest legal length, so apply markers outrun the loop unit and the
-       dump queue drops dumps. The dump ring reader matches records by
+       shortest legal length, every channel closing in the same block, meant
+       to let the apply markers outrun the loop unit so that the dump queue
+       drops dumps. The loop unit kept up in the runs so far, so the test
+       fails its first check. The dump ring reader matches records by
        channel and boundary in this test, counts the dumps that never came,
        and checks consecutive ``SEQ``, ``GAP`` on each channel's next record,
        ``QUEUE_DROP_COUNT``, ``QUEUE_DROP_CHAN``, ``QUEUE_DROP`` and the
