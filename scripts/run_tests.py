@@ -6,6 +6,7 @@ import concurrent.futures
 import glob
 import os
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -47,15 +48,25 @@ def run(command, log_path, timeout, cwd=ROOT, coverage=None):
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
+        # Kill the whole process group on a time-out, because killing the build command
+        # alone leaves make and the compilers below it running.
         try:
-            result = subprocess.run(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=timeout, env=env)
-        except subprocess.TimeoutExpired:
-            return False, "timed out after %d s" % timeout
+            process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, env=env, start_new_session=True)
         except OSError as error:
             return False, str(error)
-    if result.returncode != 0:
-        return False, "exit code %d" % result.returncode
+        try:
+            returncode = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return False, "timed out after %d s" % timeout
+        except BaseException:
+            # The group no longer sees the terminal's interrupt
+            os.killpg(process.pid, signal.SIGKILL)
+            raise
+    if returncode != 0:
+        return False, "exit code %d" % returncode
     return True, ""
 
 
