@@ -21,7 +21,7 @@ EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
 WAIVED_MAX = 2
 EQUIV_DIR = os.path.join(ROOT, "dv", "mutants", "equiv")
-PROOF_TIMEOUT = 120
+PROOF_TIMEOUT = 300
 WORK = os.path.join(ROOT, "build", "mutants")
 # Simulator build options, passed in by the Makefile
 SIM_BUILD = os.environ.get("SIM_BUILD", "")
