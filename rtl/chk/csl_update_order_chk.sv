@@ -15,6 +15,7 @@ module csl_update_order_chk
     input logic                     life_read_abort,
     input logic                     update_read_valid,
     input logic                     align_read_valid,
+    input logic                     align_stale,
     input logic                     prep_update_clear,
     input logic                     prep_align_clear,
     input logic [CSL_CHANNEL_W-1:0] prep_update_channel
@@ -58,7 +59,9 @@ module csl_update_order_chk
         if (sync_track_align_valid && sync_track_align_channel == CSL_CHANNEL_W'(channel)) begin
           align_pending[channel] <= 1'b1;
         end else if (dropped || (prep_align_clear && !align_at_read &&
-                                 prep_update_channel == CSL_CHANNEL_W'(channel))) begin
+                                 prep_update_channel == CSL_CHANNEL_W'(channel)) ||
+                     (sched_slot_valid && align_stale &&
+                      sched_slot_channel == CSL_CHANNEL_W'(channel))) begin
           align_pending[channel] <= 1'b0;
         end
       end
@@ -77,10 +80,11 @@ module csl_update_order_chk
       sched_slot_valid && 32'(sched_slot_channel) < CSL_CHANNELS |->
       update_read_valid == update_pending[sched_slot_channel]);
 
+  // An entry posted under another alignment version is dropped at its read
   align_read_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_slot_valid && 32'(sched_slot_channel) < CSL_CHANNELS |->
-      align_read_valid == align_pending[sched_slot_channel]);
+      align_read_valid == (align_pending[sched_slot_channel] && !align_stale));
 
 endmodule
 
@@ -98,6 +102,7 @@ bind csl_update_file csl_update_order_chk u_csl_update_order_chk (
     .life_read_abort          (life_read_abort),
     .update_read_valid        (update_read_valid),
     .align_read_valid         (align_read_valid),
+    .align_stale              (align_stale),
     .prep_update_clear        (prep_update_clear),
     .prep_align_clear         (prep_align_clear),
     .prep_update_channel      (prep_update_channel)
