@@ -16,6 +16,8 @@ module csl_update_file_fv
     input logic                                sched_slot_valid,
     input logic            [CSL_CHANNEL_W-1:0] sched_slot_channel,
     input logic                                life_read_abort,
+    input logic                                life_read_apply,
+    input logic            [   CSL_FIELDS-1:0] commit_read_mask,
     input logic                                prep_update_clear,
     input logic                                prep_align_clear,
     input logic            [CSL_CHANNEL_W-1:0] prep_update_channel
@@ -40,6 +42,8 @@ module csl_update_file_fv
       .sched_slot_valid         (sched_slot_valid),
       .sched_slot_channel       (sched_slot_channel),
       .life_read_abort          (life_read_abort),
+      .life_read_apply          (life_read_apply),
+      .commit_read_mask         (commit_read_mask),
       .update_read_valid        (update_read_valid),
       .update_slot_entry_s1     (update_slot_entry_s1),
       .align_read_valid         (align_read_valid),
@@ -82,6 +86,18 @@ module csl_update_file_fv
   assign drop_here = (life_store_start && life_store_start_channel == tracked) ||
       (life_read_abort && read_here);
 
+  // Alignment version: a start clears it, a slot that applies a commit naming
+  // ST_INTERVAL or ST_SYNC flips it, and an entry posted under another
+  // version is dropped at its read
+  logic version;
+  logic entry_version;
+  logic restart_here;
+  logic stale_here;
+
+  assign restart_here = read_here && life_read_apply &&
+      (commit_read_mask[CSL_FIELD_INTERVAL] || commit_read_mask[CSL_FIELD_SYNC]);
+  assign stale_here = read_here && entry_version != (version ^ restart_here);
+
   // Reference: a post makes the update pending and replaces the one before.
   // Stage 1 consumes the update read in the cycle before, unless a newer
   // post came in the read cycle or in the consume cycle.
@@ -98,6 +114,8 @@ module csl_update_file_fv
     if (!rst_n) begin
       pending <= 1'b0;
       align_pending <= 1'b0;
+      version <= 1'b0;
+      entry_version <= 1'b0;
       posted_at_read <= 1'b0;
       aligned_at_read <= 1'b0;
       read_before <= 1'b0;
@@ -115,10 +133,16 @@ module csl_update_file_fv
       end
       if (align_here) begin
         align_pending <= 1'b1;
-      end else if (drop_here || (prep_align_clear && prep_update_channel == tracked &&
-                                 !aligned_at_read)) begin
+      end else if (drop_here || stale_here ||
+                   (prep_align_clear && prep_update_channel == tracked && !aligned_at_read)) begin
         align_pending <= 1'b0;
       end
+      if (life_store_start && life_store_start_channel == tracked) begin
+        version <= 1'b0;
+      end else if (restart_here) begin
+        version <= !version;
+      end
+      if (align_here) entry_version <= sync_track_align.align_version;
       posted_at_read <= post_here && read_here;
       aligned_at_read <= align_here && read_here;
       read_before <= sched_slot_valid;
@@ -135,7 +159,7 @@ module csl_update_file_fv
   always_comb begin
     if (rst_n) begin
       a_one_pending : assert (!read_here || update_read_valid == pending);
-      a_one_alignment : assert (!read_here || align_read_valid == align_pending);
+      a_one_alignment : assert (!read_here || align_read_valid == (align_pending && !stale_here));
       a_latest_update : assert (!word_due || update_slot_entry_s1[7:0] == word_expected);
     end
   end
@@ -155,6 +179,8 @@ module csl_update_file_fv
     if (rst_n) begin
       assert (valid_copy[tracked] == pending);
       assert (align_copy[tracked] == align_pending);
+      assert (u_dut.align_version[tracked] == version);
+      assert (u_dut.entry_version[tracked] == entry_version);
       assert (!written || word_copy[tracked] == last_word);
       if (read_before && read_channel_before == tracked) begin
         assert (u_dut.posted_at_read == posted_at_read);
