@@ -9,6 +9,7 @@ import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -39,6 +40,29 @@ def file_list(path):
     return entries
 
 
+# Process groups of the commands now running
+RUNNING = set()
+RUNNING_LOCK = threading.Lock()
+
+
+def kill_group(group):
+    try:
+        os.killpg(group, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def stop_on_signal(number, frame):
+    # Each command runs in its own session and misses the terminal's or the CI's signal,
+    # so its group is killed here. The exit is immediate because the worker threads would
+    # otherwise go on to start the tests still queued.
+    with RUNNING_LOCK:
+        for group in list(RUNNING):
+            kill_group(group)
+        print("stopped by signal %d" % number, flush=True)
+        os._exit(128 + number)
+
+
 def run(command, log_path, timeout, cwd=ROOT, coverage=None):
     """Run a command into a log; returns (ok, reason). With coverage, the run
     writes its coverage counters to that file."""
@@ -50,21 +74,22 @@ def run(command, log_path, timeout, cwd=ROOT, coverage=None):
         log.flush()
         # Kill the whole process group on a time-out, because killing the build command
         # alone leaves make and the compilers below it running.
-        try:
-            process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                       stdin=subprocess.DEVNULL, env=env, start_new_session=True)
-        except OSError as error:
-            return False, str(error)
+        with RUNNING_LOCK:
+            try:
+                process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                           stdin=subprocess.DEVNULL, env=env, start_new_session=True)
+            except OSError as error:
+                return False, str(error)
+            RUNNING.add(process.pid)
         try:
             returncode = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            kill_group(process.pid)
             process.wait()
             return False, "timed out after %d s" % timeout
-        except BaseException:
-            # The group no longer sees the terminal's interrupt
-            os.killpg(process.pid, signal.SIGKILL)
-            raise
+        finally:
+            with RUNNING_LOCK:
+                RUNNING.discard(process.pid)
     if returncode != 0:
         return False, "exit code %d" % returncode
     return True, ""
@@ -325,4 +350,6 @@ def main():
 
 
 if __name__ == "__main__":
+    signal.signal(signal.SIGINT, stop_on_signal)
+    signal.signal(signal.SIGTERM, stop_on_signal)
     sys.exit(main())
