@@ -86,3 +86,12 @@ clean:
 .PHONY: synth
 synth:
 	$(MAKE) --no-print-directory -f tools/synth.mk synth BUILD=$(BUILD) RTL_LIST=$(RTL_LIST)
+
+# Layout of each unit to GDS with the routed netlist proved against the RTL, outside CI
+.PHONY: pnr gate
+pnr:
+	$(MAKE) --no-print-directory -f tools/layout.mk pnr BUILD=$(BUILD)
+
+# Synthesized netlist in the simulator from unknown values, outside CI
+gate:
+	$(MAKE) --no-print-directory -f tools/gate.mk gate BUILD=$(BUILD) JOBS=$(JOBS)

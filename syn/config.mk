@@ -1,7 +1,8 @@
 # csl_baseband on ASAP7, in the variables of the OpenROAD flow scripts
 CSL_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-export DESIGN_NAME = csl_baseband
+# Layout runs unit by unit and sets DESIGN_NAME to the unit
+export DESIGN_NAME ?= csl_baseband
 export PLATFORM = asap7
 
 # Slow corner
@@ -19,3 +20,15 @@ CSL_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 \
 	fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LIBS = $(foreach macro,$(CSL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export ADDITIONAL_LEFS = $(foreach macro,$(CSL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+
+# Layout at both corners
+# The macros have a typical Liberty file only, so both corners read the same one.
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 10
