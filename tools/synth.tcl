@@ -1,10 +1,11 @@
 # Synthesis of one top at one corner, started by tools/synth_run.py
 
-# DONT_USE, LEFS and LIBS are Tcl lists, and GOAL is balanced or speed. The
+# DONT_USE, LEFS and LIBS are Tcl lists, and GOAL is balanced or speed. STAGES,
+# when given, is the folder of inner stages that eqcheck takes as hints. The
 # standard-cell Liberty files come before the macros' because the first file
 # read sets the time unit (ps for the cells, ns for the macros).
 
-lassign $argv top file_list sdc out threads dont_use lefs libs goal
+lassign $argv top file_list sdc out threads dont_use lefs libs goal stages
 
 set_thread_count $threads
 read_liberty -dont_use $dont_use $libs
@@ -29,7 +30,11 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 
 read_sdc $sdc
-synthesize -goal $goal
+if {$stages ne ""} {
+  synthesize -goal $goal -stages $stages
+} else {
+  synthesize -goal $goal
+}
 
 # Reports
 report_results > $out/results.txt

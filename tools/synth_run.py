@@ -175,6 +175,8 @@ def gatesyn(top, args, out, goal):
     out.mkdir(parents=True)
     command = ["gatesyn", "tools/synth.tcl", top, args.list, args.sdc, str(out),
                str(args.threads), args.dont_use, args.lefs, args.libs, goal]
+    if args.stages and goal == "balanced":
+        command.append(str(out / "stages"))
     (out / "command.txt").write_text(shlex.join(command) + "\n")
     started = time.monotonic()
     with open(out / "synth.log", "w") as log:
@@ -338,6 +340,8 @@ def main():
     parser.add_argument("--lefs", required=True)
     parser.add_argument("--libs", required=True)
     parser.add_argument("--reach", action="store_true", help="also build each top for speed")
+    parser.add_argument("--stages", action="store_true",
+                        help="write the inner stages of each top for the equivalence check")
     args = parser.parse_args()
     args.tops = args.tops.split()
     args.out.mkdir(parents=True, exist_ok=True)

@@ -1,0 +1,54 @@
+# Layout of each unit with laypnr under OpenROAD-flow-scripts, then the
+# equivalence check of the routed netlist with eqcheck. Run by `make pnr`.
+
+BUILD ?= build
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_UNITS ?= csl_front csl_sync csl_host csl_loop
+PNR_THREADS ?= 4
+EQUIV_BUDGET ?= 1800
+LAYPNR ?= $(shell command -v laypnr)
+
+ifeq ($(FLOW_HOME),)
+$(error FLOW_HOME is not set, and the layout flow is found through it)
+endif
+
+# ORFS sees only its own variables: the platform's are exported by tools/synth.mk
+# and would be added twice.
+FLOW_MAKE = env -u MAKEFLAGS -u MAKELEVEL CSL_RESET_TREE_BUILT=1 \
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS)
+
+.PHONY: pnr
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  echo "=== layout of $$unit"; \
+	  $(MAKE) --no-print-directory -f tools/layout.mk $(PNR_DIR)/$$unit/check.txt UNIT=$$unit \
+	    || status=1; \
+	done; \
+	python3 tools/layout_check.py --summary $(PNR_DIR) --units "$(PNR_UNITS)"; \
+	exit $$status
+
+# Synthesis with the inner stages kept
+$(PNR_DIR)/$(UNIT)/synth.done:
+	$(MAKE) --no-print-directory -f tools/synth.mk synth BUILD=$(PNR_DIR)/$(UNIT) \
+	  SYNTH_DIR=$(PNR_DIR)/$(UNIT)/synth SYNTH_TOPS=$(UNIT) SYNTH_REACH=0 SYNTH_STAGES=1 \
+	  SYNTH_THREADS=$(PNR_THREADS)
+	touch $@
+
+# Floorplan to GDS, then the report of both corners
+$(PNR_DIR)/$(UNIT)/flow.done: $(PNR_DIR)/$(UNIT)/synth.done
+	mkdir -p $(PNR_DIR)/$(UNIT)/flow
+	cd $(PNR_DIR)/$(UNIT)/flow && /usr/bin/time -f "flow seconds %e" -o ../flow_time.txt \
+	  $(FLOW_MAKE) DESIGN_NAME=$(UNIT) SYNTH_NETLIST_FILES=$(PNR_DIR)/$(UNIT)/synth/$(UNIT)/netlist.v \
+	  > ../flow.log 2>&1
+	cd $(PNR_DIR)/$(UNIT)/flow && $(FLOW_MAKE) DESIGN_NAME=$(UNIT) \
+	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$(UNIT)/synth/$(UNIT)/netlist.v \
+	  RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl run > ../report.log 2>&1
+	touch $@
+
+$(PNR_DIR)/$(UNIT)/equiv.txt: $(PNR_DIR)/$(UNIT)/flow.done
+	python3 tools/equiv_run.py --unit $(UNIT) --dir $(PNR_DIR)/$(UNIT) --list rtl/csl_baseband.f \
+	  --flow $(FLOW_HOME) --budget $(EQUIV_BUDGET) --threads $(PNR_THREADS)
+
+$(PNR_DIR)/$(UNIT)/check.txt: $(PNR_DIR)/$(UNIT)/equiv.txt
+	python3 tools/layout_check.py --unit $(UNIT) --dir $(PNR_DIR)/$(UNIT)
