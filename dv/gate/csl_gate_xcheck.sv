@@ -65,6 +65,27 @@ module csl_gate_xcheck;
   int unknown_after_reset[11];
   int failures = 0;
 
+  task automatic read_register(input logic [CSL_AXIL_ADDR_W-1:0] address,
+                               input logic [CSL_AXIL_DATA_W-1:0] expected);
+    int wait_cycles = 0;
+    s_axil_araddr  = address;
+    s_axil_arvalid = 1'b1;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (s_axil_arready !== 1'b1 && wait_cycles < 100);
+    #1 s_axil_arvalid = 1'b0;
+    while (s_axil_rvalid !== 1'b1 && wait_cycles < 100) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    #1;
+    $display("xcheck read 0x%04h gives 0x%08h after %0d cycles, expected 0x%08h", address,
+             s_axil_rdata, wait_cycles, expected);
+    if (s_axil_rdata !== expected) failures++;
+    @(posedge clk);
+  endtask
+
   // Sample on the falling edge, through reset and after its release
   initial begin
     for (int cycle = 0; cycle < ResetCycles + CheckCycles; cycle++) begin
@@ -78,7 +99,7 @@ module csl_gate_xcheck;
     end
 
     for (int index = 0; index < 11; index++) begin
-      $display("xcheck %-16s unknown in %0d of %0d reset cycles and %0d of %0d cycles after",
+      $display("xcheck %s unknown in %0d of %0d reset cycles and %0d of %0d cycles after",
                ControlNames[index], unknown_in_reset[index], ResetCycles,
                unknown_after_reset[index], CheckCycles);
       if (unknown_in_reset[index] != 0 || unknown_after_reset[index] != 0) failures++;
@@ -86,6 +107,11 @@ module csl_gate_xcheck;
     $display("xcheck data outputs unknown at the end: rdata %0d bits, awaddr %0d bits, wdata %0d bits",
              $countbits(s_axil_rdata, 1'bx, 1'bz), $countbits(m_axi_awaddr, 1'bx, 1'bz),
              $countbits(m_axi_wdata, 1'bx, 1'bz));
+
+    // Read back ID and VERSION, which shows that the netlist runs at all
+    read_register(16'h0000, 32'h4353_4C42);
+    read_register(16'h0004, 32'h0001_0000);
+
     if (failures != 0) $error("xcheck: %0d control outputs unknown", failures);
     else $display("xcheck: every control output known from the first reset cycle on");
     $finish;
