@@ -3,7 +3,16 @@
 
 BUILD ?= build
 PNR_DIR = $(abspath $(BUILD))/pnr
-PNR_UNITS ?= csl_front csl_sync csl_host csl_loop
+# Units past about 40,000 cells are laid out by their submodules. The loop unit's
+# own glue and RAMs and the top levels of track and acquisition are then not laid out.
+PNR_WHOLE_UNITS = csl_front csl_sync csl_host
+PNR_LOOP_PARTS = csl_loop_step csl_loop_lock csl_loop_calc csl_loop_disc
+PNR_TRACK_PARTS = csl_sched csl_lifecycle csl_ctx_store csl_commit_file csl_update_file \
+	csl_slot_prep csl_status_store csl_nco_stage csl_codegen_stage csl_code_mem csl_dump_queue \
+	csl_meas_buffer csl_corr_integ
+PNR_ACQ_PARTS = csl_acq_regs csl_acq_queue csl_acq_ctrl csl_acq_fill csl_acq_capture \
+	csl_acq_code_read csl_acq_feed csl_acq_power csl_acq_detect csl_acq_post csl_acq_corr
+PNR_UNITS ?= $(PNR_WHOLE_UNITS) $(PNR_LOOP_PARTS) $(PNR_TRACK_PARTS) $(PNR_ACQ_PARTS)
 PNR_THREADS ?= 4
 EQUIV_BUDGET ?= 1800
 LAYPNR ?= $(shell command -v laypnr)

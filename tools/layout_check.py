@@ -9,7 +9,10 @@ from pathlib import Path
 CORNERS = ["WC", "BC"]
 GROUP_SLACK_RE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)\s*$")
 ROUTE_VIOLATIONS_RE = re.compile(r"Number of violations = (\d+)")
-COLUMNS = ["unit", "cells", "area_um2", "routed", "unrouted_nets", "drc",
+PORT_RE = re.compile(r"^\s*(input|output)\s*(?:\[(\d+):(\d+)\])?\s*(\w+)\s*;", re.MULTILINE)
+PORT_DELAY_RE = re.compile(r"^set_(input|output)_delay\s.*-(min|max)\s.*\[get_ports \{([^}]+)\}\]",
+                           re.MULTILINE)
+COLUMNS = ["unit", "cells", "area_um2", "routed", "unrouted_nets", "drc", "ports_without_delays",
            "setup_WC", "hold_WC", "setup_BC", "hold_BC", "equivalence", "flow_s", "equiv_s"]
 
 
@@ -77,6 +80,27 @@ def check_unit(unit, unit_dir):
         for check in ("setup", "hold"):
             row[f"{check}_{corner}"] = worst_slack(report[f"{check} {corner}"], f"{check} {corner}")
 
+    # Every port but the clock needs a min and a max delay
+    ports = []
+    for match in PORT_RE.finditer(read(flow / "results" / base / "6_final.v")):
+        direction, high, low, name = match.groups()
+        if name == "clk":
+            continue
+        if high is None:
+            ports.append((direction, name))
+        else:
+            step = 1 if int(high) >= int(low) else -1
+            ports += [(direction, f"{name}[{bit}]") for bit in range(int(low), int(high) + step, step)]
+    if not ports:
+        raise Missing("6_final.v declares no port")
+    delays = set()
+    for match in PORT_DELAY_RE.finditer(read(flow / "results" / base / "6_final.sdc")):
+        for port in match.group(3).split():
+            delays.add((match.group(1), match.group(2), port))
+    row["ports_without_delays"] = sum(1 for direction, port in ports
+                                      if (direction, "min", port) not in delays
+                                      or (direction, "max", port) not in delays)
+
     # Violations left by the router, from its last iteration
     counts = ROUTE_VIOLATIONS_RE.findall(read(flow / "logs" / base / "5_2_route.log"))
     if not counts:
@@ -100,6 +124,8 @@ def check_unit(unit, unit_dir):
         problems.append("no GDS")
     if row["unrouted_nets"]:
         problems.append(f"{row['unrouted_nets']} unrouted nets")
+    if row["ports_without_delays"]:
+        problems.append(f"{row['ports_without_delays']} ports lack a min or max delay")
     if row["drc"]:
         problems.append(f"{row['drc']} router violations")
     for corner in CORNERS:
