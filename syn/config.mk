@@ -27,6 +27,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The platform has no GDS of the register files either, so the merge leaves
+# their cells empty like those of the RAMs.
+export GDS_ALLOW_EMPTY = fake(ram|regfile).*
+
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
