@@ -1,5 +1,4 @@
-# Synthesized netlist in the simulator (Poppy) with the ASAP7 cell models and the
-# RAM macro models. Run by `make gate` after `make synth`.
+# Gate-level runs of the synthesized netlist in Poppy, run by make gate
 
 BUILD ?= build
 JOBS ?= 2

@@ -1,5 +1,4 @@
-# Layout of each unit with laypnr under OpenROAD-flow-scripts, then the
-# equivalence check of the routed netlist with eqcheck. Run by `make pnr`.
+# Layout of each unit with laypnr and eqcheck, run by make pnr
 
 BUILD ?= build
 PNR_DIR = $(abspath $(BUILD))/pnr
