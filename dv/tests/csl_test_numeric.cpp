@@ -319,8 +319,8 @@ CSL_TEST(sum_rounding_bias, 9000000) {
   const double noise = 2.0;
   const double cn0 = 45.0;
   const double amplitude = noise * std::sqrt(2.0 * std::pow(10.0, cn0 / 10.0) / kSampleRate);
-  // A mid-rise converter with DC removal, so the quoted C/N0 meets the input
-  // chain of doc/numerics.rst
+  // A mid-rise converter with DC removal, the input chain the quoted C/N0
+  // assumes
   Composite signal(h.options.seed ^ 0x5EEDull, noise);
   signal.mid_rise = true;
   Recorder recorded;

@@ -22,7 +22,7 @@ constexpr double kCn0 = 45.0;
 constexpr int kSatellites = 4;
 
 // Closed forms from the analog samples at a noise sigma of 2 LSB into a
-// mid-rise converter, as doc/numerics.rst gives them
+// mid-rise converter
 constexpr double kLossSettled = 0.80;
 constexpr double kLossFixed = 0.55;
 constexpr double kLossTable = 0.03;
