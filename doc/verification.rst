@@ -613,6 +613,5 @@ Line and branch coverage, formal proofs of the protocols and layout are not
 part of the checks yet. The jitter and dynamics targets are measured on the
 loop unit alone (``unit/loop``), not over 50 ms at the top level. The
 acquisition targets are measured at the unit level only, in ``make
-test-long``. There is no top-level acquisition test. ``loop_interval_change``
-and ``loop_lock_loss`` of ``make test-long`` are written but have not been
-run to the end.
+test-long``. There is no top-level acquisition test. ``loop_lock_loss`` of
+``make test-long`` is written but has not been run to the end.
