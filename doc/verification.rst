@@ -964,15 +964,5 @@ Line and branch coverage, formal proofs of the protocols and layout are not
 part of the checks yet. The jitter and dynamics targets are measured on the
 loop unit alone (``unit/loop``), not over 50 ms at the top level. The
 acquisition targets are measured at the unit level only, in ``make
-test-long``. There is no top-level acquisition test. ``loop_interval_change``
-and ``loop_lock_loss`` of ``make test-long`` are written but have not been
-run to the end.
-test-long``. A handover refused as ``LATE`` is not reached at the top level,
-because the start block lies at least 64 blocks ahead and a start command is
-decided within a few cycles, so only ``unit/acq`` covers it with its
-responder.
-Line and branch coverage and the layout are not part of the checks yet, and
-the formal proofs cover only the units above. The jitter and dynamics targets
-are measured on the loop unit alone (``unit/loop``), not over 50 ms at the
-top level. The acquisition targets are measured at the unit level only, in
-``make test-long``. There is no top-level acquisition test.
+test-long``. There is no top-level acquisition test. ``loop_lock_loss`` of
+``make test-long`` is written but has not been run to the end.
