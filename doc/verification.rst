@@ -705,12 +705,18 @@ a fixed list of operators. The table ``dv/mutants/table.tsv`` holds the old
 text, the new text and the test meant to catch it. These faults are
 deliberate test bugs: each is applied to a copy of the tree and run against
 its test, never switched into the product. ``make mutants`` runs the rows of
-the units listed in ``dv/mutants/ci_units.txt``. A mutant that survives its
-test and is listed in ``dv/mutants/equivalent.txt`` gets a SymbiYosys proof
-(``dv/mutants/equiv``): a miter of the original and the mutated module from
-one shared reset, proved by k-induction. It counts as equivalent only when the
-proof passes. At most two survivors may be waived, each with its reason in
-``dv/mutants/waived.txt``.
+the units listed in ``dv/mutants/ci_units.txt``, which now name every unit,
+so every drawn row runs in CI. A mutant listed in
+``dv/mutants/equivalent.txt`` has a SymbiYosys proof (``dv/mutants/equiv``):
+a miter of the original and the mutated module from one shared reset, proved
+by k-induction. Such a row is decided by its proof, and its test runs only
+when the proof fails. It counts as equivalent only when the proof passes.
+A mutant counts as killed only when its test fails on its own checks or its
+cycle watchdog. A build error, or a run stopped by the runner's wall-clock
+limit, leaves it a survivor. At most two survivors may be waived, each with
+its reason in ``dv/mutants/waived.txt``, and none is waived today. A row
+whose line left its file in a later change (``m34``, whose adder moved into
+``csl_loop_add``) is reported as gone.
 
 Formal proofs
 -------------
@@ -957,12 +963,67 @@ value on ``host_front_stb_cmp`` in the cycle of an arm, while the design steps
 from its copy of the cycle before. Either the proof or the rule for writing
 ``STB_CMP`` ahead of an arm has to change.
 
-Not yet run
------------
+Coverage
+--------
 
-Line and branch coverage, formal proofs of the protocols and layout are not
-part of the checks yet. The jitter and dynamics targets are measured on the
-loop unit alone (``unit/loop``), not over 50 ms at the top level. The
-acquisition targets are measured at the unit level only, in ``make
-test-long``. There is no top-level acquisition test. ``loop_lock_loss`` of
-``make test-long`` is written but has not been run to the end.
+``make coverage`` builds every unit test and the top-level harness a second
+time with Verilator's line and branch counters (``--coverage-line``) and the
+cover points of the bound checkers (``--coverage-user``), runs the same tests
+and seeds as ``make test``, and merges the counters of all runs by source
+position, so a line counts as hit when any instance in any test hits it. The
+simulator that runs ``make test`` counts no coverage, which is why the tests
+run twice. The target fails when line or branch coverage of the RTL falls
+below 90% or a cover point below is never hit, unless
+``dv/coverage/known_misses.txt`` names the miss and the known-issues list
+describes it. The report, with every missed point by file and line, is
+written to ``build/coverage/REPORT.txt``.
+
+The RTL is every file under ``rtl/``. The exclusions, each with its reason,
+are in ``dv/coverage/exclusions.txt``: the bound checkers, whose assertions
+and cover points are not taped out. The RAM macro models and the testbench
+sit outside ``rtl/`` and are not counted.
+
+The cover points of the test plan are ``cover property`` statements in the
+bound checkers. Hit counts are the sum over all coverage runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Case
+     - Hits
+   * - ``cov_epoch_first_sample``
+     - A code epoch on the first sample of a block (``csl_nco_chk``)
+     - HITS_1
+   * - ``cov_epoch_last_sample``
+     - A code epoch on the last sample of a block (``csl_nco_chk``)
+     - HITS_2
+   * - ``cov_strobe_on_epoch``
+     - The measurement strobe on an epoch sample (``csl_nco_chk``)
+     - HITS_3
+   * - ``cov_freq_commit_at_apply``
+     - A carrier frequency commit decided in the cycle in which its channel's
+       slot applies a commit (``csl_lifecycle_chk``)
+     - HITS_4
+   * - ``cov_nbdpd_zero``
+     - NB-DPD asked for with the prompt at I = Q = 0 (``csl_loop_disc_chk``)
+     - HITS_5
+   * - ``cov_queue_drop``
+     - A dump dropped at the full dump queue (``csl_dump_queue_chk``)
+     - HITS_6
+   * - ``cov_gap_dump``
+     - A dump carrying the gap flag leaves the queue (``csl_dump_queue_chk``)
+     - HITS_7
+   * - ``cov_eight_outstanding``
+     - Eight AXI write bursts outstanding (``csl_axi_wr_chk``)
+     - HITS_8
+
+Not run in CI
+-------------
+
+The 20 ms integrations, the long loop runs and the full-size acquisition runs
+are in ``make test-long`` (``dv/tests/tests_long.txt`` and
+``dv/tests/units_long.txt``), because each takes from ten minutes to over an
+hour in the simulator. Gate-level simulation (``make gate``) and layout
+(``make pnr``) need synthesis first and run outside CI as well.
