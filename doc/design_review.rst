@@ -173,3 +173,193 @@ Second review
      - high
      - An abort command, accepted in every state but stopped
      - ``abort_cases``, ``abort_running_rate0``, ``random_soak``
+
+Third review
+------------
+
+The dump rate rule, the alignment version and the acquisition changes (result
+queue, distinct peaks, snapshot reuse and the 4-bit snapshot) changed the
+architecture, so their plan went to a reviewer who had only the requirements
+and the changed plan. Rows R3-1 to R3-10 and R3-A1 to R3-A5 are that review's
+findings. The rows after them are defects and misses that tests, runs and
+reasoning found in the design before the review, with the fix that went in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - A 128-chip code accepted near the rate bound is driven by the loop's
+       code rate to epochs of 341 samples, far below the bound
+     - medium
+     - The loop unit clamps the code rate it posts to ``R_REF + (R_REF >> 4)``
+       of the start or the last code-rate commit
+     - ``unit/loop`` (``rate_clamp``)
+   * - R3-2
+     - Apply markers are outside the rate budget, so one commit per interval
+       on 96 channels at the bound needs more loop cycles than the interval
+       gives
+     - medium
+     - The budget stays at dumps only and the specification says so; a
+       commit is held while the queue holds more than 160 entries, and what
+       still overflows is dropped and reported
+     - ``unit/track`` (queue overflow)
+   * - R3-3
+     - After 96 dumps in one block the last loop update is ready 45 cycles
+       after block ``b + 128`` is handed on, so it is late
+     - medium
+     - The loop unit takes at most 208 cycles an entry, asserted at 207 by
+       its checker
+     - ``unit/loop`` (``burst96`` and every run)
+   * - R3-4
+     - A dropped dump had no register to report it
+     - medium
+     - ``ERR_STATUS.QUEUE_DROP``, ``QUEUE_DROP_COUNT`` and ``QUEUE_DROP_CHAN``
+     - ``unit/host``
+   * - R3-5
+     - A commit of ``ST_SYNC`` or ``ST_INTERVAL`` returns an aligned channel
+       to 1-epoch intervals while the loop keeps gains for long ones, and
+       the third-order PLL goes unstable
+     - high
+     - No hardware change. The specification requires firmware to commit
+       gains fit for 1-epoch intervals with such a commit, and the record's
+       ``ALIGNED`` flag shows the interval in force
+     - Not covered by a test (listed in the known issues)
+   * - R3-6
+     - The ring section still gave the old traffic limit of one dump per 320
+       cycles
+     - low
+     - Rewritten around the rate check and the queue drop registers
+     - Text only
+   * - R3-7
+     - The stop bound assumed steady input and a steady code rate
+     - low
+     - The bound is stated in samples, with what stretches it
+     - ``sync_soak``
+   * - R3-8
+     - Any applied commit flips the setup version, so with a carrier commit
+       at every dump every alignment post is dropped and the channel never
+       aligns
+     - high
+     - A separate one-bit alignment version, cleared by a start and flipped
+       only by commits naming ``ST_INTERVAL`` or ``ST_SYNC``
+     - ``unit/sync`` (posts through the real pending update file),
+       ``unit/track``
+   * - R3-9
+     - A dropped dump shifts the dump side's epoch count, so an L5 pilot's
+       secondary code lands one chip late
+     - medium
+     - A sync dump with the gap flag restarts the search
+     - ``unit/sync`` (dropped dumps)
+   * - R3-10
+     - The alignment timing and the one-bit version assumed a 1 ms code
+       period that the field limits do not give
+     - low
+     - Both rest on every epoch exceeding 2,048 samples, from the rate check
+       and the loop's code rate clamp
+     - ``unit/track`` (rate check), ``unit/loop`` (``rate_clamp``)
+   * - R3-A1
+     - 23-bit coherent sums overflow on a full-scale signal over 32,768
+       samples
+     - medium
+     - 24-bit sums
+     - ``unit/acq`` (full-scale case)
+   * - R3-A2
+     - An abort discards a finished result that waits for room after its
+       handover started a channel
+     - medium
+     - An abort leaves a held result, which enters the queue at the next pop
+     - ``unit/acq`` (result queue case), ``acq_result_queue``
+   * - R3-A3
+     - Reuse of a snapshot is refused at 2.4 ppm of code Doppler between
+       satellites
+     - low
+     - Reuse accepted within ``Rk >> 16`` (about 15 ppm) of the capture rate
+     - ``unit/acq`` (reuse cases), ``acq_reuse_refused``
+   * - R3-A4
+     - ``RES_SEARCH_CYCLES`` counts the wait for the host to pop
+     - low
+     - The count stops while a result waits for room
+     - ``unit/acq`` (result queue case)
+   * - R3-A5
+     - The peak list can lose a distinct fourth peak
+     - low
+     - A ranked list of eight with the first four reported; the remaining
+       case is stated in the specification
+     - ``unit/acqmodel`` (the reviewer's six cells); no directed design case
+   * - R3-11
+     - The first residual after a PCPC entry has no cycle reference, so the
+       measured carrier phase jumps by about 340 degrees
+     - high
+     - An entry continues from the zero residual published outside PCPC
+     - ``unit/loop`` (``mode_switch``, ``interval_change_pcpc``),
+       ``loop_pcpc_continuity``
+   * - R3-12
+     - A dump dropped at the full queue leaves the loop's history spanning
+       two intervals
+     - medium
+     - The next dump carries ``GAP``, which clears the loop's history flags
+     - ``unit/loop`` (``gap``, ``gap_pcpc``)
+   * - R3-13
+     - Dumps past about one per 320 cycles overflow the dump queue with only
+       an assertion to show it, and a short code lets a later post replace a
+       pending one
+     - high
+     - Starts and commits whose interval is under 2,176 samples are refused
+       (``TOO_FAST``); a dump that finds 96 entries is dropped whole,
+       counted and reported with its channel
+     - ``unit/track``, ``dump_rate``; ``queue_drop`` fails because no drop
+       is reached at the top level (known issue)
+   * - R3-14
+     - A commit naming only ``ST_SYNC`` restarts the search but leaves the
+       channel aligned, so the search never sees a sync dump
+     - high
+     - The commit clears the alignment
+     - ``unit/track`` (sync commit), ``unit/sync``, ``sync_commit_restart``
+   * - R3-15
+     - Bit sync declares on noise when the time-out is long, because every
+       bin keeps growing under the count-and-margin rule
+     - medium
+     - Sync needs the best bin to hold a share of all counts,
+       ``(8L + BIT_MARGIN) m1 >= (8 + BIT_MARGIN) S``, besides ``BIT_COUNT``,
+       so the rate does not grow with the time-out
+     - ``unit/sync`` noise runs over 20 seeds at 65,535 and the model study
+       (``make test-long``), ``unit/sync``
+   * - R3-16
+     - Prompt sums read about 1.7 dB below the nominal C/N0, because the
+       test input was mid-tread with DC removal off and the threshold far
+       from the servo's, and with the servo on the DC estimate's jitter
+       decided the magnitude bit at a converter level
+     - medium
+     - Mid-rise input in the tests that quote a C/N0; the DC estimate is
+       subtracted on the converter's half-LSB grid
+     - ``unit/model`` (input chain within 0.2 dB), ``unit/front``
+   * - R3-17
+     - An acquisition result is overwritten when the host reads late, four
+       peaks can all be one signal, and a reused snapshot of another rate is
+       searched on the wrong samples
+     - high
+     - Result queue of four, peaks kept apart by ``SEP_HYPS`` and
+       ``SEP_BINS``, reuse refused as ``MISMATCH``
+     - ``unit/acq``, ``acq_result_queue``, ``acq_two_peaks``,
+       ``acq_reuse_refused``
+   * - R3-18
+     - The port path from ``m_axi_wready`` into the dump ring's room flag and
+       the input ports of the front end and the host miss 384 MHz
+     - medium
+     - A skid buffer on W, a registered B path, and registered copies of the
+       front end's compare words
+     - ``make synth`` (``csl_host``, ``csl_front``)
+   * - R3-19
+     - The code generator's step, the rotated prompt and the dump side's
+       post entry miss 384 MHz in the full netlist
+     - medium
+     - The eighth generator step moved a stage, the rotated prompt takes one
+       local copy and split products, the post's target add is split over
+       two stages
+     - ``make synth`` (``csl_track``, ``csl_loop``, ``csl_sync``)
