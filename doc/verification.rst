@@ -214,9 +214,9 @@ that loss. The detection probability is the chance that the true cell passes
 count, which asks that the strongest of all cells lies near the truth.
 
 A capture takes real time (10 ms of signal is 3.84 million cycles), so
-``make test`` runs the unit test with one trial and no budget run. ``make
+``make test`` runs the unit test with no trial and no budget run. ``make
 test-long`` runs the 20 trials and the budget run from
-``dv/tests/units_long.txt``, and 20 trials of the model alone in
+``dv/tests/units_long.txt``, and 200 trials of the model alone in
 ``unit/acqmodel``.
 
 Acquisition loss study

@@ -651,7 +651,7 @@ class Bench {
 
 struct Options {
   uint64_t seed = 1;
-  int trials = 1;
+  int trials = 0;
   int budget_bins = 0;
   bool only_targets = false;
 };
