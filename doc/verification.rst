@@ -1026,8 +1026,9 @@ The 20 ms integrations, the long loop runs and the full-size acquisition runs
 are in ``make test-long`` (``dv/tests/tests_long.txt`` and
 ``dv/tests/units_long.txt``), because each takes from ten minutes to over an
 hour in the simulator. To keep ``make ci`` within 100 minutes on two cores,
-the longest top-level runs whose cases a shorter CI test also reaches moved
-there too: ``sync_soak``, ``sync_sec_short``, ``sync_restart_prn``,
+the longest top-level runs moved there too, although some of them (the
+secondary sync of ``sync_sec_short``, the 96 mixed signals of ``mixed_96``)
+are reached by no CI test: ``sync_soak``, ``sync_sec_short``, ``sync_restart_prn``,
 ``sync_bit_flip``, ``plumb_reset``, ``queue_drop``, ``mixed_96``,
 ``loop_data_flip``, ``random_soak`` with seeds 2 and 3, ``axi_lossless``,
 ``loop_commit_race``, ``abort_running_rate0`` and ``loop_pcpc_continuity``.
