@@ -965,6 +965,8 @@ int Test::run(long blocks) {
 // The queue has no backpressure: a start marker that finds it full is dropped
 // and reported, with no assertion firing
 int Test::overflow_check() {
+  // The model goes before its context, which the coverage build checks
+  dut_.reset();
   context_ = std::make_unique<VerilatedContext>();
   context_->commandArgs(argc_, argv_);
   context_->fatalOnError(false);
