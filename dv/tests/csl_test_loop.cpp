@@ -1,6 +1,9 @@
 // Closed carrier and code loops through the full design
 #include <algorithm>
 #include <cmath>
+#include <cstdio>
+#include <map>
+#include <string>
 
 #include "csl_test_util.h"
 
@@ -19,6 +22,8 @@ constexpr uint32_t kFllEn = 1u << 3;
 constexpr uint32_t kCostas = 1u << 4;
 constexpr uint32_t kFllData = 1u << 7;
 constexpr uint32_t kPcpc = 1u << 9;
+constexpr uint32_t kAidEn = 1u << 10;
+constexpr uint32_t kCaRatio = 174308;
 
 Component fast_sat(int prn, double doppler, uint64_t seed) {
   Component c;
@@ -54,21 +59,25 @@ struct LoopDesign {
   double pcpc_bandwidth = 300.0;
   uint64_t epoch_samples = kEpoch;
   uint32_t pli_shift = 4;
+  bool fll = true;
+  bool aiding = false;
 };
 
-// Third-order PLL with FLL assist and a first-order DLL, no aiding because
-// the fast code clock is not tied to the carrier
+// Third-order PLL, with FLL assist unless turned off, and a first-order DLL.
+// Aiding is off unless asked for, because the fast code clock is not tied to
+// the carrier
 std::array<uint32_t, 8> loop_words(const LoopDesign &d) {
   const double samples = static_cast<double>(d.epochs * d.epoch_samples);
   const double interval = samples / kSampleRate;
   const double w0 = d.pll_bandwidth / 0.7845;
   std::array<uint32_t, 8> w{};
-  w[0] = (d.carrier ? kCarrEn : 0) | (d.code ? kCodeEn : 0) | kThird | kFllEn | kCostas | kFllData |
-         (d.pcpc ? kPcpc : 0) | (3u << 12) | (d.pli_shift << 16) | (16u << 20) | (24u << 26);
+  w[0] = (d.carrier ? kCarrEn : 0) | (d.code ? kCodeEn : 0) | kThird | (d.fll ? kFllEn : 0) | kCostas | kFllData |
+         (d.pcpc ? kPcpc : 0) | (d.aiding ? kAidEn : 0) | (3u << 12) | (d.pli_shift << 16) | (16u << 20) |
+         (24u << 26);
   const uint16_t kp = gain_word(2.4 * w0 / kSampleRate);
   const uint16_t kf = gain_word(1.1 * w0 * w0 * interval / kSampleRate);
   const uint16_t ka = gain_word(w0 * w0 * w0 * interval * interval / kSampleRate);
-  const uint16_t kff = gain_word(d.fll_fraction / samples);
+  const uint16_t kff = d.fll ? gain_word(d.fll_fraction / samples) : 0;
   w[1] = kp | (static_cast<uint32_t>(kf) << 16);
   w[2] = ka | (static_cast<uint32_t>(kff) << 16);
 
@@ -77,7 +86,7 @@ std::array<uint32_t, 8> loop_words(const LoopDesign &d) {
   w[3] = gain_word(d.fll_rate_fraction / samples) | (static_cast<uint32_t>(kdp) << 16);
   const int16_t offset = static_cast<int16_t>(std::lround(-10.0 * std::log10(interval) * 256.0));
   w[4] = static_cast<uint32_t>(static_cast<uint16_t>(offset)) << 16;
-  w[5] = 2u << 24;
+  w[5] = (d.aiding ? kCaRatio : 0) | (2u << 24);
   const double wp = d.pcpc_bandwidth / 0.53;
   w[6] = gain_word(1.414 * wp * interval) | (static_cast<uint32_t>(gain_word(wp * wp * interval * interval)) << 16);
   return w;
@@ -236,6 +245,42 @@ void check_phase_track(Harness &h, const std::vector<std::pair<uint64_t, double>
   h.note("%s: %zu strobes, largest error %.4f cycle", what, track.size() - first + 1, worst);
 }
 
+
+// Key and value lines of the loop analysis script, which sits with the loop
+// unit test; a script that cannot run fails the test
+std::map<std::string, double> loop_bounds(Harness &h, const std::string &arguments) {
+  std::map<std::string, double> values;
+  std::string folder = __FILE__;
+  folder = folder.find('/') == std::string::npos ? "dv/tests" : folder.substr(0, folder.rfind('/'));
+  const std::string command = "python3 " + folder + "/../unit/loop/bounds.py " + arguments + " 2>&1";
+  FILE *pipe = popen(command.c_str(), "r");
+  if (!h.check(pipe != nullptr, "could not start %s", command.c_str())) return values;
+  char line[512];
+  while (std::fgets(line, sizeof line, pipe)) {
+    std::string text(line);
+    while (!text.empty() && (text.back() == '\n' || text.back() == '\r')) text.pop_back();
+    const size_t equals = text.find('=');
+    if (!h.check(equals != std::string::npos, "unparsed line from the loop analysis: %s", text.c_str())) continue;
+    values[text.substr(0, equals)] = std::strtod(text.c_str() + equals + 1, nullptr);
+  }
+  const int status = pclose(pipe);
+  h.check(status == 0, "%s exited with status %d", command.c_str(), status);
+  return values;
+}
+
+double bound_value(Harness &h, const std::map<std::string, double> &values, const char *key) {
+  const auto found = values.find(key);
+  if (!h.check(found != values.end(), "the loop analysis gave no %s", key)) return std::nan("");
+  return found->second;
+}
+
+uint64_t plusarg_value(Harness &h, const char *name, uint64_t fallback) {
+  const std::string prefix = std::string("+") + name + "=";
+  for (const std::string &arg : h.options.plusargs) {
+    if (arg.rfind(prefix, 0) == 0) return std::strtoull(arg.c_str() + prefix.size(), nullptr, 0);
+  }
+  return fallback;
+}
 
 }  // namespace
 
@@ -788,6 +833,113 @@ CSL_TEST(loop_pcpc_ramp, 45000000) {
     h.check(std::fabs(errors.back()) < 15.0, "carrier %.2f Hz off the ramp at the end", errors.back());
     h.check(std::fabs(phases.back()) < 0.1, "PCPC phase error %.4f cycle at the end", phases.back());
   }
+}
+
+// Phase jitter through the real input path: 45 dB-Hz C/A with data bits, a
+// mid-rise 4-bit input with DC removal and the requantizer servo, a 10 Hz
+// third-order Costas PLL at 1 ms
+CSL_TEST(loop_jitter, 62000000) {
+  BenchSetup setup;
+  setup.input = false;
+  bring_up(h, setup);
+  h.model.keep_chain = true;
+
+  // Input chain
+  h.write(reg::IC_THRESH, 384);
+  h.write(reg::IC_CTRL, 0x0A06);
+  const double noise = 2.0;
+  const double cn0 = 45.0;
+  const double chain_loss = 0.83;
+  Composite signal(h.options.seed ^ 0x717E, noise);
+  signal.mid_rise = true;
+  Component sat;
+  sat.chips = ca_chips(7);
+  sat.code_rate = rate_word(1.023e6 * (1.0 + 1250.3 / 1575.42e6));
+  const uint64_t chip = h.rng() % 1023;
+  sat.code_pos0 = chip << 32 | h.random32();
+  sat.carr_freq = freq_word(1250.3);
+  sat.carr_phase0 = h.random32();
+  sat.amplitude = noise * std::sqrt(2.0 * std::pow(10.0, cn0 / 10.0) / kSampleRate);
+  sat.bit_epochs = 20;
+  sat.bit_seed = h.random32();
+  signal.add(sat);
+  h.source = signal.source();
+  h.set_input(true);
+
+  // Channel on the true code phase, Doppler and carrier phase
+  const int channel = 19;
+  LoopDesign design;
+  design.epoch_samples = 38400;
+  design.pll_bandwidth = 10.0;
+  design.dll_bandwidth = 1.0;
+  design.fll = false;
+  design.aiding = true;
+  const std::array<uint32_t, 8> words = loop_words(design);
+  Image image = loop_image(aligned(ca_image(7, sat, 0), sat, block_ahead(h, 20)), words);
+  image.interval = 1;
+  start_channel(h, channel, image);
+
+  // Starting on the truth leaves no transient, but the noise part of the
+  // phase error only reaches 96% of its final variance after 100 epochs of
+  // a 10 Hz loop, so those are skipped
+  const uint64_t settle = plusarg_value(h, "settle", 100);
+  const uint64_t measured = std::max<uint64_t>(1, plusarg_value(h, "epochs", 50));
+  std::vector<const csl::QueueEntry *> dumps;
+  size_t scanned = 0;
+  while (dumps.size() < settle + measured + 1) {
+    h.run(384000);
+    h.model.advance(h.position_at(h.cycle()));
+    for (; scanned < h.model.chain.size(); ++scanned) {
+      const csl::QueueEntry &e = h.model.chain[scanned].entry;
+      if (e.channel != channel || e.marker()) continue;
+      dumps.push_back(&e);
+      const double error = signed_cycles((sat.phase(e.opened) - e.start_phase) << 1) / 2.0;
+      h.note("dump %zu at sample %llu: phase error %+.3f deg at the open", dumps.size() - 1,
+             static_cast<unsigned long long>(e.opened), 360.0 * error);
+    }
+    std::fflush(stdout);
+  }
+  finish(h);
+
+  // Error against the replica phase averaged over the interval, taken as the
+  // mean of the errors at its two ends
+  std::vector<double> errors;
+  for (size_t n = settle; n < settle + measured; ++n) {
+    const csl::QueueEntry &open = *dumps[n];
+    const csl::QueueEntry &close = *dumps[n + 1];
+    h.check(close.opened == open.opened + open.samples, "dump %zu does not open where dump %zu closed", n + 1, n);
+    const double first = signed_cycles((sat.phase(open.opened) - open.start_phase) << 1) / 2.0;
+    const double last = signed_cycles((sat.phase(close.opened) - close.start_phase) << 1) / 2.0;
+    errors.push_back(180.0 * (first + last));
+  }
+  double sum = 0.0;
+  double squares = 0.0;
+  double largest = 0.0;
+  for (double e : errors) {
+    sum += e;
+    squares += e * e;
+    largest = std::max(largest, std::fabs(e));
+  }
+  const double mean = sum / static_cast<double>(errors.size());
+  const double rms = std::sqrt(squares / static_cast<double>(errors.size()));
+
+  // Thermal sigma of this loop and update delay at the C/N0 left after the input chain
+  const uint64_t samples = dumps.back()->opened - dumps[dumps.size() - 2]->opened;
+  const uint64_t delay = 2048 - dumps.back()->boundary % 16;
+  char arguments[256];
+  std::snprintf(arguments, sizeof arguments,
+                "analyse --kp 0x%X --kf 0x%X --ka 0x%X --third --samples %llu --delay %llu --cn0 %.2f --costas "
+                "--no-losses",
+                words[1] & 0xFFFF, words[1] >> 16, words[2] & 0xFFFF, static_cast<unsigned long long>(samples),
+                static_cast<unsigned long long>(delay), cn0 - chain_loss);
+  const std::map<std::string, double> bound = loop_bounds(h, arguments);
+  const double sigma = bound_value(h, bound, "sigma_deg");
+  h.note("loop_jitter: %zu epochs after %llu skipped: RMS %.3f deg, mean %+.3f deg, largest %.3f deg; thermal sigma "
+         "%.3f deg (B_n %.3f Hz, %.2f dB-Hz after the input chain), limit %.3f deg; threshold %u at the end",
+         errors.size(), static_cast<unsigned long long>(settle), rms, mean, largest, sigma,
+         bound_value(h, bound, "bn_hz"), cn0 - chain_loss, 1.2 * sigma, h.model.threshold());
+  h.check(rms <= 1.2 * sigma, "RMS phase error %.3f deg above 1.2 times the thermal sigma of %.3f deg", rms, sigma);
+  h.check(std::fabs(mean) < 1.0, "mean phase error %+.3f deg, not under 1 degree", mean);
 }
 
 }  // namespace csl_tb
