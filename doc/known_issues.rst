@@ -4,72 +4,85 @@ Known issues
 Each line is a feature not yet built, a target missed or not measured, a
 failing test, or a weakness found by a test, a probe or by reasoning.
 
-Features not built
-------------------
+Features not built or not run
+-----------------------------
 
-* Acquisition has no top-level test. Capture, search and handover into a
-  channel that then tracks, a handover to a busy channel, a job queue filled
-  to 16 and one more, an abort in mid-search, the block reset in mid-job and
-  code SRAM contention of tracking, acquisition and host together are checked
-  only in ``unit/acq``, against a responder for the code SRAM and the start
-  command. The top-level model answers the acquisition registers from
-  ``csl::AcqModel`` but does not run its searches.
-* Layout (``make pnr``), line and branch coverage and formal proofs of the
-  protocols are not set up.
+* Layout (``make pnr``) is set up for every unit but has been run for four
+  only. ``csl_front`` meets every check. ``csl_sync`` and ``csl_loop_lock``
+  (a part of ``csl_loop``) route clean and are proved equal to their RTL but
+  miss hold at both corners, by 141 ps and 87 ps at the slow corner, where an
+  input port reaches a flop or a macro pin through little logic. The SDC's
+  minimum input delay of 0 does not stand for the launching flop's clock
+  latency, and hold repair stopped at its buffer limit. A trial with a
+  120 ps minimum input delay met hold on ``csl_loop_lock``, but the SDC was
+  not changed. ``csl_host`` does not route clean (1,298 router violations,
+  mostly M4 spacing against the power pins beside its eight 128x64 register
+  files), so it has no slacks and no equivalence result. The parts of
+  ``csl_loop``, ``csl_track`` and ``csl_acq`` other than ``csl_loop_lock``
+  were not run, their own top levels are covered by no part, and
+  ``csl_acq_corr`` and ``csl_corr_integ`` are past 40,000 cells even alone.
+* Layout has no DRC or LVS beyond the router's own check, because the
+  platform has no sign-off deck for ASAP7, and the RAM and register-file
+  cells are empty in the merged GDS. At the fast corner, hold does not cover
+  paths through the A pin of the XOR2 and XNOR2 cells, whose fast library has
+  no such timing arc, and the macros have typical-corner timing only.
+* Gate-level simulation (``make gate``) covers the synthesized netlist, not
+  the routed ones. Its two register tests run in two states. Only the reset
+  check runs in four states, with idle inputs.
+* The phase jitter target over 50 ms at the top level (``loop_jitter``),
+  ``loop_pcpc_ramp``, ``sync_sec_l5`` and ``loop_lock_loss`` are in ``make
+  test-long`` and have not been run to the end. ``loop_jitter`` skips 100 ms
+  of settling before its 50 ms, so it needs about 58 million cycles, and
+  ``loop_pcpc_ramp`` about 40 million, which is three hours or more each in
+  the simulator. The 50 ms window is short against the loop's correlation
+  time of about 25 ms, so the figure it gives will carry a large sampling
+  error.
+* ``make ci`` with ``JOBS=2`` has not been run, so its limit of 100 minutes
+  is met only by an estimate from the serial run times (see the README).
+* The block is not released as version 1.0, because layout is incomplete
+  and static timing of the full design misses 384 MHz.
 
 Targets missed or not measured
 ------------------------------
 
-* Acquisition detection misses its target after two attempts. In 20 seeded
-  trials at 35 dB-Hz, 1 ms coherent and 10 noncoherent over plus or minus
-  1 kHz in five 500 Hz bins, the design located the signal within half a
-  chip and one bin in 13 (target 18) and detected it there in 10, every
-  result bit for bit with the model (``unit/acq +targets +trials=20``,
-  ``make test-long``, which fails and stays in). The model alone locates 16
-  (``unit/acqmodel``). The second attempt tried nine 250 Hz bins (no gain,
-  because with 1 ms coherent neighbouring bins respond almost equally), other
-  snapshot thresholds and refining from the four peaks, none of which helped.
-  The losses are the 2-bit snapshot (0.55 dB), the half-chip hypothesis grid
-  (about 0.6 dB on average, 2.5 dB at worst), the 500 Hz bins (0.3 dB on
-  average) and the 4-bit input (0.09 dB). With them the search's statistics
-  expect about 15 of 20, and even a lossless search would locate only about
-  96% of the time, because the true cell must beat all 10,230 noise cells.
-  Recovering the grid loss needs a design change: quarter-chip hypotheses
-  would break the 1.9 million cycle budget, and summing neighbouring
-  hypotheses recovered only part of it in a model study.
-* Static timing at the slow corner misses 384 MHz. The synthesis estimate of
-  the layout meets the clock for every unit and the full design, but static
-  timing of the unbuffered full netlist missed by 416.6 ps at the first
-  attempt (the notch product and the CORDIC) and, after those paths were
-  pipelined, by 149.2 ps at the second (``make synth``): the port path from
-  ``m_axi_wready`` into the dump ring's room flag (-149 ps), the code
-  generator's ``gen_s3`` to ``gen_s4`` step (-148 ps, 31 endpoints), the
-  rotated prompt in the discriminators (-47 ps) and the dump side's post
-  entry (-45 ps). Results move by up to about 100 ps between runs of the
-  same RTL. Hold is not timed, and the RAM macros have typical-corner timing
-  only.
-* The phase jitter and dynamics targets are measured on the loop unit alone
-  (``unit/loop``), not over 50 ms at the top level, because the full design
-  simulates at about 5,000 to 20,000 cycles a second.
-* ``loop_pcpc_ramp`` and ``sync_sec_l5`` (``make test-long``) are written but
-  have not been run. ``loop_pcpc_ramp`` takes about 40 million cycles, and its
-  ``KFA`` gain is a plain choice, not a tuned design.
+* Acquisition detection misses its target. ACQ_TRIALS The model alone
+  locates 159 of 200 trials (79.5%, ``unit/acqmodel +trials=200``, ``make
+  test-long``), which expects about 16 of 20, and an ideal floating-point
+  search of the same grid on the same signal generator locates 81.5%, so 18
+  of 20 is reached by a seeded run only about one time in five. The grid
+  itself (half-chip hypotheses, 500 Hz bins) is what limits it. The losses
+  left from the resampler to the noncoherent sum are 0.051 dB for the 4-bit
+  requantizer (0.001 dB over its 0.05 dB aim) and 0.037 dB for the carrier
+  table. Combining the two code cells around a peak gave no gain in the model
+  study, so it was not built.
+* Static timing of the full design misses 384 MHz at the slow corner by
+  128.4 ps (``make synth``: 628,247 cells, estimate of the layout met by
+  27 ps). The paths that missed before (``m_axi_wready`` into the dump
+  ring's room flag, the code generator's step, the rotated prompt, the dump
+  side's post entry, the input ports of the front end and the host) are
+  fixed. The new misses, 1,239 endpoints in ``csl_track`` and 13 in
+  ``csl_host``, start at the rate check's registered copy of the host's
+  staged rate (``host_rate_image_q``) and end in the stored rates, the
+  context RAM's write data and the command result, with one more in the
+  CORDIC of the loop unit (-8.4 ps). ``csl_track`` alone shows -402.9 ps
+  static with its estimate met by 5 ps, and ``csl_acq`` alone -45.5 ps in
+  its handover multiply. Results move by up to about 100 ps between runs of
+  the same RTL, and by more on a loaded machine. Hold is timed only in the
+  layouts above.
+* The phase jitter and dynamics targets are met on the loop unit
+  (``unit/loop``, ``make test-long``). The 50 ms top-level measurement is
+  above.
 
 Failing tests
 -------------
 
-* ``mode_switch`` of ``unit/loop`` fails (DR-11): a PCPC entry publishes its
-  first residual with no cycle reference, so a residual just below zero reads
-  as 0.99 cycle and the measured phase jumps by about 340 degrees at the
-  entry, with the design and the model in agreement. The loop unit test
-  reports it as a known failure and fails on any other test.
-* ``sync_soak`` fails on its first run against the design: a channel that it
-  stops does not reach the stopped state within the test's wait of 100,000
-  cycles. The records of the design and the model agree up to that point.
-  Whether the wait is too short for the interval in force (a stop ends at
-  the next interval boundary) or the design holds the channel has not been
-  traced.
-* The 20 acquisition trials of ``make test-long`` fail, as above.
+* ``queue_drop`` (``make test-long``) fails: it finds no dump dropped. It
+  commits on all 96 channels at every interval at the rate bound, also in
+  bursts of 96, and the loop unit kept up every time, while a stalled bus
+  makes the ring writer drop records rather than hold the queue. So the
+  queue's drop path, with its count, channel and gap flag, is checked in
+  ``unit/track`` and the loop's gap handling in ``unit/loop``, but no
+  top-level test reaches them.
 
 Weaknesses
 ----------
@@ -77,11 +90,26 @@ Weaknesses
 Tracking path and host
 ~~~~~~~~~~~~~~~~~~~~~~
 
-* Dump traffic above about one dump per 320 cycles overflows the dump queue,
-  because the loop unit takes up to about 200 cycles a dump. Intervals of at
-  least 1 ms keep far below that, but the field limits allow 16-chip codes,
-  and an overflow loses dumps with only the queue checker's assertion to show
-  it. The ring tests were retuned to stay within the rate.
+* The dump rate check counts dumps only. Apply markers also take the loop
+  unit's time, so commits at every interval on many channels near the bound
+  can outrun the loop unit, and dumps are then dropped and reported.
+  ``queue_drop`` shows that a commit at every interval on 96 channels at the
+  bound is not enough to overflow the queue.
+* A start marker that meets a full queue is dropped and reported like a
+  dump. The units behind the queue then ignore that generation until the next
+  start.
+* A commit of ``ST_SYNC`` or ``ST_INTERVAL`` returns an aligned channel to
+  1-epoch intervals, and the loop keeps the gains of its setup. Firmware must
+  commit gains fit for 1-epoch intervals in the same commit (review R3-5).
+  No second gain set for unaligned dumps is built, and no test covers the
+  case.
+* The rate check reads the host's staged image in the cycle before the
+  command is valid. A checker asserts that the image is then stable, and it
+  holds in every test.
+* Removing the loop and dump-side setup words from the slot pipeline saved
+  8,101 of 87,870 registers of ``csl_track`` and did not change the
+  simulation speed, which the simulated design's size sets (about 500,000
+  instructions a cycle, almost independent of activity).
 * Under multiplexing, an LFSR with ``epoch_reset`` is reloaded at the epoch
   wrap rather than at its first own chip of the epoch. The two differ only
   when that LFSR has a mask on the other stream, which no supported signal
@@ -95,26 +123,18 @@ Tracking path and host
   the macro's bit mask. Both rest on our simulation models, because the macro
   views state neither.
 * Sample counts beyond 2^32 are covered by small proofs of the counter and
-  compare arithmetic in the front end's unit folder, not by simulation, and
-  those proofs are not run in CI. ``TIME_HI`` is never non-zero in
-  simulation.
+  compare arithmetic in the front end (``make formal``), not by simulation.
+  ``TIME_HI`` is never non-zero in simulation.
 * With ``ON_PPS`` set and a PPS period below 16 samples, only the first PPS in
   a block gives a strobe. This is not tested.
 * A dump ring left disabled while channels run drops every dump and keeps
   ``ERR_STATUS.DUMP_DROP``, and so ``IRQ_STATUS.ERROR``, set.
-* The loop and dump-side setup words (272 bits) travel down the whole slot
-  pipeline, because the writeback of an applied commit stores the whole setup
-  word and the marker is pushed at the pipeline's end. ``csl_track`` now has
-  about 87,000 registers, as many as the whole design had before. A small
-  delay register file beside the pipeline would carry the words for less.
-* The context word is 869 bits and the setup word has grown by 272, so each
-  context bank takes four 64x256 macros and so does each setup bank.
+* The context word is 869 bits, so each context bank takes four 64x256
+  macros.
 * An acquisition start waits until the bank of its channel is free, which
   during the overlap of reads and writebacks in a sweep is not before the
   sweep ends. A handover decided there can turn late when its block is the
   next one.
-* The host keeps a 96 x 32 flop copy of the loop status so that its reads
-  never wait for measurement.
 * The split of the host register block was checked by the host unit test and
   the top-level tests, not by an equivalence check.
 * ``ring_disable`` checks that a ring geometry write is refused only while
@@ -125,31 +145,49 @@ Tracking path and host
   still fails a small share of seeds by chance.
 * The L5 and L2C channels of ``mixed_96`` correlate against noise only, so
   their sums are checked bit for bit but not for a correlation peak.
+* The GAP and ALIGNED record flags are checked against the model at the top
+  level only where a test drops dumps or aligns a channel, and in
+  ``unit/host`` with random bits.
+* A measurement is issued in the cycle after its valid is seen, so the
+  measurement ring takes at most one record every two cycles. A burst takes
+  eight cycles, so this rate is never reached.
+* The host's command valid reaches the tracking path's context RAM write data
+  with about 22 ps of estimated slack.
 
 Dump side
 ~~~~~~~~~
 
-* A commit that names only ``ST_SYNC`` restarts the dump side's search but
-  leaves the channel aligned, so the restarted search never gets a sync dump.
-* An alignment posted just before a commit of ``ST_INTERVAL`` can land after
-  it and align the channel on the old edge.
-* The dump side and the tracking path assume a code period of at least 1 ms.
-  With a shorter code, a later post replaces one still pending.
-* The count-and-margin rule of bit sync can declare sync on noise when the
-  time-out is long, because every bin keeps growing: ``unit/sync`` saw two
-  false declarations on noise channels over seeds 1 to 6.
+* The alignment timing and the one-bit alignment version assume that every
+  epoch is longer than 2,048 samples, which rests on the dump rate check and
+  the loop unit's code rate clamp. No test runs a code near that bound.
+* At 30 dB-Hz and the reset settings, bit sync declares on a wrong edge in
+  about 0.025% of searches (model study, ``unit/sync +study=20000``), so
+  about one ``unit/sync`` seed in 100 sees one such channel.
+* Secondary sync with NH10 and ``SEC_ERRORS`` of 1 matches a window of noise
+  with a probability of 22/1024 a dump, so three confirmed hits come about
+  once in 10^5 dumps, which is likely within a time-out of 65,535. This is an
+  estimate, not a run. The new bit sync rule does not cover the secondary
+  search.
+* A sync dump after a gap restarts the search, so a channel that had
+  declared sync but whose post was lost reads ``bit_sync`` and ``sec_sync``
+  clear until the new search ends. No top-level test drops a sync dump.
 * Secondary sync assumes that data symbols start on code edges, and
   secondary alignment assumes that the pilot and data codes start at the
   same epoch.
 * Posts reach the tracking path before their target block only while the loop
   unit takes entries within its budget, because the dump side holds at most
   eight entries ahead of it.
-* No test runs a channel with a bit length of 1, so the first of the two
-  wrap subtractions of the edge position is untested (mutant ``m42``, waived).
 
 Loop unit
 ~~~~~~~~~
 
+* A gap dump publishes its PCPC residual with a rate of 0, because the
+  interval length before it is unknown, so THETA misses one OMEGA.
+  ``gap_pcpc`` shows no slip with two drops at 45 dB-Hz.
+* An interval change in PCPC mode keeps OMEGA and G, which are per interval.
+  Only a change from 1 ms to 2 ms is tested.
+* At a PCPC exit the residual rate is not handed to the NCO; the PLL pulls it
+  in.
 * With ``KFA`` at 0 the PCPC FLL is of first order, and its NCO lags a
   100 Hz/s ramp at 20 ms intervals by about 8 Hz, which the residual loop
   carries. No ``KFA`` gain tried kept the phase error as low, so the tests run
@@ -160,34 +198,17 @@ Loop unit
   sees each step as a disturbance.
 * The PCPC residual rate uses a 16-bit reciprocal of the interval length, so
   at 20 ms intervals it is off by up to 2.4e-4 of itself.
-* Measurement adds the whole cycles of the evaluated PCPC residual to
-  ``CARR_CYCLES`` with no flag in the record. This carry is compared bit for
-  bit in ``unit/track`` and through the loop unit test's measured phase, not
-  in a top-level PCPC run.
 * The C/N0 window wipes data with the sign of each prompt's own I, which
   biases the estimate upward on weak signals.
-* The channel model's 1 ms prompt sums show about 1.7 dB less C/N0 than the
-  nominal figure less the closed-form quantization losses, and the cause has
-  not been found. The jitter bound uses the nominal figure, so ``jitter`` has
-  a thin margin, and the test prints the sigma at the measured C/N0 beside
-  it.
 * The tolerances of ``poles`` (5% of the step) and ``pcpc_fraction`` (1 Hz)
-  are the tests' own, because the requirements give none. ``pcpc_fraction``
-  first had 0.1 Hz, which a second seed missed (-0.383 Hz) because the PCPC
-  FLL leaves about 3 Hz RMS on the NCO word. The fault it looks for (DR-3) is
-  250 Hz off.
+  are the tests' own, because the requirements give none.
 * ``unit/loop`` fills the dumps' NCO words, interval length, input mode and
   marker fields from the channel model's context, because the channel model
-  makes no markers of the loop bench's own setup. ``mode_switch`` covers
-  DR-11 at 1 ms only; no test changes the interval length on a locked
-  channel, and no test reaches the update file's generation check from the
-  loop side.
-* The closed-loop top-level tests run on a fast code clock (71 us epochs)
-  to keep CI short, so their loops are wide (500 Hz PLL, 200 Hz DLL) and code
-  aiding is off. Their pull-in checks compare the first and last four dumps,
-  and ``loop_commit_race`` tries three commit offsets in one seed. Narrow loops
-  at 1 ms to 20 ms are checked only by ``unit/loop``. No test checks
-  ``LOOP_EVENT`` with a real lock loss, or ``ACQ_DONE`` at the top level.
+  makes no markers of the loop bench's own setup.
+* The closed-loop top-level tests in CI run on a fast code clock (71 us
+  epochs), so their loops are wide (500 Hz PLL, 200 Hz DLL) and code aiding
+  is off. Narrow loops at 1 ms and longer are run at the top level only in
+  ``make test-long``.
 * The rotated prompt is exact only to about 5 parts per million of its
   magnitude, because the rotation can leave up to 0.02 LSB of angle and the
   gain constant has 16 bits. The angle outputs do not depend on it.
@@ -196,59 +217,93 @@ Loop unit
   correlation shapes into sines.
 * The discriminator datapath has no output backpressure, and a stalled host
   ready stalls the loop unit after its update is posted.
+* The state word gained the code rate reference ``R_REF``, which takes one
+  more 128x64 macro.
 
 Acquisition
 ~~~~~~~~~~~
 
-* The four peaks are the four strongest cells with no separation, so a strong
-  signal fills them with its own neighbouring cells.
+* The peaks come from a ranked list of eight cells that drops the
+  neighbours of stronger cells. A peak can still read a weaker cell, or 0,
+  when a strong cell removes more kept neighbours than the four spare places
+  cover after a distinct cell fell off the list. No design test has a
+  directed case of it, and the model's self-test has the review's six cells.
+* A job that reuses a snapshot is searched at the capture's rate when its own
+  rate lies within about 15 ppm of it, so at that limit the code drifts by a
+  quarter chip over a 16 ms C/A snapshot.
+* ``unit/acq`` runs no detection trial in its default run. The 18-of-20
+  target is checked over 20 trials by ``acq +targets +trials=20`` (``make
+  test-long``).
+* Mutant ``m39`` is found by its line hint, and the nearest copy of its text
+  is the per-cycle default of ``ctrl_post_start`` by two lines. More lines
+  above it in ``csl_acq_ctrl.sv`` would move it to the reset value.
+* A handover refused as late is reached only in ``unit/acq``, because at the
+  top level the start is decided long before its block.
+* The top-level tests find the handover's block index by searching for the
+  one that reproduces the design's start block, so a design that used a wrong
+  but recent index would pass them.
+* ``csl_acq_regs`` checks the queue count in the cycle of a push request and
+  pushes one cycle later, so two accepted push requests in consecutive cycles
+  with 15 jobs queued would overflow the queue. One-cycle window requests
+  with the host waiting for done keep requests two cycles apart, and two
+  assertions would catch it in simulation.
 * Acquisition searches only unmultiplexed codes and applies no secondary
   code, so an L2C search is refused and coherent lengths past one secondary
   chip lose correlation at its sign changes.
-* A job that reuses a snapshot must have the capturing job's rate and BOC
-  flag, and nothing checks it. Results are not queued, so an unread result is
-  overwritten.
-* The handover starts its channel 64 blocks ahead of the block being swept,
-  which assumes the start path decides within that time. The specification
-  does not pin the cycle in which a handover reads the current block, so
-  ``unit/acq`` accepts any block index sent in the 2,000 cycles before the
-  start command.
 * The job queue keeps 16 jobs of about 560 bits in nine 64-word macros.
-* ``pd.py`` estimates the chance that the true cell passes the threshold,
-  not the located count, which needs the strongest of all cells near the
-  truth. The 20-trial runs do not see the same noise across settings, so two
-  settings cannot be compared trial by trial.
 
 Input conditioning
 ~~~~~~~~~~~~~~~~~~
 
+* The DC estimate is subtracted on the half-LSB grid, so an offset is
+  removed only to within a quarter of an input LSB, and the threshold servo
+  dithers across a converter level from window to window (``unit/front``:
+  occupancy 473 to 897 for a target of 676). The input chain's loss with the
+  servo on is 0.81 dB against 0.83 dB computed (``unit/model``).
 * The notches and the blanker are checked bit for bit in ``unit/front`` and
   at the top level. With two tones in 4-bit input, notch 2 settled about
   0.005 cycle per sample from its tone, so the unit test bounds its estimate
-  at 0.01 cycle per sample only. The notch estimate never reaches saturation
-  in the tests (mutant ``m46``, waived).
+  at 0.01 cycle per sample only. ``unit/front`` drives notch 1's estimate
+  into its upper limit, but no test reaches the lower limit, and notch 2
+  never saturates.
 * The notch prediction is ready nine cycles after a sample's accept, and
   the threshold servo's step lands nine cycles after the accept of a
   window's last sample, so the ten-cycle sample spacing has one cycle to
   spare and a longer pipeline would need both moved.
-* ``REFUSE_COUNT`` and ``IC_BLANK_COUNT`` move one cycle after their event.
+* ``REFUSE_COUNT`` and ``IC_BLANK_COUNT`` move one cycle after their event,
+  and two cycles after a refused PPS or strobe arm.
 * ``cond_cw_notch`` shows that the channel keeps its correlation peak (prompt
   over very early at least 2.0 dB, against 2.5 dB at most for its spacing)
   with one seed and 0.3 dB of margin. It does not show that the notch is
   needed, because the satellite would likely show without the notch too.
 
-Mutants
-~~~~~~~
+Verification
+~~~~~~~~~~~~
 
-* The mutant rows of the loop unit (``m31`` to ``m34``) and of acquisition
-  (``m38`` to ``m41``) are not in CI, although both units' own tests pass,
-  because three of them survive and both waivers are taken. ``m33`` and
-  ``m41`` change the reset value of a flop that no output can see before it
-  is loaded (the reciprocal's step count and the multiplier's digit index),
-  and ``m31`` swaps which half of a split product the loop unit's rate
-  multiply issues first. All three look equivalent by reasoning but have no
-  proof yet. ``m32``, ``m38``, ``m39`` and ``m40`` are killed by their tests.
-
-* The mutant equivalence proofs of ``csl_host_regs`` rest on how the slave and
-  the code memory read two flags today (only with their request or done), and
-  the FIFO proof covers depths 16, 96 and 192 at reduced widths.
+* The formal proofs cut what they do not need. The loop unit's progress bound
+  of 16 cycles is proved with its datapath replaced by stand-ins that answer
+  within 3 cycles, so its true bound adds the datapath's latency, which no
+  proof or checker bounds. No proof covers the RAM and register-file wrappers
+  or the macro models. ``csl_fifo`` is proved at depths 2, 4 and 5 only. The
+  commit file's data is proved for the carrier frequency and loop word 0
+  only. The ring writer's sequence numbers and the AXI writer's progress are
+  not proved.
+* The mutant proofs of ``csl_host_regs`` rest on how the slave and the code
+  memory read two flags today (only with their request or done), the FIFO
+  proof covers depths 16, 96 and 192 at reduced widths, and the proof of
+  ``m31`` cuts the multiplier's partial products, assuming that equal
+  operands give equal products.
+* Gate-level simulation and layout are outside CI.
+* Fourteen of the longest top-level runs moved from CI to ``make test-long``
+  to keep ``make ci`` within its time on two cores. The secondary sync of
+  ``sync_sec_short`` and the 96 mixed signals of ``mixed_96`` are reached by
+  no CI test since.
+* The model does not predict queue drops or the holding of applies while
+  the queue is nearly full, so ``QUEUE_DROP_COUNT``, ``QUEUE_DROP_CHAN`` and
+  ``ERR_STATUS.QUEUE_DROP`` are left out of its read predictions and the
+  tests check them directly. The model's own self-tests of the NCO and epoch
+  rules on short codes switch its dump rate check off.
+* The signal generator still quantizes mid-tread by default, with a level at
+  zero, so that older tests keep their stimulus. ``unit/acq`` uses it with DC
+  removal off, so its trials may carry part of the loss that mid-tread input
+  caused in the loop tests.
