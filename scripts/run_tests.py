@@ -16,6 +16,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 INCLUDE_DIRS = ["include", "dv/tb", "dv/model", "dv/siggen", "dv/tests"]
 MACRO_MODELS = ["dv/macros/csl_macro_pkg.sv", "dv/macros/csl_sram_model.sv",
                 "dv/macros/csl_regfile_model.sv"]
+# Unit builds that may run at once; each uses every job, set in main()
+BUILD_SLOTS = threading.Semaphore(1)
 
 
 def read_lines(path):
@@ -179,7 +181,8 @@ def unit_test(folder, args, results, known, extra=None, tag=""):
             return
         binary = os.path.join(out, "tb")
 
-    ok, reason = run(command, build_log, args.build_timeout)
+    with BUILD_SLOTS:
+        ok, reason = run(command, build_log, args.build_timeout)
     if not ok:
         results.record(label, False, "build " + reason, build_log, known.get(label))
         return
@@ -224,20 +227,21 @@ def known_failures(results):
     return known
 
 
-def top_tests(args, results, known):
+def top_tests(args, results, known, pool):
+    """Build the top level, then give its runs to the pool; returns their futures."""
     list_path = os.path.join(ROOT, args.list)
     test_sources = sorted(glob.glob("dv/tests/*.cpp", root_dir=ROOT))
     if not os.path.isfile(list_path) or not test_sources:
         print("SKIPPED top-level tests: dv/tests/tests.txt or dv/tests/*.cpp does not exist yet "
               "(this is not a pass)", flush=True)
-        return
+        return []
     tests = read_lines(list_path)
     if args.tests:
         tests = [line for line in tests if line.split()[0] in args.tests.split()]
     if not tests:
         print("SKIPPED top-level tests: dv/tests/tests.txt lists no test (this is not a pass)",
               flush=True)
-        return
+        return []
 
     out = os.path.join(args.build, "tb")
     os.makedirs(out, exist_ok=True)
@@ -255,7 +259,7 @@ def top_tests(args, results, known):
         for line in tests:
             name = line.split()[0]
             results.record("top/" + name, False, "build " + reason, build_log, known.get(name))
-        return
+        return []
 
     binary = os.path.abspath(os.path.join(out, "csl_tb"))
 
@@ -264,14 +268,9 @@ def top_tests(args, results, known):
         log = os.path.join(out, "%03d_%s.log" % (index, words[0]))
         ok, reason = run([binary, "--test", words[0]] + words[1:] + args.plusargs, log,
                          args.run_timeout, coverage=coverage_file(args, "%03d_%s" % (index, words[0])))
-        return line, ok, reason, log
+        results.record("top/" + line, ok, reason, log, known.get(line.split()[0]))
 
-    # Tests run side by side, one per job
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, index, line) for index, line in enumerate(tests)]
-        for future in concurrent.futures.as_completed(futures):
-            line, ok, reason, log = future.result()
-            results.record("top/" + line, ok, reason, log, known.get(line.split()[0]))
+    return [pool.submit(run_one, index, line) for index, line in enumerate(tests)]
 
 
 def main():
@@ -314,7 +313,10 @@ def main():
         folders = []
     # Unit tests are listed as unit/<name>
     known = known_failures(results)
-    # Unit builds run two at a time on four jobs or more; each build uses every job
+    # Unit builds run two at a time on four jobs or more, since each uses every
+    # job; unit runs and top-level runs take one job each from a shared pool
+    global BUILD_SLOTS
+    BUILD_SLOTS = threading.Semaphore(max(1, args.jobs // 4))
     runs = [(os.path.relpath(folder, ROOT), None, "") for folder in folders]
     if args.unit_list:
         for index, line in enumerate(read_lines(os.path.join(ROOT, args.unit_list))):
@@ -323,15 +325,15 @@ def main():
                 results.record("unit/" + line, False, "no such folder", args.unit_list)
                 continue
             runs.append((os.path.join("dv/unit", words[0]), words[1:], "_long%d" % index))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(unit_test, folder, args, results, known, extra, tag)
                    for folder, extra, tag in runs]
+        if args.no_top or (wanted and not args.tests):
+            print("SKIPPED top-level tests: not asked for", flush=True)
+        else:
+            futures += top_tests(args, results, known, pool)
         for future in futures:
             future.result()
-    if args.no_top or (wanted and not args.tests):
-        print("SKIPPED top-level tests: not asked for", flush=True)
-    else:
-        top_tests(args, results, known)
 
     total = len(results.passed) + len(results.failed) + len(results.known)
     if results.known:
