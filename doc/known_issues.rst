@@ -45,7 +45,13 @@ Features not built or not run
 Targets missed or not measured
 ------------------------------
 
-* Acquisition detection misses its target. ACQ_TRIALS The model alone
+* Acquisition detection misses its target after two attempts. In 20 seeded
+  trials at 35 dB-Hz, 1 ms coherent and 10 noncoherent over plus or minus
+  1 kHz (``unit/acq +targets +trials=20``, ``make test-long``), the design
+  located the signal within half a chip and one bin in 13 (target 18) and
+  detected it there in 9, every result bit for bit with the model. That is
+  the count of the 2-bit snapshot before, and ``pd.py`` expects 11.1
+  detections for those trials. The model alone
   locates 159 of 200 trials (79.5%, ``unit/acqmodel +trials=200``, ``make
   test-long``), which expects about 16 of 20, and an ideal floating-point
   search of the same grid on the same signal generator locates 81.5%, so 18
