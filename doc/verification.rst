@@ -826,8 +826,9 @@ flop with no reset does this job.
    * - ``update_file``
      - ``csl_update_file``, one free channel: one update and one alignment
        entry per channel, a later post replaces the earlier one, a post in
-       the read cycle or the consume cycle outlives the consume, and the
-       read returns the latest post
+       the read cycle or the consume cycle outlives the consume, the read
+       returns the latest post, and an alignment entry posted under another
+       alignment version is dropped at its read
      - k-induction, depth 3
      - ``update_file/``
      - ``csl_update_order_chk``
@@ -954,14 +955,13 @@ The times below are wall-clock seconds of one ``make formal`` run with
      - pass
      - 3.1
    * - ``front_strobe_gen``
-     - fails, see below
-     - 1.4
+     - pass
+     - 3.1
 
-The front end's strobe proof fails in its base case because the strobe
-compare and period are now registered a cycle before use. The proof still expects the
-value on ``host_front_stb_cmp`` in the cycle of an arm, while the design steps
-from its copy of the cycle before. Either the proof or the rule for writing
-``STB_CMP`` ahead of an arm has to change.
+The front end copies the strobe compare and period a cycle before it uses
+them, so the strobe proof steps from those copies. ``csl_front_chk`` asserts
+in simulation that ``STB_CMP`` is stable in the cycle before an arm, which
+makes the copies equal to the port values then.
 
 Coverage
 --------
