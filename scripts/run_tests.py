@@ -145,7 +145,9 @@ def unit_test(folder, args, results, known, extra=None, tag=""):
         results.record(label, False, "no TOP file", folder)
         return
     top = open(top_path).read().strip()
-    harness = sorted(glob.glob(os.path.join(folder, "*.cpp")))
+    # Absolute paths, so that __FILE__ in a harness names its folder whatever
+    # folder the simulator compiles from
+    harness = sorted(glob.glob(os.path.join(ROOT, folder, "*.cpp")))
     testbench = os.path.join(folder, "tb.sv")
     start = time.time()
 
@@ -251,7 +253,7 @@ def top_tests(args, results, known, pool):
         sources += sorted(glob.glob(folder + "/*.cpp", root_dir=ROOT))
     command = shlex.split(args.sim) + ["--top-module", "csl_baseband", "-Mdir", out, "-o", "csl_tb"]
     command += ["-f", "rtl/csl_baseband_sim.f"] + shlex.split(args.sim_cpp) + include_flags()
-    command += sources
+    command += [os.path.join(ROOT, source) for source in sources]
     start = time.time()
     ok, reason = run(command, build_log, args.build_timeout)
     print("  top-level build took %.1f s" % (time.time() - start), flush=True)
