@@ -79,12 +79,12 @@ mutants:
 	SIM_BUILD="$(SIM_BUILD)" SIM_CPP="$(SIM_CPP)" SIM_SV="$(SIM_SV)" \
 	  python3 scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS)
 
-# Long runs outside CI: 20 ms intervals and soaks, listed in dv/tests/tests_long.txt, and the
+# Long runs outside CI, up to ten hours each: 20 ms intervals and soaks, listed in dv/tests/tests_long.txt, and the
 # unit runs of dv/tests/units_long.txt
 test-long:
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --no-units --list dv/tests/tests_long.txt \
 	  --unit-list dv/tests/units_long.txt \
-	  --tests "$(TESTS)" --run-timeout 3600 --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)"
+	  --tests "$(TESTS)" --run-timeout 36000 --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)"
 
 # Every step runs, in this order, and the target fails if any of them failed
 ci:

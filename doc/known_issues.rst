@@ -30,8 +30,9 @@ Features not built or not run
   the routed ones. Its two register tests run in two states. Only the reset
   check runs in four states, with idle inputs.
 * The phase jitter target over 50 ms at the top level (``loop_jitter``),
-  ``loop_pcpc_ramp``, ``sync_sec_l5`` and ``loop_lock_loss`` are in ``make
-  test-long`` and have not been run to the end. ``loop_jitter`` skips 100 ms
+  ``loop_pcpc_ramp`` and ``sync_sec_l5`` are in ``make test-long`` and have
+  not been run to the end. ``loop_lock_loss`` (a real loss of lock with
+  narrow loops at 1 ms) passed there. ``loop_jitter`` skips 100 ms
   of settling before its 50 ms, so it needs about 58 million cycles, and
   ``loop_pcpc_ramp`` about 40 million, which is three hours or more each in
   the simulator. The 50 ms window is short against the loop's correlation

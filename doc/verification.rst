@@ -490,7 +490,7 @@ rather than in CI:
      - Narrow loops (15 Hz PLL, 2 Hz DLL) at 1 ms on the real C/A code rate.
        Once the lock flag is up the signal is removed, and ``LOOP_EVENT`` must
        rise with ``LOCK_LOSS`` and a slip flag or count in the records. It
-       takes about 16 million cycles
+       takes about 10.5 million cycles
    * - ``loop_pcpc_ramp``
      - PCPC from the start on a 100 Hz/s Doppler ramp at the C/A code rate,
        20 ms intervals over 104 ms of signal (40 million cycles), with the
