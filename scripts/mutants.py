@@ -275,11 +275,12 @@ def run_one(row, timeout, equivalent):
     if not apply(row, tree):
         return row, "gone", "line not found"
     # A row with a proof is decided by it; its test runs only if the proof fails
+    proof_reason = ""
     if row["id"] in equivalent:
-        proved, reason = prove(row, tree, equivalent[row["id"]]["method"])
+        proved, proof_reason = prove(row, tree, equivalent[row["id"]]["method"])
         if proved:
             shutil.rmtree(tree, ignore_errors=True)
-            return row, "equivalent", reason + ", test not run"
+            return row, "equivalent", proof_reason + ", test not run"
     kind, name = row["test"].split(":", 1)
     select = ["--units", name] if kind == "unit" else ["--tests", name]
     command = [sys.executable, os.path.join(tree, "scripts", "run_tests.py"),
@@ -303,7 +304,7 @@ def run_one(row, timeout, equivalent):
     if result.returncode == 0 and re.search(r"^PASS ", output, re.M):
         verdict, reason = "survived", "test passed"
         if row["id"] in equivalent:
-            reason = "test passed, proof failed"
+            reason = "test passed, " + proof_reason
         shutil.rmtree(tree, ignore_errors=True)
         return row, verdict, reason
     return row, "error", "runner output not understood"
