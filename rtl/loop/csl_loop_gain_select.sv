@@ -52,15 +52,13 @@ module csl_loop_gain_select
       end
       3'd2: begin
         if (calc_gain_pcpc) begin
-          gain_calc_a = 17'(calc_gain_g);
-        end else begin
-          gain_calc_a = error_operand(calc_gain_e_p);
-        end
-        gain_calc_b     = gain_operand(calc_gain_setup.kf.mantissa);
-        gain_calc_shift = calc_gain_setup.kf.shift;
-        if (calc_gain_pcpc) begin
+          gain_calc_a     = 17'(calc_gain_g);
           gain_calc_b     = gain_operand(calc_gain_setup.kff.mantissa);
           gain_calc_shift = calc_gain_setup.kff.shift;
+        end else begin
+          gain_calc_a     = error_operand(calc_gain_e_p);
+          gain_calc_b     = gain_operand(calc_gain_setup.kf.mantissa);
+          gain_calc_shift = calc_gain_setup.kf.shift;
         end
       end
       3'd3: begin
