@@ -1,21 +1,31 @@
-# Run from the repository root: sby -f -d WORK dv/formal/ring_writer/ring_writer.sby
-# The record FIFO's storage is cut to free read data. Its order is the fifo
-# proof's, and the bursts' order is the axi_writer proof's.
+# Run from the repository root: sby -f -d WORK dv/formal/ring_writer/ring_writer.sby TASK
+# accounting: the record FIFO's storage is cut to free read data. Its order
+# is the fifo proof's, and the bursts' order is the axi_writer proof's.
+# seq: the FIFO keeps the top 32 bits of each entry, which hold the sequence
+# number, and the rest reads free.
+[tasks]
+accounting
+seq
+
 [options]
-mode prove
-depth 4
+accounting: mode prove
+accounting: depth 4
+seq: mode prove
+seq: depth 4
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang csl_pkg.sv csl_rf_1r1w_mask_cut.sv csl_rf_1r1w.sv csl_fifo.sv csl_fifo_inv.sv csl_record_build.sv csl_ring_ctrl.sv csl_axi_writer.sv csl_ring_writer.sv csl_ring_writer_fv.sv csl_ring_writer_bind.sv --top csl_ring_writer
+accounting: read_slang csl_pkg.sv csl_rf_1r1w_mask_cut.sv csl_rf_1r1w.sv csl_fifo.sv csl_fifo_inv.sv csl_record_build.sv csl_ring_ctrl.sv csl_axi_writer.sv csl_ring_writer.sv csl_ring_writer_fv.sv csl_ring_writer_bind.sv --top csl_ring_writer
+seq: read_slang csl_pkg.sv csl_rf_1r1w_mask_top.sv csl_rf_1r1w.sv csl_fifo.sv csl_fifo_inv.sv csl_record_build.sv csl_ring_ctrl.sv csl_axi_writer.sv csl_ring_writer.sv csl_ring_seq_fv.sv csl_ring_seq_bind.sv --top csl_ring_writer
 prep -top csl_ring_writer
 async2sync
 
 [files]
 rtl/csl_pkg.sv
-dv/formal/common/csl_rf_1r1w_mask_cut.sv
+accounting: dv/formal/common/csl_rf_1r1w_mask_cut.sv
+seq: dv/formal/common/csl_rf_1r1w_mask_top.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/common/csl_fifo.sv
 dv/formal/common/csl_fifo_inv.sv
@@ -23,5 +33,7 @@ rtl/host/csl_record_build.sv
 rtl/host/csl_ring_ctrl.sv
 rtl/host/csl_axi_writer.sv
 rtl/host/csl_ring_writer.sv
-dv/formal/ring_writer/csl_ring_writer_fv.sv
-dv/formal/ring_writer/csl_ring_writer_bind.sv
+accounting: dv/formal/ring_writer/csl_ring_writer_fv.sv
+accounting: dv/formal/ring_writer/csl_ring_writer_bind.sv
+seq: dv/formal/ring_writer/csl_ring_seq_fv.sv
+seq: dv/formal/ring_writer/csl_ring_seq_bind.sv
