@@ -1,4 +1,5 @@
-// Pending update checks against a copy of every channel's valid flags
+// Pending update checks against a copy of every channel's valid flags and
+// alignment versions
 module csl_update_order_chk
   import csl_pkg::*;
 (
@@ -13,6 +14,9 @@ module csl_update_order_chk
     input logic                     sched_slot_valid,
     input logic [CSL_CHANNEL_W-1:0] sched_slot_channel,
     input logic                     life_read_abort,
+    input logic                     life_read_apply,
+    input logic [   CSL_FIELDS-1:0] commit_read_mask,
+    input logic                     align_post_version,
     input logic                     update_read_valid,
     input logic                     align_read_valid,
     input logic                     align_stale,
@@ -24,12 +28,50 @@ module csl_update_order_chk
   // A post is pending until a start, an abort or stage 1 consumes it. Stage
   // 1 consumes the channel read one cycle before, so a post in that read
   // cycle or in the consume cycle stays.
-  logic [CSL_CHANNELS-1:0] update_pending;
-  logic [CSL_CHANNELS-1:0] align_pending;
-  logic                    read_before;
+  logic [ CSL_CHANNELS-1:0] update_pending;
+  logic [ CSL_CHANNELS-1:0] align_pending;
+  logic                     read_before;
   logic [CSL_CHANNEL_W-1:0] read_channel_before;
-  logic                    update_at_read;
-  logic                    align_at_read;
+  logic                     update_at_read;
+  logic                     align_at_read;
+
+  // Alignment versions: a start clears the channel's, a slot that applies a
+  // commit naming ST_INTERVAL or ST_SYNC flips it, and a post keeps its own.
+  // The slot compares the entry with the version after that slot's commit.
+  logic [ CSL_CHANNELS-1:0] channel_version;
+  logic [ CSL_CHANNELS-1:0] entry_version;
+  logic                     read_restart;
+  logic                     read_stale;
+
+  assign read_restart = sched_slot_valid && life_read_apply &&
+      (commit_read_mask[CSL_FIELD_INTERVAL] || commit_read_mask[CSL_FIELD_SYNC]);
+
+  always_comb begin
+    read_stale = 1'b0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      if (sched_slot_channel == CSL_CHANNEL_W'(channel)) begin
+        read_stale = entry_version[channel] != (channel_version[channel] ^ read_restart);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      channel_version <= '0;
+      entry_version   <= '0;
+    end else begin
+      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+        if (life_store_start && life_store_start_channel == CSL_CHANNEL_W'(channel)) begin
+          channel_version[channel] <= 1'b0;
+        end else if (read_restart && sched_slot_channel == CSL_CHANNEL_W'(channel)) begin
+          channel_version[channel] <= !channel_version[channel];
+        end
+        if (sync_track_align_valid && sync_track_align_channel == CSL_CHANNEL_W'(channel)) begin
+          entry_version[channel] <= align_post_version;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,7 +82,7 @@ module csl_update_order_chk
       update_at_read      <= 1'b0;
       align_at_read       <= 1'b0;
     end else begin
-      read_before         <= sched_slot_valid;
+      read_before <= sched_slot_valid;
       read_channel_before <= sched_slot_channel;
       update_at_read      <= sched_slot_valid && loop_track_update_valid &&
           loop_track_update_channel == sched_slot_channel;
@@ -60,7 +102,7 @@ module csl_update_order_chk
           align_pending[channel] <= 1'b1;
         end else if (dropped || (prep_align_clear && !align_at_read &&
                                  prep_update_channel == CSL_CHANNEL_W'(channel)) ||
-                     (sched_slot_valid && align_stale &&
+                     (sched_slot_valid && read_stale &&
                       sched_slot_channel == CSL_CHANNEL_W'(channel))) begin
           align_pending[channel] <= 1'b0;
         end
@@ -84,7 +126,11 @@ module csl_update_order_chk
   align_read_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_slot_valid && 32'(sched_slot_channel) < CSL_CHANNELS |->
-      align_read_valid == (align_pending[sched_slot_channel] && !align_stale));
+      align_read_valid == (align_pending[sched_slot_channel] && !read_stale));
+
+  align_stale_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid && 32'(sched_slot_channel) < CSL_CHANNELS |-> align_stale == read_stale);
 
 endmodule
 
@@ -100,6 +146,9 @@ bind csl_update_file csl_update_order_chk u_csl_update_order_chk (
     .sched_slot_valid         (sched_slot_valid),
     .sched_slot_channel       (sched_slot_channel),
     .life_read_abort          (life_read_abort),
+    .life_read_apply          (life_read_apply),
+    .commit_read_mask         (commit_read_mask),
+    .align_post_version       (sync_track_align.align_version),
     .update_read_valid        (update_read_valid),
     .align_read_valid         (align_read_valid),
     .align_stale              (align_stale),
