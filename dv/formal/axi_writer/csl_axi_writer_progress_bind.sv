@@ -1,0 +1,22 @@
+bind csl_axi_writer csl_axi_writer_progress_fv u_progress_fv (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .writer_ring_issue   (writer_ring_issue),
+    .writer_ring_response(writer_ring_response),
+    .m_axi_awvalid       (m_axi_awvalid),
+    .m_axi_awready       (m_axi_awready),
+    .m_axi_wvalid        (m_axi_wvalid),
+    .m_axi_wready        (m_axi_wready),
+    .m_axi_wlast         (m_axi_wlast),
+    .m_axi_bvalid        (m_axi_bvalid),
+    .m_axi_bready        (m_axi_bready),
+    .aw_ahead            (aw_ahead),
+    .beat                (beat),
+    .buffer_count        (buffer_count),
+    .w_valid             (w_valid),
+    .w_last              (w_last),
+    .skid_valid          (skid_valid),
+    .skid_last           (skid_last),
+    .outstanding         (outstanding),
+    .response_valid      (response_valid)
+);
