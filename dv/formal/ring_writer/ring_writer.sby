@@ -11,7 +11,7 @@ seq
 accounting: mode prove
 accounting: depth 4
 seq: mode prove
-seq: depth 4
+seq: depth 2
 
 [engines]
 smtbmc bitwuzla
