@@ -40,10 +40,10 @@ module csl_axi_writer_progress_fv
   logic b_fire;
   logic beats_owed;
   logic [4:0] written;
-  logic [1:0] aw_stall;
-  logic [1:0] w_stall;
-  logic [2:0] b_stall;
-  logic [2:0] w_idle;
+  logic [7:0] aw_stall;
+  logic [7:0] w_stall;
+  logic [7:0] b_stall;
+  logic [7:0] w_idle;
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign w_fire = m_axi_wvalid && m_axi_wready;
@@ -60,10 +60,10 @@ module csl_axi_writer_progress_fv
       w_idle   <= '0;
     end else begin
       written  <= written + 5'(w_fire && m_axi_wlast) - 5'(b_fire);
-      aw_stall <= m_axi_awvalid && !m_axi_awready ? aw_stall + 2'd1 : '0;
-      w_stall  <= m_axi_wvalid && !m_axi_wready ? w_stall + 2'd1 : '0;
-      b_stall  <= written != '0 && !m_axi_bvalid ? b_stall + 3'd1 : '0;
-      w_idle   <= beats_owed && !w_fire ? w_idle + 3'd1 : '0;
+      aw_stall <= m_axi_awvalid && !m_axi_awready ? aw_stall + 8'd1 : '0;
+      w_stall  <= m_axi_wvalid && !m_axi_wready ? w_stall + 8'd1 : '0;
+      b_stall  <= written != '0 && !m_axi_bvalid ? b_stall + 8'd1 : '0;
+      w_idle   <= beats_owed && !w_fire ? w_idle + 8'd1 : '0;
     end
   end
 
@@ -81,14 +81,14 @@ module csl_axi_writer_progress_fv
   end
 
   // Watched record, from its issue to its ring's response
-  logic       watch_pick;
-  logic       watching;
-  logic [1:0] stage;
-  logic [5:0] remaining_beats;
-  logic [3:0] remaining_responses;
-  logic [9:0] age;
-  logic [5:0] beats_loaded;
-  logic [3:0] loaded;
+  logic        watch_pick;
+  logic        watching;
+  logic [ 1:0] stage;
+  logic [ 5:0] remaining_beats;
+  logic [ 3:0] remaining_responses;
+  logic [15:0] age;
+  logic [ 5:0] beats_loaded;
+  logic [ 3:0] loaded;
 
   localparam logic [1:0] StageAddress = 2'd0;
   localparam logic [1:0] StageBeats = 2'd1;
@@ -120,10 +120,10 @@ module csl_axi_writer_progress_fv
         stage <= StageAddress;
         remaining_beats <= beats_loaded + 6'(CSL_RECORD_BEATS) - 6'(w_fire);
         remaining_responses <= loaded + 4'd1 - 4'(b_fire);
-        age <= 10'd1;
+        age <= 16'd1;
       end
     end else begin
-      age <= age + 10'd1;
+      age <= age + 16'd1;
       if (remaining_beats != '0) remaining_beats <= remaining_beats - 6'(w_fire);
       if (remaining_responses != '0) remaining_responses <= remaining_responses - 4'(b_fire);
       case (stage)
@@ -166,7 +166,7 @@ module csl_axi_writer_progress_fv
         assert (remaining_responses != '0 || stage == StageRing);
         case (stage)
           StageAddress: begin
-            assert (m_axi_awvalid && age == 10'(aw_stall) + 10'd1);
+            assert (m_axi_awvalid && age == 16'(aw_stall) + 16'd1);
             assert (remaining_beats >= 6'(CSL_RECORD_BEATS));
             assert (remaining_beats == beats_loaded && remaining_responses == loaded);
             assert (32'(written) < 32'(remaining_responses));
