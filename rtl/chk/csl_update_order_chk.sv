@@ -3,26 +3,29 @@
 module csl_update_order_chk
   import csl_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     loop_track_update_valid,
-    input logic [CSL_CHANNEL_W-1:0] loop_track_update_channel,
-    input logic                     sync_track_align_valid,
-    input logic [CSL_CHANNEL_W-1:0] sync_track_align_channel,
-    input logic                     life_store_start,
-    input logic [CSL_CHANNEL_W-1:0] life_store_start_channel,
-    input logic                     sched_slot_valid,
-    input logic [CSL_CHANNEL_W-1:0] sched_slot_channel,
-    input logic                     life_read_abort,
-    input logic                     life_read_apply,
-    input logic [   CSL_FIELDS-1:0] commit_read_mask,
-    input logic                     align_post_version,
-    input logic                     update_read_valid,
-    input logic                     align_read_valid,
-    input logic                     align_stale,
-    input logic                     prep_update_clear,
-    input logic                     prep_align_clear,
-    input logic [CSL_CHANNEL_W-1:0] prep_update_channel
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                loop_track_update_valid,
+    input logic            [CSL_CHANNEL_W-1:0] loop_track_update_channel,
+    input csl_update_t                         loop_track_update,
+    input logic                                sync_track_align_valid,
+    input logic            [CSL_CHANNEL_W-1:0] sync_track_align_channel,
+    input csl_align_post_t                     sync_track_align,
+    input logic                                life_store_start,
+    input logic            [CSL_CHANNEL_W-1:0] life_store_start_channel,
+    input logic                                sched_slot_valid,
+    input logic            [CSL_CHANNEL_W-1:0] sched_slot_channel,
+    input logic                                life_read_abort,
+    input logic                                life_read_apply,
+    input logic            [   CSL_FIELDS-1:0] commit_read_mask,
+    input logic                                update_read_valid,
+    input csl_update_t                         update_slot_entry_s1,
+    input csl_align_post_t                     align_slot_entry_s1,
+    input logic                                align_read_valid,
+    input logic                                align_stale,
+    input logic                                prep_update_clear,
+    input logic                                prep_align_clear,
+    input logic            [CSL_CHANNEL_W-1:0] prep_update_channel
 );
 
   // A post is pending until a start, an abort or stage 1 consumes it. Stage
@@ -67,7 +70,7 @@ module csl_update_order_chk
           channel_version[channel] <= !channel_version[channel];
         end
         if (sync_track_align_valid && sync_track_align_channel == CSL_CHANNEL_W'(channel)) begin
-          entry_version[channel] <= align_post_version;
+          entry_version[channel] <= sync_track_align.align_version;
         end
       end
     end
@@ -132,6 +135,58 @@ module csl_update_order_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_slot_valid && 32'(sched_slot_channel) < CSL_CHANNELS |-> align_stale == read_stale);
 
+  // Last post of each kind per channel, which the slot read returns a cycle
+  // later whether or not it is still pending
+  csl_update_t     [CSL_CHANNELS-1:0] last_update;
+  csl_align_post_t [CSL_CHANNELS-1:0] last_align;
+  logic            [CSL_CHANNELS-1:0] update_written;
+  logic            [CSL_CHANNELS-1:0] align_written;
+  csl_update_t                        update_expected;
+  csl_align_post_t                    align_expected;
+  logic                               update_due;
+  logic                               align_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_written <= '0;
+      align_written  <= '0;
+      update_due     <= 1'b0;
+      align_due      <= 1'b0;
+    end else begin
+      if (loop_track_update_valid && 32'(loop_track_update_channel) < CSL_CHANNELS) begin
+        update_written[loop_track_update_channel] <= 1'b1;
+      end
+      if (sync_track_align_valid && 32'(sync_track_align_channel) < CSL_CHANNELS) begin
+        align_written[sync_track_align_channel] <= 1'b1;
+      end
+      update_due <= sched_slot_valid && 32'(sched_slot_channel) < CSL_CHANNELS &&
+          update_written[sched_slot_channel];
+      align_due <= sched_slot_valid && 32'(sched_slot_channel) < CSL_CHANNELS &&
+          align_written[sched_slot_channel];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loop_track_update_valid && 32'(loop_track_update_channel) < CSL_CHANNELS) begin
+      last_update[loop_track_update_channel] <= loop_track_update;
+    end
+    if (sync_track_align_valid && 32'(sync_track_align_channel) < CSL_CHANNELS) begin
+      last_align[sync_track_align_channel] <= sync_track_align;
+    end
+    if (sched_slot_valid && 32'(sched_slot_channel) < CSL_CHANNELS) begin
+      update_expected <= last_update[sched_slot_channel];
+      align_expected  <= last_align[sched_slot_channel];
+    end
+  end
+
+  update_read_returns_last_post :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_due |-> update_slot_entry_s1 == update_expected);
+
+  align_read_returns_last_post :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      align_due |-> align_slot_entry_s1 == align_expected);
+
 endmodule
 
 bind csl_update_file csl_update_order_chk u_csl_update_order_chk (
@@ -139,8 +194,10 @@ bind csl_update_file csl_update_order_chk u_csl_update_order_chk (
     .rst_n                    (rst_n),
     .loop_track_update_valid  (loop_track_update_valid),
     .loop_track_update_channel(loop_track_update_channel),
+    .loop_track_update        (loop_track_update),
     .sync_track_align_valid   (sync_track_align_valid),
     .sync_track_align_channel (sync_track_align_channel),
+    .sync_track_align         (sync_track_align),
     .life_store_start         (life_store_start),
     .life_store_start_channel (life_store_start_channel),
     .sched_slot_valid         (sched_slot_valid),
@@ -148,8 +205,9 @@ bind csl_update_file csl_update_order_chk u_csl_update_order_chk (
     .life_read_abort          (life_read_abort),
     .life_read_apply          (life_read_apply),
     .commit_read_mask         (commit_read_mask),
-    .align_post_version       (sync_track_align.align_version),
     .update_read_valid        (update_read_valid),
+    .update_slot_entry_s1     (update_slot_entry_s1),
+    .align_slot_entry_s1      (align_slot_entry_s1),
     .align_read_valid         (align_read_valid),
     .align_stale              (align_stale),
     .prep_update_clear        (prep_update_clear),

@@ -65,6 +65,12 @@ module csl_update_file_fv
   logic                     read_before;
   logic [CSL_CHANNEL_W-1:0] read_channel_before;
 
+  // The stand-in register files keep the tracked channel's word
+  always_comb begin
+    assume (u_dut.u_entry.u_rf.kept_addr == tracked);
+    assume (u_dut.u_align.u_rf.kept_addr == tracked);
+  end
+
   always_comb begin
     if (!started) assume (!rst_n);
     assume (32'(tracked) < CSL_CHANNELS);
@@ -101,14 +107,18 @@ module csl_update_file_fv
   // Reference: a post makes the update pending and replaces the one before.
   // Stage 1 consumes the update read in the cycle before, unless a newer
   // post came in the read cycle or in the consume cycle.
-  logic       pending;
-  logic       align_pending;
-  logic       posted_at_read;
-  logic       aligned_at_read;
-  logic       written;
-  logic [7:0] last_word;
-  logic       word_due;
-  logic [7:0] word_expected;
+  logic            pending;
+  logic            align_pending;
+  logic            posted_at_read;
+  logic            aligned_at_read;
+  logic            written;
+  csl_update_t     last_update;
+  logic            update_due;
+  csl_update_t     update_expected;
+  logic            align_written;
+  csl_align_post_t last_align;
+  logic            align_due;
+  csl_align_post_t align_expected;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,9 +131,13 @@ module csl_update_file_fv
       read_before <= 1'b0;
       read_channel_before <= '0;
       written <= 1'b0;
-      last_word <= '0;
-      word_due <= 1'b0;
-      word_expected <= '0;
+      last_update <= '0;
+      update_due <= 1'b0;
+      update_expected <= '0;
+      align_written <= 1'b0;
+      last_align <= '0;
+      align_due <= 1'b0;
+      align_expected <= '0;
     end else begin
       if (post_here) begin
         pending <= 1'b1;
@@ -149,10 +163,16 @@ module csl_update_file_fv
       read_channel_before <= sched_slot_channel;
       if (post_here) begin
         written <= 1'b1;
-        last_word <= loop_track_update[7:0];
+        last_update <= loop_track_update;
       end
-      word_due <= read_here && written;
-      word_expected <= last_word;
+      if (align_here) begin
+        align_written <= 1'b1;
+        last_align <= sync_track_align;
+      end
+      update_due <= read_here && written;
+      update_expected <= last_update;
+      align_due <= read_here && align_written;
+      align_expected <= last_align;
     end
   end
 
@@ -160,19 +180,18 @@ module csl_update_file_fv
     if (rst_n) begin
       a_one_pending : assert (!read_here || update_read_valid == pending);
       a_one_alignment : assert (!read_here || align_read_valid == (align_pending && !stale_here));
-      a_latest_update : assert (!word_due || update_slot_entry_s1[7:0] == word_expected);
+      a_latest_update : assert (!update_due || update_slot_entry_s1 == update_expected);
+      a_latest_alignment : assert (!align_due || align_slot_entry_s1 == align_expected);
     end
   end
 
   // Induction helpers, copied at constant indices
-  logic [CSL_CHANNELS-1:0]      valid_copy;
-  logic [CSL_CHANNELS-1:0]      align_copy;
-  logic [CSL_CHANNELS-1:0][7:0] word_copy;
+  logic [CSL_CHANNELS-1:0] valid_copy;
+  logic [CSL_CHANNELS-1:0] align_copy;
 
   for (genvar channel = 0; channel < CSL_CHANNELS; channel++) begin : g_copy
     assign valid_copy[channel] = u_dut.valid[channel];
     assign align_copy[channel] = u_dut.align_valid[channel];
-    assign word_copy[channel]  = u_dut.u_entry.u_rf.mem[channel];
   end
 
   always_comb begin
@@ -181,7 +200,8 @@ module csl_update_file_fv
       assert (align_copy[tracked] == align_pending);
       assert (u_dut.align_version[tracked] == version);
       assert (u_dut.entry_version[tracked] == entry_version);
-      assert (!written || word_copy[tracked] == last_word);
+      assert (!written || u_dut.u_entry.u_rf.kept == last_update);
+      assert (!align_written || u_dut.u_align.u_rf.kept == last_align);
       if (read_before && read_channel_before == tracked) begin
         assert (u_dut.posted_at_read == posted_at_read);
         assert (u_dut.align_posted_at_read == aligned_at_read);

@@ -1,5 +1,5 @@
 # Run from the repository root: sby -f -d WORK dv/formal/update_file/update_file.sby
-# The register files keep the low eight bits of each word, the rest read free.
+# The register files keep the tracked channel's word whole, other words read free.
 [options]
 mode prove
 depth 3
@@ -8,13 +8,13 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang csl_pkg.sv csl_rf_1r1w_mask_low.sv csl_rf_1r1w.sv csl_update_file.sv csl_update_file_fv.sv --top csl_update_file_fv
+read_slang csl_pkg.sv csl_rf_1r1w_mask_one.sv csl_rf_1r1w.sv csl_update_file.sv csl_update_file_fv.sv --top csl_update_file_fv
 prep -top csl_update_file_fv
 async2sync
 
 [files]
 rtl/csl_pkg.sv
-dv/formal/common/csl_rf_1r1w_mask_low.sv
+dv/formal/common/csl_rf_1r1w_mask_one.sv
 rtl/common/csl_rf_1r1w.sv
 rtl/track/csl_update_file.sv
 dv/formal/update_file/csl_update_file_fv.sv
