@@ -733,21 +733,28 @@ assertion in the checker named in the table below.
 We prove the dump path one unit at a time. Each unit's proof shows that it
 passes every entry it takes exactly once, in the order taken, and the proofs
 chain from the dump queue to the AXI bursts. Entries are numbered where the
-data can carry a number (the FIFO, the job queue and the AXI writer), and
-counted in and out where they cannot. A proof that cuts a datapath says so in
-its ``.sby`` file. The stand-ins are in ``dv/formal/common`` and
-``dv/formal/loop``:
+data can carry a number (the FIFO, the job queue, the ring writer's record
+FIFO and the AXI writer), and counted in and out where they cannot. A proof
+that cuts a datapath says so in its ``.sby`` file. The stand-ins are in
+``dv/formal/common`` and ``dv/formal/loop``:
 
 * RAMs and register files whose read data are free, so that no proved
   property can rest on what they hold;
 * a register file that keeps only the low eight bits of each word, where the
   proof numbers its entries there, with the other bits read free;
+* a register file that keeps only the top 32 bits of each word, which hold
+  the sequence number in the ring writer's record FIFO;
+* a register file that keeps one word whole, at an address picked freely at
+  the start, with other addresses read free (the commit and update files'
+  proofs tie it to the tracked channel);
 * the loop unit's discriminators, step terms, lock detector and loop filters,
   with free results and an answer within three cycles of their start.
 
 A proof with a free channel (the commit and update files) picks it in the
 first cycle and holds it. Note that the reader ignores ``anyconst``, so a
-flop with no reset does this job.
+flop with no reset does this job. The ring writer's sequence proof and the
+AXI writer's progress proof follow one record picked freely at its arrival or
+issue in the same way, which covers every record.
 
 .. list-table::
    :header-rows: 1
@@ -801,11 +808,30 @@ flop with no reset does this job.
      - k-induction, depth 4
      - ``ring_writer/``
      - ``csl_ring_order_chk``
+   * - ``ring_seq``
+     - ``csl_ring_writer``: every dump takes the next sequence number of its
+       ring on arrival, queued or dropped, and ``SEQ`` reads the next one.
+       A queued dump leaves the record FIFO with its own number after
+       exactly the dumps queued before it, and its record carries that
+       number. A measurement record carries the next number of its ring.
+       Numbers restart at 0 only when an enable starts the ring afresh
+     - k-induction, depth 2
+     - ``ring_writer/``
+     - ``csl_ring_order_chk``
    * - ``axi_writer_order``
      - ``csl_axi_writer``: every beat carries the record issued for its
        burst, bursts go out in issue order, and each response returns to
        the ring that issued the burst
      - k-induction, depth 20
+     - ``axi_writer/``
+     - ``csl_writer_order_chk``
+   * - ``axi_writer_progress``
+     - ``csl_axi_writer`` with a slave that takes AW and W within 2 cycles
+       and answers an owed burst within 4: every issued record's burst has
+       its AW handshake, its last beat (with ``WLAST``) and its response to
+       the ring within 108 cycles of the issue, and W beats of addressed
+       bursts leave at least every 3 cycles
+     - k-induction, depth 10
      - ``axi_writer/``
      - ``csl_writer_order_chk``
    * - ``axi_writer_bus``
@@ -818,8 +844,9 @@ flop with no reset does this job.
    * - ``commit_file``
      - ``csl_commit_file``, one free channel and field: a field is pending
        from the commit naming it until an apply, abort or start, a commit in
-       the clearing cycle stays pending, and the read returns the value of
-       the latest commit before it (carrier frequency and loop word 0)
+       the clearing cycle stays pending, and the read returns, for every
+       field at full width, the value of the latest commit before it that
+       named the field
      - k-induction, depth 3
      - ``commit_file/``
      - ``csl_commit_order_chk``
@@ -827,8 +854,9 @@ flop with no reset does this job.
      - ``csl_update_file``, one free channel: one update and one alignment
        entry per channel, a later post replaces the earlier one, a post in
        the read cycle or the consume cycle outlives the consume, the read
-       returns the latest post, and an alignment entry posted under another
-       alignment version is dropped at its read
+       returns the whole word of the latest update and alignment post before
+       it, and an alignment entry posted under another alignment version is
+       dropped at its read
      - k-induction, depth 3
      - ``update_file/``
      - ``csl_update_order_chk``
@@ -850,6 +878,35 @@ flop with no reset does this job.
      - k-induction, depth 12 and 8
      - ``dv/unit/front/formal``
      - ``csl_front_chk``
+
+Each proof reads its unit whole except for the cuts below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Proof
+     - Cut
+   * - ``fifo_2``, ``fifo_4``, ``fifo_5``
+     - 8-bit words, depths 2, 4 and 5 only
+   * - ``acq_queue``
+     - Job words keep their low eight bits
+   * - ``sync_order``, ``sync_progress``
+     - The state SRAM and both FIFOs' storage read free
+   * - ``loop_order``, ``loop_progress``
+     - The SRAMs read free, and the four datapath sub-units are stand-ins
+   * - ``commit_file``, ``update_file``
+     - The register files keep only the tracked channel's word
+   * - ``ring_writer``
+     - The record FIFO's storage reads free
+   * - ``ring_seq``
+     - The record FIFO keeps only the sequence number of each entry
+   * - ``axi_writer_progress``
+     - The slave's bounds are 2, 2 and 4 cycles instead of the interface's
+       16, 16 and 12,000
+   * - ``slot_prep``, ``axi_writer_order``, ``axi_writer_bus``,
+       ``front_timebase``, ``front_strobe_gen``
+     - None
 
 The dump queue is a ``csl_fifo`` of 192 entries. It is proved at depths 2, 4
 and 5, which covers both the power-of-two and the other address wrap, and
@@ -876,6 +933,14 @@ proofs give these progress bounds, each with its consumer ready:
      - A dump is taken in the cycle it is offered, because
        ``host_loop_ready`` is high from the second cycle after reset (read
        from the RTL, not proved)
+   * - AXI writer
+     - With the slave taking AW and W within ``a`` and ``w`` cycles and
+       answering an owed burst within ``b``, an issued record's response
+       reaches its ring within ``a + 24(w + 1) + 8b + 2`` cycles. The proof
+       holds for ``a = w = 2`` and ``b = 4`` (108 cycles). With the
+       interface's bounds (16, 16 and 12,000) the formula gives 96,426
+       cycles, which ``csl_writer_order_chk`` asserts in simulation but no
+       proof covers
    * - Acquisition job queue
      - The job is valid in the cycle after its pop
 
@@ -896,11 +961,32 @@ the port, up to three bursts can owe their beats, and the response queue
 head moves on the B handshake, a cycle before the registered response
 reaches the rings.
 
+The progress proof follows one issued record through its AW handshake, its
+beats, its bus response and its response to the ring. Its induction helper
+says that the cycles left before the bound cover the work left: one W gap for
+every beat still owed up to the record's last, and one response wait for
+every response still owed up to its own. The slave's bounds are assumptions.
+An AW or W wait is counted from the cycle valid is raised, and a response
+wait from the cycle a burst with all its beats sent is first owed an answer
+or the previous answer came. The interface's rule, each response within
+12,000 cycles of its own last beat, implies the latter. The progress proof
+also reads the order harness, whose helpers it needs.
+
+The sequence proof clears its count of numbered records at the ring
+controller's fresh start (an enable of a disabled ring, or the end of a
+quiesce with the ring enabled again), which it takes from the controller.
+When that event happens is not proved. ``csl_update_order_chk`` keeps its
+own alignment version for every channel and entry, by the rule in
+``doc/sync.rst``, and checks the design's ``align_stale`` against it.
+
 Results
 ~~~~~~~
 
 The times below are wall-clock seconds of one ``make formal`` run with
-``JOBS=2``. They grow by two or three times when the machine is busy.
+``JOBS=2`` on 2026-12-20. The machine carried a load average of about 35 on
+six cores during that run, which took 18.6 minutes in all. An earlier run of
+the sixteen older proofs under a lighter load took three to six times less
+per proof.
 
 .. list-table::
    :header-rows: 1
@@ -911,52 +997,58 @@ The times below are wall-clock seconds of one ``make formal`` run with
      - Seconds
    * - ``fifo_2``
      - pass
-     - 2.9
+     - 31.3
    * - ``fifo_4``
      - pass
-     - 5.6
+     - 62.4
    * - ``fifo_5``
      - pass
-     - 6.1
+     - 70.0
    * - ``acq_queue``
      - pass
-     - 43.8
+     - 447.4
    * - ``sync_order``
      - pass
-     - 11.6
+     - 110.2
    * - ``sync_progress``
      - pass
-     - 28.5
+     - 274.8
    * - ``loop_order``
      - pass
-     - 17.8
+     - 184.8
    * - ``loop_progress``
      - pass
-     - 12.3
+     - 133.6
    * - ``commit_file``
      - pass
-     - 18.8
+     - 129.7
    * - ``update_file``
      - pass
-     - 10.2
+     - 109.0
    * - ``slot_prep``
      - pass
-     - 3.7
+     - 29.9
    * - ``ring_writer``
      - pass
-     - 5.6
+     - 44.3
+   * - ``ring_seq``
+     - pass
+     - 194.9
    * - ``axi_writer_order``
      - pass
-     - 11.4
+     - 108.8
+   * - ``axi_writer_progress``
+     - pass
+     - 91.5
    * - ``axi_writer_bus``
      - pass
-     - 14.7
+     - 116.5
    * - ``front_timebase``
      - pass
-     - 3.1
+     - 29.0
    * - ``front_strobe_gen``
      - pass
-     - 3.1
+     - 33.7
 
 The front end copies the strobe compare and period a cycle before it uses
 them, so the strobe proof steps from those copies. ``csl_front_chk`` asserts
