@@ -141,6 +141,7 @@ Model::Model() { reset(); }
 
 void Model::reset() {
   channels_ = {};
+  queue_dropped = 0;
   staging_ = Staging{};
   code_mem_.assign(kCodeMemWords, 0);
   code_mem_written_.assign(kCodeMemWords, false);
@@ -972,13 +973,20 @@ uint32_t Model::secondary_index(const Channel &ch, int64_t epoch, bool data) {
 }
 
 void Model::emit_dump(Channel &ch, int index, uint64_t boundary, bool last, int64_t next_epoch) {
+  // Dropped whole at the queue: no record, no sequence number, no chain entry
+  if (queue_drops.count({index, boundary})) {
+    ch.queue_gap = true;
+    ++queue_dropped;
+    return;
+  }
+
   Record record = ring_record(dump_ring_);
   uint8_t *b = record.bytes;
   b[0] = 0x01;
   b[1] = uint8_t(index);
   b[2] = uint8_t((ch.generation & 3) | (ch.setup_version << 2) | (last << 3) |
                  (ch.saturated << 4) | (ch.freq_committed << 5) |
-                 (ch.first_interval << 6));
+                 (ch.first_interval << 6) | (ch.queue_gap << 7));
   b[3] = uint8_t(ch.setup.align != 0 && ch.aligned);
   put(b, 8, boundary, 8);
   for (int c = 0; c < kCorrelators; ++c) {
@@ -1011,6 +1019,8 @@ void Model::emit_dump(Channel &ch, int index, uint64_t boundary, bool last, int6
   entry.sec_code = use_data ? ch.setup.sec_data : ch.setup.sec_pilot;
   entry.sec_len = use_data ? ch.setup.sec_data_len : ch.setup.sec_pilot_len;
   entry.sec_index = uint8_t(secondary_index(ch, next_epoch, use_data));
+  entry.gap = ch.queue_gap;
+  ch.queue_gap = false;
   push_entry(ch, entry, &record);
   dump_records.push_back(record);
 }

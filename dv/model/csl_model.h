@@ -6,6 +6,8 @@
 #include <deque>
 #include <functional>
 #include <memory>
+#include <set>
+#include <utility>
 #include <vector>
 
 namespace csl {
@@ -470,6 +472,8 @@ struct Channel {
   CommitEntry commit;
   Setup setup;
   uint64_t start_block = 0;
+  // A dump of the channel was dropped at the queue, so its next dump carries GAP
+  bool queue_gap = false;
 
   // Context at the first sample of the next block to sweep
   uint32_t carr_phase = 0;
@@ -644,6 +648,14 @@ class Model {
                    uint32_t carr_freq, uint32_t code_rate, uint32_t code_chip, uint32_t code_frac,
                    Position when);
   LoopUnit *loop_unit = nullptr;
+  // Dumps that the design dropped at the dump queue, by channel and boundary.
+  // The model does not see the loop unit's pace, so it cannot tell when the
+  // queue is full. A test that learnt the drops from an identical earlier run
+  // names them here, and the model then leaves them out of the chain and the
+  // ring, without a sequence number, and sets GAP on the channel's next dump.
+  // reset() keeps the set.
+  std::set<std::pair<int, uint64_t>> queue_drops;
+  uint64_t queue_dropped = 0;
   // Every dump and marker in queue order, with the dump side's results, for
   // tests that look at the chain. Tests clear it as they like.
   struct ChainRecord {
