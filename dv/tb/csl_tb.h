@@ -251,6 +251,12 @@ class RingReader {
   bool queue_lossy = false;
   uint64_t queue_drops = 0;
   int first_drop_channel = -1;
+  // The dropped dumps by channel and boundary, in queue order
+  std::vector<std::pair<int, uint64_t>> lost_dumps;
+  // First record byte left uncompared on a channel after its first drop. A
+  // closed carrier loop that misses an update moves the sums and the start
+  // phase as well, and a run that only learns the drops sets 16.
+  int diverge_from = 56;
 
  private:
   void poll();

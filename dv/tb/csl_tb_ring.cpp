@@ -259,6 +259,7 @@ bool RingReader::match_lossy(const csl::Record &got) {
   for (size_t n = 0; n < at; ++n) {
     const int lost = queue.front().bytes[1] & 0x7F;
     if (first_drop_channel < 0) first_drop_channel = lost;
+    lost_dumps.emplace_back(lost, le64(queue.front().bytes + 8));
     gap_due_[lost] = true;
     diverged_[lost] = true;
     ++queue_drops;
@@ -272,7 +273,7 @@ bool RingReader::match_lossy(const csl::Record &got) {
   int first = -1;
   for (int n = 0; n < 64 && first < 0; ++n) {
     if (n >= 4 && n < 8) continue;
-    if (diverged_[channel] && n >= 56) continue;
+    if (diverged_[channel] && n >= diverge_from) continue;
     const uint8_t mask = n == 2 ? 0x7B : 0xFF;
     if ((got.bytes[n] ^ want.bytes[n]) & mask) first = n;
   }
@@ -335,6 +336,7 @@ void RingReader::drain(uint64_t quiet_cycles) {
   if (queue_lossy && ring_ == 0 && gaps == drop_count) {
     for (const auto &record : queue) {
       if (first_drop_channel < 0) first_drop_channel = record.bytes[1] & 0x7F;
+      lost_dumps.emplace_back(record.bytes[1] & 0x7F, le64(record.bytes + 8));
     }
     queue_drops += trailing;
     trailing = 0;
