@@ -1,0 +1,436 @@
+// Dump queue overflow and codes at the dump rate bound
+#include <algorithm>
+#include <functional>
+#include <map>
+#include <set>
+#include <utility>
+
+#include "csl_test_util.h"
+
+namespace csl_tb {
+namespace {
+
+constexpr uint32_t kFastRate = 0x60000000;
+// 816 chips at the fastest code clock close one epoch in exactly 2,176 samples
+// (136 blocks), the shortest interval the dump rate check admits
+constexpr uint32_t kBoundCode = 816;
+constexpr uint64_t kBoundBlocks = 136;
+constexpr int kGroup = 48;
+
+using DropList = std::vector<std::pair<int, uint64_t>>;
+
+// Loop words of the drop tests: both loops closed, a second-order PLL with FLL
+// assist and small gains, and no code loop gain. The code rate stays put, so
+// every channel keeps its 2,176-sample interval, while every posted carrier
+// word moves the channel's start phase and so shows a missed update.
+void stage_drop_loop(Image &image) {
+  image.loop[0] = 0x3u | (1u << 3) | (1u << 4) | (3u << 12) | (4u << 16) | (8u << 20);
+  image.loop[1] = (16u << 10 | 800u) | ((8u << 10 | 800u) << 16);
+  image.loop[2] = (12u << 10 | 800u) << 16;
+  image.loop[4] = 0x1E00u << 16;
+}
+
+// Samples that depend on the sample count only, so both runs see the same input
+void fixed_noise(Harness &h) {
+  h.source = [](uint64_t n, int &i, int &q) {
+    uint64_t x = (n + 1) * 0x9E3779B97F4A7C15ull;
+    x ^= x >> 31;
+    x *= 0xBF58476D1CE4E5B9ull;
+    x ^= x >> 29;
+    i = static_cast<int>(x & 15) - 8;
+    q = static_cast<int>((x >> 4) & 15) - 8;
+  };
+}
+
+struct DropReadout {
+  uint32_t count = 0;
+  uint32_t channel = 0;
+  uint32_t errors = 0;
+  uint32_t irq_status = 0;
+  bool irq = false;
+};
+
+DropReadout read_drop_registers(Harness &h) {
+  DropReadout out;
+  out.count = h.read(reg::QUEUE_DROP_COUNT);
+  out.channel = h.read(reg::QUEUE_DROP_CHAN) & 0x7F;
+  out.errors = h.read(reg::ERR_STATUS);
+  out.irq_status = h.read(reg::IRQ_STATUS);
+  out.irq = h.dut_irq();
+  return out;
+}
+
+// The model cannot know when the queue is full, so every drop test runs its
+// stimulus twice from reset. The first run matches records by channel and
+// boundary and learns which dumps never came. The second run gives that list
+// to the model, which then leaves those dumps out, numbers the records as the
+// design does and sets GAP on each channel's next dump, so every record and
+// the loop's handling of each gap are compared bit for bit.
+template <typename Body>
+DropList run_twice(Harness &h, const BenchSetup &setup, Body body, DropReadout &first, DropReadout &second) {
+  h.dump.queue_lossy = true;
+  h.dump.diverge_from = 16;
+  bring_up(h, setup);
+  h.write(reg::IRQ_ENABLE, IRQ_ERROR);
+  body(h, false);
+  finish(h);
+  first = read_drop_registers(h);
+  const DropList lost = h.dump.lost_dumps;
+  h.note("first run: %zu dumps dropped at the queue, QUEUE_DROP_COUNT %u, QUEUE_DROP_CHAN %u", lost.size(),
+         first.count, first.channel);
+  h.check(first.count == lost.size(), "first run: QUEUE_DROP_COUNT %u, %zu records missing", first.count,
+          lost.size());
+
+  h.dump.queue_lossy = false;
+  h.dump.lost_dumps.clear();
+  h.dump.queue_drops = 0;
+  h.dump.first_drop_channel = -1;
+  h.dump.records = 0;
+  h.dump.seen.clear();
+  bring_up(h, setup);
+  h.model.queue_drops = std::set<std::pair<int, uint64_t>>(lost.begin(), lost.end());
+  h.write(reg::IRQ_ENABLE, IRQ_ERROR);
+  body(h, true);
+  finish(h);
+  second = read_drop_registers(h);
+  h.check(h.model.queue_dropped == lost.size(), "the model met %llu of the %zu dropped dumps",
+          static_cast<unsigned long long>(h.model.queue_dropped), lost.size());
+  return lost;
+}
+
+// Checks shared by the drop tests on the second run
+void check_drops(Harness &h, const DropList &lost, const DropReadout &got) {
+  if (!h.check(!lost.empty(), "no dump dropped at the queue")) return;
+  h.check(got.count == lost.size(), "QUEUE_DROP_COUNT %u, %zu dumps dropped in the first run", got.count,
+          lost.size());
+  h.check(static_cast<int>(got.channel) == lost.front().first, "QUEUE_DROP_CHAN %u, first dropped channel %d",
+          got.channel, lost.front().first);
+  h.check((got.errors & ERR_QUEUE_DROP) != 0, "ERR_STATUS.QUEUE_DROP not set (0x%08x)", got.errors);
+  h.check((got.errors & (ERR_LOOP_LATE | ERR_UPDATE_MISSED | ERR_DUMP_DROP)) == 0,
+          "ERR_STATUS 0x%08x: late or missed update, or a ring drop, besides the queue drops", got.errors);
+  h.check((got.irq_status & IRQ_ERROR) != 0 && got.irq, "error interrupt not raised by the drops");
+  h.check(h.dump.drop_count == 0, "the ring dropped %u records as well", h.dump.drop_count);
+
+  // GAP on the next record of every dropped channel, and nowhere else
+  std::set<std::pair<int, uint64_t>> dropped(lost.begin(), lost.end());
+  std::array<bool, kChannels> due{};
+  std::array<uint64_t, kChannels> last{};
+  int gaps = 0;
+  int wrong = 0;
+  std::vector<const csl::Record *> by_boundary;
+  for (const auto &record : h.dump.seen) by_boundary.push_back(&record);
+  std::stable_sort(by_boundary.begin(), by_boundary.end(),
+                   [](const csl::Record *a, const csl::Record *b) { return a->dump().boundary < b->dump().boundary; });
+  for (const csl::Record *record : by_boundary) {
+    const int channel = record->bytes[1] & 0x7F;
+    const uint64_t boundary = record->dump().boundary;
+    for (const auto &[lost_channel, lost_boundary] : lost) {
+      if (lost_channel == channel && lost_boundary > last[channel] && lost_boundary < boundary) due[channel] = true;
+    }
+    const bool gap = (record->bytes[2] & 0x80) != 0;
+    if (gap) ++gaps;
+    if (gap != due[channel]) ++wrong;
+    due[channel] = false;
+    last[channel] = boundary;
+  }
+  h.note("%d records carry GAP", gaps);
+  h.check(gaps > 0, "no record carries GAP");
+  h.check(wrong == 0, "%d records with GAP where no drop went before, or without it after a drop", wrong);
+}
+
+// Two groups of 48 channels at the bound, one block apart: channels 0 to 47
+// close in block b and apply their commits in block b + 1, in the slots ahead
+// of the dumps that channels 48 to 95 push in the same block.
+//
+// When the first dump of the second group is pushed, the queue holds the first
+// group's 48 dumps and m apply markers, less what the dump side has taken by
+// then: its eight-entry buffer, the entry in the loop unit and the entries the
+// loop unit finished in the 250 cycles since (about two at 110 cycles a dump,
+// at most eight at the discriminator's 32). That is at least 48 + m - 18
+// entries, so from m of about 18 the last dumps of the second group find 96
+// and are dropped, and with m = 48 about 36 of them are. The loop unit then
+// takes at most 96 entries of 213 cycles, 20,448 cycles, before the first
+// group closes again 21,760 cycles later, so every round starts from an empty
+// queue. No sustained overload is needed: markers are outside the dump budget
+// and only have to land in the slots ahead of a burst.
+struct Stagger {
+  uint64_t start = 0;
+  int sync_channel = -1;
+  int max_rounds = 0;
+  // Commits of the first group in a round, or -1 to end the run
+  std::function<int(Harness &, int)> commits;
+};
+
+void run_stagger(Harness &h, const Stagger &plan, Image image) {
+  stage_drop_loop(image);
+  for (int channel = 0; channel < kChannels; ++channel) {
+    if (channel == plan.sync_channel) continue;
+    image.start_block = plan.start + (channel < kGroup ? 0 : 1);
+    image.carr_freq = static_cast<uint32_t>(channel) * 0x00123457u;
+    image.carr_phase = static_cast<uint32_t>(channel) * 0x02000000u;
+    start_channel(h, channel, image);
+  }
+  h.check(h.current_block() < plan.start, "the starts ran past the start block");
+
+  // Commits of loop word 0 with its own value, half an interval ahead of each
+  // apply of the first group
+  image.mask = MASK_LOOP_WORD0;
+  int round = 0;
+  for (; round < plan.max_rounds; ++round) {
+    const uint64_t boundary = plan.start + kBoundBlocks * static_cast<uint64_t>(round + 1);
+    while (h.current_block() < boundary - kBoundBlocks / 2) h.run(160);
+    const int commits = plan.commits(h, round);
+    if (commits < 0) break;
+    h.stage(image);
+    for (int channel = 0; channel < commits; ++channel) {
+      h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "commit on channel %d refused", channel);
+    }
+    h.check(h.current_block() + 4 < boundary, "round %d: the commits ran past the boundary", round);
+  }
+  const uint64_t end = plan.start + kBoundBlocks * static_cast<uint64_t>(round + 1) + 8;
+  while (h.current_block() < end) h.run(160);
+}
+
+// Code, carrier and data bits of a signal that a channel started in block
+// `start` on the short code meets with its epoch on sample 16 start
+Component bound_signal(Harness &h, const Image &image, uint64_t start, double doppler, uint32_t bit_seed) {
+  h.stage(image);
+  Component sat;
+  sat.chips = h.model.generator_chips(h.model.staged_setup(), false, image.code_len);
+  sat.code_rate = image.code_rate;
+  const uint64_t span = static_cast<uint64_t>(image.code_len) << 32;
+  const uint64_t travel = static_cast<uint64_t>(
+      (static_cast<unsigned __int128>(16 * start) * image.code_rate) % span);
+  sat.code_pos0 = (span - travel) % span;
+  sat.carr_freq = freq_word(doppler);
+  sat.carr_phase0 = bit_seed * 0x9E3779B9u;
+  sat.amplitude = 3.0;
+  sat.bit_epochs = 4;
+  sat.bit_seed = bit_seed;
+  return sat;
+}
+
+bool bit_sync_flag(const csl::Record &record) { return (record.bytes[63] & 0x01) != 0; }
+bool aligned_flag(const csl::Record &record) { return (record.bytes[3] & 0x01) != 0; }
+
+}  // namespace
+
+// Apply markers ahead of a burst of dumps overflow the dump queue within the
+// rate bound. The commits per round rise from 0 to 48 so that the rounds cross
+// the point where drops begin.
+CSL_TEST(queue_drop_markers, 1400000) {
+  BenchSetup setup;
+  setup.dump_log2 = 12;
+  setup.meas_ring = false;
+  const std::vector<int> schedule = {0, 8, 16, 24, 32, 40, 48, 0, 48};
+  DropReadout first, second;
+  const DropList lost = run_twice(
+      h, setup,
+      [&](Harness &run, bool replay) {
+        fixed_noise(run);
+        Stagger plan;
+        plan.start = block_ahead(run, 120);
+        plan.max_rounds = static_cast<int>(schedule.size());
+        plan.commits = [&](Harness &, int round) { return schedule[static_cast<size_t>(round)]; };
+        run_stagger(run, plan, short_code_image(kBoundCode, kFastRate, plan.start, 0));
+
+        // Loop status of every channel, after the last round's updates
+        if (replay) {
+          for (int channel = 0; channel < kChannels; ++channel) {
+            clear_of_slot(run, channel);
+            run.read(static_cast<uint16_t>(reg::CH_LOOP + 4 * channel));
+          }
+        }
+      },
+      first, second);
+
+  std::map<uint64_t, int> per_block;
+  for (const auto &[channel, boundary] : lost) per_block[boundary / 16] += 1;
+  for (const auto &[block, count] : per_block) {
+    h.note("block %llu: %d dumps dropped", static_cast<unsigned long long>(block), count);
+  }
+  check_drops(h, lost, second);
+  h.check(first.count == second.count && first.channel == second.channel,
+          "the two runs differ: QUEUE_DROP_COUNT %u and %u, QUEUE_DROP_CHAN %u and %u", first.count, second.count,
+          first.channel, second.channel);
+  for (const auto &[channel, boundary] : lost) {
+    h.check(channel >= kGroup, "channel %d of the first group dropped at %llu", channel,
+            static_cast<unsigned long long>(boundary));
+  }
+}
+
+// A sync dump dropped after bit sync was declared. The gap dump restarts the
+// search, so the channel's records read bit_sync clear until the new search
+// declares again, and only then does the channel align.
+CSL_TEST(queue_drop_sync, 6000000) {
+  BenchSetup setup;
+  setup.dump_log2 = 12;
+  setup.meas_ring = false;
+  const int channel = kChannels - 1;
+  std::vector<int> schedule;
+  int drop_round = -1;
+  uint64_t start = 0;
+  DropReadout first, second;
+  const DropList lost = run_twice(
+      h, setup,
+      [&](Harness &run, bool replay) {
+        run.write(reg::SYNC_BIT, 2u | (3u << 8));
+        run.write(reg::SYNC_TIMEOUT, 0);
+        Stagger plan;
+        plan.start = block_ahead(run, 120);
+        plan.sync_channel = channel;
+        plan.max_rounds = 120;
+        start = plan.start;
+
+        Image image = short_code_image(kBoundCode, kFastRate, plan.start + 1, 0);
+        image.interval = interval_word(4, ALIGN_BIT, 0);
+        image.sync = 4;
+        auto signal = std::make_shared<Composite>(7, 1.0);
+        const Component sat = bound_signal(run, image, plan.start + 1, 1500.0, 11);
+        signal->add(sat);
+        run.source = [signal](uint64_t n, int &i, int &q) { signal->sample(n, i, q); };
+        image.carr_freq = sat.carr_freq;
+        image.carr_phase = sat.phase(16 * (plan.start + 1));
+        start_channel(run, channel, image);
+
+        // The first run drops the dump after the declaration and runs on
+        // until two aligned records follow the drop. The second repeats it.
+        plan.commits = [&](Harness &r, int round) {
+          if (replay) return round < static_cast<int>(schedule.size()) ? schedule[static_cast<size_t>(round)] : -1;
+          int commits = 0;
+          if (drop_round < 0) {
+            const auto &state = r.sync_model.channel(channel);
+            if (state.bit_sync) {
+              r.check(!state.posted, "the alignment was posted from the declaring dump, so no sync dump is left");
+              drop_round = round;
+              commits = kGroup;
+            }
+          } else {
+            const uint64_t dropped_at = 16 * (start + 1 + kBoundBlocks * static_cast<uint64_t>(drop_round + 1));
+            int aligned = 0;
+            for (const auto &record : r.dump.seen) {
+              if ((record.bytes[1] & 0x7F) == channel && record.dump().boundary > dropped_at && aligned_flag(record)) {
+                ++aligned;
+              }
+            }
+            if (aligned >= 2) commits = -1;
+          }
+          schedule.push_back(commits);
+          return commits;
+        };
+        run_stagger(run, plan, short_code_image(kBoundCode, kFastRate, plan.start, 0));
+        if (replay) run.read(reg::SYNC_COUNT);
+      },
+      first, second);
+
+  h.note("bit sync declared in round %d", drop_round);
+  check_drops(h, lost, second);
+  if (!h.check(drop_round >= 0, "bit sync never declared")) return;
+  const uint64_t dropped_at = 16 * (start + 1 + kBoundBlocks * static_cast<uint64_t>(drop_round + 1));
+  const bool hit = std::find(lost.begin(), lost.end(), std::make_pair(channel, dropped_at)) != lost.end();
+  if (!h.check(hit, "the sync channel's dump at %llu was not dropped", static_cast<unsigned long long>(dropped_at))) {
+    return;
+  }
+
+  // Before the drop: declared. From the gap dump: clear and unaligned until a
+  // new declaration, then aligned intervals again.
+  bool declared_before = false;
+  bool gap_seen = false;
+  bool cleared = true;
+  bool declared_again = false;
+  int aligned_after = 0;
+  for (const auto &record : h.dump.seen) {
+    if ((record.bytes[1] & 0x7F) != channel) continue;
+    const uint64_t boundary = record.dump().boundary;
+    if (boundary < dropped_at) {
+      declared_before |= bit_sync_flag(record);
+      continue;
+    }
+    if (!gap_seen) {
+      gap_seen = true;
+      h.check((record.bytes[2] & 0x80) != 0, "the dump after the drop carries no GAP");
+      cleared = !bit_sync_flag(record) && !aligned_flag(record);
+      continue;
+    }
+    if (!declared_again && bit_sync_flag(record)) declared_again = true;
+    if (!declared_again && aligned_flag(record)) cleared = false;
+    if (aligned_flag(record)) ++aligned_after;
+  }
+  h.check(declared_before, "no record of the channel showed bit sync before the drop");
+  h.check(gap_seen && cleared, "bit_sync or ALIGNED not clear after the gap until the new declaration");
+  h.check(declared_again && aligned_after >= 2, "the restarted search did not declare and align (%d aligned)",
+          aligned_after);
+  h.check(h.sync_model.channel(channel).bit_sync, "the model's restarted search did not declare");
+}
+
+// Codes whose epoch lies at or just above the shortest admitted interval of
+// 2,176 samples, with bit alignment, so that every aligned post and interval
+// change runs about 2,048 samples from its epoch. Records and measurements are
+// compared with the model.
+CSL_TEST(sync_epoch_bound, 2600000) {
+  bring_up(h);
+  h.model.keep_chain = true;
+  h.write(reg::SYNC_BIT, 2u | (3u << 8));
+  h.write(reg::SYNC_TIMEOUT, 0);
+  const uint32_t lengths[] = {816, 817, 820, 832};
+  const int count = 4;
+
+  Composite signal(h.options.seed, 1.0);
+  std::vector<Image> images;
+  const uint64_t start = block_ahead(h, 60);
+  for (int n = 0; n < count; ++n) {
+    Image image = short_code_image(lengths[n], kFastRate, start + 3 * n, 0);
+    image.lfsr_init[0] = 0x3FFu - 0x51u * static_cast<uint32_t>(n);
+    image.interval = interval_word(4, ALIGN_BIT, 0);
+    image.sync = 4;
+    Component sat = bound_signal(h, image, start + 3 * n, 900.0 + 350.0 * n, 21 + n);
+    sat.amplitude = 1.5;
+    image.carr_freq = sat.carr_freq;
+    image.carr_phase = sat.phase(16 * (start + 3 * n));
+    signal.add(sat);
+    images.push_back(image);
+  }
+  h.source = signal.source();
+  for (int n = 0; n < count; ++n) start_channel(h, 10 + 20 * n, images[static_cast<size_t>(n)]);
+
+  h.write(reg::STB_CMP_LO, static_cast<uint32_t>(16 * start + 5000));
+  h.write(reg::STB_CMP_HI, 0);
+  h.write(reg::STB_PERIOD, 23456);
+  h.write(reg::STB_CTRL, CMP_ARM | CMP_PERIODIC);
+
+  auto aligned_dumps = [&](int channel) {
+    int aligned = 0;
+    for (const auto &link : h.model.chain) {
+      if (link.entry.channel == channel && !link.entry.marker() && link.entry.aligned) ++aligned;
+    }
+    return aligned;
+  };
+  h.wait_until(
+      [&] {
+        for (int n = 0; n < count; ++n) {
+          if (aligned_dumps(10 + 20 * n) < 3) return false;
+        }
+        return true;
+      },
+      2200000, "three aligned intervals on every channel");
+  h.write(reg::STB_CTRL, 0);
+  h.check((h.read(reg::SYNC_COUNT) & 0xFF) == static_cast<uint32_t>(count), "SYNC_COUNT.BIT is not %d", count);
+  h.check((h.read(reg::ERR_STATUS) & (ERR_UPDATE_MISSED | ERR_LOOP_LATE | ERR_QUEUE_DROP)) == 0,
+          "late, missed or dropped entries near the rate bound");
+  finish(h);
+
+  for (int n = 0; n < count; ++n) {
+    const int channel = 10 + 20 * n;
+    const auto &state = h.sync_model.channel(channel);
+    h.check(state.bit_sync, "channel %d: the model did not declare bit sync", channel);
+    int aligned = 0;
+    for (const auto &record : h.dump.seen) {
+      if ((record.bytes[1] & 0x7F) == channel && aligned_flag(record)) ++aligned;
+    }
+    h.check(aligned >= 3, "channel %d: %d aligned records", channel, aligned);
+  }
+  h.check(h.meas.records >= 96 * 4, "only %llu measurement records", static_cast<unsigned long long>(h.meas.records));
+}
+
+
+}  // namespace csl_tb
