@@ -98,13 +98,15 @@ DropList run_twice(Harness &h, const BenchSetup &setup, Body body, DropReadout &
   return lost;
 }
 
-// Checks shared by the drop tests on the second run
-void check_drops(Harness &h, const DropList &lost, const DropReadout &got) {
+// Checks shared by the drop tests on the second run. `named` is the channel
+// that QUEUE_DROP_CHAN must hold at the end, the first drop since the last
+// clear of QUEUE_DROP.
+void check_drops(Harness &h, const DropList &lost, const DropReadout &got, int named) {
   if (!h.check(!lost.empty(), "no dump dropped at the queue")) return;
   h.check(got.count == lost.size(), "QUEUE_DROP_COUNT %u, %zu dumps dropped in the first run", got.count,
           lost.size());
-  h.check(static_cast<int>(got.channel) == lost.front().first, "QUEUE_DROP_CHAN %u, first dropped channel %d",
-          got.channel, lost.front().first);
+  h.check(static_cast<int>(got.channel) == named, "QUEUE_DROP_CHAN %u, first dropped channel %d", got.channel,
+          named);
   h.check((got.errors & ERR_QUEUE_DROP) != 0, "ERR_STATUS.QUEUE_DROP not set (0x%08x)", got.errors);
   h.check((got.errors & (ERR_LOOP_LATE | ERR_UPDATE_MISSED | ERR_DUMP_DROP)) == 0,
           "ERR_STATUS 0x%08x: late or missed update, or a ring drop, besides the queue drops", got.errors);
@@ -112,7 +114,6 @@ void check_drops(Harness &h, const DropList &lost, const DropReadout &got) {
   h.check(h.dump.drop_count == 0, "the ring dropped %u records as well", h.dump.drop_count);
 
   // GAP on the next record of every dropped channel, and nowhere else
-  std::set<std::pair<int, uint64_t>> dropped(lost.begin(), lost.end());
   std::array<bool, kChannels> due{};
   std::array<uint64_t, kChannels> last{};
   int gaps = 0;
@@ -138,21 +139,15 @@ void check_drops(Harness &h, const DropList &lost, const DropReadout &got) {
   h.check(wrong == 0, "%d records with GAP where no drop went before, or without it after a drop", wrong);
 }
 
-// Two groups of 48 channels at the bound, one block apart: channels 0 to 47
+// Two groups of 48 channels at the bound, one block apart. Channels 0 to 47
 // close in block b and apply their commits in block b + 1, in the slots ahead
-// of the dumps that channels 48 to 95 push in the same block.
-//
-// When the first dump of the second group is pushed, the queue holds the first
-// group's 48 dumps and m apply markers, less what the dump side has taken by
-// then: its eight-entry buffer, the entry in the loop unit and the entries the
-// loop unit finished in the 250 cycles since (about two at 110 cycles a dump,
-// at most eight at the discriminator's 32). That is at least 48 + m - 18
-// entries, so from m of about 18 the last dumps of the second group find 96
-// and are dropped, and with m = 48 about 36 of them are. The loop unit then
-// takes at most 96 entries of 213 cycles, 20,448 cycles, before the first
-// group closes again 21,760 cycles later, so every round starts from an empty
-// queue. No sustained overload is needed: markers are outside the dump budget
-// and only have to land in the slots ahead of a burst.
+// of the dumps that channels 48 to 95 push in that block. The first dump of
+// the second group then finds 48 dumps and m markers, less at most 18 that the
+// dump side's buffer and the loop unit have taken (eight buffered, one in the
+// loop unit, at most eight finished at 32 cycles each), so from m = 19 on the
+// last dumps of the burst find 96 entries and are dropped. At 213 cycles an
+// entry the loop unit clears 96 entries in 20,448 cycles, within the 21,760 of
+// an interval, so every round starts from an empty queue.
 struct Stagger {
   uint64_t start = 0;
   int sync_channel = -1;
@@ -210,6 +205,29 @@ Component bound_signal(Harness &h, const Image &image, uint64_t start, double do
   return sat;
 }
 
+// After a burst in the second run: QUEUE_DROP_CHAN names the burst's first
+// dropped channel, and writing one to QUEUE_DROP lets the next burst's first
+// drop in
+void check_burst(Harness &h, uint64_t boundary, uint64_t &cleared_through) {
+  int first = -1;
+  for (const auto &[channel, at] : h.model.queue_drops) {
+    if (at == boundary && (first < 0 || channel < first)) first = channel;
+  }
+  const uint32_t errors = h.read(reg::ERR_STATUS);
+  if (first < 0) {
+    h.check((errors & ERR_QUEUE_DROP) == 0, "QUEUE_DROP set after a burst without drops at %llu",
+            static_cast<unsigned long long>(boundary));
+    return;
+  }
+  h.check((errors & ERR_QUEUE_DROP) != 0, "QUEUE_DROP clear after the drops at %llu",
+          static_cast<unsigned long long>(boundary));
+  const uint32_t named = h.read(reg::QUEUE_DROP_CHAN) & 0x7F;
+  h.check(static_cast<int>(named) == first, "QUEUE_DROP_CHAN %u after the drops at %llu, first dropped channel %d",
+          named, static_cast<unsigned long long>(boundary), first);
+  h.write(reg::ERR_STATUS, ERR_QUEUE_DROP);
+  cleared_through = boundary;
+}
+
 bool bit_sync_flag(const csl::Record &record) { return (record.bytes[63] & 0x01) != 0; }
 bool aligned_flag(const csl::Record &record) { return (record.bytes[3] & 0x01) != 0; }
 
@@ -223,6 +241,7 @@ CSL_TEST(queue_drop_markers, 1400000) {
   setup.dump_log2 = 12;
   setup.meas_ring = false;
   const std::vector<int> schedule = {0, 8, 16, 24, 32, 40, 48, 0, 48};
+  uint64_t cleared_through = 0;
   DropReadout first, second;
   const DropList lost = run_twice(
       h, setup,
@@ -231,7 +250,10 @@ CSL_TEST(queue_drop_markers, 1400000) {
         Stagger plan;
         plan.start = block_ahead(run, 120);
         plan.max_rounds = static_cast<int>(schedule.size());
-        plan.commits = [&](Harness &, int round) { return schedule[static_cast<size_t>(round)]; };
+        plan.commits = [&](Harness &r, int round) {
+          if (replay && round > 0) check_burst(r, 16 * (plan.start + 1 + kBoundBlocks * round), cleared_through);
+          return schedule[static_cast<size_t>(round)];
+        };
         run_stagger(run, plan, short_code_image(kBoundCode, kFastRate, plan.start, 0));
 
         // Loop status of every channel, after the last round's updates
@@ -249,10 +271,16 @@ CSL_TEST(queue_drop_markers, 1400000) {
   for (const auto &[block, count] : per_block) {
     h.note("block %llu: %d dumps dropped", static_cast<unsigned long long>(block), count);
   }
-  check_drops(h, lost, second);
-  h.check(first.count == second.count && first.channel == second.channel,
-          "the two runs differ: QUEUE_DROP_COUNT %u and %u, QUEUE_DROP_CHAN %u and %u", first.count, second.count,
-          first.channel, second.channel);
+  int named = -1;
+  for (const auto &[channel, boundary] : lost) {
+    if (boundary > cleared_through) {
+      named = channel;
+      break;
+    }
+  }
+  check_drops(h, lost, second, named);
+  h.check(first.count == second.count, "the two runs differ: QUEUE_DROP_COUNT %u and %u", first.count,
+          second.count);
   for (const auto &[channel, boundary] : lost) {
     h.check(channel >= kGroup, "channel %d of the first group dropped at %llu", channel,
             static_cast<unsigned long long>(boundary));
@@ -324,7 +352,7 @@ CSL_TEST(queue_drop_sync, 6000000) {
       first, second);
 
   h.note("bit sync declared in round %d", drop_round);
-  check_drops(h, lost, second);
+  check_drops(h, lost, second, lost.empty() ? -1 : lost.front().first);
   if (!h.check(drop_round >= 0, "bit sync never declared")) return;
   const uint64_t dropped_at = 16 * (start + 1 + kBoundBlocks * static_cast<uint64_t>(drop_round + 1));
   const bool hit = std::find(lost.begin(), lost.end(), std::make_pair(channel, dropped_at)) != lost.end();
@@ -395,7 +423,7 @@ CSL_TEST(sync_epoch_bound, 2600000) {
 
   h.write(reg::STB_CMP_LO, static_cast<uint32_t>(16 * start + 5000));
   h.write(reg::STB_CMP_HI, 0);
-  h.write(reg::STB_PERIOD, 23456);
+  h.write(reg::STB_PERIOD, 10000);
   h.write(reg::STB_CTRL, CMP_ARM | CMP_PERIODIC);
 
   auto aligned_dumps = [&](int channel) {
