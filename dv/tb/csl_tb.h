@@ -257,6 +257,10 @@ class RingReader {
   // closed carrier loop that misses an update moves the sums and the start
   // phase as well, and a run that only learns the drops sets 16.
   int diverge_from = 56;
+  // A run that only learns the drops also skips the records of a dropped
+  // channel that the model does not have, because a sync dump after a gap
+  // restarts the search and the channel then closes other intervals.
+  bool skip_unmatched = false;
 
  private:
   void poll();

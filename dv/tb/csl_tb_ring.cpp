@@ -250,6 +250,7 @@ bool RingReader::match_lossy(const csl::Record &got) {
     ++at;
   }
   if (at == queue.size()) {
+    if (skip_unmatched && diverged_[channel]) return true;
     h_.fail("ring %d: no model record for channel %d boundary %llu", ring_, channel,
             static_cast<unsigned long long>(boundary));
     return false;
