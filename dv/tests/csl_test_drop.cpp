@@ -70,6 +70,7 @@ template <typename Body>
 DropList run_twice(Harness &h, const BenchSetup &setup, Body body, DropReadout &first, DropReadout &second) {
   h.dump.queue_lossy = true;
   h.dump.diverge_from = 16;
+  h.dump.skip_unmatched = true;
   bring_up(h, setup);
   h.write(reg::IRQ_ENABLE, IRQ_ERROR);
   body(h, false);
@@ -82,6 +83,7 @@ DropList run_twice(Harness &h, const BenchSetup &setup, Body body, DropReadout &
           lost.size());
 
   h.dump.queue_lossy = false;
+  h.dump.skip_unmatched = false;
   h.dump.lost_dumps.clear();
   h.dump.queue_drops = 0;
   h.dump.first_drop_channel = -1;
@@ -295,7 +297,6 @@ CSL_TEST(queue_drop_sync, 6000000) {
   setup.dump_log2 = 12;
   setup.meas_ring = false;
   const int channel = kChannels - 1;
-  std::vector<int> schedule;
   int drop_round = -1;
   uint64_t start = 0;
   DropReadout first, second;
@@ -321,30 +322,28 @@ CSL_TEST(queue_drop_sync, 6000000) {
         image.carr_phase = sat.phase(16 * (plan.start + 1));
         start_channel(run, channel, image);
 
-        // The first run drops the dump after the declaration and runs on
-        // until two aligned records follow the drop. The second repeats it.
+        // The first run drops the dump after the declaration and ends once
+        // the drop round's records are in. The second repeats the drop and
+        // runs on until two aligned records follow it.
         plan.commits = [&](Harness &r, int round) {
-          if (replay) return round < static_cast<int>(schedule.size()) ? schedule[static_cast<size_t>(round)] : -1;
-          int commits = 0;
-          if (drop_round < 0) {
+          if (!replay && drop_round < 0) {
             const auto &state = r.sync_model.channel(channel);
-            if (state.bit_sync) {
-              r.check(!state.posted, "the alignment was posted from the declaring dump, so no sync dump is left");
-              drop_round = round;
-              commits = kGroup;
-            }
-          } else {
-            const uint64_t dropped_at = 16 * (start + 1 + kBoundBlocks * static_cast<uint64_t>(drop_round + 1));
-            int aligned = 0;
-            for (const auto &record : r.dump.seen) {
-              if ((record.bytes[1] & 0x7F) == channel && record.dump().boundary > dropped_at && aligned_flag(record)) {
-                ++aligned;
-              }
-            }
-            if (aligned >= 2) commits = -1;
+            if (!state.bit_sync) return 0;
+            r.check(!state.posted, "the alignment was posted from the declaring dump, so no sync dump is left");
+            drop_round = round;
+            return kGroup;
           }
-          schedule.push_back(commits);
-          return commits;
+          if (round < drop_round) return 0;
+          if (round == drop_round) return kGroup;
+          if (!replay) return round > drop_round + 2 ? -1 : 0;
+          const uint64_t dropped_at = 16 * (start + 1 + kBoundBlocks * static_cast<uint64_t>(drop_round + 1));
+          int aligned = 0;
+          for (const auto &record : r.dump.seen) {
+            if ((record.bytes[1] & 0x7F) == channel && record.dump().boundary > dropped_at && aligned_flag(record)) {
+              ++aligned;
+            }
+          }
+          return aligned >= 2 ? -1 : 0;
         };
         run_stagger(run, plan, short_code_image(kBoundCode, kFastRate, plan.start, 0));
         if (replay) run.read(reg::SYNC_COUNT);
