@@ -37,12 +37,17 @@ def quantizer_loss_db(levels, thresholds):
     return -10.0 * math.log10(correlation * correlation / power)
 
 
-def input_loss_db(sigma_lsb):
-    """Loss of the 4-bit input, rounded to -8 to 7 at a noise sigma in LSB."""
-    # Clipped at +-7 on both sides; the extra level at -8 changes the loss by
-    # far less than the figure is printed to.
-    levels = list(range(8))
-    thresholds = [(k + 0.5) / sigma_lsb for k in range(7)]
+def input_loss_db(sigma_lsb, mid_rise):
+    """Loss of the 4-bit input at a noise sigma in LSB, rounded or mid-rise."""
+    if mid_rise:
+        # Code c stands for c + 1/2 after DC removal, so the levels are symmetric
+        levels = [k + 0.5 for k in range(8)]
+        thresholds = [k / sigma_lsb for k in range(1, 8)]
+    else:
+        # Clipped at +-7 on both sides; the extra level at -8 changes the loss
+        # by far less than the figure is printed to.
+        levels = list(range(8))
+        thresholds = [(k + 0.5) / sigma_lsb for k in range(7)]
     return quantizer_loss_db(levels, thresholds)
 
 
@@ -67,6 +72,8 @@ def main():
                         help="4-bit snapshot step in standard deviations of a snapshot sum")
     parser.add_argument("--input-sigma-lsb", type=float, default=None,
                         help="noise sigma per component at the 4-bit input, in LSB")
+    parser.add_argument("--mid-rise", action="store_true",
+                        help="mid-rise input with its half-LSB offset removed")
     parser.add_argument("--needed", type=int, required=True, help="successes the target asks for")
     parser.add_argument("--measured", type=int, required=True, help="successes seen")
     args = parser.parse_args()
@@ -79,7 +86,7 @@ def main():
         print("4-bit snapshot loss %.2f dB" % requant)
         common_loss += requant
     if args.input_sigma_lsb is not None:
-        quantization = input_loss_db(args.input_sigma_lsb)
+        quantization = input_loss_db(args.input_sigma_lsb, args.mid_rise)
         print("4-bit input loss %.2f dB" % quantization)
         common_loss += quantization
     probabilities = [detection_probability(args.cn0, coherent_s, args.noncoherent,

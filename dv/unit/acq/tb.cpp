@@ -30,6 +30,9 @@ namespace acqenv = csl::acqenv;
 constexpr int kSampleCycles = 10;
 constexpr int kCodeWords = 4096;
 constexpr uint64_t kSearchBudget = 1900000;
+constexpr int kDcShift = 10;
+// Ten time constants of the DC estimate
+constexpr uint64_t kSettleCycles = uint64_t(10) * (1 << kDcShift) * kSampleCycles;
 
 enum TrackResult { ACCEPTED = 0, BAD_CHANNEL = 1, BUSY = 2, LATE = 3, NOT_RUNNING = 4,
                    BAD_FIELD = 5, STOPPED = 6 };
@@ -141,6 +144,7 @@ class Bench {
     code_mem_.assign(kCodeWords, 0);
     generator_.sigma = 1.0;
     generator_.scale = 2.0;
+    generator_.mid_rise = true;
   }
 
   ~Bench() { csl_coverage_write(context_.get()); }
@@ -508,10 +512,18 @@ class Bench {
     generator_.generate(16, i_samples, q_samples);
     std::bernoulli_distribution blank(blank_rate);
     for (size_t n = 0; n < i_samples.size(); ++n) {
-      history_i_.push_back(256 * i_samples[n]);
-      history_q_.push_back(256 * q_samples[n]);
+      history_i_.push_back(remove_dc(dc_i_, i_samples[n]));
+      history_q_.push_back(remove_dc(dc_q_, q_samples[n]));
       history_blank_.push_back(blank_rate > 0.0 && blank(random_) ? 1 : 0);
     }
+  }
+
+  // DC removal of the front end at its reset setting (DC_EN set, DC_SHIFT 10)
+  static int32_t remove_dc(int64_t &acc, int x) {
+    const int64_t d = acc >> 8;
+    const int64_t r = ((d + 64) >> 7) * 128;
+    acc += (65536 * int64_t(x) - acc) >> kDcShift;
+    return int32_t(256 * int64_t(x) - r);
   }
 
   uint64_t blocks_at_cycle(uint64_t at) const {
@@ -626,6 +638,8 @@ class Bench {
   csl::siggen::Generator generator_;
   std::vector<int32_t> history_i_, history_q_;
   std::vector<uint8_t> history_blank_;
+  int64_t dc_i_ = 0;
+  int64_t dc_q_ = 0;
   uint64_t base_count_ = 0;
   uint64_t generated_ = 0;
   int sample_phase_ = 0;
@@ -1341,7 +1355,8 @@ void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
                           " --noncoherent 10 --threshold " +
                           std::to_string(job.detect_threshold / 256.0) +
                           " --requant-sigmas " + std::to_string(requant_sigmas) +
-                          " --input-sigma-lsb " + std::to_string(input_sigma) + " --needed " +
+                          " --input-sigma-lsb " + std::to_string(input_sigma) + " --mid-rise" +
+                          " --needed " +
                           std::to_string(needed) + " --measured " +
                           std::to_string(detected_located) + " --loss-db";
     for (double loss : losses) command += " " + std::to_string(loss);
@@ -1398,6 +1413,8 @@ int main(int argc, char **argv) {
   try {
     bench.reset(5);
     bench.check_eq("width of csl_setup_t", bench.setup_width(), setup_bits());
+    // A front end has long settled its DC estimate before a search
+    bench.run(kSettleCycles);
     if (!options.only_targets) {
       register_checks(bench);
       first_cycle_after_reset(bench);
