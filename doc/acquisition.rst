@@ -469,8 +469,15 @@ queued, in the cases below, checked in the order aborting, bad field, full:
      - ``ABORTING``
      - an abort is in progress
 
-A job waiting in the queue is not changed by later staging writes. The running
-job goes through these steps:
+A job waiting in the queue is not changed by later staging writes. The job
+of an accepted push enters the queue in the cycle after the request, and a
+request in that cycle already counts it, both for ``FULL`` and in
+``ACQ_STATUS.QUEUED``. So with 15 jobs queued, two push requests in
+consecutive cycles give one accepted job and one ``FULL``, and no request
+pattern can overflow the queue. The host leaves an idle cycle between window
+requests today, so the case arises only if that changes.
+
+The running job goes through these steps:
 
 #. Code fill. ``Le`` entries are written into the code buffer, one chip per
    cycle from the LFSRs, or one code SRAM word per port transaction.
