@@ -109,6 +109,7 @@ module csl_acq_regs
   logic              [CSL_ACQ_SEQ_W-1:0] result_shown_seq;
 
   logic                                  push_request;
+  logic [CSL_ACQ_QUEUE_COUNT_W-1:0] queued;
   logic                                  abort_request;
   logic                                  job_legal;
   logic              [   CSL_CHIP_W+1:0] entries;
@@ -159,6 +160,11 @@ module csl_acq_regs
   assign result_pop = request && in_window && write && word == ADDR_CMD && wdata[2] &&
       result_count != '0;
 
+  // Count the push accepted in the cycle before, which the queue has not
+  // counted yet. Otherwise two push requests in consecutive cycles at 15
+  // jobs would both be taken and overflow the queue.
+  assign queued = queue_regs_count + CSL_ACQ_QUEUE_COUNT_W'(regs_queue_push);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_queue_push <= 1'b0;
@@ -172,7 +178,7 @@ module csl_acq_regs
           push_result <= CSL_ACQ_PUSH_ABORTING;
         end else if (!job_legal) begin
           push_result <= CSL_ACQ_PUSH_BAD_FIELD;
-        end else if (queue_regs_count == CSL_ACQ_QUEUE_COUNT_W'(CSL_ACQ_QUEUE_DEPTH)) begin
+        end else if (queued == CSL_ACQ_QUEUE_COUNT_W'(CSL_ACQ_QUEUE_DEPTH)) begin
           push_result <= CSL_ACQ_PUSH_FULL;
         end else begin
           push_result     <= CSL_ACQ_PUSH_ACCEPTED;
@@ -370,7 +376,7 @@ module csl_acq_regs
       case (word)
         ADDR_CMD:             rdata = 32'(push_result);
         ADDR_STATUS: begin
-          rdata[CSL_ACQ_QUEUE_COUNT_W-1:0] = queue_regs_count;
+          rdata[CSL_ACQ_QUEUE_COUNT_W-1:0] = queued;
           rdata[8]                         = ctrl_regs_busy;
           rdata[9]                         = ctrl_regs_capture;
           rdata[10]                        = ctrl_regs_aborting;

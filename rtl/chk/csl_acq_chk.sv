@@ -85,15 +85,16 @@ module csl_acq_chk
   command_done_only_when_asked :
   assume property (@(posedge clk) disable iff (!rst_n) track_acq_cmd_done |-> acq_track_cmd_valid);
 
-  // Window: one-cycle requests, each answered in the next cycle
-  window_request_is_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) host_acq_win_valid |=> !host_acq_win_valid);
-
+  // Window: every request answered in the next cycle. Requests in
+  // consecutive cycles are allowed here, because the unit takes one in every
+  // cycle although the host leaves a gap.
   window_answered :
   assert property (@(posedge clk) disable iff (!rst_n) host_acq_win_valid |=> acq_host_win_done);
 
-  window_done_is_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_host_win_done |=> !acq_host_win_done);
+  window_done_only_when_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_host_win_done |-> $past(
+      host_acq_win_valid
+  ));
 
   result_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) acq_host_done |=> !acq_host_done);
