@@ -20,4 +20,5 @@ rtl/acq/csl_acq_post.sv
 rtl/acq/csl_acq_ctrl.sv
 rtl/acq/csl_acq.sv
 rtl/chk/csl_acq_chk.sv
+rtl/chk/csl_acq_queue_order_chk.sv
 dv/unit/acq/csl_acq_unit_tb.sv

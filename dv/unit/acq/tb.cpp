@@ -266,6 +266,29 @@ class Bench {
     return error;
   }
 
+  // Writes in consecutive cycles, which the host never makes. Each must
+  // still be answered in the cycle after it.
+  void write_burst(const std::vector<std::pair<uint16_t, uint32_t>> &writes) {
+    for (const auto &request : writes) {
+      win_pending_ = true;
+      win_write_ = true;
+      win_addr_ = request.first;
+      win_wdata_ = request.second;
+      step();
+      if (!dut_->acq_host_win_done) {
+        fail("write 0x" + hex(0x800 + request.first) + " of a burst not answered in the next cycle");
+      }
+      const bool error = dut_->out_win_error;
+      const bool expected = model.write(request.first, request.second);
+      if (error != expected) {
+        fail("write 0x" + hex(0x800 + request.first) + " of a burst: error " +
+             std::to_string(error) + ", expected " + std::to_string(expected));
+      }
+    }
+    win_pending_ = false;
+    step();
+  }
+
   void write(uint16_t offset, uint32_t data) {
     uint32_t unused;
     bool error = window(true, offset, data, unused);
@@ -1004,6 +1027,74 @@ void queue_cases(Bench &bench) {
   }
 }
 
+// Two push requests in consecutive cycles with 15 jobs queued: the first is
+// taken, the second refused as full, and every job runs once in order
+void push_burst_case(Bench &bench) {
+  AcqJob capture = acqenv::ca_job(9, 0.0, 0.0, 500.0, 1, 1);
+  bench.run_job(capture, "capture for the push burst");
+
+  AcqJob running = acqenv::ca_job(9, 0.0, 0.0, 500.0, 3, 1);
+  running.new_snapshot = false;
+  bench.stage(running);
+  const uint64_t pulses = bench.done_pulses;
+  std::vector<uint64_t> push_cycles = {bench.cycle};
+  bench.check_eq("push burst: running job pushed", bench.push(), acq::kPushAccepted);
+  uint32_t status = 0;
+  for (int n = 0; n < 2000; ++n) {
+    status = bench.status();
+    if ((status & 0x100) && (status & 0x1F) == 0) break;
+  }
+  bench.check_eq("push burst: engine busy with an empty queue", status & 0x11F, 0x100u);
+  std::vector<AcqJob> jobs = {running};
+  bench.model.take();
+
+  // Fifteen short jobs of different codes, so that a lost or repeated job
+  // changes the results
+  for (int n = 0; n < acq::kQueueDepth - 1; ++n) {
+    AcqJob job = acqenv::ca_job(10 + n, 0.0, 0.0, 500.0, 1, 1);
+    job.new_snapshot = false;
+    bench.stage(job);
+    push_cycles.push_back(bench.cycle);
+    bench.check_eq("push burst: push " + std::to_string(n + 1), bench.push(),
+                   acq::kPushAccepted);
+    jobs.push_back(job);
+  }
+  status = bench.status();
+  bench.check_eq("push burst: queued before the burst", status & 0x11F, 0x100u + 15);
+  bench.check_eq("push burst: results before the burst", bench.done_pulses - pulses, 0u);
+
+  AcqJob last = acqenv::ca_job(25, 0.0, 0.0, 500.0, 1, 1);
+  last.new_snapshot = false;
+  bench.stage(last);
+  push_cycles.push_back(bench.cycle);
+  bench.write_burst({{acq::kCmd, 1}, {acq::kCmd, 1}});
+  jobs.push_back(last);
+  bench.check_eq("push burst: second push refused as full", bench.read(acq::kCmd) & 3,
+                 acq::kPushFull);
+  status = bench.status();
+  bench.check_eq("push burst: queued after the burst", status & 0x1F, 16u);
+
+  // Every job to its result, in push order
+  for (size_t n = 0; n < jobs.size(); ++n) {
+    const uint64_t limit = bench.job_limit(jobs[n]);
+    for (uint64_t wait = 0; wait < limit && bench.done_pulses - pulses <= n; ++wait) bench.step();
+    if (bench.done_pulses - pulses <= n) {
+      bench.fail("push burst: watchdog, no result of job " + std::to_string(n + 1));
+      return;
+    }
+    if (n > 0) bench.model.take();
+    Outcome outcome;
+    outcome.push_cycle = push_cycles[n];
+    outcome.done = true;
+    outcome.done_cycle = bench.cycle;
+    bench.check(outcome, jobs[n], "push burst: job " + std::to_string(n + 1), bench.commands.size());
+  }
+  bench.run(bench.job_limit(last));
+  bench.check_eq("push burst: results", bench.done_pulses - pulses, uint64_t(jobs.size()));
+  status = bench.read(acq::kStatus);
+  bench.check_eq("push burst: idle and empty at the end", status & 0x71FF, 0u);
+}
+
 // Abort of a memory-code fill with a slow code SRAM: pushes meanwhile are refused
 void abort_during_fill(Bench &bench) {
   const uint16_t base = 0x600;
@@ -1422,6 +1513,7 @@ int main(int argc, char **argv) {
       result_queue_case(bench);
       reset_during_start(bench);
       queue_cases(bench);
+      push_burst_case(bench);
       boc_case(bench);
       l5_case(bench);
       two_signals_case(bench);
