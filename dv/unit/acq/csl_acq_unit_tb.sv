@@ -1,6 +1,8 @@
-// Unit testbench top: csl_acq with its structs on flat ports
+// Unit testbench top: csl_acq with its structs on flat ports, and a second
+// peak list that takes chosen cells
 module csl_acq_unit_tb
   import csl_pkg::*;
+  import csl_acq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -43,7 +45,21 @@ module csl_acq_unit_tb
     output logic        acq_host_win_done,
     output logic        out_win_error,
     output logic [31:0] out_win_rdata,
-    output logic        acq_host_done
+    output logic        acq_host_done,
+
+    // Peak list alone
+    input  logic                                    in_list_clear,
+    input  logic                                    in_list_valid,
+    input  logic                                    in_list_last,
+    input  logic [             CSL_ACQ_HYP_W-1:0]   in_list_hyp,
+    input  logic [             CSL_ACQ_BIN_W-1:0]   in_list_bin,
+    input  logic [           CSL_ACQ_POWER_W-1:0]   in_list_power,
+    input  logic [               CSL_ACQ_LEN_W:0]   in_list_period,
+    input  logic [        CSL_ACQ_SEP_HYPS_W-1:0]   in_list_sep_hyps,
+    input  logic [        CSL_ACQ_SEP_BINS_W-1:0]   in_list_sep_bins,
+    output logic [CSL_ACQ_PEAKS*$bits(csl_acq_peak_t)-1:0] out_list_peaks,
+    output logic [           CSL_ACQ_FLOOR_W-1:0]   out_list_floor,
+    output logic                                    out_list_done
 );
 
   csl_cond_sample_t front_acq_sample;
@@ -74,6 +90,17 @@ module csl_acq_unit_tb
   assign out_win_error = acq_host_win_rsp.error;
   assign out_win_rdata = acq_host_win_rsp.rdata;
 
+  csl_acq_cell_t                               list_cell;
+  csl_acq_peak_t [CSL_ACQ_PEAKS-1:0]           list_peaks;
+
+  assign list_cell.valid = in_list_valid;
+  assign list_cell.counted = in_list_valid;
+  assign list_cell.job_last = in_list_last;
+  assign list_cell.hyp = in_list_hyp;
+  assign list_cell.bin = in_list_bin;
+  assign list_cell.power = in_list_power;
+  assign out_list_peaks = list_peaks;
+
   csl_acq u_acq (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -94,6 +121,19 @@ module csl_acq_unit_tb
       .acq_host_win_done    (acq_host_win_done),
       .acq_host_win_rsp     (acq_host_win_rsp),
       .acq_host_done        (acq_host_done)
+  );
+
+  csl_acq_detect u_list (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .power_detect_cell   (list_cell),
+      .ctrl_detect_clear   (in_list_clear),
+      .ctrl_detect_period  (in_list_period),
+      .ctrl_detect_sep_hyps(in_list_sep_hyps),
+      .ctrl_detect_sep_bins(in_list_sep_bins),
+      .detect_ctrl_peaks   (list_peaks),
+      .detect_ctrl_floor   (out_list_floor),
+      .detect_ctrl_done    (out_list_done)
   );
 
 endmodule

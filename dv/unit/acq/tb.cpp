@@ -1,5 +1,6 @@
 // Unit test of csl_acq against csl::AcqModel and the signal generator
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -171,6 +172,51 @@ class Bench {
     char text[24];
     std::snprintf(text, sizeof text, "%llx", (unsigned long long)value);
     return text;
+  }
+
+  // Second peak list, fed with chosen cells
+
+  struct Ranking {
+    std::array<AcqPeak, acq::kPeaks> peaks{};
+    uint64_t floor = 0;
+    bool done = false;
+  };
+
+  // Every cell of a search, one a cycle in search order
+  Ranking rank_cells(const AcqJob &job, const std::vector<std::vector<uint32_t>> &powers) {
+    list_period_ = uint32_t(job.hypotheses());
+    list_sep_hyps_ = job.separation_hypotheses;
+    list_sep_bins_ = job.separation_bins;
+    list_clear_ = true;
+    step();
+    list_clear_ = false;
+    for (uint32_t b = 0; b < powers.size(); ++b) {
+      for (uint32_t h = 0; h < job.hypotheses(); ++h) {
+        list_valid_ = true;
+        list_last_ = b + 1 == powers.size() && h + 1 == job.hypotheses();
+        list_hyp_ = h;
+        list_bin_ = b;
+        list_power_ = powers[b][h];
+        step();
+      }
+    }
+    list_valid_ = false;
+    list_last_ = false;
+
+    Ranking ranking;
+    for (int n = 0; n < 20 && !ranking.done; ++n) {
+      step();
+      ranking.done = dut_->out_list_done;
+    }
+    constexpr int kPeakBits = 15 + 6 + 32;
+    for (int k = 0; k < acq::kPeaks; ++k) {
+      const int lsb = kPeakBits * k;
+      ranking.peaks[k].power = wide_bits(dut_->out_list_peaks, lsb, 32)[0];
+      ranking.peaks[k].bin = wide_bits(dut_->out_list_peaks, lsb + 32, 6)[0];
+      ranking.peaks[k].hypothesis = wide_bits(dut_->out_list_peaks, lsb + 38, 15)[0];
+    }
+    ranking.floor = dut_->out_list_floor;
+    return ranking;
   }
 
   // Signal and samples
@@ -567,6 +613,15 @@ class Bench {
     dut_->in_win_write = win_write_;
     dut_->in_win_addr = win_addr_;
     dut_->in_win_wdata = win_wdata_;
+    dut_->in_list_clear = list_clear_;
+    dut_->in_list_valid = list_valid_;
+    dut_->in_list_last = list_last_;
+    dut_->in_list_hyp = list_hyp_;
+    dut_->in_list_bin = list_bin_;
+    dut_->in_list_power = list_power_;
+    dut_->in_list_period = list_period_;
+    dut_->in_list_sep_hyps = list_sep_hyps_;
+    dut_->in_list_sep_bins = list_sep_bins_;
 
     // Samples every ten cycles, and the block index after its last sample
     if (!in_reset_) {
@@ -677,6 +732,16 @@ class Bench {
   uint32_t code_addr_ = 0;
   int cmd_pending_ = -1;
   int command_result_ = ACCEPTED;
+
+  bool list_clear_ = false;
+  bool list_valid_ = false;
+  bool list_last_ = false;
+  uint32_t list_hyp_ = 0;
+  uint32_t list_bin_ = 0;
+  uint32_t list_power_ = 0;
+  uint32_t list_period_ = 0;
+  uint32_t list_sep_hyps_ = 0;
+  uint32_t list_sep_bins_ = 0;
 
   bool win_pending_ = false;
   bool win_write_ = false;
@@ -1093,6 +1158,81 @@ void push_burst_case(Bench &bench) {
   bench.check_eq("push burst: results", bench.done_pulses - pulses, uint64_t(jobs.size()));
   status = bench.read(acq::kStatus);
   bench.check_eq("push burst: idle and empty at the end", status & 0x71FF, 0u);
+}
+
+// The four strongest cells of which no two are neighbours, strongest first
+// and the earliest in search order among equal powers
+std::array<AcqPeak, acq::kPeaks> strongest_distinct(
+    const AcqJob &job, const std::vector<std::vector<uint32_t>> &powers) {
+  std::vector<AcqPeak> cells;
+  for (uint32_t b = 0; b < powers.size(); ++b) {
+    for (uint32_t h = 0; h < job.hypotheses(); ++h) cells.push_back({h, b, powers[b][h]});
+  }
+  std::stable_sort(cells.begin(), cells.end(),
+                   [](const AcqPeak &a, const AcqPeak &b) { return a.power > b.power; });
+  const int64_t hypotheses = int64_t(job.hypotheses());
+  auto near = [&](const AcqPeak &a, const AcqPeak &b) {
+    int64_t distance = std::llabs(int64_t(a.hypothesis) - int64_t(b.hypothesis));
+    distance = std::min(distance, hypotheses - distance);
+    return distance <= int64_t(job.separation_hypotheses) &&
+           std::llabs(int64_t(a.bin) - int64_t(b.bin)) <= int64_t(job.separation_bins);
+  };
+  std::array<AcqPeak, acq::kPeaks> peaks{};
+  size_t found = 0;
+  for (const AcqPeak &cell : cells) {
+    if (found == peaks.size()) break;
+    bool free = true;
+    for (size_t k = 0; k < found; ++k) free = free && !near(peaks[k], cell);
+    if (free) peaks[found++] = cell;
+  }
+  return peaks;
+}
+
+// A strong cell that removes two kept neighbours after a weaker distinct
+// cell has moved down the list. The six cells of the design review on a
+// background of power 1: X2 pushes W3 to the fifth place, and Y then removes
+// X1 and X2.
+void peak_list_case(Bench &bench) {
+  AcqJob job = acqenv::ca_job(1, 0.0, 0.0, 500.0, 8, 1);
+  job.separation_hypotheses = 4;
+  job.separation_bins = 1;
+  std::vector<std::vector<uint32_t>> powers(job.bins,
+                                            std::vector<uint32_t>(job.hypotheses(), 1));
+  powers[0][100] = 50;
+  powers[0][400] = 40;
+  powers[0][700] = 20;
+  powers[5][1000] = 35;
+  powers[5][1008] = 30;
+  powers[6][1004] = 45;
+
+  const Bench::Ranking ranking = bench.rank_cells(job, powers);
+  if (!ranking.done) {
+    bench.fail("peak list: no done after the last cell");
+    return;
+  }
+  const auto model = AcqModel::distinct_peaks(job, powers);
+  const auto strongest = strongest_distinct(job, powers);
+  uint64_t floor = 0;
+  for (const auto &row : powers) {
+    for (uint32_t power : row) floor += power;
+  }
+  bench.check_eq("peak list: floor", ranking.floor, floor);
+  for (int k = 0; k < acq::kPeaks; ++k) {
+    const std::string place = "peak list: peak " + std::to_string(k);
+    bench.check_eq(place + " hypothesis", ranking.peaks[k].hypothesis, model[k].hypothesis);
+    bench.check_eq(place + " bin", ranking.peaks[k].bin, model[k].bin);
+    bench.check_eq(place + " power", ranking.peaks[k].power, model[k].power);
+    if (ranking.peaks[k].power != strongest[k].power ||
+        ranking.peaks[k].hypothesis != strongest[k].hypothesis ||
+        ranking.peaks[k].bin != strongest[k].bin) {
+      bench.fail(place + " is h " + std::to_string(ranking.peaks[k].hypothesis) + " bin " +
+                 std::to_string(ranking.peaks[k].bin) + " power " +
+                 std::to_string(ranking.peaks[k].power) + ", the strongest distinct cell is h " +
+                 std::to_string(strongest[k].hypothesis) + " bin " +
+                 std::to_string(strongest[k].bin) + " power " +
+                 std::to_string(strongest[k].power));
+    }
+  }
 }
 
 // Abort of a memory-code fill with a slow code SRAM: pushes meanwhile are refused
@@ -1514,6 +1654,7 @@ int main(int argc, char **argv) {
       reset_during_start(bench);
       queue_cases(bench);
       push_burst_case(bench);
+      peak_list_case(bench);
       boc_case(bench);
       l5_case(bench);
       two_signals_case(bench);
