@@ -322,7 +322,8 @@ class Bench {
       win_wdata_ = request.second;
       step();
       if (!dut_->acq_host_win_done) {
-        fail("write 0x" + hex(0x800 + request.first) + " of a burst not answered in the next cycle");
+        fail("write 0x" + hex(0x800 + request.first) +
+             " of a burst not answered in the next cycle");
       }
       const bool error = dut_->out_win_error;
       const bool expected = model.write(request.first, request.second);
@@ -1152,7 +1153,8 @@ void push_burst_case(Bench &bench) {
     outcome.push_cycle = push_cycles[n];
     outcome.done = true;
     outcome.done_cycle = bench.cycle;
-    bench.check(outcome, jobs[n], "push burst: job " + std::to_string(n + 1), bench.commands.size());
+    bench.check(outcome, jobs[n], "push burst: job " + std::to_string(n + 1),
+                bench.commands.size());
   }
   bench.run(bench.job_limit(last));
   bench.check_eq("push burst: results", bench.done_pulses - pulses, uint64_t(jobs.size()));
