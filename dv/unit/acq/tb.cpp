@@ -1094,11 +1094,9 @@ void queue_cases(Bench &bench) {
 }
 
 // Two push requests in consecutive cycles with 15 jobs queued: the first is
-// taken, the second refused as full, and every job runs once in order
+// taken, the second refused as full, and every job runs once in order. The
+// jobs search the snapshot of the two-signal case.
 void push_burst_case(Bench &bench) {
-  AcqJob capture = acqenv::ca_job(9, 0.0, 0.0, 500.0, 1, 1);
-  bench.run_job(capture, "capture for the push burst");
-
   AcqJob running = acqenv::ca_job(9, 0.0, 0.0, 500.0, 3, 1);
   running.new_snapshot = false;
   bench.stage(running);
@@ -1655,11 +1653,11 @@ int main(int argc, char **argv) {
       result_queue_case(bench);
       reset_during_start(bench);
       queue_cases(bench);
-      push_burst_case(bench);
       peak_list_case(bench);
       boc_case(bench);
       l5_case(bench);
       two_signals_case(bench);
+      push_burst_case(bench);
       reuse_cases(bench, false);
       full_scale_case(bench);
       abort_during_fill(bench);
