@@ -1,5 +1,6 @@
 // Unit test of csl_acq against csl::AcqModel and the signal generator
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -30,6 +31,9 @@ namespace acqenv = csl::acqenv;
 constexpr int kSampleCycles = 10;
 constexpr int kCodeWords = 4096;
 constexpr uint64_t kSearchBudget = 1900000;
+constexpr int kDcShift = 10;
+// Ten time constants of the DC estimate
+constexpr uint64_t kSettleCycles = uint64_t(10) * (1 << kDcShift) * kSampleCycles;
 
 enum TrackResult { ACCEPTED = 0, BAD_CHANNEL = 1, BUSY = 2, LATE = 3, NOT_RUNNING = 4,
                    BAD_FIELD = 5, STOPPED = 6 };
@@ -141,6 +145,7 @@ class Bench {
     code_mem_.assign(kCodeWords, 0);
     generator_.sigma = 1.0;
     generator_.scale = 2.0;
+    generator_.mid_rise = true;
   }
 
   ~Bench() { csl_coverage_write(context_.get()); }
@@ -167,6 +172,51 @@ class Bench {
     char text[24];
     std::snprintf(text, sizeof text, "%llx", (unsigned long long)value);
     return text;
+  }
+
+  // Second peak list, fed with chosen cells
+
+  struct Ranking {
+    std::array<AcqPeak, acq::kPeaks> peaks{};
+    uint64_t floor = 0;
+    bool done = false;
+  };
+
+  // Every cell of a search, one a cycle in search order
+  Ranking rank_cells(const AcqJob &job, const std::vector<std::vector<uint32_t>> &powers) {
+    list_period_ = uint32_t(job.hypotheses());
+    list_sep_hyps_ = job.separation_hypotheses;
+    list_sep_bins_ = job.separation_bins;
+    list_clear_ = true;
+    step();
+    list_clear_ = false;
+    for (uint32_t b = 0; b < powers.size(); ++b) {
+      for (uint32_t h = 0; h < job.hypotheses(); ++h) {
+        list_valid_ = true;
+        list_last_ = b + 1 == powers.size() && h + 1 == job.hypotheses();
+        list_hyp_ = h;
+        list_bin_ = b;
+        list_power_ = powers[b][h];
+        step();
+      }
+    }
+    list_valid_ = false;
+    list_last_ = false;
+
+    Ranking ranking;
+    for (int n = 0; n < 20 && !ranking.done; ++n) {
+      step();
+      ranking.done = dut_->out_list_done;
+    }
+    constexpr int kPeakBits = 15 + 6 + 32;
+    for (int k = 0; k < acq::kPeaks; ++k) {
+      const int lsb = kPeakBits * k;
+      ranking.peaks[k].power = wide_bits(dut_->out_list_peaks, lsb, 32)[0];
+      ranking.peaks[k].bin = wide_bits(dut_->out_list_peaks, lsb + 32, 6)[0];
+      ranking.peaks[k].hypothesis = wide_bits(dut_->out_list_peaks, lsb + 38, 15)[0];
+    }
+    ranking.floor = dut_->out_list_floor;
+    return ranking;
   }
 
   // Signal and samples
@@ -260,6 +310,30 @@ class Bench {
     // One idle cycle between requests, so valid never meets its own done
     step();
     return error;
+  }
+
+  // Writes in consecutive cycles, which the host never makes. Each must
+  // still be answered in the cycle after it.
+  void write_burst(const std::vector<std::pair<uint16_t, uint32_t>> &writes) {
+    for (const auto &request : writes) {
+      win_pending_ = true;
+      win_write_ = true;
+      win_addr_ = request.first;
+      win_wdata_ = request.second;
+      step();
+      if (!dut_->acq_host_win_done) {
+        fail("write 0x" + hex(0x800 + request.first) +
+             " of a burst not answered in the next cycle");
+      }
+      const bool error = dut_->out_win_error;
+      const bool expected = model.write(request.first, request.second);
+      if (error != expected) {
+        fail("write 0x" + hex(0x800 + request.first) + " of a burst: error " +
+             std::to_string(error) + ", expected " + std::to_string(expected));
+      }
+    }
+    win_pending_ = false;
+    step();
   }
 
   void write(uint16_t offset, uint32_t data) {
@@ -508,10 +582,18 @@ class Bench {
     generator_.generate(16, i_samples, q_samples);
     std::bernoulli_distribution blank(blank_rate);
     for (size_t n = 0; n < i_samples.size(); ++n) {
-      history_i_.push_back(256 * i_samples[n]);
-      history_q_.push_back(256 * q_samples[n]);
+      history_i_.push_back(remove_dc(dc_i_, i_samples[n]));
+      history_q_.push_back(remove_dc(dc_q_, q_samples[n]));
       history_blank_.push_back(blank_rate > 0.0 && blank(random_) ? 1 : 0);
     }
+  }
+
+  // DC removal of the front end at its reset setting (DC_EN set, DC_SHIFT 10)
+  static int32_t remove_dc(int64_t &acc, int x) {
+    const int64_t d = acc >> 8;
+    const int64_t r = ((d + 64) >> 7) * 128;
+    acc += (65536 * int64_t(x) - acc) >> kDcShift;
+    return int32_t(256 * int64_t(x) - r);
   }
 
   uint64_t blocks_at_cycle(uint64_t at) const {
@@ -532,6 +614,15 @@ class Bench {
     dut_->in_win_write = win_write_;
     dut_->in_win_addr = win_addr_;
     dut_->in_win_wdata = win_wdata_;
+    dut_->in_list_clear = list_clear_;
+    dut_->in_list_valid = list_valid_;
+    dut_->in_list_last = list_last_;
+    dut_->in_list_hyp = list_hyp_;
+    dut_->in_list_bin = list_bin_;
+    dut_->in_list_power = list_power_;
+    dut_->in_list_period = list_period_;
+    dut_->in_list_sep_hyps = list_sep_hyps_;
+    dut_->in_list_sep_bins = list_sep_bins_;
 
     // Samples every ten cycles, and the block index after its last sample
     if (!in_reset_) {
@@ -626,6 +717,8 @@ class Bench {
   csl::siggen::Generator generator_;
   std::vector<int32_t> history_i_, history_q_;
   std::vector<uint8_t> history_blank_;
+  int64_t dc_i_ = 0;
+  int64_t dc_q_ = 0;
   uint64_t base_count_ = 0;
   uint64_t generated_ = 0;
   int sample_phase_ = 0;
@@ -640,6 +733,16 @@ class Bench {
   uint32_t code_addr_ = 0;
   int cmd_pending_ = -1;
   int command_result_ = ACCEPTED;
+
+  bool list_clear_ = false;
+  bool list_valid_ = false;
+  bool list_last_ = false;
+  uint32_t list_hyp_ = 0;
+  uint32_t list_bin_ = 0;
+  uint32_t list_power_ = 0;
+  uint32_t list_period_ = 0;
+  uint32_t list_sep_hyps_ = 0;
+  uint32_t list_sep_bins_ = 0;
 
   bool win_pending_ = false;
   bool win_write_ = false;
@@ -987,6 +1090,148 @@ void queue_cases(Bench &bench) {
   Outcome outcome = bench.run_job(empty, "search of the empty snapshot");
   if (outcome.done && (outcome.detected || !outcome.expected.short_snapshot)) {
     bench.fail("search of the empty snapshot detected or was not short");
+  }
+}
+
+// Two push requests in consecutive cycles with 15 jobs queued: the first is
+// taken, the second refused as full, and every job runs once in order. The
+// jobs search the snapshot of the two-signal case.
+void push_burst_case(Bench &bench) {
+  AcqJob running = acqenv::ca_job(9, 0.0, 0.0, 500.0, 3, 1);
+  running.new_snapshot = false;
+  bench.stage(running);
+  const uint64_t pulses = bench.done_pulses;
+  std::vector<uint64_t> push_cycles = {bench.cycle};
+  bench.check_eq("push burst: running job pushed", bench.push(), acq::kPushAccepted);
+  uint32_t status = 0;
+  for (int n = 0; n < 2000; ++n) {
+    status = bench.status();
+    if ((status & 0x100) && (status & 0x1F) == 0) break;
+  }
+  bench.check_eq("push burst: engine busy with an empty queue", status & 0x11F, 0x100u);
+  std::vector<AcqJob> jobs = {running};
+  bench.model.take();
+
+  // Fifteen short jobs of different codes, so that a lost or repeated job
+  // changes the results
+  for (int n = 0; n < acq::kQueueDepth - 1; ++n) {
+    AcqJob job = acqenv::ca_job(10 + n, 0.0, 0.0, 500.0, 1, 1);
+    job.new_snapshot = false;
+    bench.stage(job);
+    push_cycles.push_back(bench.cycle);
+    bench.check_eq("push burst: push " + std::to_string(n + 1), bench.push(),
+                   acq::kPushAccepted);
+    jobs.push_back(job);
+  }
+  status = bench.status();
+  bench.check_eq("push burst: queued before the burst", status & 0x11F, 0x100u + 15);
+  bench.check_eq("push burst: results before the burst", bench.done_pulses - pulses, 0u);
+
+  AcqJob last = acqenv::ca_job(25, 0.0, 0.0, 500.0, 1, 1);
+  last.new_snapshot = false;
+  bench.stage(last);
+  push_cycles.push_back(bench.cycle);
+  bench.write_burst({{acq::kCmd, 1}, {acq::kCmd, 1}});
+  jobs.push_back(last);
+  bench.check_eq("push burst: second push refused as full", bench.read(acq::kCmd) & 3,
+                 acq::kPushFull);
+  status = bench.status();
+  bench.check_eq("push burst: queued after the burst", status & 0x1F, 16u);
+
+  // Every job to its result, in push order
+  for (size_t n = 0; n < jobs.size(); ++n) {
+    const uint64_t limit = bench.job_limit(jobs[n]);
+    for (uint64_t wait = 0; wait < limit && bench.done_pulses - pulses <= n; ++wait) bench.step();
+    if (bench.done_pulses - pulses <= n) {
+      bench.fail("push burst: watchdog, no result of job " + std::to_string(n + 1));
+      return;
+    }
+    if (n > 0) bench.model.take();
+    Outcome outcome;
+    outcome.push_cycle = push_cycles[n];
+    outcome.done = true;
+    outcome.done_cycle = bench.cycle;
+    bench.check(outcome, jobs[n], "push burst: job " + std::to_string(n + 1),
+                bench.commands.size());
+  }
+  bench.run(bench.job_limit(last));
+  bench.check_eq("push burst: results", bench.done_pulses - pulses, uint64_t(jobs.size()));
+  status = bench.read(acq::kStatus);
+  bench.check_eq("push burst: idle and empty at the end", status & 0x71FF, 0u);
+}
+
+// The four strongest cells of which no two are neighbours, strongest first
+// and the earliest in search order among equal powers
+std::array<AcqPeak, acq::kPeaks> strongest_distinct(
+    const AcqJob &job, const std::vector<std::vector<uint32_t>> &powers) {
+  std::vector<AcqPeak> cells;
+  for (uint32_t b = 0; b < powers.size(); ++b) {
+    for (uint32_t h = 0; h < job.hypotheses(); ++h) cells.push_back({h, b, powers[b][h]});
+  }
+  std::stable_sort(cells.begin(), cells.end(),
+                   [](const AcqPeak &a, const AcqPeak &b) { return a.power > b.power; });
+  const int64_t hypotheses = int64_t(job.hypotheses());
+  auto near = [&](const AcqPeak &a, const AcqPeak &b) {
+    int64_t distance = std::llabs(int64_t(a.hypothesis) - int64_t(b.hypothesis));
+    distance = std::min(distance, hypotheses - distance);
+    return distance <= int64_t(job.separation_hypotheses) &&
+           std::llabs(int64_t(a.bin) - int64_t(b.bin)) <= int64_t(job.separation_bins);
+  };
+  std::array<AcqPeak, acq::kPeaks> peaks{};
+  size_t found = 0;
+  for (const AcqPeak &cell : cells) {
+    if (found == peaks.size()) break;
+    bool free = true;
+    for (size_t k = 0; k < found; ++k) free = free && !near(peaks[k], cell);
+    if (free) peaks[found++] = cell;
+  }
+  return peaks;
+}
+
+// A strong cell that removes two kept neighbours after a weaker distinct
+// cell has moved down the list. The six cells of the design review on a
+// background of power 1: X2 pushes W3 to the fifth place, and Y then removes
+// X1 and X2.
+void peak_list_case(Bench &bench) {
+  AcqJob job = acqenv::ca_job(1, 0.0, 0.0, 500.0, 8, 1);
+  job.separation_hypotheses = 4;
+  job.separation_bins = 1;
+  std::vector<std::vector<uint32_t>> powers(job.bins,
+                                            std::vector<uint32_t>(job.hypotheses(), 1));
+  powers[0][100] = 50;
+  powers[0][400] = 40;
+  powers[0][700] = 20;
+  powers[5][1000] = 35;
+  powers[5][1008] = 30;
+  powers[6][1004] = 45;
+
+  const Bench::Ranking ranking = bench.rank_cells(job, powers);
+  if (!ranking.done) {
+    bench.fail("peak list: no done after the last cell");
+    return;
+  }
+  const auto model = AcqModel::distinct_peaks(job, powers);
+  const auto strongest = strongest_distinct(job, powers);
+  uint64_t floor = 0;
+  for (const auto &row : powers) {
+    for (uint32_t power : row) floor += power;
+  }
+  bench.check_eq("peak list: floor", ranking.floor, floor);
+  for (int k = 0; k < acq::kPeaks; ++k) {
+    const std::string place = "peak list: peak " + std::to_string(k);
+    bench.check_eq(place + " hypothesis", ranking.peaks[k].hypothesis, model[k].hypothesis);
+    bench.check_eq(place + " bin", ranking.peaks[k].bin, model[k].bin);
+    bench.check_eq(place + " power", ranking.peaks[k].power, model[k].power);
+    if (ranking.peaks[k].power != strongest[k].power ||
+        ranking.peaks[k].hypothesis != strongest[k].hypothesis ||
+        ranking.peaks[k].bin != strongest[k].bin) {
+      bench.fail(place + " is h " + std::to_string(ranking.peaks[k].hypothesis) + " bin " +
+                 std::to_string(ranking.peaks[k].bin) + " power " +
+                 std::to_string(ranking.peaks[k].power) + ", the strongest distinct cell is h " +
+                 std::to_string(strongest[k].hypothesis) + " bin " +
+                 std::to_string(strongest[k].bin) + " power " +
+                 std::to_string(strongest[k].power));
+    }
   }
 }
 
@@ -1341,7 +1586,8 @@ void trials(Bench &bench, const Options &options, std::mt19937_64 &random) {
                           " --noncoherent 10 --threshold " +
                           std::to_string(job.detect_threshold / 256.0) +
                           " --requant-sigmas " + std::to_string(requant_sigmas) +
-                          " --input-sigma-lsb " + std::to_string(input_sigma) + " --needed " +
+                          " --input-sigma-lsb " + std::to_string(input_sigma) + " --mid-rise" +
+                          " --needed " +
                           std::to_string(needed) + " --measured " +
                           std::to_string(detected_located) + " --loss-db";
     for (double loss : losses) command += " " + std::to_string(loss);
@@ -1398,6 +1644,8 @@ int main(int argc, char **argv) {
   try {
     bench.reset(5);
     bench.check_eq("width of csl_setup_t", bench.setup_width(), setup_bits());
+    // A front end has long settled its DC estimate before a search
+    bench.run(kSettleCycles);
     if (!options.only_targets) {
       register_checks(bench);
       first_cycle_after_reset(bench);
@@ -1405,9 +1653,11 @@ int main(int argc, char **argv) {
       result_queue_case(bench);
       reset_during_start(bench);
       queue_cases(bench);
+      peak_list_case(bench);
       boc_case(bench);
       l5_case(bench);
       two_signals_case(bench);
+      push_burst_case(bench);
       reuse_cases(bench, false);
       full_scale_case(bench);
       abort_during_fill(bench);
