@@ -873,6 +873,13 @@ issue in the same way, which covers every record.
      - k-induction, depth 4
      - ``acq_queue/``
      - ``csl_acq_queue_order_chk``
+   * - ``acq_push``
+     - ``csl_acq_regs`` with ``csl_acq_queue``, window requests in any
+       cycle: no push into a full queue, the count never passes 16, and no
+       push in the cycle of a flush
+     - k-induction, depth 6
+     - ``acq_queue/``
+     - ``csl_acq_chk``
    * - ``front_timebase``, ``front_strobe_gen``
      - The front end's sample count and strobe timing
      - k-induction, depth 12 and 8
@@ -889,8 +896,9 @@ Each proof reads its unit whole except for the cuts below.
      - Cut
    * - ``fifo_2``, ``fifo_4``, ``fifo_5``
      - 8-bit words, depths 2, 4 and 5 only
-   * - ``acq_queue``
-     - Job words keep their low eight bits
+   * - ``acq_queue``, ``acq_push``
+     - Job words keep their low eight bits, and the engine's side of the
+       register window is free except that a flush follows a shown abort
    * - ``sync_order``, ``sync_progress``
      - The state SRAM and both FIFOs' storage read free
    * - ``loop_order``, ``loop_progress``

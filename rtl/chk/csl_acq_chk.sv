@@ -108,6 +108,9 @@ module csl_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_push |-> queue_count < CSL_ACQ_QUEUE_COUNT_W'(CSL_ACQ_QUEUE_DEPTH));
 
+  queue_no_push_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) !(queue_push && queue_flush));
+
   queue_pop_has_job :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop && !queue_flush |-> queue_count != '0);
 
