@@ -46,13 +46,15 @@ Features not built or not run
 Targets missed or not measured
 ------------------------------
 
-* Acquisition detection misses its target after two attempts. In 20 seeded
+* Acquisition detection misses its target after three attempts. In 20 seeded
   trials at 35 dB-Hz, 1 ms coherent and 10 noncoherent over plus or minus
-  1 kHz (``unit/acq +targets +trials=20``, ``make test-long``), the design
-  located the signal within half a chip and one bin in 13 (target 18) and
-  detected it there in 9, every result bit for bit with the model. That is
-  the count of the 2-bit snapshot before, and ``pd.py`` expects 11.1
-  detections for those trials. The model alone
+  1 kHz (``unit/acq +targets +trials=20``, ``make test-long``), fed as a
+  user's front end delivers the samples (mid-rise converter, DC removal on),
+  the design located the signal within half a chip and one bin in 17 (target
+  18) and detected it there in 15, every result bit for bit with the model.
+  ``pd.py`` expects 11.7 detections for those trials, so 17 is a lucky draw
+  rather than a gain. The earlier run with mid-tread input and DC removal off
+  located 13. The model alone, with mid-tread input,
   locates 159 of 200 trials (79.5%, ``unit/acqmodel +trials=200``, ``make
   test-long``), which expects about 16 of 20, and an ideal floating-point
   search of the same grid on the same signal generator locates 81.5%, so 18
@@ -85,11 +87,10 @@ Failing tests
 
 * ``queue_drop`` (``make test-long``) fails: it finds no dump dropped. It
   commits on all 96 channels at every interval at the rate bound, also in
-  bursts of 96, and the loop unit kept up every time, while a stalled bus
-  makes the ring writer drop records rather than hold the queue. So the
-  queue's drop path, with its count, channel and gap flag, is checked in
-  ``unit/track`` and the loop's gap handling in ``unit/loop``, but no
-  top-level test reaches them.
+  bursts of 96, and the loop unit kept up every time (about 110 cycles an
+  entry against its bound of 213), while a stalled bus makes the ring writer
+  drop records rather than hold the queue. ``queue_drop_markers`` reaches the
+  drop path at the top level in another way (see the weaknesses).
 
 Weaknesses
 ----------
@@ -100,8 +101,17 @@ Tracking path and host
 * The dump rate check counts dumps only. Apply markers also take the loop
   unit's time, so commits at every interval on many channels near the bound
   can outrun the loop unit, and dumps are then dropped and reported.
-  ``queue_drop`` shows that a commit at every interval on 96 channels at the
-  bound is not enough to overflow the queue.
+  A commit at every interval on 96 channels is not enough to overflow the
+  queue (``queue_drop``).
+* Markers count against the 96 entries that a dump may find, so apply markers
+  that land just ahead of a burst of dumps drop dumps even though the channels
+  keep within the dump rate. In ``queue_drop_markers`` (two groups of 48
+  channels one block apart) m commits ahead of a 48-dump burst dropped m - 11
+  dumps. Counting only dumps against that limit would avoid it, but was not
+  built.
+* Holding an apply while the queue holds more than 160 entries, a dropped
+  start marker, a dropped ``LAST`` dump and a drop in the cycle of a
+  ``QUEUE_DROP`` clear are reached by no top-level test.
 * A start marker that meets a full queue is dropped and reported like a
   dump. The units behind the queue then ignore that generation until the next
   start.
@@ -166,7 +176,10 @@ Dump side
 
 * The alignment timing and the one-bit alignment version assume that every
   epoch is longer than 2,048 samples, which rests on the dump rate check and
-  the loop unit's code rate clamp. No test runs a code near that bound.
+  the loop unit's code rate clamp. ``sync_epoch_bound`` runs bit alignment
+  on epochs of 2,176 to 2,219 samples with open loops, but no test runs an
+  aligned channel whose loop has raised its code rate to the clamp, where the
+  epoch is 2,048 samples.
 * At 30 dB-Hz and the reset settings, bit sync declares on a wrong edge in
   about 0.025% of searches (model study, ``unit/sync +study=20000``), so
   about one ``unit/sync`` seed in 100 sees one such channel.
@@ -177,7 +190,8 @@ Dump side
   search.
 * A sync dump after a gap restarts the search, so a channel that had
   declared sync but whose post was lost reads ``bit_sync`` and ``sec_sync``
-  clear until the new search ends. No top-level test drops a sync dump.
+  clear until the new search ends. ``queue_drop_sync`` drops the sync dump
+  after a bit sync declaration and checks this against the model.
 * Secondary sync assumes that data symbols start on code edges, and
   secondary alignment assumes that the pilot and data codes start at the
   same epoch.
@@ -233,8 +247,9 @@ Acquisition
 * The peaks come from a ranked list of eight cells that drops the
   neighbours of stronger cells. A peak can still read a weaker cell, or 0,
   when a strong cell removes more kept neighbours than the four spare places
-  cover after a distinct cell fell off the list. No design test has a
-  directed case of it, and the model's self-test has the review's six cells.
+  cover after a distinct cell fell off the list. ``unit/acq`` feeds the
+  review's six cells to the design's peak list, which reports all four
+  distinct peaks, and no case of the remaining loss has been found.
 * A job that reuses a snapshot is searched at the capture's rate when its own
   rate lies within about 15 ppm of it, so at that limit the code drifts by a
   quarter chip over a 16 ms C/A snapshot.
@@ -249,11 +264,10 @@ Acquisition
 * The top-level tests find the handover's block index by searching for the
   one that reproduces the design's start block, so a design that used a wrong
   but recent index would pass them.
-* ``csl_acq_regs`` checks the queue count in the cycle of a push request and
-  pushes one cycle later, so two accepted push requests in consecutive cycles
-  with 15 jobs queued would overflow the queue. One-cycle window requests
-  with the host waiting for done keep requests two cycles apart, and two
-  assertions would catch it in simulation.
+* The acquisition checker no longer asserts that window requests are a cycle
+  apart, because the unit takes a request in every cycle and ``unit/acq``
+  sends two pushes in consecutive cycles. The host's own spacing of these
+  requests is checked by no assertion.
 * Acquisition searches only unmultiplexed codes and applies no secondary
   code, so an L2C search is refused and coherent lengths past one secondary
   chip lose correlation at its sign changes.
@@ -291,10 +305,22 @@ Verification
   of 16 cycles is proved with its datapath replaced by stand-ins that answer
   within 3 cycles, so its true bound adds the datapath's latency, which no
   proof or checker bounds. No proof covers the RAM and register-file wrappers
-  or the macro models. ``csl_fifo`` is proved at depths 2, 4 and 5 only. The
-  commit file's data is proved for the carrier frequency and loop word 0
-  only. The ring writer's sequence numbers and the AXI writer's progress are
-  not proved.
+  or the macro models. ``csl_fifo`` is proved at depths 2, 4 and 5, and at
+  depth 96 only for the sequence-number bits of the ring writer's record
+  FIFO (``ring_seq``).
+* The AXI writer's progress bound is proved only for a slave that takes AW
+  and W within 2 cycles and answers within 4 (bound 108 cycles). At the
+  interface's own bounds the same formula gives 96,426 cycles, which
+  ``csl_writer_order_chk`` asserts in simulation only, and only until the
+  testbench's slave first passes a bound. Which tests keep the bounds for
+  their whole run was not measured.
+* The sequence proof restarts numbering at the ring controller's fresh start,
+  which it reads from the controller, so when a fresh start happens is not
+  proved.
+* ``ring_seq``, ``axi_writer_progress``, ``commit_file`` and
+  ``update_file`` bind to internals of the ring writer's FIFO and ring
+  controllers, the AXI writer and the register-file stand-ins, so a change
+  there needs the harness changed with it.
 * The mutant proofs of ``csl_host_regs`` rest on how the slave and the code
   memory read two flags today (only with their request or done), the FIFO
   proof covers depths 16, 96 and 192 at reduced widths, and the proof of
@@ -308,9 +334,12 @@ Verification
 * The model does not predict queue drops or the holding of applies while
   the queue is nearly full, so ``QUEUE_DROP_COUNT``, ``QUEUE_DROP_CHAN`` and
   ``ERR_STATUS.QUEUE_DROP`` are left out of its read predictions and the
-  tests check them directly. The model's own self-tests of the NCO and epoch
-  rules on short codes switch its dump rate check off.
+  tests check them directly. The drop tests run their stimulus twice from
+  reset and give the model the drops that the first run found, so that the
+  second run is compared bit for bit. This relies on the design dropping the
+  same dumps in both runs, which the tests check by the drop count. The
+  model's own self-tests of the NCO and epoch rules on short codes switch its
+  dump rate check off.
 * The signal generator still quantizes mid-tread by default, with a level at
-  zero, so that older tests keep their stimulus. ``unit/acq`` uses it with DC
-  removal off, so its trials may carry part of the loss that mid-tread input
-  caused in the loop tests.
+  zero, so that older tests keep their stimulus. ``unit/acqmodel`` uses it,
+  so the model's 159 of 200 located trials are for mid-tread input.
