@@ -197,18 +197,61 @@ code period (true for L5 I5 with NH10, Galileo E5a and BeiDou D1 with NH20),
 so the true phase sees one data bit over its window. Pilot streams have no
 data.
 
-A hit is confirmed when the next hit comes exactly ``K`` sync dumps later. The
-unit keeps a hit count (4 bits) and the number of sync dumps since the last
-hit (8 bits, saturating at 255):
+Hits of one code phase come exactly ``K`` sync dumps apart. The unit follows
+one phase at a time as a run, with a run count (5 bits) and the distance, the
+number of sync dumps since the run's last hit (8 bits, saturating at 255).
+With ``g`` the distance plus one, saturating at 255, every sync dump of a
+secondary search before secondary sync and before a failure updates them as
+follows:
 
-* On a hit, the count becomes its value plus one if it was non-zero and the
-  last hit was exactly ``K`` dumps ago, and 1 otherwise.
-* Without a hit, the count becomes 0 once ``K`` or more dumps have passed
-  since the last hit.
+* Run count 0. A hit sets the count to 1 and the distance to 0. Without a hit
+  the distance becomes ``g``.
+* Run count not 0 and ``g < K``. The dump tests another phase, so its hit is
+  ignored. The count is kept and the distance becomes ``g``.
+* Run count not 0 and ``g >= K``. The dump tests the run's own phase. A hit
+  adds one to the count, saturating at 31, and sets the distance to 0.
+  Without a hit the count becomes 0 and the distance ``g``.
 
-Secondary sync is declared on the dump where the hit count reaches
-``SEC_HITS``. That dump's epoch carried code index ``K - 1``, so the epoch
-after it starts the code. Codes shorter than two bits never sync.
+Secondary sync is declared on a dump whose hit is not ignored and leaves the
+run count at or above
+
+.. code-block:: none
+
+   need(N) = SEC_HITS + X(N)
+   X(N)    = floor(log2(floor(N / K)))
+
+where ``N`` is the number of sync dumps of the search including this one, as
+held by the 16-bit epoch counter of the failure rule (saturating at 65,535).
+``floor(N / K)`` is the number of code periods seen. A hit needs ``N >= K``,
+so ``X`` is never negative. ``X`` is the largest ``j`` with
+``K * 2^j <= N``, and the unit counts it as the number of ``j`` from 1 to 15
+with ``floor(N / 2^j) >= K``, which needs no divide. The declaring dump's
+epoch carried code index ``K - 1``, so the epoch after it starts the code.
+Codes shorter than two bits never sync.
+
+For example, NH10 at the reset values (``SEC_ERRORS`` 1, ``SEC_HITS`` 3) on
+a clean signal: a run that starts in the first code period has three hits at
+``N`` of 30 to 39, where ``X`` is 1 and four are needed, and declares on its
+fifth hit at ``N`` of 50 to 59, where ``X`` is 2. After 100 code periods a
+declaration takes nine hits in a row.
+
+The count needed rises with the number of code periods because of noise. A
+window of noise is a hit with probability ``p``, which is 22/1024 for NH10
+with ``SEC_ERRORS`` 1, so a run reaches ``h`` hits at a given dump with a
+probability of about ``p^h``. With a fixed count the chance of a false
+declaration grows in step with the time-out. Doubling the number of code
+periods doubles the chances but adds one hit, which divides them by ``1/p``,
+so the sum over all dumps converges whenever ``p < 1/2``. Almost every false
+declaration then comes in the first few code periods, and a longer
+``SYNC_TIMEOUT`` adds next to none. A hit at another phase is ignored while a
+run is alive, so that a stray hit cannot cut short the run of the true phase.
+
+``SEC_ERRORS`` is shared by every channel and sets ``p``, so it must suit the
+shortest code in use. At 30 dB-Hz we require that at least 99.9 % of NH10
+searches at the reset values declare secondary sync within 2,000 epochs (the
+reset ``SYNC_TIMEOUT``), none of them on a wrong phase. On noise, the
+estimated chance that an NH10 search declares at the reset values must stay
+below 10^-6, whatever the time-out.
 
 Failure
 -------
