@@ -1,35 +1,42 @@
 // Assertions on the dump side: handshakes, buffer lockstep, SRAM port use and posts
 module csl_sync_chk
   import csl_pkg::*;
+  import csl_sync_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input logic                                track_sync_valid,
-    input logic                                sync_track_ready,
-    input logic                                take_s0,
-    input logic                                write_s6,
-    input logic                                busy_s0,
+    input logic                                   track_sync_valid,
+    input logic                                   sync_track_ready,
+    input logic                                   take_s0,
+    input logic                                   write_s6,
+    input logic                                   busy_s0,
     // The checks read a few fields of each entry
     /* verilator lint_off UNUSEDSIGNAL */
-    input csl_dump_t                           track_sync_dump,
-    input csl_dump_t                           sync_loop_dump,
-    input csl_sync_info_t                      sync_loop_info,
-    input csl_align_post_t                     sync_track_align,
+    input csl_dump_t                              track_sync_dump,
+    input csl_dump_t                              sync_loop_dump,
+    input csl_sync_info_t                         sync_loop_info,
+    input csl_align_post_t                        sync_track_align,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                sync_loop_valid,
-    input logic                                loop_sync_ready,
-    input logic                                dump_pop_valid,
-    input logic                                dump_push_ready,
-    input logic                                info_push_ready,
-    input logic                                info_push,
-    input logic            [              3:0] buffer_count,
-    input logic            [              3:0] info_count,
-    input logic                                sync_track_align_valid,
-    input logic            [CSL_CHANNEL_W-1:0] sync_track_align_channel,
-    input logic                                sync_host_event,
-    input logic                                host_sync_win_valid,
-    input logic                                sync_host_win_done
+    input logic                                   sync_loop_valid,
+    input logic                                   loop_sync_ready,
+    input logic                                   dump_pop_valid,
+    input logic                                   dump_push_ready,
+    input logic                                   info_push_ready,
+    input logic                                   info_push,
+    input logic            [                 3:0] buffer_count,
+    input logic            [                 3:0] info_count,
+    input logic                                   sync_track_align_valid,
+    input logic            [   CSL_CHANNEL_W-1:0] sync_track_align_channel,
+    input logic                                   sync_host_event,
+    input logic                                   host_sync_win_valid,
+    input logic                                   sync_host_win_done,
+    input logic                                   valid_s5,
+    input logic                                   sec_event_s5,
+    input logic            [       CSL_RUN_W-1:0] hits_next_s5,
+    input logic            [       CSL_RUN_W-1:0] hits_needed_s5,
+    input logic            [CSL_SYNC_EPOCH_W-1:0] dumps_s5,
+    input logic            [   CSL_SEC_LEN_W-1:0] sec_len_s5
 );
 
   // Queue side
@@ -125,6 +132,16 @@ module csl_sync_chk
       host_sync_win_valid
   ));
 
+  // Secondary sync only on a full run, and never inside the first code period
+  sec_sync_on_full_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s5 && sec_event_s5 |-> hits_next_s5 >= hits_needed_s5 && hits_next_s5 != '0);
+
+  sec_sync_after_one_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s5 && sec_event_s5 |-> sec_len_s5 >= CSL_SEC_LEN_W'(2) &&
+      dumps_s5 >= CSL_SYNC_EPOCH_W'(sec_len_s5));
+
   // Events leave with the entry that declared them
   event_with_entry :
   assert property (@(posedge clk) disable iff (!rst_n) sync_host_event |-> info_push);
@@ -155,5 +172,11 @@ bind csl_sync csl_sync_chk u_csl_sync_chk (
     .sync_track_align_channel(sync_track_align_channel),
     .sync_host_event         (sync_host_event),
     .host_sync_win_valid     (host_sync_win_valid),
-    .sync_host_win_done      (sync_host_win_done)
+    .sync_host_win_done      (sync_host_win_done),
+    .valid_s5                (valid_stage[5]),
+    .sec_event_s5            (sec_event_s5),
+    .hits_next_s5            (state_next_s5.hits),
+    .hits_needed_s5          (hits_needed_s5),
+    .dumps_s5                (state_s5.dumps),
+    .sec_len_s5              (job_stage[5].sec_len)
 );

@@ -342,20 +342,24 @@ module csl_sync
       .lead_s5     (rank_lead_s5)
   );
 
-  // Stages 1 to 4: secondary-code mismatches
-  logic close_s5;
+  // Stages 1 to 4: secondary-code mismatches and the run count needed
+  logic                 close_s5;
+  logic [CSL_RUN_W-1:0] hits_needed_s5;
 
   csl_sync_match u_match (
-      .clk        (clk),
-      .valid_s1   (valid_stage[1]),
-      .valid_s2   (valid_stage[2]),
-      .valid_s3   (valid_stage[3]),
-      .valid_s4   (valid_stage[4]),
-      .sec_code_s1(sec_code_s1),
-      .sec_len_s1 (job_stage[1].sec_len),
-      .signs_s2   (state_s2.signs),
-      .sec_errors (settings.sec_errors),
-      .close_s5   (close_s5)
+      .clk           (clk),
+      .valid_s1      (valid_stage[1]),
+      .valid_s2      (valid_stage[2]),
+      .valid_s3      (valid_stage[3]),
+      .valid_s4      (valid_stage[4]),
+      .sec_code_s1   (sec_code_s1),
+      .sec_len_s1    (job_stage[1].sec_len),
+      .signs_s2      (state_s2.signs),
+      .dumps_s2      (state_s2.dumps),
+      .sec_errors    (settings.sec_errors),
+      .sec_hits      (settings.sec_hits),
+      .close_s5      (close_s5),
+      .hits_needed_s5(hits_needed_s5)
   );
 
   // State and step down stages 3 to 5
@@ -424,26 +428,24 @@ module csl_sync
       bit_event_s5   = 1'b1;
     end
 
-    // Secondary sync: one hypothesis per dump, confirmed one code period later
+    // Secondary sync: one hypothesis per dump, and one phase followed as a run
     hit = close_s5 && (state.signs_count >= code_len);
     gap = (state.since_hit == '1) ? state.since_hit : state.since_hit + 1'b1;
     if (step_s5.sync_dump && sec_mode && searching) begin
-      if (hit) begin
+      if ((state.hits != '0) && (gap < code_len)) begin
+        state.since_hit = gap;
+      end else if (hit) begin
         hits_full = state.hits == '1;
-        if ((state.hits != '0) && (gap == code_len)) begin
-          state.hits = hits_full ? state.hits : state.hits + 1'b1;
-        end else begin
-          state.hits = CSL_HITS_W'(1);
-        end
+        state.hits = hits_full ? state.hits : state.hits + 1'b1;
         state.since_hit = '0;
-        if (state.hits >= settings.sec_hits) begin
+        if (state.hits >= hits_needed_s5) begin
           state.sec_sync = 1'b1;
           state.code_index = CSL_SEC_INDEX_W'(code_len - 1'b1);
           sec_event_s5 = 1'b1;
         end
       end else begin
+        state.hits = '0;
         state.since_hit = gap;
-        if (gap >= code_len) state.hits = '0;
       end
     end
 

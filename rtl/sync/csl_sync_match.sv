@@ -2,22 +2,27 @@
 // The code is read backwards and masked to its length in stage 1, compared
 // with the raw-sign register in stage 2, and the mismatches are counted in
 // groups of sixteen and then summed. Stage 4 also tests the count against the
-// allowed errors, so that stage 5 receives a finished compare.
+// allowed errors and works out the run count that a declaration needs, so
+// that stage 5 receives a finished compare.
 module csl_sync_match
   import csl_pkg::*;
+  import csl_sync_pkg::*;
 (
     input logic clk,
 
-    input logic                     valid_s1,
-    input logic                     valid_s2,
-    input logic                     valid_s3,
-    input logic                     valid_s4,
-    input logic [  CSL_SEC_MAX-1:0] sec_code_s1,
-    input logic [CSL_SEC_LEN_W-1:0] sec_len_s1,
-    input logic [  CSL_SEC_MAX-1:0] signs_s2,
-    input logic [CSL_SEC_LEN_W-1:0] sec_errors,
+    input logic                        valid_s1,
+    input logic                        valid_s2,
+    input logic                        valid_s3,
+    input logic                        valid_s4,
+    input logic [     CSL_SEC_MAX-1:0] sec_code_s1,
+    input logic [   CSL_SEC_LEN_W-1:0] sec_len_s1,
+    input logic [     CSL_SEC_MAX-1:0] signs_s2,
+    input logic [CSL_SYNC_EPOCH_W-1:0] dumps_s2,
+    input logic [   CSL_SEC_LEN_W-1:0] sec_errors,
+    input logic [      CSL_HITS_W-1:0] sec_hits,
 
-    output logic close_s5
+    output logic close_s5,
+    output logic [CSL_RUN_W-1:0] hits_needed_s5
 );
 
   localparam int unsigned GROUPS = 8;
@@ -51,19 +56,30 @@ module csl_sync_match
     end
   end
 
-  // Stage 2: compare
+  // Stage 2: compare, and the code periods seen against K * 2^j
   logic [CSL_SEC_MAX-1:0] mismatch_s3;
+  logic [CSL_SYNC_EPOCH_W-1:1] periods_s3;
+  logic [CSL_SYNC_EPOCH_W-1:1] periods_next_s2;
+
+  always_comb begin
+    for (int shift = 1; shift < CSL_SYNC_EPOCH_W; shift++) begin
+      periods_next_s2[shift] = (dumps_s2 >> shift) >= CSL_SYNC_EPOCH_W'(sec_len_s2);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       mismatch_s3 <= (signs_s2 ^ code_s2) & window_s2;
       sec_len_s3  <= sec_len_s2;
+      periods_s3  <= periods_next_s2;
     end
   end
 
   // Stage 3: count in groups
   logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_next_s3;
   logic [GROUPS-1:0][GROUP_COUNT_W-1:0] group_s4;
+  logic [CSL_PERIODS_LOG_W-1:0] periods_log_next_s3;
+  logic [CSL_PERIODS_LOG_W-1:0] periods_log_s4;
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
@@ -73,16 +89,22 @@ module csl_sync_match
             GROUP_COUNT_W'(mismatch_s3[group*GROUP_BITS+chip]);
       end
     end
+    periods_log_next_s3 = '0;
+    for (int shift = 1; shift < CSL_SYNC_EPOCH_W; shift++) begin
+      periods_log_next_s3 = periods_log_next_s3 + CSL_PERIODS_LOG_W'(periods_s3[shift]);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      group_s4   <= group_next_s3;
-      sec_len_s4 <= sec_len_s3;
+      group_s4       <= group_next_s3;
+      sec_len_s4     <= sec_len_s3;
+      periods_log_s4 <= periods_log_next_s3;
     end
   end
 
-  // Stage 4: total, and errors = min(D, K - D) against the allowed count
+  // Stage 4: total, errors = min(D, K - D) against the allowed count, and
+  // the run count needed
   logic close_next_s4;
 
   always_comb begin
@@ -98,7 +120,8 @@ module csl_sync_match
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      close_s5 <= close_next_s4;
+      close_s5       <= close_next_s4;
+      hits_needed_s5 <= CSL_RUN_W'(sec_hits) + CSL_RUN_W'(periods_log_s4);
     end
   end
 

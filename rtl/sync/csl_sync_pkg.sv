@@ -16,6 +16,8 @@ package csl_sync_pkg;
   localparam int unsigned CSL_BIN_W = 8;
   localparam int unsigned CSL_SYNC_EPOCH_W = 16;
   localparam int unsigned CSL_HITS_W = 4;
+  localparam int unsigned CSL_RUN_W = 5;
+  localparam int unsigned CSL_PERIODS_LOG_W = 4;
   localparam int unsigned CSL_SIGNS_COUNT_W = 8;
   localparam int unsigned CSL_BIN_INDEX_W = 5;
 
@@ -60,7 +62,7 @@ package csl_sync_pkg;
     csl_bin_t [CSL_BINS-1:0]      histogram;
     logic [CSL_SEC_MAX-1:0]       signs;
     logic [CSL_SIGNS_COUNT_W-1:0] signs_count;
-    logic [CSL_HITS_W-1:0]        hits;
+    logic [CSL_RUN_W-1:0]         hits;
     logic [CSL_SIGNS_COUNT_W-1:0] since_hit;
     logic [CSL_SEC_INDEX_W-1:0]   code_index;
   } csl_sync_state_t;

@@ -82,6 +82,17 @@ struct RefChannel {
   }
 };
 
+// floor(log2(floor(n / k))), the hits that a secondary run needs beyond
+// SEC_HITS after n sync dumps
+int periods_log(int n, int k) {
+  int periods = n / k, log = 0;
+  while (periods >= 2) {
+    periods /= 2;
+    log++;
+  }
+  return log;
+}
+
 class Reference {
  public:
   Settings settings;
@@ -159,17 +170,19 @@ class Reference {
         const int errors = std::min(mismatches, k - mismatches);
         const bool hit = k >= 2 && c.signs_count >= k && errors <= settings.sec_errors;
         const int gap = std::min(255, c.since_hit + 1);
-        if (hit) {
-          c.hits = (c.hits != 0 && gap == k) ? std::min(15, c.hits + 1) : 1;
+        if (c.hits != 0 && gap < k) {
+          c.since_hit = gap;
+        } else if (hit) {
+          c.hits = std::min(31, c.hits + 1);
           c.since_hit = 0;
-          if (c.hits >= settings.sec_hits) {
+          if (c.hits >= settings.sec_hits + periods_log(c.dumps, k)) {
             c.sec_sync = true;
             c.code_index = k - 1;
             sec_event = true;
           }
         } else {
+          c.hits = 0;
           c.since_hit = gap;
-          if (gap >= k) c.hits = 0;
         }
       }
 
@@ -286,8 +299,8 @@ constexpr double kWeakCn0 = 30.0;
 constexpr int kNoiseChannels = 32;
 
 // Random traffic with loose settings, the specified cases at the reset
-// settings, or noise alone at the longest time-out
-enum Mode { kRandom, kSpec, kNoise };
+// settings, or noise alone at the longest time-out on a bit or an NH10 search
+enum Mode { kRandom, kSpec, kNoise, kNoiseSecondary };
 
 class Test {
  public:
@@ -591,7 +604,13 @@ void Test::choose_random(Signal& s, int channel) {
 void Test::choose_spec(Signal& s, int channel) {
   s.align = kBit;
   s.interval = 20;
-  if (mode_ == kNoise || channel >= 40) {
+  if (mode_ == kNoiseSecondary) {
+    s.align = kSecondary;
+    s.code = make_code(kNh10);
+    s.interval = 10;
+    s.noise = true;
+    s.check_edge = false;
+  } else if (mode_ == kNoise || channel >= 40) {
     s.noise = true;
     s.check_edge = false;
   } else if (channel >= 32) {
@@ -887,7 +906,7 @@ int Test::run(int rounds) {
   if (mode_ != kRandom && noise_declared_ != 0) {
     fail(std::to_string(noise_declared_) + " declarations on noise");
   }
-  if (mode_ == kNoise && failed_ != kNoiseChannels) {
+  if ((mode_ == kNoise || mode_ == kNoiseSecondary) && failed_ != kNoiseChannels) {
     fail(std::to_string(failed_) + " of the noise searches failed at the time-out");
   }
   if (mode_ == kSpec) {
@@ -976,18 +995,21 @@ int main(int argc, char** argv) {
   uint32_t seed = 1;
   int rounds = 1500;
   bool noise = false;
+  bool secondary = false;
   int study_runs = 0;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(arg.substr(6)));
     if (arg.rfind("+rounds=", 0) == 0) rounds = std::stoi(arg.substr(8));
     if (arg == "+noise") noise = true;
+    if (arg == "+secondary") secondary = true;
     if (arg.rfind("+study=", 0) == 0) study_runs = std::stoi(arg.substr(7));
   }
   if (study_runs > 0) return study(study_runs, seed);
   if (noise) {
-    std::printf("noise at the longest time-out, seed %u\n", seed);
-    return Test(seed, kNoise).run(65536 + 4);
+    std::printf("noise at the longest time-out, %s search, seed %u\n",
+                secondary ? "NH10" : "bit", seed);
+    return Test(seed, secondary ? kNoiseSecondary : kNoise).run(65536 + 4);
   }
   std::printf("random traffic, seed %u\n", seed);
   int status = Test(seed, kRandom).run(rounds);
