@@ -341,6 +341,7 @@ class Test {
   long restarts_ = 0, mismatched_ = 0, applies_ = 0, research_ = 0, noise_declared_ = 0;
   long dropped_posts_ = 0;
   long sync_commits_ = 0, finished_searches_ = 0, weak_declared_ = 0, weak_epochs_ = 0;
+  long weak_sec_declared_ = 0, weak_sec_epochs_ = 0;
   long short_bits_ = 0, gaps_ = 0, gap_restarts_ = 0;
   int longest_burst_ = 0, largest_burst_ = 0;
 
@@ -600,7 +601,8 @@ void Test::choose_random(Signal& s, int channel) {
   }
 }
 
-// Weak C/A at 30 dB-Hz, a bit length of 1, and noise
+// Weak C/A at 30 dB-Hz, a bit length of 1, noise, and NH10 on the pilot or
+// the data at 30 dB-Hz
 void Test::choose_spec(Signal& s, int channel) {
   s.align = kBit;
   s.interval = 20;
@@ -610,6 +612,17 @@ void Test::choose_spec(Signal& s, int channel) {
     s.interval = 10;
     s.noise = true;
     s.check_edge = false;
+  } else if (channel >= 48) {
+    s.align = kSecondary;
+    s.code = make_code(kNh10);
+    s.interval = 10;
+    s.weak = true;
+    s.error_rate = sign_error(kWeakCn0);
+    if (channel >= 56) {
+      s.use_data = true;
+      s.cfg = 1 << 5;
+      s.data_symbols = true;
+    }
   } else if (mode_ == kNoise || channel >= 40) {
     s.noise = true;
     s.check_edge = false;
@@ -740,7 +753,10 @@ void Test::epoch(int channel) {
   if (s.searching && (found || (after.fail && !before.fail))) {
     s.searching = false;
     finished_searches_++;
-    if (s.weak && found) {
+    if (s.weak && found && s.align == kSecondary) {
+      weak_sec_declared_++;
+      weak_sec_epochs_ += n + 1 - s.search_from;
+    } else if (s.weak && found) {
       weak_declared_++;
       weak_epochs_ += n + 1 - s.search_from;
     }
@@ -799,7 +815,7 @@ int Test::run(int rounds) {
     window(false, 0x4, 0, value);
     if (value != 0x0201) fail("SYNC_SEC read back");
   } else if (mode_ == kSpec) {
-    channels = 48;
+    channels = 64;
   } else {
     channels = kNoiseChannels;
     ref_.settings.timeout = 65535;
@@ -913,6 +929,11 @@ int Test::run(int rounds) {
     std::printf("  weak_declared          %ld of 32, mean %.0f epochs\n", weak_declared_,
                 weak_declared_ ? double(weak_epochs_) / weak_declared_ : 0.0);
     if (weak_declared_ != 32) fail("a channel at 30 dB-Hz missed bit sync within the time-out");
+    std::printf("  weak_sec_declared      %ld of 16, mean %.0f epochs\n", weak_sec_declared_,
+                weak_sec_declared_ ? double(weak_sec_epochs_) / weak_sec_declared_ : 0.0);
+    if (weak_sec_declared_ != 16) {
+      fail("an NH10 channel at 30 dB-Hz missed secondary sync within the time-out");
+    }
     if (short_bits_ != 8) fail("a channel with a bit length of 1 missed bit sync");
   }
   if (errors_) {
@@ -990,6 +1011,120 @@ int study(int runs, uint32_t seed) {
   return 0;
 }
 
+// Chance that a secondary search on noise declares within a time-out, with
+// windows taken as independent: a run of h hits ending at dump n has about
+// p^h (1 - p), summed over every dump that can end one
+double noise_estimate(int k, int errors, int hits, int timeout, bool rising) {
+  double p = 0;
+  for (int d = 0; d <= k; d++) {
+    if (std::min(d, k - d) <= errors) {
+      p += std::exp(std::lgamma(k + 1.0) - std::lgamma(d + 1.0) - std::lgamma(k - d + 1.0) -
+                    k * std::log(2.0));
+    }
+  }
+  double sum = 0;
+  for (int n = k; n <= timeout; n++) {
+    const int need = hits + (rising ? periods_log(n, k) : 0);
+    if (n >= need * k) sum += std::pow(p, need) * (1 - p);
+  }
+  return 1 - std::exp(-sum);
+}
+
+// Model study of the secondary-sync rule on the test's reference, SEC_HITS 3
+int secondary_study(int runs, uint32_t seed) {
+  struct Case {
+    const char* name;
+    const char* chips;
+    bool data;
+    int errors;
+    double error;
+    int timeout;
+    int runs;
+  };
+  const Case cases[] = {{"NH10 noise", kNh10, false, 1, 0.5, 65535, runs / 10},
+                        {"NH10 30 dB-Hz", kNh10, false, 1, sign_error(30.0), 2000, runs},
+                        {"NH10 data 30", kNh10, true, 1, sign_error(30.0), 2000, runs},
+                        {"NH20 30 dB-Hz", kNh20, false, 3, sign_error(30.0), 2000, runs},
+                        {"NH20 35 dB-Hz", kNh20, false, 1, sign_error(35.0), 2000, runs},
+                        {"CS25 35 dB-Hz", kCs25, false, 1, sign_error(35.0), 2000, runs}};
+  std::mt19937 rng(seed);
+  std::uniform_real_distribution<double> uniform(0, 1);
+  std::printf("study of the secondary-sync rule, SEC_HITS 3\n");
+  std::printf("  %-14s %6s %8s %8s %8s %8s %12s %12s\n", "case", "errors", "sign err",
+              "searches", "declared", "wrong", "mean epochs", "99% epochs");
+  for (const Case& c : cases) {
+    const Code code = make_code(c.chips);
+    const int k = code.len;
+    long declared = 0, wrong = 0;
+    std::vector<int> epochs;
+    for (int r = 0; r < c.runs; r++) {
+      Reference ref;
+      ref.settings.timeout = c.timeout;
+      ref.settings.sec_errors = c.errors;
+      bool post = false;
+      Post out;
+      Entry start;
+      start.start = true;
+      start.cfg = c.data ? 1 << 5 : 0;
+      ref.process(start, post, out);
+      const int phase = int(rng() % k);
+      const int init = int(rng() % k);
+      const uint64_t bits = (uint64_t(rng()) << 32) | rng();
+      for (int n = 0; n < c.timeout; n++) {
+        Entry e;
+        e.align = kSecondary;
+        e.code = code;
+        e.boundary = uint64_t(n + 1) * kEpochSamples;
+        e.sec_index = (n + 1 + init) % k;
+        bool value;
+        if (c.error >= 0.5) {
+          value = (rng() & 1) != 0;
+        } else {
+          value = code.bit((n + phase) % k) ^ code.bit((n + init) % k) ^ (uniform(rng) < c.error);
+          if (c.data) value ^= (mix(bits + (n + phase) / k) & 1) != 0;
+        }
+        e.negative_p = c.data ? false : value;
+        e.negative_dp = c.data ? value : false;
+        const Info info = ref.process(e, post, out);
+        if (!info.event) continue;
+        if (info.sec) {
+          declared++;
+          if (c.error >= 0.5 || (n + phase) % k != k - 1) {
+            wrong++;
+          } else {
+            epochs.push_back(n + 1);
+          }
+        }
+        break;
+      }
+    }
+    std::sort(epochs.begin(), epochs.end());
+    double mean = 0;
+    for (int value : epochs) mean += value;
+    if (!epochs.empty()) mean /= double(epochs.size());
+    const int high = epochs.empty() ? 0 : epochs[epochs.size() * 99 / 100];
+    std::printf("  %-14s %6d %8.4f %8d %8ld %8ld %12.0f %12d\n", c.name, c.errors, c.error, c.runs,
+                declared, wrong, mean, high);
+  }
+
+  std::printf("estimated chance of a declaration on noise, SEC_HITS 3\n");
+  std::printf("  %-5s %6s %14s %14s %14s %14s\n", "code", "errors", "fixed 2,000",
+              "fixed 65,535", "rising 2,000", "rising 65,535");
+  const struct {
+    const char* name;
+    int k, errors;
+  } codes[] = {{"NH10", 10, 1}, {"NH10", 10, 2}, {"NH20", 20, 1}, {"NH20", 20, 2},
+               {"NH20", 20, 3}, {"CS25", 25, 1}, {"CS25", 25, 3}};
+  for (const auto& code : codes) {
+    std::printf("  %-5s %6d %14.2g %14.2g %14.2g %14.2g\n", code.name, code.errors,
+                noise_estimate(code.k, code.errors, 3, 2000, false),
+                noise_estimate(code.k, code.errors, 3, 65535, false),
+                noise_estimate(code.k, code.errors, 3, 2000, true),
+                noise_estimate(code.k, code.errors, 3, 65535, true));
+  }
+  return 0;
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
@@ -997,6 +1132,7 @@ int main(int argc, char** argv) {
   bool noise = false;
   bool secondary = false;
   int study_runs = 0;
+  int secondary_runs = 0;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(arg.substr(6)));
@@ -1004,8 +1140,10 @@ int main(int argc, char** argv) {
     if (arg == "+noise") noise = true;
     if (arg == "+secondary") secondary = true;
     if (arg.rfind("+study=", 0) == 0) study_runs = std::stoi(arg.substr(7));
+    if (arg.rfind("+secondary_study=", 0) == 0) secondary_runs = std::stoi(arg.substr(17));
   }
   if (study_runs > 0) return study(study_runs, seed);
+  if (secondary_runs > 0) return secondary_study(secondary_runs, seed);
   if (noise) {
     std::printf("noise at the longest time-out, %s search, seed %u\n",
                 secondary ? "NH10" : "bit", seed);
