@@ -1046,7 +1046,8 @@ int secondary_study(int runs, uint32_t seed) {
                         {"NH10 data 30", kNh10, true, 1, sign_error(30.0), 2000, runs},
                         {"NH20 30 dB-Hz", kNh20, false, 3, sign_error(30.0), 2000, runs},
                         {"NH20 35 dB-Hz", kNh20, false, 1, sign_error(35.0), 2000, runs},
-                        {"CS25 35 dB-Hz", kCs25, false, 1, sign_error(35.0), 2000, runs}};
+                        {"CS25 35 dB-Hz", kCs25, false, 1, sign_error(35.0), 2000, runs},
+                        {"NH20 30 dB-Hz", kNh20, false, 1, sign_error(30.0), 2000, runs}};
   std::mt19937 rng(seed);
   std::uniform_real_distribution<double> uniform(0, 1);
   std::printf("study of the secondary-sync rule, SEC_HITS 3\n");
@@ -1114,7 +1115,7 @@ int secondary_study(int runs, uint32_t seed) {
     const char* name;
     int k, errors;
   } codes[] = {{"NH10", 10, 1}, {"NH10", 10, 2}, {"NH20", 20, 1}, {"NH20", 20, 2},
-               {"NH20", 20, 3}, {"CS25", 25, 1}, {"CS25", 25, 3}};
+               {"NH20", 20, 3}, {"CS25", 25, 1}, {"CS25", 25, 3}, {"NH10", 10, 3}};
   for (const auto& code : codes) {
     std::printf("  %-5s %6d %14.2g %14.2g %14.2g %14.2g\n", code.name, code.errors,
                 noise_estimate(code.k, code.errors, 3, 2000, false),
