@@ -212,8 +212,9 @@ follows:
   adds one to the count, saturating at 31, and sets the distance to 0.
   Without a hit the count becomes 0 and the distance ``g``.
 
-Secondary sync is declared on a dump whose hit is not ignored and leaves the
-run count at or above
+Secondary sync is declared only on a dump whose hit is counted (a hit with run
+count 0, or a hit at the run's own phase), when that hit leaves the run count
+at or above
 
 .. code-block:: none
 
@@ -225,15 +226,17 @@ held by the 16-bit epoch counter of the failure rule (saturating at 65,535).
 ``floor(N / K)`` is the number of code periods seen. A hit needs ``N >= K``,
 so ``X`` is never negative. ``X`` is the largest ``j`` with
 ``K * 2^j <= N``, and the unit counts it as the number of ``j`` from 1 to 15
-with ``floor(N / 2^j) >= K``, which needs no divide. The declaring dump's
-epoch carried code index ``K - 1``, so the epoch after it starts the code.
-Codes shorter than two bits never sync.
+with ``floor(N / 2^j) >= K``, which needs no divide. A dump without a hit, or
+with an ignored one, never declares, even where ``need(N)`` is 0
+(``SEC_HITS`` 0 and ``N < 2K``). The declaring dump's epoch carried code
+index ``K - 1``, so the epoch after it starts the code. Codes shorter than
+two bits never sync.
 
 For example, NH10 at the reset values (``SEC_ERRORS`` 1, ``SEC_HITS`` 3) on
-a clean signal: a run that starts in the first code period has three hits at
-``N`` of 30 to 39, where ``X`` is 1 and four are needed, and declares on its
-fifth hit at ``N`` of 50 to 59, where ``X`` is 2. After 100 code periods a
-declaration takes nine hits in a row.
+a clean signal: the run of the true phase has its first hit at ``N`` of 10 to
+19 and its third at ``N`` of 30 to 39, where ``X`` is 1 and four are needed.
+It declares on its fifth hit, at ``N`` of 50 to 59, where ``X`` is 2. After
+100 code periods a declaration takes nine hits in a row.
 
 The count needed rises with the number of code periods because of noise. A
 window of noise is a hit with probability ``p``, which is 22/1024 for NH10
@@ -249,9 +252,115 @@ run is alive, so that a stray hit cannot cut short the run of the true phase.
 ``SEC_ERRORS`` is shared by every channel and sets ``p``, so it must suit the
 shortest code in use. At 30 dB-Hz we require that at least 99.9 % of NH10
 searches at the reset values declare secondary sync within 2,000 epochs (the
-reset ``SYNC_TIMEOUT``), none of them on a wrong phase. On noise, the
-estimated chance that an NH10 search declares at the reset values must stay
-below 10^-6, whatever the time-out.
+reset ``SYNC_TIMEOUT``) and that at most 0.1 % declare on a wrong phase. On
+noise, the estimated chance that an NH10 search declares at the reset values
+must stay below 10^-6, whatever the time-out.
+
+The figures below come from the model study of ``unit/sync`` (``make
+test-long``, the ``+secondary_study`` line of ``dv/tests/units_long.txt``).
+It runs the test's reference with ``SEC_HITS`` 3 on 20,000 searches a case,
+and on 2,000 for noise. Signs are made as for the bit-sync study, with a random
+code phase and, on the data stream, a random data bit per code period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 14 12 28
+
+   * - Case
+     - ``SEC_ERRORS``
+     - Declared
+     - Wrong phase
+     - Epochs to sync (mean, 99 %)
+   * - Noise, NH10, ``SYNC_TIMEOUT`` 65,535
+     - 1
+     - 0 of 2,000
+     - (none)
+     - (none)
+   * - NH10 pilot, 30 dB-Hz
+     - 1
+     - 99.99 %
+     - 0
+     - 130, 614
+   * - NH10 data, 30 dB-Hz
+     - 1
+     - 99.99 %
+     - 0
+     - 130, 631
+   * - NH20 pilot, 30 dB-Hz
+     - 1
+     - 31.9 %
+     - 0
+     - 587, 1,936
+   * - NH20 pilot, 30 dB-Hz
+     - 3
+     - 100 %
+     - 0
+     - 140, 404
+   * - NH20 pilot, 35 dB-Hz
+     - 1
+     - 100 %
+     - 0
+     - 112, 205
+   * - 25-chip code, 35 dB-Hz
+     - 1
+     - 100 %
+     - 0
+     - 142, 277
+
+Noise declarations are too rare to count, so the study also sums the chance
+that a run completes at each dump, taking windows as independent. This
+estimate gives the chance that a search on noise declares:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 17 17 17 17
+
+   * - Code
+     - ``SEC_ERRORS``
+     - Fixed count, 2,000
+     - Fixed count, 65,535
+     - Rising count, 2,000
+     - Rising count, 65,535
+   * - NH10
+     - 1
+     - 0.019
+     - 0.47
+     - 1.4e-7
+     - 1.4e-7
+   * - NH10
+     - 2
+     - 0.9
+     - 1
+     - 5.7e-4
+     - 5.7e-4
+   * - NH10
+     - 3
+     - 1
+     - 1
+     - 0.27
+     - 0.31
+   * - NH20
+     - 1
+     - 1.2e-10
+     - 4.2e-9
+     - below 1e-15
+     - below 1e-15
+   * - NH20
+     - 3
+     - 3.3e-5
+     - 1.1e-3
+     - 6.8e-12
+     - 6.8e-12
+
+For comparison, the fixed count declares on a run of ``SEC_HITS`` hits
+at any time. On the design, ``unit/sync`` checks 16 NH10 channels at
+30 dB-Hz in its reset-settings run, each of which must declare on the true
+phase within the time-out. Its NH10 noise runs (``+noise +secondary``, 32
+channels a seed at ``SYNC_TIMEOUT`` 65,535, seeds 1 to 20 in
+``dv/tests/units_long.txt``) check that no channel declares. NH20 at
+30 dB-Hz needs a ``SEC_ERRORS`` of 3, which is too loose for NH10 channels
+searching at the same time. With ``p`` near 1/3 the sum converges slowly, and
+about 0.3 of NH10 searches on noise would declare.
 
 Failure
 -------
@@ -461,7 +570,7 @@ dump. Every post is therefore made long before its target block as long as
 the loop unit takes entries within its own budget.
 
 Synthesized alone at the slow corner (``make synth SYNTH_TOPS=csl_sync``), the
-unit has 18,591 cells, 4,632 registers and 7,050 um2 of area, and meets the
-2,604 ps clock with 245 ps to spare by the layout estimate (444 ps by static
+unit has 18,764 cells, 4,661 registers and 7,078 um2 of area, and meets the
+2,604 ps clock with 266 ps to spare by the layout estimate (530 ps by static
 timing of the netlist). Its latest path ends in the head register of the dump
 buffer.
