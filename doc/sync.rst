@@ -197,18 +197,170 @@ code period (true for L5 I5 with NH10, Galileo E5a and BeiDou D1 with NH20),
 so the true phase sees one data bit over its window. Pilot streams have no
 data.
 
-A hit is confirmed when the next hit comes exactly ``K`` sync dumps later. The
-unit keeps a hit count (4 bits) and the number of sync dumps since the last
-hit (8 bits, saturating at 255):
+Hits of one code phase come exactly ``K`` sync dumps apart. The unit follows
+one phase at a time as a run, with a run count (5 bits) and the distance, the
+number of sync dumps since the run's last hit (8 bits, saturating at 255).
+With ``g`` the distance plus one, saturating at 255, every sync dump of a
+secondary search before secondary sync and before a failure updates them as
+follows:
 
-* On a hit, the count becomes its value plus one if it was non-zero and the
-  last hit was exactly ``K`` dumps ago, and 1 otherwise.
-* Without a hit, the count becomes 0 once ``K`` or more dumps have passed
-  since the last hit.
+* Run count 0. A hit sets the count to 1 and the distance to 0. Without a hit
+  the distance becomes ``g``.
+* Run count not 0 and ``g < K``. The dump tests another phase, so its hit is
+  ignored. The count is kept and the distance becomes ``g``.
+* Run count not 0 and ``g >= K``. The dump tests the run's own phase. A hit
+  adds one to the count, saturating at 31, and sets the distance to 0.
+  Without a hit the count becomes 0 and the distance ``g``.
 
-Secondary sync is declared on the dump where the hit count reaches
-``SEC_HITS``. That dump's epoch carried code index ``K - 1``, so the epoch
-after it starts the code. Codes shorter than two bits never sync.
+Secondary sync is declared only on a dump whose hit is counted (a hit with run
+count 0, or a hit at the run's own phase), when that hit leaves the run count
+at or above
+
+.. code-block:: none
+
+   need(N) = SEC_HITS + X(N)
+   X(N)    = floor(log2(floor(N / K)))
+
+where ``N`` is the number of sync dumps of the search including this one, as
+held by the 16-bit epoch counter of the failure rule (saturating at 65,535).
+``floor(N / K)`` is the number of code periods seen. A hit needs ``N >= K``,
+so ``X`` is never negative. ``X`` is the largest ``j`` with
+``K * 2^j <= N``, and the unit counts it as the number of ``j`` from 1 to 15
+with ``floor(N / 2^j) >= K``, which needs no divide. A dump without a hit, or
+with an ignored one, never declares, even where ``need(N)`` is 0
+(``SEC_HITS`` 0 and ``N < 2K``). The declaring dump's epoch carried code
+index ``K - 1``, so the epoch after it starts the code. Codes shorter than
+two bits never sync.
+
+For example, NH10 at the reset values (``SEC_ERRORS`` 1, ``SEC_HITS`` 3) on
+a clean signal: the run of the true phase has its first hit at ``N`` of 10 to
+19 and its third at ``N`` of 30 to 39, where ``X`` is 1 and four are needed.
+It declares on its fifth hit, at ``N`` of 50 to 59, where ``X`` is 2. After
+100 code periods a declaration takes nine hits in a row.
+
+The count needed rises with the number of code periods because of noise. A
+window of noise is a hit with probability ``p``, which is 22/1024 for NH10
+with ``SEC_ERRORS`` 1, so a run reaches ``h`` hits at a given dump with a
+probability of about ``p^h``. With a fixed count the chance of a false
+declaration grows in step with the time-out. Doubling the number of code
+periods doubles the chances but adds one hit, which divides them by ``1/p``,
+so the sum over all dumps converges whenever ``p < 1/2``. Almost every false
+declaration then comes in the first few code periods, and a longer
+``SYNC_TIMEOUT`` adds next to none. A hit at another phase is ignored while a
+run is alive, so that a stray hit cannot cut short the run of the true phase.
+
+``SEC_ERRORS`` is shared by every channel and sets ``p``, so it must suit the
+shortest code in use. At 30 dB-Hz we require that at least 99.9 % of NH10
+searches at the reset values declare secondary sync within 2,000 epochs (the
+reset ``SYNC_TIMEOUT``) and that at most 0.1 % declare on a wrong phase. On
+noise, the estimated chance that an NH10 search declares at the reset values
+must stay below 10^-6, whatever the time-out.
+
+The figures below come from the model study of ``unit/sync`` (``make
+test-long``, the ``+secondary_study`` line of ``dv/tests/units_long.txt``).
+It runs the test's reference with ``SEC_HITS`` 3 on 20,000 searches a case,
+and on 2,000 for noise. Signs are made as for the bit-sync study, with a random
+code phase and, on the data stream, a random data bit per code period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 14 12 28
+
+   * - Case
+     - ``SEC_ERRORS``
+     - Declared
+     - Wrong phase
+     - Epochs to sync (mean, 99 %)
+   * - Noise, NH10, ``SYNC_TIMEOUT`` 65,535
+     - 1
+     - 0 of 2,000
+     - (none)
+     - (none)
+   * - NH10 pilot, 30 dB-Hz
+     - 1
+     - 99.99 %
+     - 0
+     - 130, 614
+   * - NH10 data, 30 dB-Hz
+     - 1
+     - 99.99 %
+     - 0
+     - 130, 631
+   * - NH20 pilot, 30 dB-Hz
+     - 1
+     - 31.9 %
+     - 0
+     - 587, 1,936
+   * - NH20 pilot, 30 dB-Hz
+     - 3
+     - 100 %
+     - 0
+     - 140, 404
+   * - NH20 pilot, 35 dB-Hz
+     - 1
+     - 100 %
+     - 0
+     - 112, 205
+   * - 25-chip code, 35 dB-Hz
+     - 1
+     - 100 %
+     - 0
+     - 142, 277
+
+Noise declarations are too rare to count, so the study also sums the chance
+that a run completes at each dump, taking windows as independent. This
+estimate gives the chance that a search on noise declares:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 17 17 17 17
+
+   * - Code
+     - ``SEC_ERRORS``
+     - Fixed count, 2,000
+     - Fixed count, 65,535
+     - Rising count, 2,000
+     - Rising count, 65,535
+   * - NH10
+     - 1
+     - 0.019
+     - 0.47
+     - 1.4e-7
+     - 1.4e-7
+   * - NH10
+     - 2
+     - 0.9
+     - 1
+     - 5.7e-4
+     - 5.7e-4
+   * - NH10
+     - 3
+     - 1
+     - 1
+     - 0.27
+     - 0.31
+   * - NH20
+     - 1
+     - 1.2e-10
+     - 4.2e-9
+     - below 1e-15
+     - below 1e-15
+   * - NH20
+     - 3
+     - 3.3e-5
+     - 1.1e-3
+     - 6.8e-12
+     - 6.8e-12
+
+For comparison, the fixed count declares on a run of ``SEC_HITS`` hits
+at any time. On the design, ``unit/sync`` checks 16 NH10 channels at
+30 dB-Hz in its reset-settings run, each of which must declare on the true
+phase within the time-out. Its NH10 noise runs (``+noise +secondary``, 32
+channels a seed at ``SYNC_TIMEOUT`` 65,535, seeds 1 to 20 in
+``dv/tests/units_long.txt``) check that no channel declares. NH20 at
+30 dB-Hz needs a ``SEC_ERRORS`` of 3, which is too loose for NH10 channels
+searching at the same time. With ``p`` near 1/3 the sum converges slowly, and
+about 0.3 of NH10 searches on noise would declare.
 
 Failure
 -------
@@ -418,7 +570,7 @@ dump. Every post is therefore made long before its target block as long as
 the loop unit takes entries within its own budget.
 
 Synthesized alone at the slow corner (``make synth SYNTH_TOPS=csl_sync``), the
-unit has 18,591 cells, 4,632 registers and 7,050 um2 of area, and meets the
-2,604 ps clock with 245 ps to spare by the layout estimate (444 ps by static
+unit has 18,764 cells, 4,661 registers and 7,078 um2 of area, and meets the
+2,604 ps clock with 266 ps to spare by the layout estimate (530 ps by static
 timing of the netlist). Its latest path ends in the head register of the dump
 buffer.
