@@ -962,7 +962,9 @@ write to ``SYNC_COUNT``, answer SLVERR.
      - RW
      - 0x00000301
      - [7:0] ``SEC_ERRORS`` (mismatches allowed in a hit),
-       [11:8] ``SEC_HITS`` (confirmed hits that declare sync)
+       [11:8] ``SEC_HITS`` (hits in a row at one code phase that declare
+       sync in the first code periods, one more for each doubling of the
+       periods seen)
    * - 0x0308
      - ``SYNC_TIMEOUT``
      - RW

@@ -176,18 +176,38 @@ Dump side
 
 * The alignment timing and the one-bit alignment version assume that every
   epoch is longer than 2,048 samples, which rests on the dump rate check and
-  the loop unit's code rate clamp. ``sync_epoch_bound`` runs bit alignment
+  the loop unit's code rate clamp. An epoch of 2,050 samples, which the
+  clamp allows, can end two samples into the block after a boundary, where
+  the secondary restart would land one epoch late (design review R4-7).
+  ``sync_epoch_bound`` runs bit alignment
   on epochs of 2,176 to 2,219 samples with open loops, but no test runs an
   aligned channel whose loop has raised its code rate to the clamp, where the
   epoch is 2,048 samples.
 * At 30 dB-Hz and the reset settings, bit sync declares on a wrong edge in
   about 0.025% of searches (model study, ``unit/sync +study=20000``), so
   about one ``unit/sync`` seed in 100 sees one such channel.
-* Secondary sync with NH10 and ``SEC_ERRORS`` of 1 matches a window of noise
-  with a probability of 22/1024 a dump, so three confirmed hits come about
-  once in 10^5 dumps, which is likely within a time-out of 65,535. This is an
-  estimate, not a run. The new bit sync rule does not cover the secondary
-  search.
+* With ``ST_SYNC.USE_DATA`` set, the secondary search follows the data code
+  and restarts both codes on its edge, so a longer pilot code (NH20 against
+  NH10 on L5, and likewise E5a and B2a) lands in mid-period in part of the
+  searches and the pilot sums are then wiped with wrong signs. The
+  document asks firmware to search on the pilot for such signals, but the
+  design does not refuse the setting, and no test runs it.
+* Secondary sync needs one more hit in a row for each doubling of the code
+  periods seen, so a weak signal takes longer the later in the search it
+  appears. At 30 dB-Hz NH20 declares within 2,000 epochs in only 32% of
+  searches with ``SEC_ERRORS`` 1 and needs 3, but ``SEC_ERRORS`` is shared by
+  every channel and 3 gives NH10 searches on noise an estimated 0.3 chance of
+  a false declaration (``unit/sync +secondary_study``). A per-channel
+  allowance would need a register change.
+* The noise figure of the secondary rule takes windows as independent, and
+  no run resolves rates near 10^-7. ``unit/sync`` saw no declaration in 640
+  NH10 noise searches to a time-out of 65,535, where the earlier rule
+  declared in 29 of 64.
+* The document gives no largest ``SEC_ERRORS`` for each code length. With
+  ``K <= 2 SEC_ERRORS + 1`` every window is a hit, and a short code (two or
+  five chips) cannot reach the noise figure at any setting.
+* No test runs ``SEC_HITS`` 0, or a secondary code whose length changes
+  within a search.
 * A sync dump after a gap restarts the search, so a channel that had
   declared sync but whose post was lost reads ``bit_sync`` and ``sec_sync``
   clear until the new search ends. ``queue_drop_sync`` drops the sync dump

@@ -250,7 +250,7 @@ declaration then comes in the first few code periods, and a longer
 run is alive, so that a stray hit cannot cut short the run of the true phase.
 
 ``SEC_ERRORS`` is shared by every channel and sets ``p``, so it must suit the
-shortest code in use. At 30 dB-Hz we require that at least 99.9 % of NH10
+shortest code in use. At 30 dB-Hz in the followed component we require that at least 99.9 % of NH10
 searches at the reset values declare secondary sync within 2,000 epochs (the
 reset ``SYNC_TIMEOUT``) and that at most 0.1 % declare on a wrong phase. On
 noise, the estimated chance that an NH10 search declares at the reset values
@@ -471,7 +471,11 @@ longer than 2,048 samples:
 * With ``sec_valid``, the secondary index of both the pilot and the data code
   is ``sec_index`` in that epoch, instead of the stepped value, and steps
   from there. Both codes restart at the same epoch, so they must start
-  together in the signal, as the codes of L5, E5a and B2a do.
+  together in the signal, as the codes of L5, E5a and B2a do. The search
+  finds only the phase of the code it follows, so with ``USE_DATA`` set and
+  a pilot code longer than the data code (NH20 against NH10 on L5) the pilot
+  index is right in only part of the searches. Firmware must search on the
+  pilot for such signals, because the design does not refuse the setting.
 
 The interval rule is therefore: a running channel whose ``align`` is not code
 and which is not aligned closes every interval after one epoch; otherwise an
