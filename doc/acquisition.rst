@@ -477,6 +477,19 @@ consecutive cycles give one accepted job and one ``FULL``, and no request
 pattern can overflow the queue. The host leaves an idle cycle between window
 requests today, so the case arises only if that changes.
 
+Where a push meets other requests, the outcomes are these:
+
+* A push request in the cycle in which the engine takes a job from a full
+  queue still counts that job, so it is refused ``FULL``, and
+  ``ACQ_STATUS.QUEUED`` reads 16 in that cycle.
+* A ``JOB_*`` write in the cycle after an accepted push does not reach the
+  pushed job, which keeps the values staged at its request.
+* An abort empties the queue of every job accepted before it, including a job
+  accepted in the cycle before the abort. A write of ``ACQ_CMD`` with both
+  ``PUSH`` and ``ABORT`` set is an abort and pushes nothing.
+* ``ACQ_CMD`` reads the code of the latest push request, so it reads 0 after
+  an accepted push, whatever was refused before.
+
 The running job goes through these steps:
 
 #. Code fill. ``Le`` entries are written into the code buffer, one chip per
