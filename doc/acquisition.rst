@@ -484,9 +484,11 @@ Where a push meets other requests, the outcomes are these:
   ``ACQ_STATUS.QUEUED`` reads 16 in that cycle.
 * A ``JOB_*`` write in the cycle after an accepted push does not reach the
   pushed job, which keeps the values staged at its request.
-* An abort empties the queue of every job accepted before it, including a job
-  accepted in the cycle before the abort. A write of ``ACQ_CMD`` with both
-  ``PUSH`` and ``ABORT`` set is an abort and pushes nothing.
+* An abort empties the queue. A push accepted before ``ACQ_STATUS.ABORTING``
+  reads 1, even in the cycle before or after the abort request, is removed
+  with the rest, and a push request while it reads 1 is refused
+  ``ABORTING``. A write of ``ACQ_CMD`` with both ``PUSH`` and ``ABORT`` set
+  is an abort and pushes nothing.
 * ``ACQ_CMD`` reads the code of the latest push request, so it reads 0 after
   an accepted push, whatever was refused before.
 
