@@ -363,3 +363,108 @@ reasoning found in the design before the review, with the fix that went in.
        local copy and split products, the post's target add is split over
        two stages
      - ``make synth`` (``csl_track``, ``csl_loop``, ``csl_sync``)
+
+Fourth review
+-------------
+
+The secondary-code sync rule and the acquisition push rule changed, so their
+text went to a reviewer who had only the requirements and the two changed
+sections. Rows R4-1 to R4-11 are that review's findings. The rows after them
+are defects that runs and tests found before or beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - On L5 with ``USE_DATA`` set, the search syncs on the NH10 data code
+       and restarts both codes on its edge, so the NH20 pilot code lands in
+       mid-period in half the searches (E5a and B2a likewise)
+     - high
+     - None in the design. The document asks firmware to search on the
+       pilot for such signals, and the case is a known issue
+     - none
+   * - R4-2
+     - ``SEC_HITS`` 20 would need 32 hits, past the 5-bit run count
+     - low
+     - None needed: ``SEC_HITS`` has 4 bits and the added term at most 15,
+       so at most 30 hits are needed
+     - ``csl_sync_chk``
+   * - R4-3
+     - The 30 dB-Hz figure does not say which component's C/N0 it means, and
+       at 30 dB-Hz for the whole L5 signal only 33% of NH10 searches declare
+     - medium
+     - The figure is stated for the followed component
+     - ``unit/sync`` (reset-settings run, model study)
+   * - R4-4
+     - With ``K <= 2 SEC_ERRORS + 1`` every window is a hit, and short codes
+       reach the noise figure at no setting
+     - low
+     - None, listed as a known issue
+     - none
+   * - R4-5
+     - With ``SEC_HITS`` 0 a dump without a hit could be read as declaring
+     - low
+     - A declaration needs a counted hit on that dump
+     - ``unit/sync``
+   * - R4-6
+     - ``sec_len`` has 8 bits but the code register 128 signs
+     - low
+     - None needed: a start or commit with a length above 128 is refused as
+       ``BAD_FIELD``
+     - ``unit/track``
+   * - R4-7
+     - An epoch of 2,050 samples, which the code rate clamp allows, can end
+       two samples into the block after a boundary, so a secondary restart
+       would land one epoch late
+     - low
+     - None, listed as a known issue
+     - ``sync_epoch_bound`` runs epochs from 2,176 samples only
+   * - R4-8
+     - A push request in the cycle in which a job leaves a full queue has no
+       stated outcome
+     - low
+     - Stated: the request still counts the job and is refused ``FULL``
+     - ``make formal`` (``acq_push``)
+   * - R4-9
+     - A push accepted next to an abort has no stated outcome
+     - low
+     - Stated: every push accepted before ``ABORTING`` reads 1 is removed
+     - ``unit/acq``, ``acq_abort_search``
+   * - R4-10
+     - A staging write in the cycle after a push has no stated effect on the
+       pushed job
+     - low
+     - Stated: the job keeps the values of its request
+     - ``unit/acq`` (``push_burst_case``)
+   * - R4-11
+     - The code that ``ACQ_CMD`` reads after an accepted push is not stated
+     - low
+     - Stated: 0, the code of the latest push request
+     - ``unit/acq``
+   * - R4-12
+     - Secondary sync declared on noise at long time-outs: 29 of 64 NH10
+       noise searches declared within a time-out of 65,535 on the earlier
+       rule, which misplaces the epoch count
+     - high
+     - The run follows one phase, and a declaration needs ``SEC_HITS`` plus
+       one hit for each doubling of the code periods seen
+     - ``unit/sync`` noise runs over 20 seeds and the model study (``make
+       test-long``), ``sync_sec_short``, ``sync_fail_noise``
+   * - R4-13
+     - Two push requests in consecutive cycles at 15 queued jobs overflowed
+       the job queue
+     - high
+     - The full check counts the push accepted in the cycle before
+     - ``unit/acq`` (``push_burst_case``), ``make formal`` (``acq_push``)
+   * - R4-14
+     - Apply markers that land just ahead of a burst of dumps count against
+       the dumps' 96 entries and drop dumps within the dump rate
+     - medium
+     - None, the drop is counted and reported, and the case is a known issue
+     - ``queue_drop_markers``, ``queue_drop_sync``
