@@ -435,7 +435,8 @@ are defects that runs and tests found before or beside it.
      - A push accepted next to an abort has no stated outcome
      - low
      - Stated: every push accepted before ``ABORTING`` reads 1 is removed
-     - ``unit/acq``, ``acq_abort_search``
+     - ``unit/acq`` pushes only while ``ABORTING`` reads 1, so none for a
+       push next to the request
    * - R4-10
      - A staging write in the cycle after a push has no stated effect on the
        pushed job
