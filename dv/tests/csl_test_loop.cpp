@@ -109,6 +109,47 @@ Image offset_image(Image image, double hertz, double cycles, double chips) {
   return image;
 }
 
+struct StartError {
+  double hertz = 0.0;
+  double cycles = 0.0;
+  double chips = 0.0;
+};
+
+// One satellite in noise, tracked by channels with closed loops. The signal
+// is in place from construction, and a test may change the input path before
+// it starts a channel. The bench must outlive the run, because the harness
+// draws its samples from the bench's own signal.
+class LoopBench {
+ public:
+  LoopBench(Harness &h, int prn, const Component &satellite, uint64_t noise_seed, double noise = 2.0)
+      : signal(noise_seed, noise), sat(satellite), prn_(prn), h_(h) {
+    h.model.keep_chain = true;
+    signal.add(sat);
+    h.source = signal.source();
+  }
+  LoopBench(const LoopBench &) = delete;
+  LoopBench &operator=(const LoopBench &) = delete;
+
+  // Start 20 blocks ahead on the signal's words, less an error if given
+  Image start(int channel, const LoopDesign &design, uint32_t interval = 1, const StartError &error = StartError{}) {
+    Image image = aligned(ca_image(prn_, sat, 0), sat, block_ahead(h_, 20));
+    if (error.hertz != 0.0 || error.cycles != 0.0 || error.chips != 0.0) {
+      image = offset_image(image, error.hertz, error.cycles, error.chips);
+    }
+    image = loop_image(image, loop_words(design));
+    image.interval = interval;
+    start_channel(h_, channel, image);
+    return image;
+  }
+
+  Composite signal;
+  Component sat;
+
+ private:
+  int prn_;
+  Harness &h_;
+};
+
 // First sample at which the code position reaches e code lengths
 uint64_t epoch_sample(const Image &image, uint64_t e) {
   const unsigned __int128 a0 = (static_cast<unsigned __int128>(image.code_chip) << 32) | image.code_frac;
@@ -287,16 +328,10 @@ uint64_t plusarg_value(Harness &h, const char *name, uint64_t fallback) {
 // Pull-in from 40 Hz, a tenth of a cycle and a quarter chip off
 CSL_TEST(loop_track, 1200000) {
   bring_up(h);
-  h.model.keep_chain = true;
-  Composite signal(h.options.seed ^ 0x1007, 2.0);
-  Component sat = fast_sat(7, 1200.0, 3 + h.options.seed);
-  signal.add(sat);
-  h.source = signal.source();
-
+  LoopBench bench(h, 7, fast_sat(7, 1200.0, 3 + h.options.seed), h.options.seed ^ 0x1007);
+  const Component &sat = bench.sat;
   const int channel = 11;
-  Image image = offset_image(aligned(ca_image(7, sat, 0), sat, block_ahead(h, 20)), 40.0, 0.1, 0.25);
-  image = loop_image(image, loop_words(LoopDesign{}));
-  start_channel(h, channel, image);
+  bench.start(channel, LoopDesign{}, 1, {40.0, 0.1, 0.25});
   strobe_every(h, 20011);
   run_reading(h, {channel}, 620000);
   h.write(reg::STB_CTRL, 0);
@@ -310,27 +345,21 @@ CSL_TEST(loop_track, 1200000) {
 // A data bit flips inside an interval of two epochs while the loops are closed
 CSL_TEST(loop_data_flip, 1200000) {
   bring_up(h);
-  h.model.keep_chain = true;
-  Composite signal(h.options.seed ^ 0xF11B, 2.0);
-  Component sat = fast_sat(5, -800.0, 17 + h.options.seed);
-  sat.bit_epochs = 0;
-  signal.add(sat);
-  h.source = signal.source();
-
+  Component steady = fast_sat(5, -800.0, 17 + h.options.seed);
+  steady.bit_epochs = 0;
+  LoopBench bench(h, 5, steady, h.options.seed ^ 0xF11B);
+  const Component &sat = bench.sat;
   const int channel = 40;
   LoopDesign design;
   design.epochs = 2;
   design.pll_bandwidth = 250.0;
   design.dll_bandwidth = 100.0;
-  Image image = offset_image(aligned(ca_image(5, sat, 0), sat, block_ahead(h, 20)), 20.0, 0.05, 0.1);
-  image = loop_image(image, loop_words(design));
-  image.interval = 2;
-  start_channel(h, channel, image);
+  const Image image = bench.start(channel, design, 2, {20.0, 0.05, 0.1});
 
   // Flip the sign 5/8 into the seventh interval, after the loop has settled
   const uint64_t arm = epoch_sample(image, 1);
   const uint64_t flip = arm + 6 * 2 * kEpoch + kEpoch + kEpoch / 4;
-  signal.parts[0].flip_from = flip;
+  bench.signal.parts[0].flip_from = flip;
   run_reading(h, {channel}, 700000);
   finish(h);
 
@@ -350,16 +379,10 @@ CSL_TEST(loop_data_flip, 1200000) {
 // Host carrier frequency commit applied in the slot that closes an interval
 CSL_TEST(loop_commit_race, 1600000) {
   bring_up(h);
-  h.model.keep_chain = true;
-  Composite signal(h.options.seed ^ 0xC0, 2.0);
-  Component sat = fast_sat(12, 600.0, 29 + h.options.seed);
-  signal.add(sat);
-  h.source = signal.source();
-
+  LoopBench bench(h, 12, fast_sat(12, 600.0, 29 + h.options.seed), h.options.seed ^ 0xC0);
+  const Component &sat = bench.sat;
   const int channel = 23;
-  Image image = aligned(ca_image(12, sat, 0), sat, block_ahead(h, 20));
-  image = loop_image(image, loop_words(LoopDesign{}));
-  start_channel(h, channel, image);
+  bench.start(channel, LoopDesign{});
   wait_state(h, channel, STATE_RUNNING, 200000);
   h.run(60000);
 
@@ -429,16 +452,10 @@ CSL_TEST(loop_burst_96, 2000000) {
 // Commit of some loop words only; the new setup applies from the next interval
 CSL_TEST(loop_partial_commit, 1600000) {
   bring_up(h);
-  h.model.keep_chain = true;
-  Composite signal(h.options.seed ^ 0x9C, 2.0);
-  Component sat = fast_sat(3, -1500.0, 53 + h.options.seed);
-  signal.add(sat);
-  h.source = signal.source();
-
+  LoopBench bench(h, 3, fast_sat(3, -1500.0, 53 + h.options.seed), h.options.seed ^ 0x9C);
+  const Component &sat = bench.sat;
   const int channel = 60;
-  Image image = offset_image(aligned(ca_image(3, sat, 0), sat, block_ahead(h, 20)), 30.0, 0.05, 0.1);
-  image = loop_image(image, loop_words(LoopDesign{}));
-  start_channel(h, channel, image);
+  const Image image = bench.start(channel, LoopDesign{}, 1, {30.0, 0.05, 0.1});
   wait_state(h, channel, STATE_RUNNING, 200000);
   h.run(80000);
 
@@ -553,20 +570,13 @@ CSL_TEST(loop_restart, 1600000) {
 // PCPC entered and left by commits of word 0 with the loops closed
 CSL_TEST(loop_pcpc_short, 1600000) {
   bring_up(h);
-  h.model.keep_chain = true;
-  Composite signal(h.options.seed ^ 0x9C9C, 2.0);
-  Component sat = fast_sat(22, 900.0, 71 + h.options.seed);
-  signal.add(sat);
-  h.source = signal.source();
-
+  LoopBench bench(h, 22, fast_sat(22, 900.0, 71 + h.options.seed), h.options.seed ^ 0x9C9C);
+  const Component &sat = bench.sat;
   const int channel = 77;
   LoopDesign design;
   design.epochs = 2;
   design.pll_bandwidth = 250.0;
-  Image image = aligned(ca_image(22, sat, 0), sat, block_ahead(h, 20));
-  image = loop_image(image, loop_words(design));
-  image.interval = 2;
-  start_channel(h, channel, image);
+  const Image image = bench.start(channel, design, 2);
   wait_state(h, channel, STATE_RUNNING, 200000);
   strobe_every(h, 20011);
   h.run(60000);
@@ -602,18 +612,12 @@ CSL_TEST(loop_pcpc_short, 1600000) {
 // without a cycle jump across the entry and the exit
 CSL_TEST(loop_pcpc_continuity, 1600000) {
   bring_up(h);
-  h.model.keep_chain = true;
-  Composite signal(h.options.seed ^ 0x5C5C, 2.0);
-  Component sat = fast_sat(24, -1100.0, 83 + h.options.seed);
-  signal.add(sat);
-  h.source = signal.source();
-
+  LoopBench bench(h, 24, fast_sat(24, -1100.0, 83 + h.options.seed), h.options.seed ^ 0x5C5C);
+  const Component &sat = bench.sat;
   const int channel = 35;
   LoopDesign design;
   design.pll_bandwidth = 250.0;
-  Image image = aligned(ca_image(24, sat, 0), sat, block_ahead(h, 20));
-  image = loop_image(image, loop_words(design));
-  start_channel(h, channel, image);
+  const Image image = bench.start(channel, design);
   wait_state(h, channel, STATE_RUNNING, 200000);
   strobe_every(h, kEpoch + 13);
   run_reading(h, {channel}, 12 * kEpoch * kSampleCycles);
@@ -646,20 +650,13 @@ CSL_TEST(loop_pcpc_continuity, 1600000) {
 // length committed alongside
 CSL_TEST(loop_interval_change, 4000000) {
   bring_up(h);
-  h.model.keep_chain = true;
-  Composite signal(h.options.seed ^ 0x1C1C, 2.0);
-  Component sat = fast_sat(26, 1700.0, 89 + h.options.seed);
-  signal.add(sat);
-  h.source = signal.source();
-
+  LoopBench bench(h, 26, fast_sat(26, 1700.0, 89 + h.options.seed), h.options.seed ^ 0x1C1C);
+  const Component &sat = bench.sat;
   const int channel = 47;
   LoopDesign design;
   design.pll_bandwidth = 200.0;
   design.epochs = 2;
-  Image image = aligned(ca_image(26, sat, 0), sat, block_ahead(h, 20));
-  image = loop_image(image, loop_words(design));
-  image.interval = 2;
-  start_channel(h, channel, image);
+  Image image = bench.start(channel, design, 2);
   wait_state(h, channel, STATE_RUNNING, 200000);
   strobe_every(h, 2 * kEpoch + 29);
   run_reading(h, {channel}, 8 * 2 * kEpoch * kSampleCycles);
@@ -842,7 +839,6 @@ CSL_TEST(loop_jitter, 62000000) {
   BenchSetup setup;
   setup.input = false;
   bring_up(h, setup);
-  h.model.keep_chain = true;
 
   // Input chain
   h.write(reg::IC_THRESH, 384);
@@ -850,20 +846,19 @@ CSL_TEST(loop_jitter, 62000000) {
   const double noise = 2.0;
   const double cn0 = 45.0;
   const double chain_loss = 0.83;
-  Composite signal(h.options.seed ^ 0x717E, noise);
-  signal.mid_rise = true;
-  Component sat;
-  sat.chips = ca_chips(7);
-  sat.code_rate = rate_word(1.023e6 * (1.0 + 1250.3 / 1575.42e6));
+  Component weak;
+  weak.chips = ca_chips(7);
+  weak.code_rate = rate_word(1.023e6 * (1.0 + 1250.3 / 1575.42e6));
   const uint64_t chip = h.rng() % 1023;
-  sat.code_pos0 = chip << 32 | h.random32();
-  sat.carr_freq = freq_word(1250.3);
-  sat.carr_phase0 = h.random32();
-  sat.amplitude = noise * std::sqrt(2.0 * std::pow(10.0, cn0 / 10.0) / kSampleRate);
-  sat.bit_epochs = 20;
-  sat.bit_seed = h.random32();
-  signal.add(sat);
-  h.source = signal.source();
+  weak.code_pos0 = chip << 32 | h.random32();
+  weak.carr_freq = freq_word(1250.3);
+  weak.carr_phase0 = h.random32();
+  weak.amplitude = noise * std::sqrt(2.0 * std::pow(10.0, cn0 / 10.0) / kSampleRate);
+  weak.bit_epochs = 20;
+  weak.bit_seed = h.random32();
+  LoopBench bench(h, 7, weak, h.options.seed ^ 0x717E, noise);
+  bench.signal.mid_rise = true;
+  const Component &sat = bench.sat;
   h.set_input(true);
 
   // Channel on the true code phase, Doppler and carrier phase
@@ -875,9 +870,7 @@ CSL_TEST(loop_jitter, 62000000) {
   design.fll = false;
   design.aiding = true;
   const std::array<uint32_t, 8> words = loop_words(design);
-  Image image = loop_image(aligned(ca_image(7, sat, 0), sat, block_ahead(h, 20)), words);
-  image.interval = 1;
-  start_channel(h, channel, image);
+  bench.start(channel, design);
 
   // Starting on the truth leaves no transient, but the noise part of the
   // phase error only reaches 96% of its final variance after 100 epochs of
