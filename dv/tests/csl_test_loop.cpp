@@ -131,13 +131,15 @@ class LoopBench {
   LoopBench &operator=(const LoopBench &) = delete;
 
   // Start 20 blocks ahead on the signal's words, less an error if given
-  Image start(int channel, const LoopDesign &design, uint32_t interval = 1, const StartError &error = StartError{}) {
+  Image start(int channel, const LoopDesign &design, uint32_t interval = 1, const StartError &error = StartError{},
+              uint32_t sync = 0) {
     Image image = aligned(ca_image(prn_, sat, 0), sat, block_ahead(h_, 20));
     if (error.hertz != 0.0 || error.cycles != 0.0 || error.chips != 0.0) {
       image = offset_image(image, error.hertz, error.cycles, error.chips);
     }
     image = loop_image(image, loop_words(design));
     image.interval = interval;
+    image.sync = sync;
     start_channel(h_, channel, image);
     return image;
   }
@@ -286,6 +288,91 @@ void check_phase_track(Harness &h, const std::vector<std::pair<uint64_t, double>
   h.note("%s: %zu strobes, largest error %.4f cycle", what, track.size() - first + 1, worst);
 }
 
+
+// PCPC on a locked channel, then a commit of a new interval length with the
+// PCPC gains for that length: the measured phase must follow the signal
+// through the change
+void pcpc_length_change(Harness &h, LoopBench &bench, int channel, int from_epochs, int to_epochs) {
+  LoopDesign design;
+  design.pll_bandwidth = 250.0;
+  design.epochs = from_epochs;
+  Image image = bench.start(channel, design, static_cast<uint32_t>(from_epochs));
+  wait_state(h, channel, STATE_RUNNING, 200000);
+  strobe_every(h, kEpoch + 13);
+  const uint64_t from_span = static_cast<uint64_t>(from_epochs) * kEpoch * kSampleCycles;
+  run_reading(h, {channel}, 8 * from_span);
+
+  Image entry = image;
+  entry.loop[0] |= kPcpc;
+  entry.mask = MASK_LOOP_WORD0;
+  h.stage(entry);
+  h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "PCPC entry commit refused");
+  const uint64_t entered = h.samples();
+  run_reading(h, {channel}, 10 * from_span);
+
+  LoopDesign next = design;
+  next.epochs = to_epochs;
+  const std::array<uint32_t, 8> words = loop_words(next);
+  Image change = entry;
+  for (int w = 0; w < 8; ++w) change.loop[w] = words[w];
+  change.loop[0] |= kPcpc;
+  change.interval = (entry.interval & ~0x1Fu) | static_cast<uint32_t>(to_epochs);
+  change.mask = MASK_INTERVAL | (0xFFu * MASK_LOOP_WORD0);
+  h.stage(change);
+  h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "commit of %d-epoch intervals refused", to_epochs);
+  const uint64_t changed = h.samples();
+  run_reading(h, {channel}, std::max(8 * to_epochs, 24) * kEpoch * kSampleCycles);
+  h.write(reg::STB_CTRL, 0);
+  finish(h);
+
+  // Interval lengths before and after the change, and PCPC on throughout
+  int before = 0;
+  int after = 0;
+  int pcpc_after = 0;
+  uint64_t previous = 0;
+  for (const auto &link : h.model.chain) {
+    if (link.entry.channel != channel || link.entry.marker()) continue;
+    if (previous != 0) {
+      const uint64_t epochs = (link.entry.boundary - previous + kEpoch / 2) / kEpoch;
+      if (link.entry.boundary < changed && epochs == static_cast<uint64_t>(from_epochs)) ++before;
+      if (link.entry.boundary > changed && epochs == static_cast<uint64_t>(to_epochs)) {
+        ++after;
+        if (link.loop.flags & (1u << 6)) ++pcpc_after;
+      }
+    }
+    previous = link.entry.boundary;
+  }
+  h.note("%d intervals of %d epochs before the change, %d of %d epochs after it, %d of those in PCPC", before,
+         from_epochs, after, to_epochs, pcpc_after);
+  h.check(after >= 6 && pcpc_after == after, "%d intervals of %d epochs after the change, %d in PCPC", after, to_epochs,
+          pcpc_after);
+  check_phase_track(h, phase_track(h, channel, bench.sat), entered, "PCPC interval change");
+}
+
+// Dump records of one channel as the ring delivered them
+struct DumpView {
+  uint64_t boundary = 0;
+  bool aligned = false;
+  bool freq_commit = false;
+  uint16_t lock = 0;
+};
+
+std::vector<DumpView> dumps_of(Harness &h, int channel) {
+  std::vector<DumpView> out;
+  for (const auto &record : h.dump.seen) {
+    if ((record.bytes[1] & 0x7F) != channel) continue;
+    const csl::DumpFields fields = record.dump();
+    out.push_back({fields.boundary, (record.bytes[3] & 1) != 0, fields.freq_commit, fields.lock});
+  }
+  return out;
+}
+
+// Whole code periods of a signal from sample 0 to a sample
+uint64_t signal_epoch(const Component &sat, uint64_t sample) {
+  const unsigned __int128 position =
+      static_cast<unsigned __int128>(sat.code_pos0) + static_cast<unsigned __int128>(sample) * sat.code_rate;
+  return static_cast<uint64_t>(position / kSpan);
+}
 
 // Key and value lines of the loop analysis script, which sits with the loop
 // unit test; a script that cannot run fails the test
@@ -702,6 +789,272 @@ CSL_TEST(loop_interval_change, 4000000) {
   }
   h.check(lengths[2] >= 10 && lengths[4] >= 10, "%d intervals of two epochs and %d of four", lengths[2], lengths[4]);
   check_phase_track(h, phase_track(h, channel, sat), longer, "interval changes");
+}
+
+// Two bit-aligned channels with closed loops on one signal. Once aligned they
+// take gains for 4-epoch intervals, then a commit of ST_SYNC (channel 30) or
+// ST_INTERVAL (channel 31) with gains for one epoch returns them to 1-epoch
+// intervals. Both search again, align again and get their 4-epoch gains back.
+CSL_TEST(loop_realign, 4000000) {
+  bring_up(h);
+  const uint32_t bit_len = 4;
+  h.write(reg::SYNC_BIT, 2 | (3u << 8));
+  h.write(reg::SYNC_TIMEOUT, 0);
+  Component data = fast_sat(16, 1300.0, 97 + h.options.seed);
+  data.bit_epochs = static_cast<int>(bit_len);
+  LoopBench bench(h, 16, data, h.options.seed ^ 0xA11);
+  const Component &sat = bench.sat;
+
+  // A PLI shift of 2 lets the lock flag return within about ten dumps of a window restart
+  LoopDesign one_epoch;
+  one_epoch.pll_bandwidth = 250.0;
+  one_epoch.pli_shift = 2;
+  LoopDesign four_epochs = one_epoch;
+  four_epochs.epochs = static_cast<int>(bit_len);
+
+  const int by_sync = 30;
+  const int by_interval = 31;
+  const uint32_t interval = interval_word(bit_len, ALIGN_BIT, 0);
+  const Image image = bench.start(by_sync, one_epoch, interval, StartError{}, bit_len);
+  bench.start(by_interval, one_epoch, interval, StartError{}, bit_len);
+  wait_state(h, by_interval, STATE_RUNNING, 200000);
+  strobe_every(h, kEpoch + 13);
+
+  auto catch_up = [&] { h.model.advance(h.position_at(h.cycle())); };
+  auto aligned_after = [&](int channel, uint64_t sample) {
+    int count = 0;
+    for (const auto &link : h.model.chain) {
+      if (link.entry.channel == channel && !link.entry.marker() && link.entry.aligned && link.entry.boundary > sample) {
+        ++count;
+      }
+    }
+    return count;
+  };
+  auto commit = [&](int channel, uint32_t fields, const LoopDesign &design) {
+    Image change = image;
+    const std::array<uint32_t, 8> words = loop_words(design);
+    for (int w = 0; w < 8; ++w) change.loop[w] = words[w];
+    change.mask = fields | (0xFFu * MASK_LOOP_WORD0);
+    h.stage(change);
+    h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "commit of mask 0x%04x on channel %d refused",
+            change.mask, channel);
+  };
+
+  h.wait_until([&] { catch_up(); return aligned_after(by_sync, 0) >= 1 && aligned_after(by_interval, 0) >= 1; },
+               1500000, "both channels aligned");
+  commit(by_sync, 0, four_epochs);
+  commit(by_interval, 0, four_epochs);
+  const uint64_t aligned_from = h.samples();
+  run_reading(h, {by_sync, by_interval}, 5 * bit_len * kEpoch * kSampleCycles);
+
+  std::map<int, uint64_t> committed;
+  commit(by_sync, MASK_SYNC, one_epoch);
+  committed[by_sync] = h.samples();
+  commit(by_interval, MASK_INTERVAL, one_epoch);
+  committed[by_interval] = h.samples();
+
+  // Aligned again: an aligned dump after an unaligned one
+  auto realigned = [&](int channel) {
+    bool single = false;
+    for (const auto &link : h.model.chain) {
+      if (link.entry.channel != channel || link.entry.marker() || link.entry.boundary <= committed[channel]) continue;
+      if (!link.entry.aligned) single = true;
+      if (single && link.entry.aligned) return true;
+    }
+    return false;
+  };
+  h.wait_until([&] { catch_up(); return realigned(by_sync) && realigned(by_interval); }, 1500000,
+               "both channels aligned again");
+  commit(by_sync, 0, four_epochs);
+  commit(by_interval, 0, four_epochs);
+  run_reading(h, {by_sync, by_interval}, 4 * bit_len * kEpoch * kSampleCycles);
+  h.write(reg::STB_CTRL, 0);
+  finish(h);
+
+  for (int channel : {by_sync, by_interval}) {
+    const std::vector<DumpView> dumps = dumps_of(h, channel);
+    const uint64_t commit_sample = committed[channel];
+
+    // The interval open at the commit closes aligned, then 1-epoch intervals
+    // until the new alignment, which opens on a bit edge
+    size_t first = 0;
+    while (first < dumps.size() && dumps[first].boundary <= commit_sample) ++first;
+    if (!h.check(first + 2 < dumps.size(), "channel %d: no dumps after the commit", channel)) continue;
+    h.check(dumps[first].aligned, "channel %d: the interval open at the commit did not close aligned", channel);
+    int single = 0;
+    int realigned = 0;
+    for (size_t n = first + 1; n < dumps.size(); ++n) {
+      const uint64_t epochs = (dumps[n].boundary - dumps[n - 1].boundary + kEpoch / 2) / kEpoch;
+      if (!dumps[n].aligned) {
+        h.check(realigned == 0, "channel %d: unaligned dump at %llu after the new alignment", channel,
+                static_cast<unsigned long long>(dumps[n].boundary));
+        h.check(epochs == 1, "channel %d: unaligned interval of %llu epochs closing at %llu", channel,
+                static_cast<unsigned long long>(epochs), static_cast<unsigned long long>(dumps[n].boundary));
+        ++single;
+        continue;
+      }
+      ++realigned;
+      const uint64_t opened = signal_epoch(sat, dumps[n - 1].boundary);
+      h.check(epochs == bit_len && opened % bit_len == 0,
+              "channel %d: aligned interval of %llu epochs opening at signal epoch %llu", channel,
+              static_cast<unsigned long long>(epochs), static_cast<unsigned long long>(opened));
+    }
+    h.note("channel %d: %d one-epoch dumps after the commit, then %d aligned", channel, single, realigned);
+    h.check(single >= 4 && realigned >= 2, "channel %d: %d one-epoch and %d aligned dumps after the commit", channel,
+            single, realigned);
+
+    // Locked throughout: no loss, jump, half cycle or slip, and the lock
+    // flag back by the end
+    uint16_t slips = 0xFFFF;
+    for (const DumpView &dump : dumps) {
+      if (dump.boundary <= aligned_from) continue;
+      h.check((dump.lock & 0x1C) == 0, "channel %d: lock flags 0x%04x at %llu", channel, dump.lock,
+              static_cast<unsigned long long>(dump.boundary));
+      if (slips == 0xFFFF) slips = dump.lock >> 12;
+      h.check((dump.lock >> 12) == slips, "channel %d: slip count %u at %llu, %u before", channel, dump.lock >> 12,
+              static_cast<unsigned long long>(dump.boundary), slips);
+    }
+    h.check((dumps.back().lock & 1) != 0, "channel %d: lock flag clear at the last dump", channel);
+    if (channel == by_sync) {
+      for (size_t n = first; n < dumps.size(); ++n) {
+        h.check((dumps[n].lock & 1) != 0, "channel %d: lock flag clear at %llu after the ST_SYNC commit", channel,
+                static_cast<unsigned long long>(dumps[n].boundary));
+      }
+    }
+    check_phase_track(h, phase_track(h, channel, sat), aligned_from, channel == by_sync ? "ST_SYNC" : "ST_INTERVAL");
+  }
+}
+
+// Carrier frequency commits landed in the cycle of a channel's apply read,
+// alone or with an earlier commit pending, and in the cycle of its dump slot,
+// on six channels with closed loops. A commit that takes effect in the apply
+// cycle or later waits for the next boundary.
+CSL_TEST(loop_commit_at_apply, 2400000) {
+  bring_up(h);
+  LoopBench bench(h, 13, fast_sat(13, 800.0, 101 + h.options.seed), h.options.seed ^ 0xA991);
+  const Component &sat = bench.sat;
+  const int channels[] = {6, 29, 30, 63, 64, 95};
+  Image image;
+  for (int channel : channels) image = bench.start(channel, LoopDesign{});
+  wait_state(h, channels[5], STATE_RUNNING, 200000);
+  h.run(4 * kEpoch * kSampleCycles);
+
+  // The ring readers' polls would share the slave with the timed commits
+  h.dump.quiet_for_timing();
+  h.meas.quiet_for_timing();
+  const int64_t latency = write_latency(h);
+
+  enum Aim { AT_DUMP, AT_APPLY, BEHIND_PENDING };
+  struct Attempt {
+    int channel;
+    Aim aim;
+    uint64_t boundary;
+    int64_t offset;
+    uint32_t pending_word;
+    uint32_t word;
+  };
+  std::vector<Attempt> attempts;
+  std::map<int, int> exact_applies;
+  std::map<int, uint64_t> free_from;
+  uint32_t step = 0;
+  for (Aim aim : {AT_DUMP, AT_APPLY, BEHIND_PENDING}) {
+    for (int channel : channels) {
+      for (int tries = 0; tries < 3; ++tries) {
+        // A boundary well ahead and clear of the channel's last attempt, with
+        // the previous boundary's apply behind us
+        uint64_t e = 1;
+        while (epoch_sample(image, e) / 16 < h.current_block() + 12 || epoch_sample(image, e) < free_from[channel]) ++e;
+        while (h.current_block() <= epoch_sample(image, e - 1) / 16 + 2) h.run(160);
+        const uint64_t boundary = epoch_sample(image, e);
+        free_from[channel] = boundary + 2 * kEpoch;
+
+        Attempt attempt{channel, aim, boundary, 0, 0, 0};
+        ++step;
+        if (aim == BEHIND_PENDING) {
+          attempt.pending_word = sat.carr_freq - freq_word(12.0 + step);
+          h.write(reg::ST_CARR_FREQ, attempt.pending_word);
+          h.write(reg::ST_MASK, MASK_CARR_FREQ);
+          h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "pending commit on channel %d refused", channel);
+        }
+        attempt.word = sat.carr_freq + freq_word(12.0 + step);
+        h.write(reg::ST_CARR_FREQ, attempt.word);
+        h.write(reg::ST_MASK, MASK_CARR_FREQ);
+        const int64_t block = static_cast<int64_t>(boundary / 16) + (aim == AT_DUMP ? 0 : 1);
+        const int64_t slot = h.predict_sweep(block) + channel;
+        attempt.offset = write_at(h, reg::CMD, cmd_word(channel, OP_COMMIT), slot, latency);
+
+        // Apply read of this boundary and 40 cycles for the pending flag
+        const int64_t apply = h.predict_sweep(static_cast<int64_t>(boundary / 16) + 1) + channel;
+        while (static_cast<int64_t>(h.cycle()) < apply + 40) h.step();
+        const bool pending = (channel_status(h, channel) >> 8) & 1;
+        const bool deferred = aim != AT_DUMP && attempt.offset >= 0;
+        h.check(pending == deferred, "channel %d: commit %lld cycles from its %s slot, pending %d after the apply",
+                channel, static_cast<long long>(attempt.offset), aim == AT_DUMP ? "dump" : "apply", pending);
+        attempts.push_back(attempt);
+        h.note("channel %d: commit aimed at the %s slot of block %llu%s, landed %lld off", channel,
+               aim == AT_DUMP ? "dump" : "apply", static_cast<unsigned long long>(block),
+               aim == BEHIND_PENDING ? " behind a pending commit" : "", static_cast<long long>(attempt.offset));
+        if (attempt.offset == 0) {
+          if (aim != AT_DUMP) ++exact_applies[channel];
+          break;
+        }
+      }
+    }
+  }
+  h.dump.paused = false;
+  h.meas.paused = false;
+  run_reading(h, {channels[0]}, 3 * kEpoch * kSampleCycles);
+  finish(h);
+  for (int channel : channels) {
+    h.check(exact_applies[channel] == 2, "channel %d: %d of its two commits landed in the apply cycle", channel,
+            exact_applies[channel]);
+  }
+
+  // FREQ_COMMIT on the dump after each apply, and the dump after that on
+  // the applied word. A deferred commit applies one boundary later.
+  for (const Attempt &attempt : attempts) {
+    const bool deferred = attempt.aim != AT_DUMP && attempt.offset >= 0;
+    std::vector<std::pair<uint64_t, uint32_t>> expected;
+    if (!deferred) expected.push_back({attempt.boundary + kEpoch, attempt.word});
+    if (attempt.aim == BEHIND_PENDING && deferred) expected.push_back({attempt.boundary + kEpoch, attempt.pending_word});
+    if (deferred) expected.push_back({attempt.boundary + 2 * kEpoch, attempt.word});
+
+    const std::vector<DumpView> dumps = dumps_of(h, attempt.channel);
+    for (const DumpView &dump : dumps) {
+      if (dump.boundary <= attempt.boundary || dump.boundary > attempt.boundary + 2 * kEpoch) continue;
+      bool wanted = false;
+      for (const auto &[boundary, word] : expected) wanted |= dump.boundary == boundary;
+      h.check(dump.freq_commit == wanted, "channel %d: FREQ_COMMIT %d on the dump at %llu, commit %lld cycles from its "
+              "%s slot at boundary %llu", attempt.channel, dump.freq_commit, static_cast<unsigned long long>(dump.boundary),
+              static_cast<long long>(attempt.offset), attempt.aim == AT_DUMP ? "dump" : "apply",
+              static_cast<unsigned long long>(attempt.boundary));
+    }
+    const std::vector<Truth> truth = truth_of(h, attempt.channel, sat);
+    for (const auto &[boundary, word] : expected) {
+      bool found = false;
+      for (size_t n = 0; n + 1 < truth.size(); ++n) {
+        if (truth[n].boundary != boundary) continue;
+        found = true;
+        h.check(truth[n + 1].carr_freq == word, "channel %d: dump after the apply at %llu ran on 0x%08x, 0x%08x "
+                "expected", attempt.channel, static_cast<unsigned long long>(boundary), truth[n + 1].carr_freq, word);
+      }
+      h.check(found, "channel %d: no dump at %llu", attempt.channel, static_cast<unsigned long long>(boundary));
+    }
+  }
+}
+
+// PCPC interval changes on a locked channel, from one epoch to five and from
+// two to one, with the PCPC gains for the new length in the same commit
+CSL_TEST(loop_pcpc_lengthen, 2600000) {
+  bring_up(h);
+  LoopBench bench(h, 28, fast_sat(28, -600.0, 107 + h.options.seed), h.options.seed ^ 0x15C5);
+  pcpc_length_change(h, bench, 52, 1, 5);
+}
+
+CSL_TEST(loop_pcpc_shorten, 2000000) {
+  bring_up(h);
+  LoopBench bench(h, 29, fast_sat(29, 1400.0, 109 + h.options.seed), h.options.seed ^ 0x25C5);
+  pcpc_length_change(h, bench, 53, 2, 1);
 }
 
 // Narrow loops at 1 ms on the real C/A code rate: the channel locks, then the
