@@ -110,7 +110,6 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
       for (int w = 3; w > 0; --w) state.raw[w] = (state.raw[w] << 1) | (state.raw[w - 1] >> 31);
       state.raw[0] = (state.raw[0] << 1) | uint32_t(raw);
       state.raw_count = std::min<uint32_t>(state.raw_count + 1, 255);
-      state.since_hit = std::min<uint32_t>(state.since_hit + 1, 255);
 
       bool hit = false;
       if (code_len >= 2 && state.raw_count >= code_len) {
@@ -120,14 +119,31 @@ SyncResult SyncModel::process(const QueueEntry &entry, bool &post, Alignment &al
         }
         hit = std::min(mismatches, code_len - mismatches) <= sec_errors;
       }
-      if (hit) {
-        const bool confirms = state.hits != 0 && state.since_hit == code_len;
-        state.hits = confirms ? std::min<uint32_t>(state.hits + 1, 15) : 1;
-        state.since_hit = 0;
-      } else if (state.since_hit >= code_len) {
-        state.hits = 0;
+
+      // One code phase is followed at a time, and a hit at another phase is
+      // ignored while its run is alive
+      const uint32_t gap = std::min<uint32_t>(state.distance + 1, 255);
+      bool counted = false;
+      if (state.run == 0) {
+        counted = hit;
+        state.run = hit ? 1 : 0;
+        state.distance = hit ? 0 : gap;
+      } else if (gap < code_len) {
+        state.distance = gap;
+      } else {
+        counted = hit;
+        state.run = hit ? std::min<uint32_t>(state.run + 1, 31) : 0;
+        state.distance = hit ? 0 : gap;
       }
-      if (hit && state.hits == sec_hits) {
+
+      // One more hit for each doubling of the code periods seen, with N the
+      // epoch counter after this dump
+      const uint32_t seen = std::min<uint32_t>(state.timeout_count + 1, 0xFFFF);
+      uint32_t doublings = 0;
+      for (uint32_t j = 1; j <= 15; ++j) {
+        if ((seen >> j) >= code_len) ++doublings;
+      }
+      if (counted && state.run >= sec_hits + doublings) {
         state.sec_sync = true;
         state.code_index = code_len - 1;
         declared = true;

@@ -42,8 +42,8 @@ class SyncModel : public DumpSide {
 
     std::array<uint32_t, 4> raw{};  // raw signs, newest in bit 0
     uint32_t raw_count = 0;
-    uint32_t hits = 0;
-    uint32_t since_hit = 0;
+    uint32_t run = 0;       // hits of the followed code phase
+    uint32_t distance = 0;  // sync dumps since the run's last hit
 
     bool bit_sync = false;
     bool sec_sync = false;

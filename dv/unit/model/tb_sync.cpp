@@ -101,7 +101,8 @@ void test_bit_histogram() {
 }
 
 // Secondary code 0b0010 of length 4: a hit needs four raw signs, and with
-// SEC_HITS 2 the second hit four dumps later declares
+// SEC_HITS 2 the run declares once it holds two hits more than the doublings
+// of the code periods seen
 void test_secondary_search() {
   csl::SyncModel sync;
   sync.sec_errors = 0;
@@ -131,11 +132,12 @@ void test_secondary_search() {
       expect(align.valid && align.sec_valid && align.sec_index == 0, "secondary alignment fields");
     }
   }
-  // Epoch n carries index (3 + n) mod 4, so index 3 at n = 0, 4, 8: the
-  // first hit needs four signs (n = 4), the confirming hit is n = 8
-  expect(declared_at == 8, "secondary sync declared on dump " + std::to_string(declared_at) + ", expected 8");
-  // Post where (q + 2) mod 4 == 0, with q = 3 at n = 8: q = 2 at n = 11
-  expect(posted_at == 11, "secondary post from dump " + std::to_string(posted_at) + ", expected 11");
+  // Epoch n carries index (3 + n) mod 4, so index 3 at n = 0, 4, 8, 12: the
+  // first hit needs four signs (n = 4). At n = 8 the run holds two hits with
+  // N = 9 (one doubling, three needed), at n = 12 three with N = 13
+  expect(declared_at == 12, "secondary sync declared on dump " + std::to_string(declared_at) + ", expected 12");
+  // Post where (q + 2) mod 4 == 0, with q = 3 at n = 12: q = 2 at n = 15
+  expect(posted_at == 15, "secondary post from dump " + std::to_string(posted_at) + ", expected 15");
 }
 
 // A constant sign never syncs and times out on the dump that reaches the count
