@@ -1010,8 +1010,8 @@ CSL_TEST(loop_commit_at_apply, 2400000) {
             exact_applies[channel]);
   }
 
-  // FREQ_COMMIT on the dump after each apply, and the dump after that on
-  // the applied word. A deferred commit applies one boundary later.
+  // FREQ_COMMIT on the dump after each apply, which closes on the applied
+  // word. A deferred commit applies one boundary later.
   for (const Attempt &attempt : attempts) {
     const bool deferred = attempt.aim != AT_DUMP && attempt.offset >= 0;
     std::vector<std::pair<uint64_t, uint32_t>> expected;
@@ -1032,11 +1032,11 @@ CSL_TEST(loop_commit_at_apply, 2400000) {
     const std::vector<Truth> truth = truth_of(h, attempt.channel, sat);
     for (const auto &[boundary, word] : expected) {
       bool found = false;
-      for (size_t n = 0; n + 1 < truth.size(); ++n) {
-        if (truth[n].boundary != boundary) continue;
+      for (const Truth &dump : truth) {
+        if (dump.boundary != boundary) continue;
         found = true;
-        h.check(truth[n + 1].carr_freq == word, "channel %d: dump after the apply at %llu ran on 0x%08x, 0x%08x "
-                "expected", attempt.channel, static_cast<unsigned long long>(boundary), truth[n + 1].carr_freq, word);
+        h.check(dump.carr_freq == word, "channel %d: the dump at %llu after the apply closed on 0x%08x, 0x%08x "
+                "expected", attempt.channel, static_cast<unsigned long long>(boundary), dump.carr_freq, word);
       }
       h.check(found, "channel %d: no dump at %llu", attempt.channel, static_cast<unsigned long long>(boundary));
     }
