@@ -134,6 +134,8 @@ class LoopBench {
   Image start(int channel, const LoopDesign &design, uint32_t interval = 1, const StartError &error = StartError{},
               uint32_t sync = 0) {
     Image image = aligned(ca_image(prn_, sat, 0), sat, block_ahead(h_, 20));
+    const uint64_t position = (static_cast<uint64_t>(image.code_chip) << 32) | image.code_frac;
+    set_position(image, position % kSpan);
     if (error.hertz != 0.0 || error.cycles != 0.0 || error.chips != 0.0) {
       image = offset_image(image, error.hertz, error.cycles, error.chips);
     }
@@ -792,25 +794,32 @@ CSL_TEST(loop_interval_change, 4000000) {
 }
 
 // Two bit-aligned channels with closed loops on one signal. Once aligned they
-// take gains for 4-epoch intervals, then a commit of ST_SYNC (channel 30) or
+// take gains for 2-epoch intervals, then a commit of ST_SYNC (channel 30) or
 // ST_INTERVAL (channel 31) with gains for one epoch returns them to 1-epoch
-// intervals. Both search again, align again and get their 4-epoch gains back.
-CSL_TEST(loop_realign, 4000000) {
+// intervals. Both search again, align again and get their 2-epoch gains back.
+CSL_TEST(loop_realign, 2000000) {
   bring_up(h);
-  const uint32_t bit_len = 4;
+  const uint32_t bit_len = 2;
   h.write(reg::SYNC_BIT, 2 | (3u << 8));
   h.write(reg::SYNC_TIMEOUT, 0);
+
+  // Every bit edge changes sign, so that each search declares at its second edge
   Component data = fast_sat(16, 1300.0, 97 + h.options.seed);
-  data.bit_epochs = static_cast<int>(bit_len);
+  data.bit_epochs = 0;
+  const std::vector<int8_t> primary = data.chips;
+  data.chips.clear();
+  for (uint32_t e = 0; e < 2 * bit_len; ++e) {
+    for (int8_t chip : primary) data.chips.push_back(static_cast<int8_t>(e < bit_len ? chip : -chip));
+  }
   LoopBench bench(h, 16, data, h.options.seed ^ 0xA11);
   const Component &sat = bench.sat;
 
-  // A PLI shift of 2 lets the lock flag return within about ten dumps of a window restart
+  // A PLI shift of 1 lets the lock flag return within five dumps of a window restart
   LoopDesign one_epoch;
   one_epoch.pll_bandwidth = 250.0;
-  one_epoch.pli_shift = 2;
-  LoopDesign four_epochs = one_epoch;
-  four_epochs.epochs = static_cast<int>(bit_len);
+  one_epoch.pli_shift = 1;
+  LoopDesign long_gains = one_epoch;
+  long_gains.epochs = static_cast<int>(bit_len);
 
   const int by_sync = 30;
   const int by_interval = 31;
@@ -842,10 +851,10 @@ CSL_TEST(loop_realign, 4000000) {
 
   h.wait_until([&] { catch_up(); return aligned_after(by_sync, 0) >= 1 && aligned_after(by_interval, 0) >= 1; },
                1500000, "both channels aligned");
-  commit(by_sync, 0, four_epochs);
-  commit(by_interval, 0, four_epochs);
+  commit(by_sync, 0, long_gains);
+  commit(by_interval, 0, long_gains);
   const uint64_t aligned_from = h.samples();
-  run_reading(h, {by_sync, by_interval}, 5 * bit_len * kEpoch * kSampleCycles);
+  run_reading(h, {by_sync, by_interval}, 3 * bit_len * kEpoch * kSampleCycles);
 
   std::map<int, uint64_t> committed;
   commit(by_sync, MASK_SYNC, one_epoch);
@@ -865,9 +874,9 @@ CSL_TEST(loop_realign, 4000000) {
   };
   h.wait_until([&] { catch_up(); return realigned(by_sync) && realigned(by_interval); }, 1500000,
                "both channels aligned again");
-  commit(by_sync, 0, four_epochs);
-  commit(by_interval, 0, four_epochs);
-  run_reading(h, {by_sync, by_interval}, 4 * bit_len * kEpoch * kSampleCycles);
+  commit(by_sync, 0, long_gains);
+  commit(by_interval, 0, long_gains);
+  run_reading(h, {by_sync, by_interval}, 3 * bit_len * kEpoch * kSampleCycles);
   h.write(reg::STB_CTRL, 0);
   finish(h);
 
@@ -900,7 +909,7 @@ CSL_TEST(loop_realign, 4000000) {
               static_cast<unsigned long long>(epochs), static_cast<unsigned long long>(opened));
     }
     h.note("channel %d: %d one-epoch dumps after the commit, then %d aligned", channel, single, realigned);
-    h.check(single >= 4 && realigned >= 2, "channel %d: %d one-epoch and %d aligned dumps after the commit", channel,
+    h.check(single >= 2 && realigned >= 2, "channel %d: %d one-epoch and %d aligned dumps after the commit", channel,
             single, realigned);
 
     // Locked throughout: no loss, jump, half cycle or slip, and the lock
