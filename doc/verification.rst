@@ -461,8 +461,8 @@ Top-level tests
        read the same code and the host writes and reads other words
 
 The tests that integrate 20 ms at the top level take about ten minutes each
-in the simulator, so they run in ``make test-long`` (``dv/tests/tests_long.txt``)
-rather than in CI:
+in the simulator, and the longer closed-loop runs take more, so they run in
+``make test-long`` (``dv/tests/tests_long.txt``) rather than in CI:
 
 .. list-table::
    :header-rows: 1
@@ -497,6 +497,34 @@ rather than in CI:
        FLL rate term ``KFA`` at a sixteenth of the error per interval. The
        carrier word must end within 15 Hz of the ramp and the phase error
        after rotation within 0.1 cycle
+   * - ``loop_realign``
+     - Two bit-aligned channels with closed loops on one fast C/A signal
+       whose 2-epoch bits change sign at every edge. Once aligned, both take
+       gains for 2-epoch intervals. Then one commits ``ST_SYNC`` and the
+       other ``ST_INTERVAL``, each with gains for one epoch in the same
+       commit, as the interface document asks of firmware. The interval open
+       at the commit must close aligned, the next ones must hold one epoch
+       with ``ALIGNED`` clear until the restarted search aligns the channel
+       again on a bit edge, and both then take their 2-epoch gains back. No
+       record after the first alignment may flag a lock loss, a phase jump,
+       a half cycle or a slip, the ``ST_SYNC`` channel keeps its lock flag
+       throughout (its lock windows do not restart), and the measured phase
+       stays within 0.05 cycle of the signal
+   * - ``loop_commit_at_apply``
+     - Carrier frequency commits on six channels with closed loops, each
+       landed exactly in the cycle of the channel's dump slot, of its apply
+       read, and of its apply read with another frequency commit pending. A
+       commit in the dump cycle is applied at the next apply. A commit in the
+       apply cycle stays pending (read from ``CH_STATUS``) and is applied one
+       boundary later, behind the pending one, so ``FREQ_COMMIT`` and the
+       committed word show on the dumps that the meeting-point rule of the
+       interface document predicts
+   * - ``loop_pcpc_lengthen``, ``loop_pcpc_shorten``
+     - An interval change in PCPC mode on a locked channel, from one epoch
+       to five and from two to one, with the PCPC gains for the new length in
+       the same commit. The measured phase stays within 0.05 cycle of the
+       signal as in ``loop_pcpc_continuity``, although ``OMEGA`` and ``G``
+       are kept across the change
    * - ``acq_full_ca``
      - A C/A signal at 45 dB-Hz and 730 Hz on the nominal code clock, a
        10 ms capture searched in five 500 Hz bins with every result register
