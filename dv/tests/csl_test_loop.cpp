@@ -856,6 +856,14 @@ CSL_TEST(loop_realign, 2000000) {
   const uint64_t aligned_from = h.samples();
   run_reading(h, {by_sync, by_interval}, 3 * bit_len * kEpoch * kSampleCycles);
 
+  // A commit decided between a boundary and its apply read would end the
+  // interval that opened at that boundary, so both commits go in mid-epoch
+  for (;;) {
+    uint64_t e = 1;
+    while (epoch_sample(image, e) <= h.samples()) ++e;
+    if (h.samples() - epoch_sample(image, e - 1) >= 200 && epoch_sample(image, e) - h.samples() >= 400) break;
+    h.run(100 * kSampleCycles);
+  }
   std::map<int, uint64_t> committed;
   commit(by_sync, MASK_SYNC, one_epoch);
   committed[by_sync] = h.samples();
