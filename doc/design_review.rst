@@ -229,7 +229,7 @@ reasoning found in the design before the review, with the fix that went in.
      - No hardware change. The specification requires firmware to commit
        gains fit for 1-epoch intervals with such a commit, and the record's
        ``ALIGNED`` flag shows the interval in force
-     - Not covered by a test (listed in the known issues)
+     - ``loop_realign`` (2-epoch intervals)
    * - R3-6
      - The ring section still gave the old traffic limit of one dump per 320
        cycles

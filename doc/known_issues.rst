@@ -118,8 +118,14 @@ Tracking path and host
 * A commit of ``ST_SYNC`` or ``ST_INTERVAL`` returns an aligned channel to
   1-epoch intervals, and the loop keeps the gains of its setup. Firmware must
   commit gains fit for 1-epoch intervals in the same commit (review R3-5).
-  No second gain set for unaligned dumps is built, and no test covers the
-  case.
+  No second gain set for unaligned dumps is built. ``loop_realign`` (``make
+  test-long``) runs that sequence with 2-epoch intervals, not with the
+  20-epoch intervals at which a third-order PLL goes unstable.
+* A commit of ``ST_SYNC`` or ``ST_INTERVAL`` decided between an aligned
+  boundary and its apply read is applied there and ends the interval that
+  opened at that boundary after one epoch, with ``ALIGNED`` clear. A run of
+  ``loop_realign`` met this on two channels, with the design and the model
+  in agreement, but no test checks it on purpose.
 * The rate check reads the host's staged image in the cycle before the
   command is valid. A checker asserts that the image is then stable, and it
   holds in every test.
@@ -225,8 +231,17 @@ Loop unit
 * A gap dump publishes its PCPC residual with a rate of 0, because the
   interval length before it is unknown, so THETA misses one OMEGA.
   ``gap_pcpc`` shows no slip with two drops at 45 dB-Hz.
-* An interval change in PCPC mode keeps OMEGA and G, which are per interval.
-  Only a change from 1 ms to 2 ms is tested.
+* An interval change in PCPC mode keeps ``OMEGA`` and ``G``, which are per
+  interval. ``loop_interval_change``, ``loop_pcpc_shorten`` and
+  ``loop_pcpc_lengthen`` change the length in PCPC from four epochs to two,
+  two to one and one to five on the fast code clock (71 us epochs), with the
+  PCPC gains for the new length in the same commit, and the measured phase
+  stays within 0.05 cycle. No change is tested at 1 ms epochs or without new
+  gains.
+* In ``make coverage`` the cover point of a frequency commit decided at its
+  channel's apply is hit once, by ``commit_race``. ``loop_commit_at_apply``
+  (``make test-long``) lands twelve such commits on purpose, but it is not in
+  the coverage run.
 * At a PCPC exit the residual rate is not handed to the NCO; the PLL pulls it
   in.
 * With ``KFA`` at 0 the PCPC FLL is of first order, and its NCO lags a
