@@ -330,6 +330,26 @@ Top-level tests
        error interrupt. The model cannot know which dumps drop, so the setup
        version bit and the loop results after a channel's first drop are not
        compared
+   * - ``queue_drop_markers``
+     - Two groups of 48 channels at the rate bound, one block apart, and loop
+       word commits on 0 to 48 channels of the first group, so that their
+       apply markers land just ahead of the second group's burst of dumps and
+       the queue drops dumps. The stimulus runs twice from reset. The first
+       run finds the dropped dumps by channel and boundary, and the second
+       gives them to the model and compares every record bit for bit, the
+       ``CH_LOOP`` words, ``QUEUE_DROP_COUNT`` against the missing records,
+       ``QUEUE_DROP_CHAN`` after each burst and after a clear of
+       ``QUEUE_DROP``, and the error interrupt
+   * - ``queue_drop_sync``
+     - The same overflow drops the sync dump that follows a bit sync
+       declaration, and the records show ``bit_sync`` clear from the gap dump
+       until the restarted search declares, then aligned intervals, compared
+       with the model as above
+   * - ``sync_epoch_bound``
+     - Bit alignment on codes of 816, 817, 820 and 832 chips at the fastest
+       code clock (epochs of 2,176 to 2,219 samples, at and just above the
+       shortest admitted interval), with periodic strobes, dump and
+       measurement records against the model
    * - ``axi_errors``, ``ring_disable``, ``reset_traffic``
      - SLVERR and DECERR among eight outstanding bursts, disable and
        re-enable under traffic, reset in mid-burst
