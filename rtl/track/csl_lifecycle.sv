@@ -4,9 +4,9 @@
 // in the same cycle order, so none of them undoes a command decided after the
 // slot was read. Host and acquisition commands share one decision, the host
 // first, and an acquisition start waits for a cycle in which its image can go
-// straight into the banks. The image half of the dump rate check is worked
-// out a cycle ahead, since the staged image is held for a cycle before the
-// command's valid.
+// straight into the banks. The field checks and the image half of the dump
+// rate check are worked out a cycle ahead, since the staged image is held for
+// a cycle before the command's valid.
 module csl_lifecycle
   import csl_pkg::*;
 (
@@ -196,25 +196,25 @@ module csl_lifecycle
         ((stages >= CSL_LFSR_STAGES_W'(1)) && (stages <= CSL_LFSR_STAGES_W'(CSL_LFSR_W)));
   endfunction
 
-  // Result of a command against the flops of its channel. A start checks
-  // every field, a commit only the fields it names. Under multiplexing an
-  // LFSR only steps on its own stream's chips, so a mask on the other stream
-  // is refused rather than given a meaning.
-  function automatic csl_result_e decide(csl_cmd_t command, csl_ch_state_e state_now,
-                                         logic abort_now, logic swept_valid,
-                                         logic [CSL_BLOCK_INDEX_W-1:0] swept_index,
-                                         logic rate_fit);
-    // Only the fields with limits are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    csl_setup_t  setup;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic        rate_ok;
-    logic        code_ok;
-    logic        interval_fields_ok;
-    logic        offsets_ok;
-    logic        start_fields_ok;
-    logic        commit_fields_ok;
-    csl_result_e result;
+  // Field limits of a command. A start checks every field, a commit only the
+  // fields it names. Under multiplexing an LFSR only steps on its own
+  // stream's chips, so a mask on the other stream is refused rather than
+  // given a meaning.
+  typedef struct packed {
+    logic start_ok;
+    logic commit_ok;
+  } field_check_t;
+
+  // Only the fields with limits are read
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  function automatic field_check_t field_check(csl_cmd_t command);
+    csl_setup_t   setup;
+    logic         rate_ok;
+    logic         code_ok;
+    logic         interval_fields_ok;
+    logic         offsets_ok;
+    field_check_t check;
 
     setup = command.image.setup;
     rate_ok = command.image.code_rate <= CSL_RATE_MAX;
@@ -223,15 +223,25 @@ module csl_lifecycle
         (setup.boc_log2 <= CSL_BOC_W'(CSL_BOC_LOG2_MAX));
     interval_fields_ok = interval_ok(setup.interval_epochs, setup.sum_shift, setup.align);
     offsets_ok = offset_ok(setup.offset_early) && offset_ok(setup.offset_very_early);
-    start_fields_ok = rate_ok && code_ok && interval_fields_ok && offsets_ok &&
+    check.start_ok = rate_ok && code_ok && interval_fields_ok && offsets_ok &&
         secondary_ok(setup.sec_pilot_len, setup.sec_pilot_init) &&
         secondary_ok(setup.sec_data_len, setup.sec_data_init) &&
         lfsr_ok(setup.lfsr[0].mask_pilot, setup.lfsr[0].mask_data, setup.lfsr[0].stages) &&
         lfsr_ok(setup.lfsr[1].mask_pilot, setup.lfsr[1].mask_data, setup.lfsr[1].stages) &&
         (!setup.mux || ((setup.lfsr[0].mask_data == '0) && (setup.lfsr[1].mask_pilot == '0)));
-    commit_fields_ok = (!command.mask[CSL_FIELD_CODE_RATE] || rate_ok) &&
+    check.commit_ok = (!command.mask[CSL_FIELD_CODE_RATE] || rate_ok) &&
         (!command.mask[CSL_FIELD_CORR] || offsets_ok) &&
         (!command.mask[CSL_FIELD_INTERVAL] || interval_fields_ok);
+    return check;
+  endfunction
+
+  // Result of a command against the flops of its channel
+  function automatic csl_result_e decide(csl_cmd_t command, field_check_t fields,
+                                         csl_ch_state_e state_now, logic abort_now,
+                                         logic swept_valid,
+                                         logic [CSL_BLOCK_INDEX_W-1:0] swept_index,
+                                         logic rate_fit);
+    csl_result_e result;
 
     result = CSL_RESULT_ACCEPTED;
     if (command.channel >= CSL_CHANNEL_W'(CSL_CHANNELS)) begin
@@ -241,7 +251,7 @@ module csl_lifecycle
         CSL_OP_START: begin
           if ((state_now != CSL_CH_STOPPED) || abort_now) begin
             result = CSL_RESULT_BUSY;
-          end else if (!start_fields_ok) begin
+          end else if (!fields.start_ok) begin
             result = CSL_RESULT_BAD_FIELD;
           end else if (!rate_fit) begin
             result = CSL_RESULT_TOO_FAST;
@@ -253,7 +263,7 @@ module csl_lifecycle
           if ((state_now != CSL_CH_ARMED) && (state_now != CSL_CH_WAIT_EPOCH) &&
               (state_now != CSL_CH_RUNNING)) begin
             result = CSL_RESULT_NOT_RUNNING;
-          end else if (!commit_fields_ok) begin
+          end else if (!fields.commit_ok) begin
             result = CSL_RESULT_BAD_FIELD;
           end else if (!rate_fit) begin
             result = CSL_RESULT_TOO_FAST;
@@ -271,11 +281,14 @@ module csl_lifecycle
     return result;
   endfunction
 
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Dump rate check, E x L >= need with need = ceil(2176 x R / 2^32). The
   // image parts are worked out a cycle ahead, because the staged image is
   // held while a command is decided, and the channel parts come from flops:
   // the code length, the chips of the shortest interval (E x L) and the
-  // fewest epochs that cover the checked rate's need.
+  // fewest epochs that cover the checked rate's need. With both parts known
+  // only compares are left for the decision.
   localparam int unsigned RATE_LENGTH_W = 11;
   localparam int unsigned RATE_NEED_W = 12;
   localparam int unsigned RATE_SCALED_W = CSL_RATE_W + RATE_NEED_W;
@@ -288,6 +301,9 @@ module csl_lifecycle
     logic [RATE_LENGTH_W-1:0]  length;
     logic [RATE_NEED_W-1:0]    need;
     logic [RATE_NEED_W-1:0]    chips;
+    logic                      start_fits;
+    logic [RATE_NEED_W-1:0]    length_need;
+    logic [CSL_INTERVAL_W-1:0] epochs_need;
   } rate_image_t;
 
   typedef struct packed {
@@ -331,6 +347,16 @@ module csl_lifecycle
     return recip;
   endfunction
 
+  function automatic logic [RATE_NEED_W-1:0] rate_length_need(logic [CSL_INTERVAL_W-1:0] epochs,
+                                                               logic [RATE_NEED_W-1:0] need);
+    logic [RATE_NEED_W:0]              rounded;
+    logic [RATE_NEED_W+RATE_RECIP_W:0] quotient;
+    rounded = (RATE_NEED_W + 1)'(need) + (RATE_NEED_W + 1)'(epochs) - 1'b1;
+    quotient = (RATE_NEED_W + RATE_RECIP_W + 1)'(rounded) *
+        (RATE_NEED_W + RATE_RECIP_W + 1)'(rate_recip(epochs));
+    return RATE_NEED_W'(quotient >> RATE_RECIP_SHIFT);
+  endfunction
+
   // Each function reads a few fields of the command
   /* verilator lint_off UNUSEDSIGNAL */
 
@@ -349,17 +375,10 @@ module csl_lifecycle
     view.need = scaled[RATE_SCALED_W-1:CSL_RATE_W] +
         RATE_NEED_W'(scaled[CSL_RATE_W-1:0] != '0);
     view.chips = rate_chips(view.epochs, view.length);
+    view.start_fits = view.chips >= view.need;
+    view.length_need = rate_length_need(view.epochs, view.need);
+    view.epochs_need = rate_epochs_need(view.length, view.need);
     return view;
-  endfunction
-
-  // Code length that the image's epochs need, ceil(need / epochs)
-  function automatic logic [RATE_NEED_W-1:0] rate_length_need(rate_image_t image);
-    logic [RATE_NEED_W:0]              rounded;
-    logic [RATE_NEED_W+RATE_RECIP_W:0] quotient;
-    rounded = (RATE_NEED_W + 1)'(image.need) + (RATE_NEED_W + 1)'(image.epochs) - 1'b1;
-    quotient = (RATE_NEED_W + RATE_RECIP_W + 1)'(rounded) *
-        (RATE_NEED_W + RATE_RECIP_W + 1)'(rate_recip(image.epochs));
-    return RATE_NEED_W'(quotient >> RATE_RECIP_SHIFT);
   endfunction
 
   // A commit that names neither the rate nor the interval is not checked
@@ -375,9 +394,9 @@ module csl_lifecycle
     named_interval = command.mask[CSL_FIELD_INTERVAL];
     named_rate = command.mask[CSL_FIELD_CODE_RATE];
     if (command.op == CSL_OP_START) begin
-      return image.chips >= image.need;
+      return image.start_fits;
     end else if (named_interval && named_rate) begin
-      return (RATE_NEED_W)'(channel.length) >= rate_length_need(image);
+      return (RATE_NEED_W)'(channel.length) >= image.length_need;
     end else if (named_rate) begin
       return channel.chips >= image.need;
     end
@@ -392,7 +411,7 @@ module csl_lifecycle
     if (command.op == CSL_OP_START) begin
       next.length = image.length;
       next.chips = image.chips;
-      next.epochs_need = rate_epochs_need(image.length, image.need);
+      next.epochs_need = image.epochs_need;
     end else begin
       if (command.mask[CSL_FIELD_INTERVAL]) next.chips = rate_chips(image.epochs, channel.length);
       if (command.mask[CSL_FIELD_CODE_RATE]) begin
@@ -405,8 +424,12 @@ module csl_lifecycle
   /* verilator lint_on UNUSEDSIGNAL */
 
   rate_channel_t rate_stored      [CSL_CHANNELS];
+  field_check_t  host_fields_q;
+  field_check_t  acq_fields_q;
   rate_image_t   host_rate_image_q;
   rate_image_t   acq_rate_image_q;
+  rate_channel_t host_rate_stored;
+  rate_channel_t acq_rate_stored;
   rate_channel_t host_rate_channel;
   rate_channel_t acq_rate_channel;
   rate_channel_t cmd_rate_channel;
@@ -414,24 +437,38 @@ module csl_lifecycle
   logic          host_rate_ok;
   logic          acq_rate_ok;
   logic          rate_write;
+  logic          rate_write_q;
+  logic          [CSL_CHANNEL_W-1:0] rate_channel_q;
+  rate_channel_t rate_next_q;
 
+  // Image checks, a cycle ahead of the decision
   always_ff @(posedge clk) begin
+    host_fields_q     <= field_check(host_track_cmd);
+    acq_fields_q      <= field_check(acq_track_cmd);
     host_rate_image_q <= rate_image(host_track_cmd);
     acq_rate_image_q  <= rate_image(acq_track_cmd);
   end
 
   always_comb begin
-    host_rate_channel = '0;
-    acq_rate_channel  = '0;
+    host_rate_stored = '0;
+    acq_rate_stored  = '0;
     for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
       if (host_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
-        host_rate_channel = rate_stored[channel];
+        host_rate_stored = rate_stored[channel];
       end
       if (acq_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
-        acq_rate_channel = rate_stored[channel];
+        acq_rate_stored = rate_stored[channel];
       end
     end
   end
+
+  // The values of the last decided command are written a cycle late, so a
+  // command decided in the next cycle on the same channel takes them from
+  // the write register
+  assign host_rate_channel = (rate_write_q && (rate_channel_q == host_track_cmd.channel)) ?
+      rate_next_q : host_rate_stored;
+  assign acq_rate_channel = (rate_write_q && (rate_channel_q == acq_track_cmd.channel)) ?
+      rate_next_q : acq_rate_stored;
 
   assign host_rate_ok = !rate_checked(host_track_cmd) ||
       rate_fits(host_track_cmd, host_rate_image_q, host_rate_channel);
@@ -454,13 +491,28 @@ module csl_lifecycle
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rate_write_q <= 1'b0;
+    end else begin
+      rate_write_q <= rate_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid) begin
+      rate_channel_q <= cmd_channel;
+      rate_next_q    <= rate_next(cmd, cmd_rate_image, cmd_rate_channel);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
         rate_stored[channel] <= '0;
       end
     end else begin
       for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-        if (rate_write && (cmd_channel == CSL_CHANNEL_W'(channel))) begin
-          rate_stored[channel] <= rate_next(cmd, cmd_rate_image, cmd_rate_channel);
+        if (rate_write_q && (rate_channel_q == CSL_CHANNEL_W'(channel))) begin
+          rate_stored[channel] <= rate_next_q;
         end
       end
     end
@@ -469,12 +521,12 @@ module csl_lifecycle
   // Each source is decided on its own and the results are selected after,
   // to keep the host's valid off the decision's inputs
   assign host_result = decide(
-      host_track_cmd, host_state, host_abort_pending, sched_swept_valid, sched_swept_index,
-      host_rate_ok
+      host_track_cmd, host_fields_q, host_state, host_abort_pending, sched_swept_valid,
+      sched_swept_index, host_rate_ok
   );
   assign acq_result = decide(
-      acq_track_cmd, acq_state, acq_abort_pending, sched_swept_valid, sched_swept_index,
-      acq_rate_ok
+      acq_track_cmd, acq_fields_q, acq_state, acq_abort_pending, sched_swept_valid,
+      sched_swept_index, acq_rate_ok
   );
   assign host_start = (host_track_cmd.op == CSL_OP_START) && (host_result == CSL_RESULT_ACCEPTED);
   assign acq_start = (acq_track_cmd.op == CSL_OP_START) && (acq_result == CSL_RESULT_ACCEPTED);
