@@ -19,7 +19,12 @@ module csl_lifecycle_chk
     input logic                                 life_read_apply,
     input logic                                 life_read_live,
     input csl_ch_state_e                        read_state,
-    input logic                                 read_abort,
+    input logic          [    CSL_CHANNELS-1:0] abort_pending,
+    input logic          [    CSL_CHANNELS-1:0] boundary,
+    input logic                                 life_read_abort,
+    input logic                                 queue_life_apply_hold,
+    input logic                                 sched_next_valid,
+    input logic          [   CSL_CHANNEL_W-1:0] sched_next_channel,
     input logic          [   CSL_CHANNEL_W-1:0] store_start_channel,
     input logic                                 host_track_cmd_valid,
     input csl_cmd_t                             host_track_cmd,
@@ -95,14 +100,47 @@ module csl_lifecycle_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_slot_valid && life_read_apply |-> commit_life_pending[sched_slot_channel]);
 
-  // The bank read decided a cycle early matches the state of the read cycle
+  // The slot of each cycle is the one announced in the cycle before
+  logic                     next_valid_q;
+  logic [CSL_CHANNEL_W-1:0] next_channel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q   <= 1'b0;
+      next_channel_q <= '0;
+    end else begin
+      next_valid_q   <= sched_next_valid;
+      next_channel_q <= sched_next_channel;
+    end
+  end
+
+  slot_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid == next_valid_q && (!sched_slot_valid || sched_slot_channel == next_channel_q));
+
+  // The bank read, apply and abort decided a cycle early match the state of
+  // the read cycle
   logic read_starting;
+  logic read_abort;
+  logic read_boundary;
   assign read_starting = store_start_pending && (store_start_channel == sched_slot_channel);
+  assign read_abort = abort_pending[sched_slot_channel];
+  assign read_boundary = boundary[sched_slot_channel];
 
   early_live_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_slot_valid |-> life_read_live ==
       ((read_state != CSL_CH_STOPPED) && !read_abort && !read_starting));
+
+  early_abort_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid |-> life_read_abort == read_abort);
+
+  early_apply_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_slot_valid |-> life_read_apply == (life_read_live && read_boundary &&
+      commit_life_pending[sched_slot_channel] && (read_state != CSL_CH_ARMED) &&
+      !queue_life_apply_hold));
 
   // The rate check reads the staged image and mask a cycle before the valid
   host_image_held_before_valid :
@@ -153,7 +191,12 @@ bind csl_track csl_lifecycle_chk u_lifecycle_chk (
     .life_read_apply         (life_read_apply),
     .life_read_live          (life_read_live),
     .read_state              (u_lifecycle.read_state),
-    .read_abort              (u_lifecycle.read_abort),
+    .abort_pending           (u_lifecycle.abort_pending),
+    .boundary                (u_lifecycle.boundary),
+    .life_read_abort         (life_read_abort),
+    .queue_life_apply_hold   (queue_life_apply_hold),
+    .sched_next_valid        (sched_next_valid),
+    .sched_next_channel      (sched_next_channel),
     .store_start_channel     (store_start_channel),
     .host_track_cmd_valid    (host_track_cmd_valid),
     .host_track_cmd          (host_track_cmd),

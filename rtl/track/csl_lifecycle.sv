@@ -6,7 +6,8 @@
 // first, and an acquisition start waits for a cycle in which its image can go
 // straight into the banks. The field checks and the image half of the dump
 // rate check are worked out a cycle ahead, since the staged image is held for
-// a cycle before the command's valid.
+// a cycle before the command's valid, and the slot read's apply and abort are
+// decided a cycle ahead from the next slot's channel.
 module csl_lifecycle
   import csl_pkg::*;
 (
@@ -109,14 +110,17 @@ module csl_lifecycle
 
   // Read fields
   csl_ch_state_e                        read_state;
-  logic                                 read_abort;
   logic          [CSL_GENERATION_W-1:0] read_generation;
-  logic                                 read_boundary;
-  logic                                 read_pending;
   csl_ch_state_e                        next_state;
   logic                                 next_abort;
+  logic                                 next_boundary;
+  logic                                 next_pending;
   logic                                 next_live;
+  logic                                 next_apply;
+  logic                                 next_abort_updated;
   logic                                 live;
+  logic                                 apply_ready;
+  logic                                 abort_ready;
 
   // One command a cycle. The acquisition's waits while a host command is
   // decided or a start image is held, and until the bank of its channel is
@@ -140,10 +144,7 @@ module csl_lifecycle
     acq_state          = CSL_CH_STOPPED;
     acq_abort_pending  = 1'b0;
     read_state         = CSL_CH_STOPPED;
-    read_abort        = 1'b0;
     read_generation   = '0;
-    read_boundary     = 1'b0;
-    read_pending      = 1'b0;
     track_host_status = '0;
     for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
       if (host_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
@@ -156,10 +157,7 @@ module csl_lifecycle
       end
       if (sched_slot_channel == CSL_CHANNEL_W'(channel)) begin
         read_state      = state[channel];
-        read_abort      = abort_pending[channel];
         read_generation = generation[channel];
-        read_boundary   = boundary[channel];
-        read_pending    = commit_life_pending[channel];
       end
       if (host_track_status_channel == CSL_CHANNEL_W'(channel)) begin
         track_host_status.state          = state[channel];
@@ -563,12 +561,16 @@ module csl_lifecycle
   // so the bank enables leave a flop. A command or a start image written in
   // this cycle for that channel is the only event that changes the answer.
   always_comb begin
-    next_state = CSL_CH_STOPPED;
-    next_abort = 1'b0;
+    next_state    = CSL_CH_STOPPED;
+    next_abort    = 1'b0;
+    next_boundary = 1'b0;
+    next_pending  = 1'b0;
     for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
       if (sched_next_channel == CSL_CHANNEL_W'(channel)) begin
-        next_state = state[channel];
-        next_abort = abort_pending[channel];
+        next_state    = state[channel];
+        next_abort    = abort_pending[channel];
+        next_boundary = boundary[channel];
+        next_pending  = commit_life_pending[channel];
       end
     end
     next_live = (next_state != CSL_CH_STOPPED) && !next_abort;
@@ -583,20 +585,53 @@ module csl_lifecycle
     end
   end
 
+  // The apply and abort of the next slot are worked out a cycle early too,
+  // from the flops of the next channel as this cycle's updates leave them.
+  // This keeps the slot channel's decode off the commit and align flops.
+  always_comb begin
+    logic next_read;
+    logic next_written;
+    logic next_started;
+    logic next_cleared;
+    logic next_armed;
+    logic next_closed;
+
+    next_read    = sched_slot_valid && (sched_slot_channel == sched_next_channel);
+    next_written = wb_life_valid && (wb_life_channel == sched_next_channel);
+    next_started = life_store_start && (cmd_channel == sched_next_channel);
+    next_closed  = next_written && (wb_life_state == CSL_CH_STOPPING) && wb_life_closed &&
+        (next_state == CSL_CH_STOPPING);
+
+    next_armed = next_started || ((next_state == CSL_CH_ARMED) &&
+        !(prep_life_arm && (prep_life_channel == sched_next_channel)) &&
+        !(next_read && next_abort));
+    next_cleared = (next_read && (life_read_apply || life_read_abort)) || next_started;
+
+    next_abort_updated = !next_closed && !(next_read && next_abort) && (next_abort ||
+        (cmd_accepted && (cmd_op == CSL_OP_ABORT) && (cmd_channel == sched_next_channel)));
+    next_apply = (next_written ? wb_life_boundary : (next_boundary && !next_started)) &&
+        ((life_commit_write && (cmd_channel == sched_next_channel) && (cmd.mask != '0)) ||
+         (next_pending && !next_cleared)) &&
+        !next_armed;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live <= 1'b0;
+      live        <= 1'b0;
+      apply_ready <= 1'b0;
+      abort_ready <= 1'b0;
     end else begin
-      live <= sched_next_valid && next_live;
+      live        <= sched_next_valid && next_live;
+      apply_ready <= next_apply;
+      abort_ready <= next_abort_updated;
     end
   end
 
   assign life_read_state = read_state;
   assign life_read_generation = read_generation;
-  assign life_read_abort = sched_slot_valid && read_abort;
+  assign life_read_abort = sched_slot_valid && abort_ready;
   assign life_read_live = sched_slot_valid && live;
-  assign life_read_apply = life_read_live && read_boundary && read_pending &&
-      (read_state != CSL_CH_ARMED) && !queue_life_apply_hold;
+  assign life_read_apply = life_read_live && apply_ready && !queue_life_apply_hold;
 
   // Per-channel flops, updated in the order command, arm, writeback, read
   always_ff @(posedge clk or negedge rst_n) begin
@@ -648,7 +683,7 @@ module csl_lifecycle
         end
 
         if (sched_slot_valid && (sched_slot_channel == CSL_CHANNEL_W'(channel))) begin
-          if (read_abort) begin
+          if (abort_pending[channel]) begin
             state[channel]         <= CSL_CH_STOPPED;
             abort_pending[channel] <= 1'b0;
           end
