@@ -63,6 +63,22 @@ module csl_loop_cordic #(
     logic [WIDTH-1:0]        z;
   } cordic_vec_t;
 
+  // Sum of two words as two halves, the upper half added for both carries so
+  // that the lower half's carry only selects. A whole-word carry chain with
+  // the pick behind it left no margin at the slow corner.
+  localparam int unsigned HALF = WIDTH / 2;
+
+  function automatic logic [WIDTH-1:0] add_split(logic [WIDTH-1:0] a, logic [WIDTH-1:0] b,
+                                                 logic carry_in);
+    logic [HALF:0]         low;
+    logic [WIDTH-HALF-1:0] high_carry;
+    logic [WIDTH-HALF-1:0] high_plain;
+    low = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]} + (HALF + 1)'(carry_in);
+    high_plain = a[WIDTH-1:HALF] + b[WIDTH-1:HALF];
+    high_carry = a[WIDTH-1:HALF] + b[WIDTH-1:HALF] + 1'b1;
+    return {low[HALF] ? high_carry : high_plain, low[HALF-1:0]};
+  endfunction
+
   function automatic logic [BITLEN_W-1:0] bitlen(input logic [WIDTH-1:0] value);
     bitlen = '0;
     for (int b = 0; b < WIDTH; b++) begin
@@ -246,12 +262,12 @@ module csl_loop_cordic #(
     // result, because it fans out to all 96 bits and would otherwise sit in
     // front of the carry chains. The pick is an AND-OR rather than a mux so
     // that synthesis does not fold the two adders back into one add-subtract.
-    assign clockwise_vec.x = vec_it[i].x + y_step;
-    assign clockwise_vec.y = vec_it[i].y - x_step;
-    assign clockwise_vec.z = vec_it[i].z + ANGLE[i];
-    assign counter_vec.x = vec_it[i].x - y_step;
-    assign counter_vec.y = vec_it[i].y + x_step;
-    assign counter_vec.z = vec_it[i].z - ANGLE[i];
+    assign clockwise_vec.x = add_split(vec_it[i].x, y_step, 1'b0);
+    assign clockwise_vec.y = add_split(vec_it[i].y, ~x_step, 1'b1);
+    assign clockwise_vec.z = add_split(vec_it[i].z, ANGLE[i], 1'b0);
+    assign counter_vec.x = add_split(vec_it[i].x, ~y_step, 1'b1);
+    assign counter_vec.y = add_split(vec_it[i].y, x_step, 1'b0);
+    assign counter_vec.z = add_split(vec_it[i].z, ~ANGLE[i], 1'b1);
     assign pick_clockwise = {$bits(cordic_vec_t){clockwise}};
 
     always_ff @(posedge clk or negedge rst_n) begin
