@@ -109,6 +109,7 @@ module csl_acq_post
   logic signed [                    WORD_W:0] remaining;
   logic        [       CSL_BLOCK_INDEX_W-1:0] start_block;
   logic                                       block_carry;
+  logic        [                  WORD_W-1:0] block_low;
   logic signed [                    WORD_W:0] remaining_next;
   logic        [                    WORD_W:0] position_low_sum;
   logic signed [            CSL_ACQ_BINS_W:0] bin_offset;
@@ -203,6 +204,15 @@ module csl_acq_post
   assign chip_value = boc ? CSL_CHIP_W'(position_high >>> 1) : CSL_CHIP_W'(position_high);
   assign frac_value = boc ? {position_high[0], position_low[WORD_W-1:1]} : position_low;
   assign in_range = !position_high[WORD_W-1] && position_high < WORD_W'(entries);
+
+  // The low halves of the gap and of B are added in every cycle rather than
+  // in their own steps, where synthesis merged them with the other block adds
+  // behind a state decode. Their operands are set a step before each read and
+  // hold until the last one.
+  always_ff @(posedge clk) begin
+    {gap_borrow, gap_low} <= {1'b0, target[WORD_W-1:0]} - {1'b0, first_block[WORD_W-1:0]};
+    {block_carry, block_low} <= {1'b0, target[WORD_W-1:0]} + {1'b0, overshoot};
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,7 +347,6 @@ module csl_acq_post
             state <= POST_GAP_LOW;
           end
           POST_GAP_LOW: begin
-            {gap_borrow, gap_low} <= {1'b0, target[WORD_W-1:0]} - {1'b0, first_block[WORD_W-1:0]};
             state <= POST_GAP_HIGH;
           end
           POST_GAP_HIGH: begin
@@ -379,13 +388,13 @@ module csl_acq_post
 
           // B = cur + margin - remaining
           POST_BLOCK_LOW: begin
-            {block_carry, start_block[WORD_W-1:0]} <= {1'b0, target[WORD_W-1:0]} +
-                {1'b0, overshoot};
             state <= POST_BLOCK_END;
           end
           POST_BLOCK_END: begin
-            start_block[CSL_BLOCK_INDEX_W-1:WORD_W] <= target[CSL_BLOCK_INDEX_W-1:WORD_W] +
-                (CSL_BLOCK_INDEX_W - WORD_W)'(block_carry);
+            start_block <= {
+              target[CSL_BLOCK_INDEX_W-1:WORD_W] + (CSL_BLOCK_INDEX_W - WORD_W)'(block_carry),
+              block_low
+            };
             state <= POST_PREPARE;
           end
 
