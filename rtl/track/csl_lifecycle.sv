@@ -5,9 +5,9 @@
 // slot was read. Host and acquisition commands share one decision, the host
 // first, and an acquisition start waits for a cycle in which its image can go
 // straight into the banks. The field checks and the image half of the dump
-// rate check are worked out a cycle ahead, since the staged image is held for
-// a cycle before the command's valid, and the slot read's apply and abort are
-// decided a cycle ahead from the next slot's channel.
+// rate check are worked out ahead, while the staged image is held before the
+// command's valid, and the slot read's apply and abort are decided a cycle
+// ahead from the next slot's channel.
 module csl_lifecycle
   import csl_pkg::*;
 (
@@ -300,8 +300,6 @@ module csl_lifecycle
     logic [RATE_NEED_W-1:0]    need;
     logic [RATE_NEED_W-1:0]    chips;
     logic                      start_fits;
-    logic [RATE_NEED_W-1:0]    length_need;
-    logic [CSL_INTERVAL_W-1:0] epochs_need;
   } rate_image_t;
 
   typedef struct packed {
@@ -374,8 +372,6 @@ module csl_lifecycle
         RATE_NEED_W'(scaled[CSL_RATE_W-1:0] != '0);
     view.chips = rate_chips(view.epochs, view.length);
     view.start_fits = view.chips >= view.need;
-    view.length_need = rate_length_need(view.epochs, view.need);
-    view.epochs_need = rate_epochs_need(view.length, view.need);
     return view;
   endfunction
 
@@ -385,8 +381,14 @@ module csl_lifecycle
         (command.mask[CSL_FIELD_INTERVAL] || command.mask[CSL_FIELD_CODE_RATE]));
   endfunction
 
+  // Only a commit that names both needs the code length of the image
+  function automatic logic rate_needs_length(csl_cmd_t command);
+    return (command.op == CSL_OP_COMMIT) && command.mask[CSL_FIELD_INTERVAL] &&
+        command.mask[CSL_FIELD_CODE_RATE];
+  endfunction
+
   function automatic logic rate_fits(csl_cmd_t command, rate_image_t image,
-                                     rate_channel_t channel);
+                                     logic [RATE_NEED_W-1:0] length_need, rate_channel_t channel);
     logic named_interval;
     logic named_rate;
     named_interval = command.mask[CSL_FIELD_INTERVAL];
@@ -394,7 +396,7 @@ module csl_lifecycle
     if (command.op == CSL_OP_START) begin
       return image.start_fits;
     end else if (named_interval && named_rate) begin
-      return (RATE_NEED_W)'(channel.length) >= image.length_need;
+      return (RATE_NEED_W)'(channel.length) >= length_need;
     end else if (named_rate) begin
       return channel.chips >= image.need;
     end
@@ -409,7 +411,7 @@ module csl_lifecycle
     if (command.op == CSL_OP_START) begin
       next.length = image.length;
       next.chips = image.chips;
-      next.epochs_need = image.epochs_need;
+      next.epochs_need = rate_epochs_need(image.length, image.need);
     end else begin
       if (command.mask[CSL_FIELD_INTERVAL]) next.chips = rate_chips(image.epochs, channel.length);
       if (command.mask[CSL_FIELD_CODE_RATE]) begin
@@ -426,6 +428,11 @@ module csl_lifecycle
   field_check_t  acq_fields_q;
   rate_image_t   host_rate_image_q;
   rate_image_t   acq_rate_image_q;
+  logic          [RATE_NEED_W-1:0] host_length_need_q;
+  logic          [RATE_NEED_W-1:0] acq_length_need_q;
+  rate_channel_t acq_rate_seen;
+  rate_channel_t acq_rate_seen_q;
+  logic          acq_seen_q;
   rate_channel_t host_rate_stored;
   rate_channel_t acq_rate_stored;
   rate_channel_t host_rate_channel;
@@ -439,12 +446,17 @@ module csl_lifecycle
   logic          [CSL_CHANNEL_W-1:0] rate_channel_q;
   rate_channel_t rate_next_q;
 
-  // Image checks, a cycle ahead of the decision
+  // Image checks, a cycle ahead of the decision. The code length that a
+  // commit naming both the interval and the rate needs takes a second cycle.
+  // The host's staged image is held for longer than that, and an
+  // acquisition command that needs it waits for a third cycle.
   always_ff @(posedge clk) begin
-    host_fields_q     <= field_check(host_track_cmd);
-    acq_fields_q      <= field_check(acq_track_cmd);
-    host_rate_image_q <= rate_image(host_track_cmd);
-    acq_rate_image_q  <= rate_image(acq_track_cmd);
+    host_fields_q      <= field_check(host_track_cmd);
+    acq_fields_q       <= field_check(acq_track_cmd);
+    host_rate_image_q  <= rate_image(host_track_cmd);
+    acq_rate_image_q   <= rate_image(acq_track_cmd);
+    host_length_need_q <= rate_length_need(host_rate_image_q.epochs, host_rate_image_q.need);
+    acq_length_need_q  <= rate_length_need(acq_rate_image_q.epochs, acq_rate_image_q.need);
   end
 
   always_comb begin
@@ -463,22 +475,34 @@ module csl_lifecycle
   // The values of the last decided command are written a cycle late, so a
   // command decided in the next cycle on the same channel takes them from
   // the write register
+  // The acquisition's channel is held with its command, so its values are
+  // read a cycle ahead and only the write register can change them
   assign host_rate_channel = (rate_write_q && (rate_channel_q == host_track_cmd.channel)) ?
       rate_next_q : host_rate_stored;
-  assign acq_rate_channel = (rate_write_q && (rate_channel_q == acq_track_cmd.channel)) ?
+  assign acq_rate_seen = (rate_write_q && (rate_channel_q == acq_track_cmd.channel)) ?
       rate_next_q : acq_rate_stored;
+  assign acq_rate_channel = (rate_write_q && (rate_channel_q == acq_track_cmd.channel)) ?
+      rate_next_q : acq_rate_seen_q;
+
+  always_ff @(posedge clk) begin
+    acq_rate_seen_q <= acq_rate_seen;
+  end
 
   assign host_rate_ok = !rate_checked(host_track_cmd) ||
-      rate_fits(host_track_cmd, host_rate_image_q, host_rate_channel);
+      rate_fits(host_track_cmd, host_rate_image_q, host_length_need_q, host_rate_channel);
   assign acq_rate_ok = !rate_checked(acq_track_cmd) ||
-      rate_fits(acq_track_cmd, acq_rate_image_q, acq_rate_channel);
+      rate_fits(acq_track_cmd, acq_rate_image_q, acq_length_need_q, acq_rate_channel);
 
-  // An acquisition command is decided once its image has been seen for a cycle
+  // An acquisition command is decided once its image has been seen for a
+  // cycle, or for two when it needs the code length
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      acq_seen_q    <= 1'b0;
       acq_checked_q <= 1'b0;
     end else begin
-      acq_checked_q <= acq_track_cmd_valid && !track_acq_cmd_done;
+      acq_seen_q    <= acq_track_cmd_valid && !track_acq_cmd_done;
+      acq_checked_q <= acq_track_cmd_valid && !track_acq_cmd_done &&
+          (!rate_needs_length(acq_track_cmd) || acq_seen_q);
     end
   end
 
