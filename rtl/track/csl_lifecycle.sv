@@ -474,9 +474,9 @@ module csl_lifecycle
 
   // The values of the last decided command are written a cycle late, so a
   // command decided in the next cycle on the same channel takes them from
-  // the write register
-  // The acquisition's channel is held with its command, so its values are
-  // read a cycle ahead and only the write register can change them
+  // the write register. The acquisition's channel is held with its command,
+  // so its values are read a cycle ahead and only that register can change
+  // them.
   assign host_rate_channel = (rate_write_q && (rate_channel_q == host_track_cmd.channel)) ?
       rate_next_q : host_rate_stored;
   assign acq_rate_seen = (rate_write_q && (rate_channel_q == acq_track_cmd.channel)) ?
