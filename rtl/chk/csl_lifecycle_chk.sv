@@ -142,12 +142,10 @@ module csl_lifecycle_chk
       commit_life_pending[sched_slot_channel] && (read_state != CSL_CH_ARMED) &&
       !queue_life_apply_hold));
 
-  // The rate check reads the staged mask a cycle and the image two cycles
-  // before the valid
+  // The rate check reads the staged image and mask a cycle before the valid
   host_image_held_before_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_track_cmd_valid |-> $stable(host_track_cmd.image) && $stable(host_track_cmd.mask) &&
-      (host_track_cmd.image == $past(host_track_cmd.image, 2)));
+      host_track_cmd_valid |-> $stable(host_track_cmd.image) && $stable(host_track_cmd.mask));
 
   // The host waits for a start's answer before its next command
   no_command_while_start_pending :

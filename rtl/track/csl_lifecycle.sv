@@ -5,9 +5,9 @@
 // slot was read. Host and acquisition commands share one decision, the host
 // first, and an acquisition start waits for a cycle in which its image can go
 // straight into the banks. The field checks and the image half of the dump
-// rate check are worked out ahead, while the staged image is held before the
-// command's valid, and the slot read's apply and abort are decided a cycle
-// ahead from the next slot's channel.
+// rate check are worked out a cycle ahead, since the staged image is held for
+// a cycle before the command's valid, and the slot read's apply and abort are
+// decided a cycle ahead from the next slot's channel.
 module csl_lifecycle
   import csl_pkg::*;
 (
@@ -300,6 +300,7 @@ module csl_lifecycle
     logic [RATE_NEED_W-1:0]    need;
     logic [RATE_NEED_W-1:0]    chips;
     logic                      start_fits;
+    logic [RATE_NEED_W-1:0]    length_need;
   } rate_image_t;
 
   typedef struct packed {
@@ -344,10 +345,8 @@ module csl_lifecycle
   endfunction
 
   function automatic logic [RATE_NEED_W-1:0] rate_length_need(logic [CSL_INTERVAL_W-1:0] epochs,
-                                                               logic [RATE_NEED_W-1:0] need);
-    logic [RATE_NEED_W:0]              rounded;
+                                                               logic [RATE_NEED_W:0] rounded);
     logic [RATE_NEED_W+RATE_RECIP_W:0] quotient;
-    rounded = (RATE_NEED_W + 1)'(need) + (RATE_NEED_W + 1)'(epochs) - 1'b1;
     quotient = (RATE_NEED_W + RATE_RECIP_W + 1)'(rounded) *
         (RATE_NEED_W + RATE_RECIP_W + 1)'(rate_recip(epochs));
     return RATE_NEED_W'(quotient >> RATE_RECIP_SHIFT);
@@ -359,6 +358,7 @@ module csl_lifecycle
   function automatic rate_image_t rate_image(csl_cmd_t command);
     rate_image_t                     view;
     logic        [RATE_SCALED_W-1:0] scaled;
+    logic        [  RATE_SCALED_W:0] rounded_sum;
     logic        [CSL_CHIP_W-1:0]    length;
 
     length = command.image.setup.code_len;
@@ -372,6 +372,11 @@ module csl_lifecycle
         RATE_NEED_W'(scaled[CSL_RATE_W-1:0] != '0);
     view.chips = rate_chips(view.epochs, view.length);
     view.start_fits = view.chips >= view.need;
+    // need + E - 1 from the scaled rate in one add, (2176 x R + E x 2^32 - 1) / 2^32,
+    // to keep a second carry chain off the multiply
+    rounded_sum = (RATE_SCALED_W + 1)'(scaled) +
+        {(RATE_SCALED_W + 1 - CSL_RATE_W)'(view.epochs), CSL_RATE_W'(0)} - 1'b1;
+    view.length_need = rate_length_need(view.epochs, rounded_sum[RATE_SCALED_W:CSL_RATE_W]);
     return view;
   endfunction
 
@@ -381,14 +386,8 @@ module csl_lifecycle
         (command.mask[CSL_FIELD_INTERVAL] || command.mask[CSL_FIELD_CODE_RATE]));
   endfunction
 
-  // Only a commit that names both needs the code length of the image
-  function automatic logic rate_needs_length(csl_cmd_t command);
-    return (command.op == CSL_OP_COMMIT) && command.mask[CSL_FIELD_INTERVAL] &&
-        command.mask[CSL_FIELD_CODE_RATE];
-  endfunction
-
   function automatic logic rate_fits(csl_cmd_t command, rate_image_t image,
-                                     logic [RATE_NEED_W-1:0] length_need, rate_channel_t channel);
+                                     rate_channel_t channel);
     logic named_interval;
     logic named_rate;
     named_interval = command.mask[CSL_FIELD_INTERVAL];
@@ -396,7 +395,7 @@ module csl_lifecycle
     if (command.op == CSL_OP_START) begin
       return image.start_fits;
     end else if (named_interval && named_rate) begin
-      return (RATE_NEED_W)'(channel.length) >= length_need;
+      return (RATE_NEED_W)'(channel.length) >= image.length_need;
     end else if (named_rate) begin
       return channel.chips >= image.need;
     end
@@ -428,11 +427,8 @@ module csl_lifecycle
   field_check_t  acq_fields_q;
   rate_image_t   host_rate_image_q;
   rate_image_t   acq_rate_image_q;
-  logic          [RATE_NEED_W-1:0] host_length_need_q;
-  logic          [RATE_NEED_W-1:0] acq_length_need_q;
   rate_channel_t acq_rate_seen;
   rate_channel_t acq_rate_seen_q;
-  logic          acq_seen_q;
   rate_channel_t host_rate_stored;
   rate_channel_t acq_rate_stored;
   rate_channel_t host_rate_channel;
@@ -446,17 +442,12 @@ module csl_lifecycle
   logic          [CSL_CHANNEL_W-1:0] rate_channel_q;
   rate_channel_t rate_next_q;
 
-  // Image checks, a cycle ahead of the decision. The code length that a
-  // commit naming both the interval and the rate needs takes a second cycle.
-  // The host's staged image is held for longer than that, and an
-  // acquisition command that needs it waits for a third cycle.
+  // Image checks, a cycle ahead of the decision
   always_ff @(posedge clk) begin
-    host_fields_q      <= field_check(host_track_cmd);
-    acq_fields_q       <= field_check(acq_track_cmd);
-    host_rate_image_q  <= rate_image(host_track_cmd);
-    acq_rate_image_q   <= rate_image(acq_track_cmd);
-    host_length_need_q <= rate_length_need(host_rate_image_q.epochs, host_rate_image_q.need);
-    acq_length_need_q  <= rate_length_need(acq_rate_image_q.epochs, acq_rate_image_q.need);
+    host_fields_q     <= field_check(host_track_cmd);
+    acq_fields_q      <= field_check(acq_track_cmd);
+    host_rate_image_q <= rate_image(host_track_cmd);
+    acq_rate_image_q  <= rate_image(acq_track_cmd);
   end
 
   always_comb begin
@@ -489,20 +480,16 @@ module csl_lifecycle
   end
 
   assign host_rate_ok = !rate_checked(host_track_cmd) ||
-      rate_fits(host_track_cmd, host_rate_image_q, host_length_need_q, host_rate_channel);
+      rate_fits(host_track_cmd, host_rate_image_q, host_rate_channel);
   assign acq_rate_ok = !rate_checked(acq_track_cmd) ||
-      rate_fits(acq_track_cmd, acq_rate_image_q, acq_length_need_q, acq_rate_channel);
+      rate_fits(acq_track_cmd, acq_rate_image_q, acq_rate_channel);
 
-  // An acquisition command is decided once its image has been seen for a
-  // cycle, or for two when it needs the code length
+  // An acquisition command is decided once its image has been seen for a cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acq_seen_q    <= 1'b0;
       acq_checked_q <= 1'b0;
     end else begin
-      acq_seen_q    <= acq_track_cmd_valid && !track_acq_cmd_done;
-      acq_checked_q <= acq_track_cmd_valid && !track_acq_cmd_done &&
-          (!rate_needs_length(acq_track_cmd) || acq_seen_q);
+      acq_checked_q <= acq_track_cmd_valid && !track_acq_cmd_done;
     end
   end
 
