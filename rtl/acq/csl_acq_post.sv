@@ -114,6 +114,9 @@ module csl_acq_post
   logic        [                    WORD_W:0] position_low_sum;
   logic signed [            CSL_ACQ_BINS_W:0] bin_offset;
   logic        [              CSL_FREQ_W-1:0] carr_freq;
+  logic        [              CSL_FREQ_W-1:0] carr_freq_above;
+  logic        [              CSL_FREQ_W-1:0] carr_freq_below;
+  logic        [              CSL_FREQ_W-1:0] carr_freq_pick;
   logic                                       in_range;
   logic                                       floor_seen;
   logic signed [                  WORD_W-1:0] addend;
@@ -204,6 +207,14 @@ module csl_acq_post
   assign chip_value = boc ? CSL_CHIP_W'(position_high >>> 1) : CSL_CHIP_W'(position_high);
   assign frac_value = boc ? {position_high[0], position_low[WORD_W-1:1]} : position_low;
   assign in_range = !position_high[WORD_W-1] && position_high < WORD_W'(entries);
+
+  // Both bin directions are added and the sign only picks, by an AND-OR so
+  // that synthesis does not fold the two adders into one add-subtract with
+  // the sign in front of its carry chain
+  assign carr_freq_above = ctrl_post_job.ho_freq + mul_product[CSL_FREQ_W-1:0];
+  assign carr_freq_below = ctrl_post_job.ho_freq - mul_product[CSL_FREQ_W-1:0];
+  assign carr_freq_pick = (carr_freq_below & {CSL_FREQ_W{bin_offset[CSL_ACQ_BINS_W]}}) |
+      (carr_freq_above & {CSL_FREQ_W{!bin_offset[CSL_ACQ_BINS_W]}});
 
   // The low halves of the gap and of B are added in every cycle rather than
   // in their own steps, where synthesis merged them with the other block adds
@@ -312,9 +323,7 @@ module csl_acq_post
           // Carrier frequency of the bin
           POST_FREQ_MUL: begin
             if (mul_done) begin
-              carr_freq <= bin_offset[CSL_ACQ_BINS_W] ?
-                  ctrl_post_job.ho_freq - mul_product[CSL_FREQ_W-1:0] :
-                  ctrl_post_job.ho_freq + mul_product[CSL_FREQ_W-1:0];
+              carr_freq <= carr_freq_pick;
               state <= POST_START_LOW;
             end
           end
