@@ -433,8 +433,7 @@ module csl_lifecycle
   rate_channel_t acq_rate_stored;
   rate_channel_t host_rate_channel;
   rate_channel_t acq_rate_channel;
-  rate_channel_t cmd_rate_stored;
-  logic          cmd_rate_bypass;
+  rate_channel_t cmd_rate_channel;
   rate_image_t   cmd_rate_image;
   logic          host_rate_ok;
   logic          acq_rate_ok;
@@ -497,6 +496,7 @@ module csl_lifecycle
   // Values follow every accepted start and checked commit
   assign rate_write = cmd_accepted && rate_checked(cmd);
   assign cmd_rate_image = host_track_cmd_valid ? host_rate_image_q : acq_rate_image_q;
+  assign cmd_rate_channel = host_track_cmd_valid ? host_rate_channel : acq_rate_channel;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -506,17 +506,10 @@ module csl_lifecycle
     end
   end
 
-  // The new values are worked out from both the stored values and the write
-  // register, and the bypass only picks, to keep its compare off the
-  // commit's epochs count
-  assign cmd_rate_stored = host_track_cmd_valid ? host_rate_stored : acq_rate_seen_q;
-  assign cmd_rate_bypass = rate_write_q && (rate_channel_q == cmd_channel);
-
   always_ff @(posedge clk) begin
     if (cmd_valid) begin
       rate_channel_q <= cmd_channel;
-      rate_next_q    <= cmd_rate_bypass ? rate_next(cmd, cmd_rate_image, rate_next_q) :
-          rate_next(cmd, cmd_rate_image, cmd_rate_stored);
+      rate_next_q    <= rate_next(cmd, cmd_rate_image, cmd_rate_channel);
     end
   end
 
