@@ -763,8 +763,10 @@ A mutant counts as killed only when its test fails on its own checks or its
 cycle watchdog. A build error, or a run stopped by the runner's wall-clock
 limit, leaves it a survivor. At most two survivors may be waived, each with
 its reason in ``dv/mutants/waived.txt``, and none is waived today. A row
-whose line left its file in a later change (``m34``, whose adder moved into
-``csl_loop_add``) is reported as gone.
+whose line left its file in a later change is reported as gone and fails the
+target, so such a row leaves the table (``m23``, ``m34``, whose adder moved
+into ``csl_loop_add``, and ``m01``, whose field check moved a cycle earlier in
+``csl_lifecycle``).
 
 Formal proofs
 -------------
