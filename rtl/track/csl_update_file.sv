@@ -88,6 +88,7 @@ module csl_update_file
   logic [CSL_CHANNELS-1:0] align_version;
   logic [CSL_CHANNELS-1:0] entry_version;
   logic                    align_restart;
+  logic                    align_differs;
   logic                    align_stale;
 
   assign align_channel_ok = sync_track_align_channel < CSL_CHANNEL_W'(CSL_CHANNELS);
@@ -96,14 +97,18 @@ module csl_update_file
   assign align_restart = sched_slot_valid && life_read_apply &&
       (commit_read_mask[CSL_FIELD_INTERVAL] || commit_read_mask[CSL_FIELD_SYNC]);
 
+  // The restart arrives late from the commit file's mask, so it is applied
+  // after the slot mux rather than to every channel's compare
   always_comb begin
-    align_stale = 1'b0;
+    align_differs = 1'b0;
     for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
       if (sched_slot_channel == CSL_CHANNEL_W'(channel)) begin
-        align_stale = entry_version[channel] != (align_version[channel] ^ align_restart);
+        align_differs = entry_version[channel] != align_version[channel];
       end
     end
   end
+
+  assign align_stale = align_differs ^ align_restart;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
