@@ -65,19 +65,18 @@ Targets missed or not measured
   table. Combining the two code cells around a peak gave no gain in the model
   study, so it was not built.
 * Static timing of the full design misses 384 MHz at the slow corner by
-  128.4 ps (``make synth``: 628,247 cells, estimate of the layout met by
-  27 ps). The paths that missed before (``m_axi_wready`` into the dump
-  ring's room flag, the code generator's step, the rotated prompt, the dump
-  side's post entry, the input ports of the front end and the host) are
-  fixed. The new misses, 1,239 endpoints in ``csl_track`` and 13 in
-  ``csl_host``, start at the rate check's registered copy of the host's
-  staged rate (``host_rate_image_q``) and end in the stored rates, the
-  context RAM's write data and the command result, with one more in the
-  CORDIC of the loop unit (-8.4 ps). ``csl_track`` alone shows -402.9 ps
-  static with its estimate met by 5 ps, and ``csl_acq`` alone -45.5 ps in
-  its handover multiply. Results move by up to about 100 ps between runs of
-  the same RTL, and by more on a loaded machine. Hold is timed only in the
-  layouts above.
+  227.2 ps after three attempts (``make synth``: 631,857 cells, estimate of
+  the layout met by 13 ps). The command decision, the slot read's apply, the
+  acquisition handover and the loop CORDIC now pass. The misses start at the
+  host's staged image in the rate check's first image stage
+  (``host_rate_image_q``, -227.2 ps) and at the rate values' write register
+  (-214.3 ps), and they include the measurement buffer's products, the NCO's
+  third stage, the update file's alignment flags and the acquisition's
+  detect and bin frequency flops. The update file's version compare was then
+  moved after its slot mux, which has not been synthesized since.
+  ``csl_track`` alone shows -313.2 ps static with its estimate met by 7 ps.
+  Results move by up to a few hundred ps between runs of the same RTL, and by
+  more on a loaded machine. Hold is timed only in the layouts.
 * The phase jitter and dynamics targets are met on the loop unit
   (``unit/loop``, ``make test-long``). The 50 ms top-level measurement is
   above.
@@ -174,8 +173,6 @@ Tracking path and host
 * A measurement is issued in the cycle after its valid is seen, so the
   measurement ring takes at most one record every two cycles. A burst takes
   eight cycles, so this rate is never reached.
-* The host's command valid reaches the tracking path's context RAM write data
-  with about 22 ps of estimated slack.
 
 Dump side
 ~~~~~~~~~
