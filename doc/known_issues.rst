@@ -65,8 +65,9 @@ Targets missed or not measured
   table. Combining the two code cells around a peak gave no gain in the model
   study, so it was not built.
 * Static timing of the full design misses 384 MHz at the slow corner by
-  227.2 ps after three attempts (``make synth``: 631,857 cells, estimate of
-  the layout met by 13 ps). The command decision, the slot read's apply, the
+  227.2 ps after four attempts (``make synth``: 631,857 cells, estimate of
+  the layout met by 13 ps). The best figure so far was -128.4 ps, on the RTL
+  before the last attempt. The command decision, the slot read's apply, the
   acquisition handover and the loop CORDIC now pass. The misses start at the
   host's staged image in the rate check's first image stage
   (``host_rate_image_q``, -227.2 ps) and at the rate values' write register
