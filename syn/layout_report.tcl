@@ -60,3 +60,11 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -corner $corner -format slack_only -digits 1 >> $path
   }
 }
+
+# Clock insertion delay by corner, which the min port delays of the SDC assume
+foreach corner $::env(CORNERS) {
+  set report [open $path a]
+  puts $report "== clock latency $corner"
+  close $report
+  report_clock_latency -corner $corner -digits 1 >> $path
+}
