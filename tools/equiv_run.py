@@ -44,6 +44,7 @@ def main():
     parser.add_argument("--flow", required=True)
     parser.add_argument("--budget", type=int, default=1800)
     parser.add_argument("--threads", type=int, default=4)
+    parser.add_argument("--parameters", default="", help="NAME=VALUE settings of the unit")
     args = parser.parse_args()
 
     unit_dir = args.dir.resolve()
@@ -75,6 +76,8 @@ def main():
                    "--findings", str(inputs / "findings.txt")]
     for lib in libs:
         ref_command += ["--lib", lib]
+    for parameter in args.parameters.split():
+        ref_command += ["-G", parameter]
     ref_command += source_files(args.list)
     with open(work / "ref.log", "w") as log:
         status = subprocess.run(ref_command, stdout=log, stderr=subprocess.STDOUT,

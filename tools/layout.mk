@@ -11,6 +11,9 @@ PNR_TRACK_PARTS = csl_sched csl_lifecycle csl_ctx_store csl_commit_file csl_upda
 	csl_meas_buffer csl_corr_integ
 PNR_ACQ_PARTS = csl_acq_regs csl_acq_queue csl_acq_ctrl csl_acq_fill csl_acq_capture \
 	csl_acq_code_read csl_acq_feed csl_acq_power csl_acq_detect csl_acq_post csl_acq_corr
+# The acquisition correlators are laid out at a reduced size, which synthesis and
+# the equivalence check both take from here
+PNR_PARAMETERS_csl_acq_corr ?= HYPS=64
 PNR_UNITS ?= $(PNR_WHOLE_UNITS) $(PNR_LOOP_PARTS) $(PNR_TRACK_PARTS) $(PNR_ACQ_PARTS)
 PNR_THREADS ?= 4
 EQUIV_BUDGET ?= 1800
@@ -40,7 +43,7 @@ pnr:
 $(PNR_DIR)/$(UNIT)/synth.done:
 	$(MAKE) --no-print-directory -f tools/synth.mk synth BUILD=$(PNR_DIR)/$(UNIT) \
 	  SYNTH_DIR=$(PNR_DIR)/$(UNIT)/synth SYNTH_TOPS=$(UNIT) SYNTH_REACH=0 SYNTH_STAGES=1 \
-	  SYNTH_THREADS=$(PNR_THREADS)
+	  SYNTH_THREADS=$(PNR_THREADS) SYNTH_PARAMETERS="$(PNR_PARAMETERS_$(UNIT))"
 	touch $@
 
 # Floorplan to GDS, then the report of both corners
@@ -56,7 +59,8 @@ $(PNR_DIR)/$(UNIT)/flow.done: $(PNR_DIR)/$(UNIT)/synth.done
 
 $(PNR_DIR)/$(UNIT)/equiv.txt: $(PNR_DIR)/$(UNIT)/flow.done
 	python3 tools/equiv_run.py --unit $(UNIT) --dir $(PNR_DIR)/$(UNIT) --list rtl/csl_baseband.f \
-	  --flow $(FLOW_HOME) --budget $(EQUIV_BUDGET) --threads $(PNR_THREADS)
+	  --flow $(FLOW_HOME) --budget $(EQUIV_BUDGET) --threads $(PNR_THREADS) \
+	  --parameters "$(PNR_PARAMETERS_$(UNIT))"
 
 $(PNR_DIR)/$(UNIT)/check.txt: $(PNR_DIR)/$(UNIT)/equiv.txt
 	python3 tools/layout_check.py --unit $(UNIT) --dir $(PNR_DIR)/$(UNIT)

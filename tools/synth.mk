@@ -11,6 +11,8 @@ SYNTH_TIMEOUT ?= 1800
 SYNTH_REACH ?= 1
 # 1 keeps the inner stages of each top, which the equivalence check needs
 SYNTH_STAGES ?= 0
+# NAME=VALUE parameters of every top, such as a reduced size for layout
+SYNTH_PARAMETERS ?=
 
 ifeq ($(FLOW_HOME),)
 $(error FLOW_HOME is not set, and the ASAP7 platform is found through it)
@@ -26,4 +28,5 @@ synth:
 	  --tops "$(SYNTH_TOPS)" --threads $(SYNTH_THREADS) --timeout $(SYNTH_TIMEOUT) \
 	  --corner $(CORNER) --dont-use "$(DONT_USE_CELLS)" \
 	  --lefs "$(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS)" --libs "$(LIB_FILES)" \
+	  --parameters "$(SYNTH_PARAMETERS)" \
 	  $(if $(filter 1,$(SYNTH_REACH)),--reach) $(if $(filter 1,$(SYNTH_STAGES)),--stages)

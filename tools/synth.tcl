@@ -1,11 +1,12 @@
 # Synthesis of one top at one corner, started by tools/synth_run.py
 
-# DONT_USE, LEFS and LIBS are Tcl lists, and GOAL is balanced or speed. STAGES,
-# when given, is the folder of inner stages that eqcheck takes as hints. The
-# standard-cell Liberty files come before the macros' because the first file
-# read sets the time unit (ps for the cells, ns for the macros).
+# DONT_USE, LEFS, LIBS and PARAMETERS (NAME=VALUE of the top) are Tcl lists, and
+# GOAL is balanced or speed. STAGES, when given, is the folder of inner stages
+# that eqcheck takes as hints. The standard-cell Liberty files come before the
+# macros' because the first file read sets the time unit (ps for the cells, ns
+# for the macros).
 
-lassign $argv top file_list sdc out threads dont_use lefs libs goal stages
+lassign $argv top file_list sdc out threads dont_use lefs libs parameters goal stages
 
 set_thread_count $threads
 read_liberty -dont_use $dont_use $libs
@@ -23,7 +24,11 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-read_rtl -top $top $files
+set options {}
+foreach parameter $parameters {
+  lappend options -parameter $parameter
+}
+read_rtl -top $top {*}$options $files
 set_reset_inputs rst_n
 
 # Registers keep their polarity so that an equivalence check can pair them

@@ -174,7 +174,7 @@ def gatesyn(top, args, out, goal):
         shutil.rmtree(out)
     out.mkdir(parents=True)
     command = ["gatesyn", "tools/synth.tcl", top, args.list, args.sdc, str(out),
-               str(args.threads), args.dont_use, args.lefs, args.libs, goal]
+               str(args.threads), args.dont_use, args.lefs, args.libs, args.parameters, goal]
     if args.stages and goal == "balanced":
         command.append(str(out / "stages"))
     (out / "command.txt").write_text(shlex.join(command) + "\n")
@@ -339,6 +339,8 @@ def main():
     parser.add_argument("--dont-use", required=True)
     parser.add_argument("--lefs", required=True)
     parser.add_argument("--libs", required=True)
+    parser.add_argument("--parameters", default="",
+                        help="NAME=VALUE settings of the top, space separated")
     parser.add_argument("--reach", action="store_true", help="also build each top for speed")
     parser.add_argument("--stages", action="store_true",
                         help="write the inner stages of each top for the equivalence check")
