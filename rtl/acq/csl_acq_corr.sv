@@ -7,7 +7,11 @@
 module csl_acq_corr
   import csl_pkg::*;
   import csl_acq_pkg::*;
-(
+#(
+    // Fewer correlators give a block small enough to lay out alone, and must be
+    // a power of two so that the drain index wraps at the last one
+    parameter int unsigned HYPS = CSL_ACQ_HYPS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,43 +34,45 @@ module csl_acq_corr
     output csl_acq_drain_t corr_power_drain
 );
 
+  localparam int unsigned HYP_INDEX_W = $clog2(HYPS);
+
   typedef logic signed [CSL_ACQ_COH_SUM_W-1:0] sum_t;
 
   // Broadcast stage
   // Zeroed samples arrive with zero wipe values, so the flag is not read here
   /* verilator lint_off UNUSEDSIGNAL */
-  csl_acq_tag_t                           tag_b;
+  csl_acq_tag_t                      tag_b;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed  [     CSL_ACQ_WIPE_W-1:0] wipe_i_b;
-  logic signed  [     CSL_ACQ_WIPE_W-1:0] wipe_q_b;
-  logic signed  [     CSL_ACQ_WIPE_W-1:0] wipe_i_neg_b;
-  logic signed  [     CSL_ACQ_WIPE_W-1:0] wipe_q_neg_b;
-  logic                                   sample;
-  logic                                   move;
+  logic signed  [CSL_ACQ_WIPE_W-1:0] wipe_i_b;
+  logic signed  [CSL_ACQ_WIPE_W-1:0] wipe_q_b;
+  logic signed  [CSL_ACQ_WIPE_W-1:0] wipe_i_neg_b;
+  logic signed  [CSL_ACQ_WIPE_W-1:0] wipe_q_neg_b;
+  logic                              sample;
+  logic                              move;
 
   // Taps
-  logic         [       CSL_ACQ_HYPS-1:0] taps;
-  logic         [       CSL_ACQ_HYPS-1:0] taps_next_pass;
-  logic         [       CSL_ACQ_HYPS-1:0] taps_first_pass;
-  logic                                   prefilling;
-  logic         [  CSL_ACQ_HYP_INDEX_W:0] prefill_count;
-  logic                                   prefill_shift;
-  logic                                   shift;
-  logic                                   load;
-  logic                                   load_first;
+  logic         [          HYPS-1:0] taps;
+  logic         [          HYPS-1:0] taps_next_pass;
+  logic         [          HYPS-1:0] taps_first_pass;
+  logic                              prefilling;
+  logic         [     HYP_INDEX_W:0] prefill_count;
+  logic                              prefill_shift;
+  logic                              shift;
+  logic                              load;
+  logic                              load_first;
 
   // Holding bank
-  sum_t                                   acc_i               [CSL_ACQ_HYPS];
-  sum_t                                   acc_q               [CSL_ACQ_HYPS];
-  sum_t                                   hold_i              [CSL_ACQ_HYPS];
-  sum_t                                   hold_q              [CSL_ACQ_HYPS];
-  logic                                   draining;
-  logic         [CSL_ACQ_HYP_INDEX_W-1:0] drain_index;
-  logic                                   hold_first_interval;
-  logic                                   hold_last_interval;
-  logic                                   hold_job_last;
-  logic         [      CSL_ACQ_HYP_W-1:0] hold_base;
-  logic         [      CSL_ACQ_BIN_W-1:0] hold_bin;
+  sum_t                              acc_i               [HYPS];
+  sum_t                              acc_q               [HYPS];
+  sum_t                              hold_i              [HYPS];
+  sum_t                              hold_q              [HYPS];
+  logic                              draining;
+  logic         [   HYP_INDEX_W-1:0] drain_index;
+  logic                              hold_first_interval;
+  logic                              hold_last_interval;
+  logic                              hold_job_last;
+  logic         [ CSL_ACQ_HYP_W-1:0] hold_base;
+  logic         [ CSL_ACQ_BIN_W-1:0] hold_bin;
 
   // Broadcast registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -113,7 +119,7 @@ module csl_acq_corr
         prefill_count <= '0;
       end else if (prefill_shift) begin
         prefill_count <= prefill_count + 1'b1;
-        if (prefill_count == (CSL_ACQ_HYP_INDEX_W + 1)'(CSL_ACQ_HYPS - 1)) begin
+        if (prefill_count == (HYP_INDEX_W + 1)'(HYPS - 1)) begin
           prefilling          <= 1'b0;
           corr_ctrl_prefilled <= 1'b1;
         end
@@ -126,14 +132,14 @@ module csl_acq_corr
     if (load) begin
       taps <= load_first ? taps_first_pass : taps_next_pass;
     end else if (shift) begin
-      taps <= {read_bit, taps[CSL_ACQ_HYPS-1:1]};
+      taps <= {read_bit, taps[HYPS-1:1]};
     end
     if (sample && tag_b.copy_next) taps_next_pass <= taps;
     if (corr_ctrl_prefilled) taps_first_pass <= taps;
   end
 
   // Correlators
-  for (genvar hyp = 0; hyp < CSL_ACQ_HYPS; hyp++) begin : g_corr
+  for (genvar hyp = 0; hyp < HYPS; hyp++) begin : g_corr
     sum_t term_i;
     sum_t term_q;
     sum_t acc_i_next;
@@ -158,7 +164,7 @@ module csl_acq_corr
     end
 
     // Holding bank, shifted toward entry 0 while it drains
-    if (hyp == CSL_ACQ_HYPS - 1) begin : g_hold_end
+    if (hyp == HYPS - 1) begin : g_hold_end
       always_ff @(posedge clk) begin
         if (move) begin
           hold_i[hyp] <= acc_i_next;
