@@ -9,23 +9,31 @@ set clk_period 2604
 # output.
 set io_max [expr {0.3 * $clk_period}]
 
-# The min delays stand for the neighbouring unit's flop at each port, so that a
-# unit laid out alone does not time an ideal launch against its own propagated
-# clock and miss hold. We take the least clock insertion delay and the
-# DFFHQNx1 clock-to-Q at BC in the routed csl_loop_lock, and negate the sum at
-# the outputs so that they never arrive before the inputs assume.
-set launch_insertion 63
+# The min delays stand for the neighbouring unit's flop at each port, which
+# sits on the same clock tree. Layout sets CSL_LAYOUT=1 and there we count them
+# from the clock arrival at one of the unit's own flops, so that a unit laid out
+# alone does not time an ideal launch against its propagated clock. The figure
+# is the DFFHQNx1 clock-to-Q at BC (36 ps) less the clock skew at BC (18 ps),
+# both from the routed csl_loop_lock. Outputs get the negated figure, so they
+# never arrive before the inputs of the next unit assume.
 set launch_clock_to_q 36
-set io_min [expr {$launch_insertion + $launch_clock_to_q}]
+set launch_skew 18
+set io_min [expr {$launch_clock_to_q - $launch_skew}]
 
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 
 set non_clock_inputs [all_inputs -no_clocks]
 
 set_input_delay -max $io_max -clock $clk_name $non_clock_inputs
-set_input_delay -min $io_min -clock $clk_name $non_clock_inputs
 set_output_delay -max $io_max -clock $clk_name [all_outputs]
-set_output_delay -min [expr {-$io_min}] -clock $clk_name [all_outputs]
+
+# Synthesis times no hold and reads the min delays from the clock edge
+set launch_reference {}
+if {[info exists ::env(CSL_LAYOUT)] && $::env(CSL_LAYOUT) == 1} {
+  set launch_reference [list -reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]]
+}
+set_input_delay -min $io_min -clock $clk_name {*}$launch_reference $non_clock_inputs
+set_output_delay -min [expr {-$io_min}] -clock $clk_name {*}$launch_reference [all_outputs]
 
 # Reset
 # rst_n is asynchronous and the reset net has no buffers until placement, so
