@@ -25,7 +25,7 @@ endif
 
 # ORFS sees only its own variables: the platform's are exported by tools/synth.mk
 # and would be added twice.
-FLOW_MAKE = env -u MAKEFLAGS -u MAKELEVEL CSL_RESET_TREE_BUILT=1 \
+FLOW_MAKE = env -u MAKEFLAGS -u MAKELEVEL CSL_LAYOUT=1 CSL_RESET_TREE_BUILT=1 \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_THREADS)
 
