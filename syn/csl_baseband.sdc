@@ -27,10 +27,14 @@ set non_clock_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock $clk_name $non_clock_inputs
 set_output_delay -max $io_max -clock $clk_name [all_outputs]
 
-# Synthesis times no hold and reads the min delays from the clock edge
+# Synthesis times no hold and reads the min delays from the clock edge, as
+# does a unit without flops
 set launch_reference {}
 if {[info exists ::env(CSL_LAYOUT)] && $::env(CSL_LAYOUT) == 1} {
-  set launch_reference [list -reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]]
+  set launch_pins [all_registers -edge_triggered -clock_pins]
+  if {[llength $launch_pins] > 0} {
+    set launch_reference [list -reference_pin [lindex $launch_pins 0]]
+  }
 }
 set_input_delay -min $io_min -clock $clk_name {*}$launch_reference $non_clock_inputs
 set_output_delay -min [expr {-$io_min}] -clock $clk_name {*}$launch_reference [all_outputs]
