@@ -39,10 +39,9 @@ export SETUP_SLACK_MARGIN ?= 10
 
 # Register files of the host
 # The dump FIFO of csl_host is eight fakeregfile_128x64, whose pin columns need
-# room for their wiring and an offset from the access grid.
+# room for their wiring.
 ifeq ($(DESIGN_NAME),csl_host)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 15 15
-export POST_MACRO_PLACE_TCL = $(CSL_HOME)/syn/csl_host_macros.tcl
 endif
