@@ -45,3 +45,9 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 15 15
 endif
+
+# The code memory's two fakeram7_2048x39 are 166.6 um tall, so its core is
+# sized to hold them rather than its cells
+ifeq ($(DESIGN_NAME),csl_code_mem)
+export CORE_UTILIZATION = 15
+endif
