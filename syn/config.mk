@@ -51,3 +51,9 @@ endif
 ifeq ($(DESIGN_NAME),csl_code_mem)
 export CORE_UTILIZATION = 15
 endif
+
+# The acquisition control has 2,345 ports, which need a die perimeter of about
+# 225 um
+ifeq ($(DESIGN_NAME),csl_acq_ctrl)
+export CORE_UTILIZATION = 15
+endif
