@@ -52,8 +52,11 @@ ifeq ($(DESIGN_NAME),csl_code_mem)
 export CORE_UTILIZATION = 15
 endif
 
-# The acquisition control has 2,345 ports, which need a die perimeter of about
-# 225 um
+# The acquisition control and post-processing have 2,345 and 2,626 ports,
+# which need a die perimeter of about 225 and 252 um
 ifeq ($(DESIGN_NAME),csl_acq_ctrl)
 export CORE_UTILIZATION = 15
+endif
+ifeq ($(DESIGN_NAME),csl_acq_post)
+export CORE_UTILIZATION = 30
 endif
