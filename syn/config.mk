@@ -36,3 +36,27 @@ export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 10
+
+# Register files of the host
+# The dump FIFO of csl_host is eight fakeregfile_128x64, whose pin columns need
+# room for their wiring.
+ifeq ($(DESIGN_NAME),csl_host)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+export MACRO_PLACE_HALO = 15 15
+endif
+
+# The code memory's two fakeram7_2048x39 are 166.6 um tall, so its core is
+# sized to hold them rather than its cells
+ifeq ($(DESIGN_NAME),csl_code_mem)
+export CORE_UTILIZATION = 15
+endif
+
+# The acquisition control and post-processing have 2,345 and 2,626 ports,
+# which need a die perimeter of about 225 and 252 um
+ifeq ($(DESIGN_NAME),csl_acq_ctrl)
+export CORE_UTILIZATION = 15
+endif
+ifeq ($(DESIGN_NAME),csl_acq_post)
+export CORE_UTILIZATION = 30
+endif
