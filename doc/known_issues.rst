@@ -7,20 +7,29 @@ failing test, or a weakness found by a test, a probe or by reasoning.
 Features not built or not run
 -----------------------------
 
-* Layout (``make pnr``) is set up for every unit but has been run for four
-  only. ``csl_front`` meets every check. ``csl_sync`` and ``csl_loop_lock``
-  (a part of ``csl_loop``) route clean and are proved equal to their RTL but
-  miss hold at both corners, by 141 ps and 87 ps at the slow corner, where an
-  input port reaches a flop or a macro pin through little logic. The SDC's
-  minimum input delay of 0 does not stand for the launching flop's clock
-  latency, and hold repair stopped at its buffer limit. A trial with a
-  120 ps minimum input delay met hold on ``csl_loop_lock``, but the SDC was
-  not changed. ``csl_host`` does not route clean (1,298 router violations,
-  mostly M4 spacing against the power pins beside its eight 128x64 register
-  files), so it has no slacks and no equivalence result. The parts of
-  ``csl_loop``, ``csl_track`` and ``csl_acq`` other than ``csl_loop_lock``
-  were not run, their own top levels are covered by no part, and
-  ``csl_acq_corr`` and ``csl_corr_integ`` are past 40,000 cells even alone.
+* Layout (``make pnr``) passes for 16 units and parts (see the README). Units
+  with a 128x64 register file do not route clean after two attempts on
+  ``csl_host``: ``csl_host`` ended at 627 router violations (best final
+  count), ``csl_status_store`` at 411 and ``csl_acq_power`` at 1,096, every
+  one at the register files' pin columns, whose M4 power rectangles stop
+  0.024 um from the pins (0.072 um on the 64x64 register file, which routes
+  clean). Lower density, a wider halo and small macro shifts did not clear
+  it. Mapping that storage to pairs of 64x64 register files is the likely
+  fix and was not built. The other parts with that register file
+  (``csl_update_file``, ``csl_dump_queue``, ``csl_ctx_store``,
+  ``csl_meas_buffer``, ``csl_commit_file``) were not run for that reason.
+* ``csl_acq_regs``, ``csl_slot_prep``, ``csl_lifecycle`` and
+  ``csl_loop_disc`` were not laid out for lack of time. ``csl_nco_stage``
+  (40,988 cells), ``csl_codegen_stage`` (59,138) and ``csl_corr_integ``
+  (89,585) are past 40,000 cells alone, have no size parameter and were not
+  laid out, and the glue and RAMs of ``csl_loop``, ``csl_track`` and
+  ``csl_acq`` are covered by no part. ``csl_acq_corr`` is laid out with 64
+  of its 512 correlators.
+* A unit laid out alone times hold at its ports against min delays counted
+  from the clock arrival at one of its own flops (+18 ps at the inputs,
+  -18 ps at the outputs). This holds in the chip only while a neighbour's
+  flop has the same clock insertion delay within the 18 ps allowed for skew,
+  which only a layout of the whole chip can show.
 * Layout has no DRC or LVS beyond the router's own check, because the
   platform has no sign-off deck for ASAP7, and the RAM and register-file
   cells are empty in the merged GDS. At the fast corner, hold does not cover
@@ -40,8 +49,10 @@ Features not built or not run
   error.
 * ``make ci`` with ``JOBS=2`` has not been run, so its limit of 100 minutes
   is met only by an estimate from the serial run times (see the README).
-* The block is not released as version 1.0, because layout is incomplete
-  and static timing of the full design misses 384 MHz.
+* The block is not released as version 1.0, because layout is incomplete,
+  static timing of the full design misses 384 MHz, and one known issue can
+  corrupt data (a secondary search on the data code of L5, E5a or B2a with
+  ``USE_DATA`` set).
 
 Targets missed or not measured
 ------------------------------
