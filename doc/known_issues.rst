@@ -47,8 +47,10 @@ Features not built or not run
   the simulator. The 50 ms window is short against the loop's correlation
   time of about 25 ms, so the figure it gives will carry a large sampling
   error.
-* ``make ci`` with ``JOBS=2`` has not been run, so its limit of 100 minutes
-  is met only by an estimate from the serial run times (see the README).
+* ``make ci`` with ``JOBS=2`` (``.ci/run`` held to two cores) took 81
+  minutes on 2026-12-20, before the marker overflow test and three proofs
+  joined CI and two unit tests grew. The tree as it stands was not timed on
+  two cores, and the margin to the limit of 100 minutes is under a fifth.
 * The block is not released as version 1.0, because layout is incomplete,
   static timing of the full design misses 384 MHz, and one known issue can
   corrupt data (a secondary search on the data code of L5, E5a or B2a with
