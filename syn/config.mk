@@ -60,3 +60,12 @@ endif
 ifeq ($(DESIGN_NAME),csl_acq_post)
 export CORE_UTILIZATION = 30
 endif
+
+# The slot preparation and the lifecycle have 5,401 and 3,997 ports, which
+# need a die perimeter of about 519 and 384 um
+ifeq ($(DESIGN_NAME),csl_slot_prep)
+export CORE_UTILIZATION = 15
+endif
+ifeq ($(DESIGN_NAME),csl_lifecycle)
+export CORE_UTILIZATION = 35
+endif
