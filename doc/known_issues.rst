@@ -257,8 +257,11 @@ Loop unit
   in.
 * With ``KFA`` at 0 the PCPC FLL is of first order, and its NCO lags a
   100 Hz/s ramp at 20 ms intervals by about 8 Hz, which the residual loop
-  carries. No ``KFA`` gain tried kept the phase error as low, so the tests run
-  with ``KFA`` at 0 and no test runs PCPC with a non-zero ``KFA``.
+  carries. No ``KFA`` gain tried on the loop unit kept the phase error as
+  low, so its tests run with ``KFA`` at 0. ``loop_pcpc_ramp`` (``make
+  test-long``) runs PCPC through the ramp at 20 ms with a rate term of a
+  sixteenth of the error and passed, but its PCPC phase error reached
+  0.132 cycle in mid-ramp.
 * In PCPC mode the loop's own carrier step is corrected only in the interval
   in which it lands. It leaves ``STEP x D^2 / (2N)`` in the next interval's H1
   difference (0.3% of the corrected term at 1 ms), and the H3/H4 residual loop
