@@ -7,7 +7,7 @@ failing test, or a weakness found by a test, a probe or by reasoning.
 Features not built or not run
 -----------------------------
 
-* Layout (``make pnr``) passes for 16 units and parts (see the README). Units
+* Layout (``make pnr``) passes for 20 units and parts (see the README). Units
   with a 128x64 register file do not route clean after two attempts on
   ``csl_host``: ``csl_host`` ended at 627 router violations (best final
   count), ``csl_status_store`` at 411 and ``csl_acq_power`` at 1,096, every
@@ -18,8 +18,7 @@ Features not built or not run
   fix and was not built. The other parts with that register file
   (``csl_update_file``, ``csl_dump_queue``, ``csl_ctx_store``,
   ``csl_meas_buffer``, ``csl_commit_file``) were not run for that reason.
-* ``csl_acq_regs``, ``csl_slot_prep``, ``csl_lifecycle`` and
-  ``csl_loop_disc`` were not laid out for lack of time. ``csl_nco_stage``
+* ``csl_nco_stage``
   (40,988 cells), ``csl_codegen_stage`` (59,138) and ``csl_corr_integ``
   (89,585) are past 40,000 cells alone, have no size parameter and were not
   laid out, and the glue and RAMs of ``csl_loop``, ``csl_track`` and

@@ -1040,11 +1040,9 @@ own alignment version for every channel and entry, by the rule in
 Results
 ~~~~~~~
 
-The times below are wall-clock seconds of one ``make formal`` run with
-``JOBS=2`` on 2026-12-20. The machine carried a load average of about 35 on
-six cores during that run, which took 18.6 minutes in all. An earlier run of
-the sixteen older proofs under a lighter load took three to six times less
-per proof.
+The times below are wall-clock seconds of the ``make formal`` run inside
+``.ci/run`` with ``JOBS=8`` on 2026-12-21, with three long simulations on the
+same machine.
 
 .. list-table::
    :header-rows: 1
@@ -1055,58 +1053,61 @@ per proof.
      - Seconds
    * - ``fifo_2``
      - pass
-     - 31.3
+     - 3.9
    * - ``fifo_4``
      - pass
-     - 62.4
+     - 5.4
    * - ``fifo_5``
      - pass
-     - 70.0
+     - 9.7
    * - ``acq_queue``
      - pass
-     - 447.4
+     - 41.1
+   * - ``acq_push``
+     - pass
+     - 5.0
    * - ``sync_order``
      - pass
-     - 110.2
+     - 15.6
    * - ``sync_progress``
      - pass
-     - 274.8
+     - 29.7
    * - ``loop_order``
      - pass
-     - 184.8
+     - 23.8
    * - ``loop_progress``
      - pass
-     - 133.6
+     - 15.8
    * - ``commit_file``
      - pass
-     - 129.7
+     - 16.3
    * - ``update_file``
      - pass
-     - 109.0
+     - 15.0
    * - ``slot_prep``
      - pass
-     - 29.9
+     - 5.5
    * - ``ring_writer``
      - pass
-     - 44.3
+     - 6.0
    * - ``ring_seq``
      - pass
-     - 194.9
+     - 20.1
    * - ``axi_writer_order``
      - pass
-     - 108.8
+     - 12.5
    * - ``axi_writer_progress``
      - pass
-     - 91.5
+     - 9.7
    * - ``axi_writer_bus``
      - pass
-     - 116.5
+     - 16.6
    * - ``front_timebase``
      - pass
-     - 29.0
+     - 4.7
    * - ``front_strobe_gen``
      - pass
-     - 33.7
+     - 4.3
 
 The front end copies the strobe compare and period a cycle before it uses
 them, so the strobe proof steps from those copies. ``csl_front_chk`` asserts
@@ -1135,8 +1136,8 @@ sit outside ``rtl/`` and are not counted.
 
 The cover points of the test plan are ``cover property`` statements in the
 bound checkers. Hit counts are the sum over all coverage runs of ``make
-coverage`` on 2026-12-20, which gave 97.2% of the RTL's lines (1,678 of
-1,726 points) and 97.3% of its branches (2,418 of 2,484). The frequency
+coverage`` on 2026-12-21, which gave 97.2% of the RTL's lines (1,691 of
+1,739 points) and 97.3% of its branches (2,416 of 2,484). The frequency
 commit at an apply is hit once, by ``commit_race``'s sweep of commit
 offsets, so its margin is thin.
 
@@ -1149,7 +1150,7 @@ offsets, so its margin is thin.
      - Hits
    * - ``cov_epoch_first_sample``
      - A code epoch on the first sample of a block (``csl_nco_chk``)
-     - 17,243
+     - 19,355
    * - ``cov_epoch_last_sample``
      - A code epoch on the last sample of a block (``csl_nco_chk``)
      - 19,326
@@ -1165,10 +1166,10 @@ offsets, so its margin is thin.
      - 2
    * - ``cov_queue_drop``
      - A dump dropped at the full dump queue (``csl_dump_queue_chk``)
-     - 892
+     - 1,176
    * - ``cov_gap_dump``
      - A dump carrying the gap flag leaves the queue (``csl_dump_queue_chk``)
-     - 50
+     - 198
    * - ``cov_eight_outstanding``
      - Eight AXI write bursts outstanding (``csl_axi_wr_chk``)
      - 388,237
