@@ -765,8 +765,9 @@ limit, leaves it a survivor. At most two survivors may be waived, each with
 its reason in ``dv/mutants/waived.txt``, and none is waived today. A row
 whose line left its file in a later change is reported as gone and fails the
 target, so such a row leaves the table (``m23``, ``m34``, whose adder moved
-into ``csl_loop_add``, and ``m01``, whose field check moved a cycle earlier in
-``csl_lifecycle``).
+into ``csl_loop_add``, ``m01``, whose field check moved a cycle earlier in
+``csl_lifecycle``, and ``m38``, whose bin frequency add in ``csl_acq_post``
+became two adds and a select).
 
 Formal proofs
 -------------
