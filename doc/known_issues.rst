@@ -77,16 +77,13 @@ Targets missed or not measured
   table. Combining the two code cells around a peak gave no gain in the model
   study, so it was not built.
 * Static timing of the full design misses 384 MHz at the slow corner by
-  227.2 ps after four attempts (``make synth``: 631,857 cells, estimate of
-  the layout met by 13 ps). The best figure so far was -128.4 ps, on the RTL
-  before the last attempt. The command decision, the slot read's apply, the
-  acquisition handover and the loop CORDIC now pass. The misses start at the
-  host's staged image in the rate check's first image stage
-  (``host_rate_image_q``, -227.2 ps) and at the rate values' write register
-  (-214.3 ps), and they include the measurement buffer's products, the NCO's
-  third stage, the update file's alignment flags and the acquisition's
-  detect and bin frequency flops. The update file's version compare was then
-  moved after its slot mux, which has not been synthesized since.
+  264.5 ps at 53 endpoints after four attempts (``make synth``: 632,921
+  cells, estimate of the layout met by 3 ps). The best figure so far was
+  -128.4 ps, on the RTL before the last attempt, which missed at 1,253
+  endpoints. The command decision, the slot read's apply, the update file's
+  alignment flags, the acquisition handover and the loop CORDIC now pass.
+  The misses are the measurement buffer's products (-264.5 ps) and the rate
+  check's first image stage from the host's staged image (-186.6 ps).
   ``csl_track`` alone shows -313.2 ps static with its estimate met by 7 ps.
   Results move by up to a few hundred ps between runs of the same RTL, and by
   more on a loaded machine. Hold is timed only in the layouts.
