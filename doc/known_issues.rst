@@ -37,15 +37,15 @@ Features not built or not run
 * Gate-level simulation (``make gate``) covers the synthesized netlist, not
   the routed ones. Its two register tests run in two states. Only the reset
   check runs in four states, with idle inputs.
-* The phase jitter target over 50 ms at the top level (``loop_jitter``),
-  ``loop_pcpc_ramp`` and ``sync_sec_l5`` are in ``make test-long`` and have
-  not been run to the end. ``loop_lock_loss`` (a real loss of lock with
-  narrow loops at 1 ms) passed there. ``loop_jitter`` skips 100 ms
-  of settling before its 50 ms, so it needs about 58 million cycles, and
-  ``loop_pcpc_ramp`` about 40 million, which is three hours or more each in
-  the simulator. The 50 ms window is short against the loop's correlation
-  time of about 25 ms, so the figure it gives will carry a large sampling
-  error.
+* ``loop_jitter`` (the 50 ms top-level jitter target), ``loop_pcpc_ramp``
+  and ``sync_sec_l5`` passed in ``make test-long``, and so did
+  ``loop_lock_loss`` (a real loss of lock with narrow loops at 1 ms).
+  ``loop_jitter`` and ``loop_pcpc_ramp`` ran on the RTL before this
+  version's changes and were not run again after them. They take 58 and 40
+  million cycles, about four and three hours each in the simulator. The
+  50 ms window is short against the loop's correlation time of about 25 ms,
+  so its figure carries a large sampling error: the run gave an RMS of
+  0.499 degree, less than half the thermal sigma of 1.144 degree.
 * ``make ci`` with ``JOBS=2`` (``.ci/run`` held to two cores) took 81
   minutes on 2026-12-20, before the marker overflow test and three proofs
   joined CI and two unit tests grew. The tree as it stands was not timed on
