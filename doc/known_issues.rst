@@ -311,8 +311,9 @@ Acquisition
   but recent index would pass them.
 * The acquisition checker no longer asserts that window requests are a cycle
   apart, because the unit takes a request in every cycle and ``unit/acq``
-  sends two pushes in consecutive cycles. The host's own spacing of these
-  requests is checked by no assertion.
+  sends two pushes in consecutive cycles. ``csl_host_win_chk`` still asserts
+  that the host starts a window request only while none is outstanding, but
+  no assertion checks the idle cycle that the host leaves between them.
 * Acquisition searches only unmultiplexed codes and applies no secondary
   code, so an L2C search is refused and coherent lengths past one secondary
   chip lose correlation at its sign changes.
