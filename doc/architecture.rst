@@ -141,13 +141,16 @@ many channels can still outrun the loop unit. The check sits in the command
 decision, which keeps a few bits of code length, checked rate and interval of
 every channel in flops.
 
-If the loop unit falls behind anyway, the queue drops dumps rather than stall
-the slots. Dumps may take only 96 of its 192 entries, and the rest is kept for
-markers, so a setup change is never lost behind a backlog of dumps. Every
-drop goes to the host as an event with the channel number, and the channel's
-next dump carries a ``GAP`` flag so the loop unit reseeds its history. An
-apply waits for a later boundary while the queue holds more than 160
-entries, which keeps room for every marker already in the pipeline.
+Dumps and markers have 96 places each in the queue, counted apart, so a
+marker never takes a dump's place. A marker is never dropped. The tracking
+path reserves a marker place at every accepted start and every apply, and
+frees it when the dump side takes the marker (or an abort cancels an armed
+start). An apply waits for a later boundary, and a start is refused as busy,
+while the reservations reach the limit, so every marker in flight already
+has its place. If the loop unit falls behind its budget anyway, the queue
+drops dumps rather than stall the slots. Every drop goes to the host as an
+event with the channel number, and the channel's next dump carries a ``GAP``
+flag so the loop unit reseeds its history.
 
 The pending update file keeps an alignment entry beside each channel's loop
 update, so the two units post independently and both posts from one dump
@@ -257,7 +260,7 @@ Storage
      - 4,096 words of 32 bits, single port, tracking before acquisition
        before host
    * - Dump queue
-     - 192 entries, 1R1W, of which dumps may fill 96
+     - 192 entries, 1R1W, 96 places for dumps and 96 for markers
    * - Record FIFO
      - 96 records
    * - Measurement buffer

@@ -1266,10 +1266,12 @@ late start sets ``START_LATE``, a busy start ``START_BUSY``, and the others
      - channel below 96
      - ``BAD_CHANNEL`` (1)
    * - start
-     - stopped, no abort pending, every field legal, the shortest interval
-       within the dump rate, and the sweep of ``B`` has not started
-     - ``BUSY`` (2) if not stopped or abort pending, else ``BAD_FIELD`` (5),
-       else ``TOO_FAST`` (7), else ``LATE`` (3)
+     - stopped, no abort pending, a marker place free, every field legal,
+       the shortest interval within the dump rate, and the sweep of ``B``
+       has not started
+     - ``BUSY`` (2) if not stopped, abort pending or all 96 marker places
+       reserved, else ``BAD_FIELD`` (5), else ``TOO_FAST`` (7), else
+       ``LATE`` (3)
    * - commit
      - armed, waiting or running, the named fields legal, and the shortest
        interval within the dump rate
@@ -1289,6 +1291,33 @@ each secondary ``len`` at most 128 with ``init`` below it (or both 0),
 zero ``mask_data`` on LFSR 0 and a zero ``mask_pilot`` on LFSR 1 (each LFSR
 then feeds only its own stream). A start checks every field; a commit checks
 the fields it names.
+
+Two more rules cover fields together, and a failure of either is refused with
+``BAD_FIELD``:
+
+* With ``align`` secondary (2) and ``ST_SYNC.USE_DATA`` set, the pilot and
+  data secondary lengths must be equal unless one of them is 0. The search
+  then follows the data code and restarts both codes on its edge, so a longer
+  pilot code (NH20 against NH10 on L5, and likewise E5a and B2a) would land in
+  mid-period and its sums would be wiped with wrong signs. Such signals are
+  searched on the pilot.
+* With ``align`` bit (1) or secondary (2), one code period at the highest
+  rate that the loop unit's clamp allows must last at least 2,064 samples.
+  With ``L`` the code length and ``R`` the code rate, the command is refused
+  when::
+
+     L x 2^32 < 2064 x (R + (R >> 4))
+
+  An alignment posted for block ``T`` acts at the channel's first epoch after
+  block ``T``, and the bound puts that epoch at the one after the dump that
+  posted it (``doc/sync.rst``). A code rate of 0 always passes.
+
+A start checks both rules with its staged values. A commit checks them when it
+names ``ST_SYNC``, ``ST_INTERVAL`` or the code rate, with the values it names
+and, for the others, the channel's values as its start and the commits
+accepted since left them (a pending commit counts, a loop update does not).
+The secondary lengths and ``code_len`` always come from the start. Both rules
+therefore see the same values as the dump rate check below.
 
 Dump rate check
 ~~~~~~~~~~~~~~~
@@ -1337,12 +1366,14 @@ period of about 43 samples and would need 51 epochs, so it is refused even
 with 20-epoch intervals. The fast C/A code of the top-level tests (1,023
 chips at the maximum rate, 2,728 samples) passes with 1-epoch intervals.
 
-The budget counts dumps, not markers. A start or an apply marker costs the
-loop unit an entry as well, and a channel can apply a commit at every
-boundary. Firmware that commits on many channels at every interval can
-therefore outrun the loop unit at the shortest intervals, and the queue then
-drops dumps and reports them (see Dump queue overflow). Commits at the pace
-of normal operation, a few per second per channel, leave the budget intact.
+The budget counts dumps, not markers. Markers have places of their own in
+the dump queue (see Dump queue admission), so they never take a dump's place,
+but a start or an apply marker costs the loop unit an entry as well, and a
+channel can apply a commit at every boundary. Firmware that commits on many
+channels at every interval at the shortest intervals can therefore make the
+loop unit fall behind, and dumps are then dropped and reported. Commits at the
+pace of normal operation, a few per second per channel, leave the budget
+intact.
 
 The budget also holds only on average. A burst in which all 96 channels close
 in the same block needs every loop update on time for block ``b + 128``, and
@@ -1490,39 +1521,57 @@ without effect and without the error bit, because such a commit, applied after
 the entry's dump, restarted the channel's search. The versions and the effect
 of an entry on intervals are given in ``doc/sync.rst``.
 
-Dump queue overflow
-~~~~~~~~~~~~~~~~~~~
+Dump queue admission
+~~~~~~~~~~~~~~~~~~~~
 
-The dump queue holds 192 entries. Dumps may fill only the first 96 of them,
-and the other 96 are kept for start and apply markers, because a marker
-carries a setup change that the units behind the queue must never miss.
+The dump queue holds 192 entries: 96 places for dumps and 96 for start and
+apply markers, counted apart. A dump is admitted while fewer than 96 dumps
+wait in the queue, however many markers it holds. A marker is never dropped.
 
-A dump that finds 96 or more entries in the queue when it is pushed is
-dropped whole. The tracking path still closes the interval and restarts its
-accumulators as usual, so only the record is lost. Every drop sends one drop
-event with the channel number to the host (``track_host_queue_drop``), which
-sets ``ERR_STATUS.QUEUE_DROP``, counts the drop and keeps the channel of the
-first drop since the error bit was cleared. The channel's next dump that
-enters the queue carries the ``GAP`` flag, so the loop unit knows that its
-history does not reach back to the previous dump. A drop of a ``LAST`` dump
-leaves the flag set for the next generation's first dump, which also carries
-``FIRST``.
+Markers are kept within their 96 places by reservation. The tracking path
+counts marker reservations:
 
-An apply never meets a full queue. While the queue holds more than 160
-entries in the cycle of the channel's slot read, a commit waiting for its
-apply stays pending, exactly as if the block held no boundary, and is applied
-after a later boundary. At most 31 slots are in flight, so the 31 entries
-left above 160 take every marker already on its way. A start marker is not
-held back, because a start names its block. It finds the queue full only when
-more markers arrive than the loop unit can take, which takes dozens of
-channels restarted every few blocks. Such a marker is dropped and reported
-like a dump, and the channel's dumps of the new generation are then ignored
-behind the queue until its next start.
+* one more for every accepted start, host or acquisition, in the cycle of its
+  decision;
+* one more for every apply decided at a slot read;
+* one fewer for every marker that the dump side takes from the queue;
+* one fewer for every armed channel that an abort stops before the slot of
+  its block ``B``, because its start marker is never sent.
 
-The record writer never holds up the queue, because it drops a record that
-finds the ring's FIFO full. The queue therefore drains at the pace of the dump
-side and the loop unit. Under the dump rate check, the loop unit's rate clamp
-and commits at a normal pace, no dump is dropped.
+The count therefore covers every marker in the queue, every marker on its way
+through the slot pipeline and the start marker of every armed channel. Two
+rules keep it at 96 or below:
+
+* A commit waiting for its apply stays pending while the count is 95 or more
+  in the cycle of the channel's slot read, exactly as if the block held no
+  boundary, and is applied after a later boundary.
+* A start is refused as ``BUSY`` while the count is 96 in the cycle of its
+  decision.
+
+At most one apply and one start decision fall in one cycle, so the count can
+rise by two only from 94. Once the hold asserts, no marker is on its way
+without a reservation, so the markers in flight and in the queue are at most
+96 together and every marker finds a place. For example, 96 channels started
+for one block take all 96 reservations. Their commits wait for their
+boundaries after the dump side has taken the first start markers, about
+110 cycles each, and a start decided before that is refused as busy.
+
+A dump that finds 96 dumps waiting is dropped whole. The tracking path still
+closes the interval and restarts its accumulators as usual, so only the record
+is lost. Every drop sends one drop event with the channel number to the host
+(``track_host_queue_drop``), which sets ``ERR_STATUS.QUEUE_DROP``, counts the
+drop and keeps the channel of the first drop since the error bit was cleared.
+The channel's next dump that enters the queue carries the ``GAP`` flag, so
+the loop unit knows that its history does not reach back to the previous dump.
+A drop of a ``LAST`` dump leaves the flag set for the next generation's first
+dump, which also carries ``FIRST``.
+
+The drop is a guard for a loop unit that falls behind its budget. Under the
+dump rate check, the loop unit's rate clamp and commits at a normal pace, no
+dump is dropped, and markers cannot cause a drop because they never take a
+dump's place. The record writer never holds up the queue, because it drops a
+record that finds the ring's FIFO full, so the queue drains at the pace of the
+dump side and the loop unit.
 
 Meeting points
 --------------

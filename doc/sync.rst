@@ -446,21 +446,23 @@ version alone, so a firmware loop that commits the carrier frequency at every
 boundary does not cost the channel its alignment.
 
 One bit is enough. A commit is applied only in the block after an interval
-boundary, and every interval is longer than 2,048 samples, so at most one
-commit is applied between a dump and its target block. The interval bound
-comes from the dump rate check of starts and commits in the interface
-specification together with the code rate clamp of the loop unit
-(``doc/loop.rst``), which keeps a loop from raising the rate past what the
-check allowed for.
+boundary, and every epoch of a channel with ``align`` bit or secondary lasts
+at least 2,064 samples, so at most one commit is applied between a dump and
+its target block. The epoch bound is a field rule of starts and commits in the
+interface specification. It takes the code period at the highest rate that
+the loop unit's code rate clamp (``doc/loop.rst``) allows, so a loop cannot
+raise the rate past it.
 
 In the channel's slot of the target block ``T`` the entry is merged into the
 context if the channel is running or stopping (otherwise it is dropped). It
 sets the channel's align-pending flag and, with ``sec_valid``, a restart of
 both secondary codes at ``sec_index``. Nothing changes in the
 samples of block ``T`` itself. The effect comes at the channel's first prompt
-epoch after sample ``16 T``, which is the end of epoch ``n + 1``, because
-``16 T`` lies 2,033 to 2,048 samples after that epoch began and every epoch is
-longer than 2,048 samples:
+epoch after block ``T``, which is the end of epoch ``n + 1``, because ``16 T``
+lies 2,033 to 2,048 samples after that epoch began and every epoch lasts at
+least 2,064 samples, so it ends in block ``T + 1`` or later. An epoch of
+2,050 samples could end two samples into block ``T``, and the alignment would
+then act one epoch late. The field rule refuses such a setup:
 
 * The 1-epoch interval closes there as usual, and its dump still has
   ``aligned`` clear.
@@ -474,8 +476,10 @@ longer than 2,048 samples:
   together in the signal, as the codes of L5, E5a and B2a do. The search
   finds only the phase of the code it follows, so with ``USE_DATA`` set and
   a pilot code longer than the data code (NH20 against NH10 on L5) the pilot
-  index is right in only part of the searches. Firmware must search on the
-  pilot for such signals, because the design does not refuse the setting.
+  index would be right in only part of the searches. A start or commit that
+  sets ``USE_DATA`` with ``align`` secondary and two non-zero secondary
+  lengths that differ is therefore refused with ``BAD_FIELD``, and such
+  signals are searched on the pilot.
 
 The interval rule is therefore: a running channel whose ``align`` is not code
 and which is not aligned closes every interval after one epoch; otherwise an
