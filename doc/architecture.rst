@@ -130,7 +130,7 @@ ready handshake:
    ring.
 
 The units behind the queue take one entry at a time, and the loop unit, the
-slowest of them, takes up to 213 cycles an entry. 96 dumps of 213 cycles fit
+slowest of them, takes up to 208 cycles an entry. 96 dumps of 208 cycles fit
 into 128 blocks, so starts and commits are checked against one dump per
 channel every 128 blocks. The check multiplies: the shortest interval the
 channel can run must reach 2,176 samples (136 blocks), and a command that
@@ -145,9 +145,11 @@ Dumps and markers have 96 places each in the queue, counted apart, so a
 marker never takes a dump's place. A marker is never dropped. The tracking
 path reserves a marker place at every accepted start and every apply, and
 frees it when the dump side takes the marker (or an abort cancels an armed
-start). An apply waits for a later boundary, and a start is refused as busy,
-while the reservations reach the limit, so every marker in flight already
-has its place. If the loop unit falls behind its budget anyway, the queue
+start). An apply waits for a later boundary, a host start is refused as busy
+and an acquisition start waits while the reservations reach the limit, so
+every marker in flight already has its place. Markers still take the loop
+unit's time, which the dump rate check does not budget, so a commit round on
+many channels at the shortest intervals can make the loop unit fall behind. If the loop unit falls behind its budget anyway, the queue
 drops dumps rather than stall the slots. Every drop goes to the host as an
 event with the channel number, and the channel's next dump carries a ``GAP``
 flag so the loop unit reseeds its history.

@@ -1295,18 +1295,22 @@ the fields it names.
 Two more rules cover fields together, and a failure of either is refused with
 ``BAD_FIELD``:
 
-* With ``align`` secondary (2) and ``ST_SYNC.USE_DATA`` set, the pilot and
-  data secondary lengths must be equal unless one of them is 0. The search
-  then follows the data code and restarts both codes on its edge, so a longer
-  pilot code (NH20 against NH10 on L5, and likewise E5a and B2a) would land in
-  mid-period and its sums would be wiped with wrong signs. Such signals are
-  searched on the pilot.
+* With ``align`` secondary (2), the followed code (the data code with
+  ``ST_SYNC.USE_DATA`` set, else the pilot code) must have a non-zero
+  secondary length, and the other code's length, when not 0, must divide it.
+  The alignment post restarts both codes at index 0 where the followed code
+  starts its period, and the other code starts its own period there only when
+  its length divides the followed one. For example, L5 (pilot NH20, data
+  NH10) is accepted with ``USE_DATA`` clear and refused with it set, because
+  an NH20 pilot restarted on an NH10 edge lands in mid-period in half the
+  searches and its sums are wiped with wrong signs. E5a (100 and 20) and B2a
+  (100 and 5) are likewise searched on the pilot.
 * With ``align`` bit (1) or secondary (2), one code period at the highest
   rate that the loop unit's clamp allows must last at least 2,064 samples.
-  With ``L`` the code length and ``R`` the code rate, the command is refused
-  when::
+  With ``L`` the code length, ``R`` the code rate and ``R_max = min(R + (R >>
+  4), 0x60000000)``, the command is refused when::
 
-     L x 2^32 < 2064 x (R + (R >> 4))
+     L x 2^32 < 2064 x R_max
 
   An alignment posted for block ``T`` acts at the channel's first epoch after
   block ``T``, and the bound puts that epoch at the one after the dump that
@@ -1317,16 +1321,19 @@ names ``ST_SYNC``, ``ST_INTERVAL`` or the code rate, with the values it names
 and, for the others, the channel's values as its start and the commits
 accepted since left them (a pending commit counts, a loop update does not).
 The secondary lengths and ``code_len`` always come from the start. Both rules
-therefore see the same values as the dump rate check below.
+therefore see the same values as the dump rate check below. Here and
+everywhere else, a commit names ``ST_INTERVAL`` when ``ST_MASK`` bit 3 is
+set. Bit 4 (``one_bit``) alone does not name it, so a commit of the input
+mode neither clears the alignment nor restarts a search.
 
 Dump rate check
 ~~~~~~~~~~~~~~~
 
 The dump path behind the tracking path (dump queue, dump side, loop unit and
 record writer) takes one entry at a time, and the loop unit is the slowest
-stage at up to 213 cycles an entry. 96 dumps of 213 cycles take 20,448
-cycles, which fits into 128 blocks (20,480 cycles), so every channel may dump
-once per 128 blocks (2,048 samples). A start or a commit that would let a
+stage at up to 208 cycles an entry, dump or marker. 96 dumps of 208 cycles
+take 19,968 cycles, which fits into 128 blocks (20,480 cycles), so every
+channel may dump once per 128 blocks (2,048 samples). A start or a commit that would let a
 channel close intervals faster is refused with ``TOO_FAST`` (7), which sets
 ``ERR_STATUS.CMD_REFUSED`` like the other refusals.
 
@@ -1367,19 +1374,27 @@ with 20-epoch intervals. The fast C/A code of the top-level tests (1,023
 chips at the maximum rate, 2,728 samples) passes with 1-epoch intervals.
 
 The budget counts dumps, not markers. Markers have places of their own in
-the dump queue (see Dump queue admission), so they never take a dump's place,
-but a start or an apply marker costs the loop unit an entry as well, and a
-channel can apply a commit at every boundary. Firmware that commits on many
-channels at every interval at the shortest intervals can therefore make the
-loop unit fall behind, and dumps are then dropped and reported. Commits at the
-pace of normal operation, a few per second per channel, leave the budget
-intact.
+the dump queue (see Dump queue admission), so a marker never takes a dump's
+place. A marker does take the loop unit's time, up to 208 cycles like a dump,
+and a channel can apply a commit at every boundary. The budget leaves 512
+cycles in 128 blocks, about two markers, so a commit round on many channels
+that close their intervals in the same block can make the loop unit fall
+behind at the shortest intervals. For example, 96 channels with 2,176-sample
+intervals that all close in one block and all commit once would leave 36
+dumps of the third burst without a place at the worst-case entry time, and
+updates of the second burst would miss their block. No dump is lost when the
+intervals are at least 96 x 2 x 208 / 10 = 3,994 samples (one dump and one
+marker for each channel), or when firmware spreads a commit round so that
+fewer than three channels apply in each block. The loop unit measured about
+110 cycles an entry in the top-level tests, at which 96 channels committing at
+every 2,176-sample interval were seen to keep up. Commits at the pace of
+normal operation, a few per second per channel, leave the budget intact.
 
-The budget also holds only on average. A burst in which all 96 channels close
-in the same block needs every loop update on time for block ``b + 128``, and
-that requires the loop unit to take at most 208 cycles an entry (96 x 208
-cycles from the first dump's arrival, about 77 cycles after the sweep starts,
-end 435 cycles before block ``b + 128`` is handed over).
+A burst in which all 96 channels close in the same block needs every loop
+update on time for block ``b + 128``. The first dump reaches the loop unit
+about 77 cycles after the sweep of ``b`` starts, so at 208 cycles an entry the
+last update is posted 77 + 96 x 208 = 20,045 cycles after that, 435 cycles
+before block ``b + 128`` is handed over.
 
 Start
 ~~~~~
@@ -1535,26 +1550,42 @@ counts marker reservations:
   decision;
 * one more for every apply decided at a slot read;
 * one fewer for every marker that the dump side takes from the queue;
-* one fewer for every armed channel that an abort stops before the slot of
-  its block ``B``, because its start marker is never sent.
+* one fewer for every armed channel whose slot read finds an abort pending,
+  which stops the channel without sending its start marker. This includes a
+  slot read in the channel's block ``B`` itself.
 
 The count therefore covers every marker in the queue, every marker on its way
-through the slot pipeline and the start marker of every armed channel. Two
+through the slot pipeline and the start marker of every armed channel. Three
 rules keep it at 96 or below:
 
-* A commit waiting for its apply stays pending while the count is 95 or more
-  in the cycle of the channel's slot read, exactly as if the block held no
-  boundary, and is applied after a later boundary.
-* A start is refused as ``BUSY`` while the count is 96 in the cycle of its
-  decision.
+* A commit waiting for its apply stays pending while the count is 96 in the
+  cycle of the channel's slot read, or 95 in a cycle in which a start is
+  accepted, exactly as if the block held no boundary, and is applied after a
+  later boundary.
+* A host start is refused as ``BUSY`` while the count is 96 in the cycle of
+  its decision.
+* An acquisition handover start waits while the count is 96 and is decided by
+  the usual rules once a reservation is free. It cannot wait for ever, because
+  its channel is stopped, so at most 95 channels are armed and at least one
+  reservation belongs to a marker that the dump side will take.
 
-At most one apply and one start decision fall in one cycle, so the count can
-rise by two only from 94. Once the hold asserts, no marker is on its way
-without a reservation, so the markers in flight and in the queue are at most
-96 together and every marker finds a place. For example, 96 channels started
-for one block take all 96 reservations. Their commits wait for their
-boundaries after the dump side has taken the first start markers, about
-110 cycles each, and a start decided before that is refused as busy.
+The counts as they stand at the start of a cycle decide that cycle's
+admissions, holds and refusals, and a place freed by the dump side in a cycle
+can be taken from the next cycle on. At most one apply and one start decision
+fall in one cycle, and the rules above stop the pair at 95, so the count never
+passes 96. Once the hold asserts, no marker is on its way without a
+reservation, so the markers in flight and in the queue are at most 96 together
+and every marker finds a place.
+
+For example, 96 channels started for one block take all 96 reservations. The
+start markers enter the queue from about 77 cycles into the sweep of ``B``
+and the dump side takes them as the loop unit frees it, about 110 cycles
+each. A channel whose arm epoch falls in block ``B`` and whose commit waits
+then has its apply held in block ``B + 1`` while the count is still 96, and
+applied at its next boundary. A start that meets a count of 96 is answered
+``BUSY``, which then means that all marker places are reserved rather than
+that the channel is not stopped, and firmware can start it again a few blocks
+later.
 
 A dump that finds 96 dumps waiting is dropped whole. The tracking path still
 closes the interval and restarts its accumulators as usual, so only the record
@@ -1585,6 +1616,15 @@ Meeting points
    * - Commit and apply of one channel in one cycle
      - The apply sees the entry as it was before the commit, and the commit
        waits for the next boundary
+   * - Dump push and a dump taken by the dump side in one cycle
+     - The push sees the count of waiting dumps as it was at the start of the
+       cycle, so at 96 it is dropped
+   * - Start or apply decision and a marker taken in one cycle
+     - The decision sees the reservation count as it was at the start of the
+       cycle, and the freed place counts from the next cycle
+   * - Abort and the slot of block ``B`` of an armed channel
+     - An abort pending at that slot read stops the channel there. No start
+       marker is sent, and the reservation is returned in that cycle
    * - Two commits to one channel before its apply
      - Merged field by field, the later value wins
    * - Start and the sweep of ``B``

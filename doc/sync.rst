@@ -476,10 +476,13 @@ then act one epoch late. The field rule refuses such a setup:
   together in the signal, as the codes of L5, E5a and B2a do. The search
   finds only the phase of the code it follows, so with ``USE_DATA`` set and
   a pilot code longer than the data code (NH20 against NH10 on L5) the pilot
-  index would be right in only part of the searches. A start or commit that
-  sets ``USE_DATA`` with ``align`` secondary and two non-zero secondary
-  lengths that differ is therefore refused with ``BAD_FIELD``, and such
-  signals are searched on the pilot.
+  index would be right in only part of the searches. The post's index is
+  0, at the start of the followed code's period, which is also the start of
+  the other code's period when the other code's length divides the followed
+  one. A start or commit with ``align`` secondary is therefore refused with
+  ``BAD_FIELD`` unless the followed code has a secondary length and the other
+  code's length, when not 0, divides it. L5, E5a and B2a are searched on the
+  pilot.
 
 The interval rule is therefore: a running channel whose ``align`` is not code
 and which is not aligned closes every interval after one epoch; otherwise an
@@ -573,7 +576,7 @@ the loop unit, which holds the dump from the cycle it is taken. Because the
 write-back takes the SRAM's one port, the unit takes at most one entry that
 writes every two cycles. In ``unit/sync`` (``make test UNITS=sync``) the
 largest burst held 130 entries and the longest took 249 cycles, with the loop
-side ready in 90 % of the cycles, against a budget of about 213 cycles per
+side ready in 90 % of the cycles, against a budget of 208 cycles per
 dump. Every post is therefore made long before its target block as long as
 the loop unit takes entries within its own budget.
 
