@@ -193,41 +193,7 @@ package csl_pkg;
     logic                         epoch_reset;
   } csl_lfsr_setup_t;
 
-  typedef struct packed {
-    csl_lfsr_setup_t [1:0]      lfsr;
-    logic                       pilot_mem;
-    logic                       data_mem;
-    logic                       mux;
-    logic [CSL_BOC_W-1:0]       boc_log2;
-    logic [CSL_CODE_ADDR_W-1:0] mem_base_pilot;
-    logic [CSL_CODE_ADDR_W-1:0] mem_base_data;
-    logic [CSL_CHIP_W-1:0]      code_len;
-    logic [CSL_SEC_MAX-1:0]     sec_pilot;
-    logic [CSL_SEC_LEN_W-1:0]   sec_pilot_len;
-    logic [CSL_SEC_INDEX_W-1:0] sec_pilot_init;
-    logic [CSL_SEC_MAX-1:0]     sec_data;
-    logic [CSL_SEC_LEN_W-1:0]   sec_data_len;
-    logic [CSL_SEC_INDEX_W-1:0] sec_data_init;
-    logic [CSL_OFFSET_W-1:0]    offset_early;
-    logic [CSL_OFFSET_W-1:0]    offset_very_early;
-    logic [CSL_INTERVAL_W-1:0]  interval_epochs;
-    csl_align_e                 align;
-    logic [CSL_SHIFT_W-1:0]     sum_shift;
-    logic                       one_bit;
-    csl_loop_cfg_t              loop_cfg;
-    logic [CSL_SYNC_CFG_W-1:0]  sync_cfg;
-  } csl_setup_t;
-
-  // Loop and dump-side words of a channel, which stay out of the slot pipeline
-  typedef struct packed {
-    logic [CSL_SYNC_CFG_W-1:0] sync_cfg;
-    csl_loop_cfg_t             loop_cfg;
-  } csl_cfg_words_t;
-
-  localparam int unsigned CSL_CFG_W = $bits(csl_cfg_words_t);
-
-  // The setup as the slots and the setup banks carry it: csl_setup_t without
-  // its last two fields, so a slice of the upper bits converts one to the other
+  // The setup as the slots and the setup banks carry it
   typedef struct packed {
     csl_lfsr_setup_t [1:0]      lfsr;
     logic                       pilot_mem;
@@ -251,17 +217,22 @@ package csl_pkg;
     logic                       one_bit;
   } csl_slot_setup_t;
 
-  // The loop and sync words are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic csl_slot_setup_t csl_slot_setup(input csl_setup_t setup);
-    return csl_slot_setup_t'(setup[$bits(csl_setup_t)-1:CSL_CFG_W]);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Channel setup: the slot part in the upper bits, then the loop and
+  // dump-side words, which stay out of the slot pipeline
+  typedef struct packed {
+    csl_slot_setup_t           slot;
+    csl_loop_cfg_t             loop_cfg;
+    logic [CSL_SYNC_CFG_W-1:0] sync_cfg;
+  } csl_setup_t;
 
-  function automatic csl_setup_t csl_full_setup(input csl_slot_setup_t setup,
-                                                input csl_cfg_words_t words);
-    return csl_setup_t'({setup, words.loop_cfg, words.sync_cfg});
-  endfunction
+  // Loop and dump-side words of a channel as the register file beside the
+  // banks holds them
+  typedef struct packed {
+    logic [CSL_SYNC_CFG_W-1:0] sync_cfg;
+    csl_loop_cfg_t             loop_cfg;
+  } csl_cfg_words_t;
+
+  localparam int unsigned CSL_CFG_W = $bits(csl_cfg_words_t);
 
   // Channel context, one word of a bank
   typedef logic signed [CSL_ACC_W-1:0] csl_acc_t;

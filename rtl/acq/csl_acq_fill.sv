@@ -40,7 +40,7 @@ module csl_acq_fill
   logic                                        chip_last;
 
   // LFSR source
-  csl_setup_t                                  setup;
+  csl_slot_setup_t                             setup;
   csl_codegen_gen_t                            gen;
   csl_codegen_gen_t                            gen_next;
   csl_codegen_gen_t                            gen_first;

@@ -27,13 +27,6 @@ module csl_track_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // The slot's setup is csl_setup_t without its loop and sync words, converted
-  // by a slice, so a field added to one struct and not the other must stop
-  // the build
-  if ($bits(csl_slot_setup_t) + CSL_CFG_W != $bits(csl_setup_t)) begin : g_setup_split
-    $error("csl_slot_setup_t and csl_setup_t have drifted apart");
-  end
-
   // Sweep: channel c in cycle c after the block, bank c mod 2, word c/2
   sweep_starts_at_channel_zero :
   assert property (@(posedge clk) disable iff (!rst_n)

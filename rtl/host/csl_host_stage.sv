@@ -60,9 +60,9 @@ module csl_host_stage
     if (addr[1:0] != 2'b00) begin
       stage_regs_hit = 1'b0;
     end else if (addr[15:4] == AddrStSecPilot[15:4]) begin
-      read_value = stage_image.setup.sec_pilot[32*sec_word+:32];
+      read_value = stage_image.setup.slot.sec_pilot[32*sec_word+:32];
     end else if (addr[15:4] == AddrStSecData[15:4]) begin
-      read_value = stage_image.setup.sec_data[32*sec_word+:32];
+      read_value = stage_image.setup.slot.sec_data[32*sec_word+:32];
     end else if (addr[15:5] == AddrStLoop[15:5]) begin
       read_value = stage_image.setup.loop_cfg[loop_word];
     end else begin
@@ -83,7 +83,7 @@ module csl_host_stage
           read_value = 32'(stage_image.code_chip);
         end
         AddrStCodeLen: begin
-          read_value = 32'(stage_image.setup.code_len);
+          read_value = 32'(stage_image.setup.slot.code_len);
         end
         AddrStStartLo: begin
           read_value = stage_image.start_block[31:0];
@@ -94,16 +94,16 @@ module csl_host_stage
         AddrStGenCtrl: begin
           read_value = {
             25'd0,
-            stage_image.setup.boc_log2,
+            stage_image.setup.slot.boc_log2,
             1'b0,
-            stage_image.setup.mux,
-            stage_image.setup.data_mem,
-            stage_image.setup.pilot_mem
+            stage_image.setup.slot.mux,
+            stage_image.setup.slot.data_mem,
+            stage_image.setup.slot.pilot_mem
           };
         end
         AddrStMemBase: begin
           read_value = {
-            4'd0, stage_image.setup.mem_base_data, 4'd0, stage_image.setup.mem_base_pilot
+            4'd0, stage_image.setup.slot.mem_base_data, 4'd0, stage_image.setup.slot.mem_base_pilot
           };
         end
         AddrStLfsr, AddrStLfsr + 16'h0004, AddrStLfsr + 16'h0008, AddrStLfsr + 16'h000C,
@@ -111,18 +111,18 @@ module csl_host_stage
         AddrStLfsr + 16'h0024, AddrStLfsr + 16'h0028, AddrStLfsr + 16'h002C,
         AddrStLfsr + 16'h0030, AddrStLfsr + 16'h0034: begin
           unique case (lfsr_word[2:0])
-            3'd0: read_value = 32'(stage_image.setup.lfsr[lfsr_word[3]].taps);
-            3'd1: read_value = 32'(stage_image.setup.lfsr[lfsr_word[3]].init);
-            3'd2: read_value = 32'(stage_image.setup.lfsr[lfsr_word[3]].mask_pilot);
-            3'd3: read_value = 32'(stage_image.setup.lfsr[lfsr_word[3]].mask_data);
-            3'd4: read_value = 32'(stage_image.setup.lfsr[lfsr_word[3]].short_len);
+            3'd0: read_value = 32'(stage_image.setup.slot.lfsr[lfsr_word[3]].taps);
+            3'd1: read_value = 32'(stage_image.setup.slot.lfsr[lfsr_word[3]].init);
+            3'd2: read_value = 32'(stage_image.setup.slot.lfsr[lfsr_word[3]].mask_pilot);
+            3'd3: read_value = 32'(stage_image.setup.slot.lfsr[lfsr_word[3]].mask_data);
+            3'd4: read_value = 32'(stage_image.setup.slot.lfsr[lfsr_word[3]].short_len);
             default: begin
               read_value = {
                 22'd0,
-                stage_image.setup.lfsr[lfsr_word[3]].epoch_reset,
-                stage_image.setup.lfsr[lfsr_word[3]].galois,
+                stage_image.setup.slot.lfsr[lfsr_word[3]].epoch_reset,
+                stage_image.setup.slot.lfsr[lfsr_word[3]].galois,
                 3'd0,
-                stage_image.setup.lfsr[lfsr_word[3]].stages
+                stage_image.setup.slot.lfsr[lfsr_word[3]].stages
               };
             end
           endcase
@@ -130,28 +130,29 @@ module csl_host_stage
         AddrStSecCtrl: begin
           read_value = {
             1'b0,
-            stage_image.setup.sec_data_init,
-            stage_image.setup.sec_data_len,
+            stage_image.setup.slot.sec_data_init,
+            stage_image.setup.slot.sec_data_len,
             1'b0,
-            stage_image.setup.sec_pilot_init,
-            stage_image.setup.sec_pilot_len
+            stage_image.setup.slot.sec_pilot_init,
+            stage_image.setup.slot.sec_pilot_len
           };
         end
         AddrStCorr: begin
           read_value = {
-            19'd0, stage_image.setup.offset_very_early, 3'd0, stage_image.setup.offset_early
+            19'd0, stage_image.setup.slot.offset_very_early,
+            3'd0, stage_image.setup.slot.offset_early
           };
         end
         AddrStInterval: begin
           read_value = {
             15'd0,
-            stage_image.setup.one_bit,
+            stage_image.setup.slot.one_bit,
             2'd0,
-            stage_image.setup.sum_shift,
+            stage_image.setup.slot.sum_shift,
             2'd0,
-            stage_image.setup.align,
+            stage_image.setup.slot.align,
             3'd0,
-            stage_image.setup.interval_epochs
+            stage_image.setup.slot.interval_epochs
           };
         end
         AddrStMask: begin
@@ -172,40 +173,40 @@ module csl_host_stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_image <= '0;
-      stage_image.setup.offset_early <= OffsetReset;
-      stage_image.setup.offset_very_early <= OffsetReset;
-      stage_image.setup.interval_epochs <= IntervalReset;
+      stage_image.setup.slot.offset_early <= OffsetReset;
+      stage_image.setup.slot.offset_very_early <= OffsetReset;
+      stage_image.setup.slot.interval_epochs <= IntervalReset;
       stage_mask <= '0;
     end else if (regs_stage_write) begin
       if (addr[15:4] == AddrStSecPilot[15:4]) begin
-        stage_image.setup.sec_pilot[32*sec_word+:32] <= wdata;
+        stage_image.setup.slot.sec_pilot[32*sec_word+:32] <= wdata;
       end
       if (addr[15:4] == AddrStSecData[15:4]) begin
-        stage_image.setup.sec_data[32*sec_word+:32] <= wdata;
+        stage_image.setup.slot.sec_data[32*sec_word+:32] <= wdata;
       end
       if (addr[15:5] == AddrStLoop[15:5]) begin
         stage_image.setup.loop_cfg[loop_word] <= wdata;
       end
       for (int g = 0; g < 2; g++) begin
         if (addr == AddrStLfsr + 16'(LfsrStride * g)) begin
-          stage_image.setup.lfsr[g].taps <= wdata[CSL_LFSR_W-1:0];
+          stage_image.setup.slot.lfsr[g].taps <= wdata[CSL_LFSR_W-1:0];
         end
         if (addr == AddrStLfsr + 16'(LfsrStride * g + 4)) begin
-          stage_image.setup.lfsr[g].init <= wdata[CSL_LFSR_W-1:0];
+          stage_image.setup.slot.lfsr[g].init <= wdata[CSL_LFSR_W-1:0];
         end
         if (addr == AddrStLfsr + 16'(LfsrStride * g + 8)) begin
-          stage_image.setup.lfsr[g].mask_pilot <= wdata[CSL_LFSR_W-1:0];
+          stage_image.setup.slot.lfsr[g].mask_pilot <= wdata[CSL_LFSR_W-1:0];
         end
         if (addr == AddrStLfsr + 16'(LfsrStride * g + 12)) begin
-          stage_image.setup.lfsr[g].mask_data <= wdata[CSL_LFSR_W-1:0];
+          stage_image.setup.slot.lfsr[g].mask_data <= wdata[CSL_LFSR_W-1:0];
         end
         if (addr == AddrStLfsr + 16'(LfsrStride * g + 16)) begin
-          stage_image.setup.lfsr[g].short_len <= wdata[CSL_SHORT_W-1:0];
+          stage_image.setup.slot.lfsr[g].short_len <= wdata[CSL_SHORT_W-1:0];
         end
         if (addr == AddrStLfsr + 16'(LfsrStride * g + 20)) begin
-          stage_image.setup.lfsr[g].stages <= wdata[CSL_LFSR_STAGES_W-1:0];
-          stage_image.setup.lfsr[g].galois <= wdata[8];
-          stage_image.setup.lfsr[g].epoch_reset <= wdata[9];
+          stage_image.setup.slot.lfsr[g].stages <= wdata[CSL_LFSR_STAGES_W-1:0];
+          stage_image.setup.slot.lfsr[g].galois <= wdata[8];
+          stage_image.setup.slot.lfsr[g].epoch_reset <= wdata[9];
         end
       end
       unique case (addr)
@@ -214,34 +215,34 @@ module csl_host_stage
         AddrStCodeRate: stage_image.code_rate <= wdata;
         AddrStCodeFrac: stage_image.code_frac <= wdata;
         AddrStCodeChip: stage_image.code_chip <= wdata[CSL_CHIP_W-1:0];
-        AddrStCodeLen: stage_image.setup.code_len <= wdata[CSL_CHIP_W-1:0];
+        AddrStCodeLen: stage_image.setup.slot.code_len <= wdata[CSL_CHIP_W-1:0];
         AddrStStartLo: stage_image.start_block[31:0] <= wdata;
         AddrStStartHi: stage_image.start_block[CSL_BLOCK_INDEX_W-1:32] <= wdata[27:0];
         AddrStGenCtrl: begin
-          stage_image.setup.pilot_mem <= wdata[0];
-          stage_image.setup.data_mem <= wdata[1];
-          stage_image.setup.mux <= wdata[2];
-          stage_image.setup.boc_log2 <= wdata[6:4];
+          stage_image.setup.slot.pilot_mem <= wdata[0];
+          stage_image.setup.slot.data_mem <= wdata[1];
+          stage_image.setup.slot.mux <= wdata[2];
+          stage_image.setup.slot.boc_log2 <= wdata[6:4];
         end
         AddrStMemBase: begin
-          stage_image.setup.mem_base_pilot <= wdata[11:0];
-          stage_image.setup.mem_base_data  <= wdata[27:16];
+          stage_image.setup.slot.mem_base_pilot <= wdata[11:0];
+          stage_image.setup.slot.mem_base_data  <= wdata[27:16];
         end
         AddrStSecCtrl: begin
-          stage_image.setup.sec_pilot_len  <= wdata[7:0];
-          stage_image.setup.sec_pilot_init <= wdata[14:8];
-          stage_image.setup.sec_data_len   <= wdata[23:16];
-          stage_image.setup.sec_data_init  <= wdata[30:24];
+          stage_image.setup.slot.sec_pilot_len  <= wdata[7:0];
+          stage_image.setup.slot.sec_pilot_init <= wdata[14:8];
+          stage_image.setup.slot.sec_data_len   <= wdata[23:16];
+          stage_image.setup.slot.sec_data_init  <= wdata[30:24];
         end
         AddrStCorr: begin
-          stage_image.setup.offset_early <= wdata[4:0];
-          stage_image.setup.offset_very_early <= wdata[12:8];
+          stage_image.setup.slot.offset_early <= wdata[4:0];
+          stage_image.setup.slot.offset_very_early <= wdata[12:8];
         end
         AddrStInterval: begin
-          stage_image.setup.interval_epochs <= wdata[4:0];
-          stage_image.setup.align <= csl_align_e'(wdata[9:8]);
-          stage_image.setup.sum_shift <= wdata[13:12];
-          stage_image.setup.one_bit <= wdata[16];
+          stage_image.setup.slot.interval_epochs <= wdata[4:0];
+          stage_image.setup.slot.align <= csl_align_e'(wdata[9:8]);
+          stage_image.setup.slot.sum_shift <= wdata[13:12];
+          stage_image.setup.slot.one_bit <= wdata[16];
         end
         AddrStMask: stage_mask <= wdata[CSL_FIELDS-1:0];
         AddrStSync: stage_image.setup.sync_cfg <= wdata[CSL_SYNC_CFG_W-1:0];

@@ -201,7 +201,7 @@ module csl_codegen_stage
   csl_word_sel_e                 word_sel_step_in [STEPS];
   csl_word_sel_e                 word_sel_step_out[STEPS];
   csl_codegen_chip_t [STEPS-1:0] chip_chain;
-  csl_setup_t                    step_setup       [STEPS];
+  csl_slot_setup_t               step_setup       [STEPS];
   steps_t                        step_count       [STEPS];
 
   assign gen_step_in[0] = gen_start_in;
@@ -222,8 +222,8 @@ module csl_codegen_stage
   assign word_sel_step_in[6] = word_sel_s3;
   assign word_sel_step_in[7] = word_sel_s4;
 
-  // The step takes the whole setup type, and reads none of the loop words.
-  // After stage 1 its code_len is the last chip index, see PREMASKED.
+  // Setup of the steps: after stage 1 its code_len is the last chip index,
+  // see PREMASKED
   csl_slot_setup_t step_last_s1;
   csl_slot_setup_t step_last_s2;
   csl_slot_setup_t step_last_s3;
@@ -240,14 +240,14 @@ module csl_codegen_stage
     step_last_s4.code_len = code_last_s4;
   end
 
-  assign step_setup[0] = csl_full_setup(slot_in.setup, '0);
-  assign step_setup[1] = csl_full_setup(slot_in.setup, '0);
-  assign step_setup[2] = csl_full_setup(step_last_s1, '0);
-  assign step_setup[3] = csl_full_setup(step_last_s1, '0);
-  assign step_setup[4] = csl_full_setup(step_last_s2, '0);
-  assign step_setup[5] = csl_full_setup(step_last_s2, '0);
-  assign step_setup[6] = csl_full_setup(step_last_s3, '0);
-  assign step_setup[7] = csl_full_setup(step_last_s4, '0);
+  assign step_setup[0] = slot_in.setup;
+  assign step_setup[1] = slot_in.setup;
+  assign step_setup[2] = step_last_s1;
+  assign step_setup[3] = step_last_s1;
+  assign step_setup[4] = step_last_s2;
+  assign step_setup[5] = step_last_s2;
+  assign step_setup[6] = step_last_s3;
+  assign step_setup[7] = step_last_s4;
 
   assign step_count[0] = steps_in;
   assign step_count[1] = steps_in;

@@ -11,7 +11,7 @@ module csl_codegen_step
 ) (
     // The correlator and interval fields of the setup are not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  csl_setup_t        setup,
+    input  csl_slot_setup_t   setup,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic              enable,
     input  csl_codegen_gen_t  gen_in,

@@ -208,7 +208,7 @@ module csl_ctx_store
         bank_addr[bank] = readback_channel[CSL_BANK_ADDR_W:1];
       end
       bank_wdata[bank]       = start_here ? start_ctx : wb_store_ctx;
-      bank_setup_wdata[bank] = start_here ? csl_slot_setup(start_want_image.setup) :
+      bank_setup_wdata[bank] = start_here ? start_want_image.setup.slot :
           wb_store_setup;
     end
   end

@@ -207,14 +207,14 @@ module csl_lifecycle
   /* verilator lint_off UNUSEDSIGNAL */
 
   function automatic field_check_t field_check(csl_cmd_t command);
-    csl_setup_t   setup;
+    csl_slot_setup_t setup;
     logic         rate_ok;
     logic         code_ok;
     logic         interval_fields_ok;
     logic         offsets_ok;
     field_check_t check;
 
-    setup = command.image.setup;
+    setup = command.image.setup.slot;
     rate_ok = command.image.code_rate <= CSL_RATE_MAX;
     code_ok = (setup.code_len >= CSL_CHIP_W'(CSL_CODE_LEN_MIN)) &&
         (command.image.code_chip < setup.code_len) &&
@@ -361,9 +361,9 @@ module csl_lifecycle
     logic        [  RATE_SCALED_W:0] rounded_sum;
     logic        [CSL_CHIP_W-1:0]    length;
 
-    length = command.image.setup.code_len;
-    view.epochs = (command.image.setup.align == CSL_ALIGN_CODE) ?
-        command.image.setup.interval_epochs : CSL_INTERVAL_W'(1);
+    length = command.image.setup.slot.code_len;
+    view.epochs = (command.image.setup.slot.align == CSL_ALIGN_CODE) ?
+        command.image.setup.slot.interval_epochs : CSL_INTERVAL_W'(1);
     view.length = (length > CSL_CHIP_W'({RATE_LENGTH_W{1'b1}})) ? '1 :
         length[RATE_LENGTH_W-1:0];
     scaled = RATE_SCALED_W'(command.image.code_rate) *
@@ -559,12 +559,12 @@ module csl_lifecycle
   assign life_commit_mask = cmd.mask;
   assign life_commit_fields.carr_freq = cmd_image.carr_freq;
   assign life_commit_fields.code_rate = cmd_image.code_rate;
-  assign life_commit_fields.offset_early = cmd_setup.offset_early;
-  assign life_commit_fields.offset_very_early = cmd_setup.offset_very_early;
-  assign life_commit_fields.interval_epochs = cmd_setup.interval_epochs;
-  assign life_commit_fields.align = cmd_setup.align;
-  assign life_commit_fields.sum_shift = cmd_setup.sum_shift;
-  assign life_commit_fields.one_bit = cmd_setup.one_bit;
+  assign life_commit_fields.offset_early = cmd_setup.slot.offset_early;
+  assign life_commit_fields.offset_very_early = cmd_setup.slot.offset_very_early;
+  assign life_commit_fields.interval_epochs = cmd_setup.slot.interval_epochs;
+  assign life_commit_fields.align = cmd_setup.slot.align;
+  assign life_commit_fields.sum_shift = cmd_setup.slot.sum_shift;
+  assign life_commit_fields.one_bit = cmd_setup.slot.one_bit;
   assign life_commit_fields.loop_cfg = cmd_setup.loop_cfg;
   assign life_commit_fields.sync_cfg = cmd_setup.sync_cfg;
 
