@@ -15,6 +15,7 @@
 #include "csl_coverage.h"
 #include "Vcsl_acq_unit_tb.h"
 #include "acq_env.h"
+#include "csl_setup_fields.h"
 #include "verilated.h"
 
 namespace {
@@ -38,28 +39,7 @@ constexpr uint64_t kSettleCycles = uint64_t(10) * (1 << kDcShift) * kSampleCycle
 enum TrackResult { ACCEPTED = 0, BAD_CHANNEL = 1, BUSY = 2, LATE = 3, NOT_RUNNING = 4,
                    BAD_FIELD = 5, STOPPED = 6 };
 
-// Fields of csl_setup_t, most significant first
-struct Field {
-  const char *name;
-  int width;
-};
-
-const std::vector<Field> kSetupFields = {
-    {"lfsr1.taps", 27}, {"lfsr1.init", 27}, {"lfsr1.mask_pilot", 27}, {"lfsr1.mask_data", 27},
-    {"lfsr1.short_len", 20}, {"lfsr1.stages", 5}, {"lfsr1.galois", 1}, {"lfsr1.epoch_reset", 1},
-    {"lfsr0.taps", 27}, {"lfsr0.init", 27}, {"lfsr0.mask_pilot", 27}, {"lfsr0.mask_data", 27},
-    {"lfsr0.short_len", 20}, {"lfsr0.stages", 5}, {"lfsr0.galois", 1}, {"lfsr0.epoch_reset", 1},
-    {"pilot_mem", 1}, {"data_mem", 1}, {"mux", 1}, {"boc_log2", 3}, {"mem_base_pilot", 12},
-    {"mem_base_data", 12}, {"code_len", 20}, {"sec_pilot", 128}, {"sec_pilot_len", 8},
-    {"sec_pilot_init", 7}, {"sec_data", 128}, {"sec_data_len", 8}, {"sec_data_init", 7},
-    {"offset_early", 5}, {"offset_very_early", 5}, {"interval_epochs", 5}, {"align", 2},
-    {"sum_shift", 2}, {"one_bit", 1}, {"loop_cfg", 256}, {"sync_cfg", 16}};
-
-int setup_bits() {
-  int total = 0;
-  for (const Field &field : kSetupFields) total += field.width;
-  return total;
-}
+using csl::setup_bits;
 
 template <typename W>
 std::vector<uint32_t> wide_bits(const W &word, int lsb, int width) {
@@ -701,7 +681,7 @@ class Bench {
       command.code_frac = dut_->out_cmd_code_frac;
       command.code_chip = dut_->out_cmd_code_chip;
       int msb = setup_bits();
-      for (const Field &field : kSetupFields) {
+      for (const csl::SetupField &field : csl::setup_fields()) {
         msb -= field.width;
         command.setup.push_back({field.name, wide_bits(dut_->out_cmd_setup, msb, field.width)});
       }

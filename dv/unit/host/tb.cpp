@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "csl_coverage.h"
+#include "csl_setup_fields.h"
 #include "Vcsl_host.h"
 #include "verilated.h"
 
@@ -19,7 +20,9 @@ namespace {
 // Packed struct layout, first field at the most significant end
 class Layout {
  public:
-  Layout(std::initializer_list<std::pair<const char*, int>> fields) {
+  Layout(std::initializer_list<std::pair<const char*, int>> fields)
+      : Layout(std::vector<std::pair<std::string, int>>(fields.begin(), fields.end())) {}
+  explicit Layout(const std::vector<std::pair<std::string, int>>& fields) {
     for (const auto& field : fields) total_ += field.second;
     int position = total_;
     for (const auto& field : fields) {
@@ -116,52 +119,16 @@ const Layout kWinReq({{"write", 1}, {"addr", 10}, {"wdata", 32}});
 const Layout kCompare({{"compare", 64}, {"period", 32}, {"periodic", 1}, {"on_pps", 1}});
 
 // csl_cmd_t with csl_start_t and csl_setup_t flattened
-const Layout kCmdLayout({{"op", 3},
-                   {"channel", 7},
-                   {"mask", 14},
-                   {"start_block", 60},
-                   {"carr_phase", 32},
-                   {"carr_freq", 32},
-                   {"code_rate", 32},
-                   {"code_frac", 32},
-                   {"code_chip", 20},
-                   {"lfsr1_taps", 27},
-                   {"lfsr1_init", 27},
-                   {"lfsr1_mask_pilot", 27},
-                   {"lfsr1_mask_data", 27},
-                   {"lfsr1_short_len", 20},
-                   {"lfsr1_stages", 5},
-                   {"lfsr1_galois", 1},
-                   {"lfsr1_epoch_reset", 1},
-                   {"lfsr0_taps", 27},
-                   {"lfsr0_init", 27},
-                   {"lfsr0_mask_pilot", 27},
-                   {"lfsr0_mask_data", 27},
-                   {"lfsr0_short_len", 20},
-                   {"lfsr0_stages", 5},
-                   {"lfsr0_galois", 1},
-                   {"lfsr0_epoch_reset", 1},
-                   {"pilot_mem", 1},
-                   {"data_mem", 1},
-                   {"mux", 1},
-                   {"boc_log2", 3},
-                   {"mem_base_pilot", 12},
-                   {"mem_base_data", 12},
-                   {"code_len", 20},
-                   {"sec_pilot", 128},
-                   {"sec_pilot_len", 8},
-                   {"sec_pilot_init", 7},
-                   {"sec_data", 128},
-                   {"sec_data_len", 8},
-                   {"sec_data_init", 7},
-                   {"offset_early", 5},
-                   {"offset_very_early", 5},
-                   {"interval_epochs", 5},
-                   {"align", 2},
-                   {"sum_shift", 2},
-                   {"one_bit", 1},
-                   {"loop_cfg", 256},
-                   {"sync_cfg", 16}});
+Layout command_layout() {
+  std::vector<std::pair<std::string, int>> fields = {
+      {"op", 3},         {"channel", 7},    {"mask", 14},      {"start_block", 60},
+      {"carr_phase", 32}, {"carr_freq", 32}, {"code_rate", 32}, {"code_frac", 32},
+      {"code_chip", 20}};
+  for (const csl::SetupField &field : csl::setup_fields()) fields.push_back({field.name, field.width});
+  return Layout(fields);
+}
+
+const Layout kCmdLayout = command_layout();
 
 template <typename W>
 void set_bits(W& word, int lsb, int width, uint64_t value) {
@@ -1478,7 +1445,7 @@ void test_commands() {
   check_eq(cmd_field("carr_freq", 32), 0x89ABCDEF, "image carrier frequency");
   check_eq(cmd_field("code_chip", 20), 0xFFFFF, "image code chip");
   check_eq(cmd_field("start_block", 60) >> 32, 0x0FFFFFFF, "image start block high");
-  check_eq(cmd_field("lfsr1_taps", 27), 0x5555555, "image lfsr 1 taps");
+  check_eq(cmd_field("lfsr1.taps", 27), 0x5555555, "image lfsr 1 taps");
   check_eq(get_bits(g_dut->host_track_cmd, kCmdLayout.lsb("sec_data") + 96, 32), 0x80000001,
            "image data secondary word 3");
   check_eq(cmd_field("interval_epochs", 5), 0x14, "image interval");
