@@ -85,7 +85,7 @@ package csl_pkg;
   // Queues and records
   localparam int unsigned CSL_DUMP_QUEUE_DEPTH = 192;
   localparam int unsigned CSL_DUMP_QUEUE_DUMPS = 96;
-  localparam int unsigned CSL_DUMP_QUEUE_APPLY_LIMIT = 160;
+  localparam int unsigned CSL_DUMP_QUEUE_MARKERS = 96;
   localparam int unsigned CSL_RECORD_FIFO_DEPTH = 96;
   localparam int unsigned CSL_RECORD_W = 512;
   localparam int unsigned CSL_RECORD_BEATS = 8;

@@ -23,6 +23,15 @@ module csl_lifecycle_chk
     input logic          [    CSL_CHANNELS-1:0] boundary,
     input logic                                 life_read_abort,
     input logic                                 queue_life_apply_hold,
+    input logic                                 queue_life_marker_full,
+    input logic          [                 7:0] reserved,
+    input logic                                 prep_life_arm,
+    input logic          [   CSL_CHANNEL_W-1:0] prep_channel,
+    input logic                                 integ_queue_push,
+    input csl_dump_t                            integ_queue_dump,
+    input logic                                 queue_host_valid,
+    input csl_dump_t                            queue_host_dump,
+    input logic                                 host_queue_ready,
     input logic                                 sched_next_valid,
     input logic          [   CSL_CHANNEL_W-1:0] sched_next_channel,
     input logic          [   CSL_CHANNEL_W-1:0] store_start_channel,
@@ -142,6 +151,44 @@ module csl_lifecycle_chk
       commit_life_pending[sched_slot_channel] && (read_state != CSL_CH_ARMED) &&
       !queue_life_apply_hold));
 
+  // Marker reservations: every accepted start and apply holds one until the
+  // dump side takes its marker, and an armed channel stopped by its abort
+  // gives its own back. The count is the markers queued, those decided at a
+  // slot read and not yet pushed, and the armed channels.
+  int markers_queued;
+  int markers_in_flight;
+  int channels_armed;
+
+  always_comb begin
+    channels_armed = 0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      channels_armed += int'(state[channel] == CSL_CH_ARMED);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      markers_queued    <= 0;
+      markers_in_flight <= 0;
+    end else begin
+      markers_queued <= markers_queued +
+          int'(integ_queue_push && (integ_queue_dump.start_marker || integ_queue_dump.apply_marker)) -
+          int'(queue_host_valid && host_queue_ready &&
+               (queue_host_dump.start_marker || queue_host_dump.apply_marker));
+      markers_in_flight <= markers_in_flight + int'(sched_slot_valid && life_read_apply) +
+          int'(prep_life_arm && state[prep_channel] == CSL_CH_ARMED) -
+          int'(integ_queue_push && (integ_queue_dump.start_marker || integ_queue_dump.apply_marker));
+    end
+  end
+
+  reservations_match_markers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(reserved) == markers_queued + markers_in_flight + channels_armed);
+
+  no_start_at_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      life_store_start |-> !queue_life_marker_full);
+
   // The rate check reads the staged image and mask a cycle before the valid
   host_image_held_before_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -195,6 +242,15 @@ bind csl_track csl_lifecycle_chk u_lifecycle_chk (
     .boundary                (u_lifecycle.boundary),
     .life_read_abort         (life_read_abort),
     .queue_life_apply_hold   (queue_life_apply_hold),
+    .queue_life_marker_full  (queue_life_marker_full),
+    .reserved                (8'(u_dump_queue.reserved)),
+    .prep_life_arm           (prep_life_arm),
+    .prep_channel            (prep_channel),
+    .integ_queue_push        (integ_queue_push),
+    .integ_queue_dump        (integ_queue_dump),
+    .queue_host_valid        (track_host_dump_valid),
+    .queue_host_dump         (track_host_dump),
+    .host_queue_ready        (host_track_dump_ready),
     .sched_next_valid        (sched_next_valid),
     .sched_next_channel      (sched_next_channel),
     .store_start_channel     (store_start_channel),

@@ -1,43 +1,92 @@
 // Ordered queue of dumps and markers between the slots and the dump side.
-// The slots cannot wait, so a dump that meets a queue holding
-// CSL_DUMP_QUEUE_DUMPS entries or more is dropped and reported, and the rest
-// of the queue is kept for markers. The channel's next dump that enters
-// carries the gap flag. Applies are held back while the queue holds more than
-// CSL_DUMP_QUEUE_APPLY_LIMIT entries, which leaves room for every marker
-// already in the pipeline.
+// Dumps and markers have places of their own, counted apart. A dump that
+// meets DUMPS dumps waiting is dropped and reported, and the channel's next
+// dump that enters carries the gap flag. Markers are never dropped: their
+// places are reserved at every accepted start and apply and freed when the
+// dump side takes the marker, and the reservation count holds applies and
+// refuses starts at its limit.
 module csl_dump_queue
   import csl_pkg::*;
-(
-    input logic clk,
-    input logic rst_n,
-    input logic integ_queue_push,
-    input csl_dump_t integ_queue_dump,
-    output logic queue_host_valid,
-    output csl_dump_t queue_host_dump,
-    input logic host_queue_ready,
-    output logic queue_life_apply_hold,
-    output logic track_host_queue_drop_valid,
+#(
+    parameter int unsigned DUMPS   = CSL_DUMP_QUEUE_DUMPS,
+    parameter int unsigned MARKERS = CSL_DUMP_QUEUE_MARKERS,
+    parameter int unsigned DEPTH   = DUMPS + MARKERS
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            integ_queue_push,
+    input  csl_dump_t       integ_queue_dump,
+    output logic            queue_host_valid,
+    output csl_dump_t       queue_host_dump,
+    input  logic            host_queue_ready,
+    input  logic            life_queue_start,
+    input  logic            life_queue_apply,
+    input  logic            life_queue_abort_armed,
+    output logic            queue_life_marker_full,
+    output logic            queue_life_apply_hold,
+    output logic            track_host_queue_drop_valid,
     output csl_queue_drop_t track_host_queue_drop
 );
 
-  localparam int unsigned COUNT_W = $clog2(CSL_DUMP_QUEUE_DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned DUMP_COUNT_W = $clog2(DUMPS + 1);
+  localparam int unsigned RESERVED_W = $clog2(MARKERS + 3);
 
-  logic                    queue_push_ready;
-  logic [     COUNT_W-1:0] queue_count;
-  logic                    queue_full;
-  logic                    push_marker;
-  logic                    push_room;
-  logic                    push_accept;
-  logic                    push_drop;
-  logic [CSL_CHANNELS-1:0] gap;
-  csl_dump_t               push_entry;
+  logic                         queue_push_ready;
+  logic      [     COUNT_W-1:0] queue_count;
+  logic                         queue_full;
+  logic                         push_marker;
+  logic                         push_room;
+  logic                         push_accept;
+  logic                         push_drop;
+  logic                         pop_fire;
+  logic                         pop_marker;
+  logic      [DUMP_COUNT_W-1:0] dump_count;
+  logic      [  RESERVED_W-1:0] reserved;
+  logic      [  RESERVED_W-1:0] reserved_next;
+  logic                         reserved_full;
+  logic                         reserved_nearly;
+  logic      [CSL_CHANNELS-1:0] gap;
+  csl_dump_t                    push_entry;
 
-  // Admission
+  // Admission by the dumps waiting at the start of the cycle
   assign push_marker = integ_queue_dump.start_marker || integ_queue_dump.apply_marker;
-  assign push_room = push_marker ? queue_push_ready :
-      (queue_count < COUNT_W'(CSL_DUMP_QUEUE_DUMPS));
+  assign push_room = push_marker || (dump_count < DUMP_COUNT_W'(DUMPS));
   assign push_accept = integ_queue_push && push_room;
   assign push_drop = integ_queue_push && !push_room;
+
+  assign pop_fire = queue_host_valid && host_queue_ready;
+  assign pop_marker = queue_host_dump.start_marker || queue_host_dump.apply_marker;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dump_count <= '0;
+    end else begin
+      dump_count <= dump_count + DUMP_COUNT_W'(push_accept && !push_marker) -
+          DUMP_COUNT_W'(pop_fire && !pop_marker);
+    end
+  end
+
+  // Marker reservations
+  assign reserved_next = reserved + RESERVED_W'(life_queue_start) + RESERVED_W'(life_queue_apply) -
+      RESERVED_W'(pop_fire && pop_marker) - RESERVED_W'(life_queue_abort_armed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved        <= '0;
+      reserved_full   <= 1'b0;
+      reserved_nearly <= 1'b0;
+    end else begin
+      reserved        <= reserved_next;
+      reserved_full   <= reserved_next >= RESERVED_W'(MARKERS);
+      reserved_nearly <= reserved_next == RESERVED_W'(MARKERS - 1);
+    end
+  end
+
+  // An apply and a start in one cycle take two places, so at one below the
+  // limit the start goes first
+  assign queue_life_marker_full = reserved_full;
+  assign queue_life_apply_hold  = reserved_full || (reserved_nearly && life_queue_start);
 
   // Gap flags
   always_comb begin
@@ -79,16 +128,15 @@ module csl_dump_queue
     if (push_drop) track_host_queue_drop.channel <= integ_queue_dump.channel;
   end
 
-  assign queue_life_apply_hold = queue_count > COUNT_W'(CSL_DUMP_QUEUE_APPLY_LIMIT);
-
-  // The full flag is seen through push_ready
+  // The places are counted apart, so the FIFO's own fill is read only by
+  // the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_full;
+  logic unused_fill;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_full = queue_full;
+  assign unused_fill = queue_push_ready ^ queue_full ^ (^queue_count);
 
   csl_fifo #(
-      .DEPTH(CSL_DUMP_QUEUE_DEPTH),
+      .DEPTH(DEPTH),
       .WIDTH($bits(csl_dump_t))
   ) u_fifo (
       .clk       (clk),

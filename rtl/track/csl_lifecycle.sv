@@ -57,8 +57,10 @@ module csl_lifecycle
     output csl_ch_state_e                        life_read_state,
     output logic          [CSL_GENERATION_W-1:0] life_read_generation,
 
-    // Commits wait while the dump queue is nearly full
-    input logic queue_life_apply_hold,
+    // Marker reservations: starts refused or held and applies held at the limit
+    input  logic queue_life_marker_full,
+    input  logic queue_life_apply_hold,
+    output logic life_queue_abort_armed,
 
     // Stage-1 arm
     input logic                     prep_life_arm,
@@ -124,9 +126,11 @@ module csl_lifecycle
 
   // One command a cycle. The acquisition's waits while a host command is
   // decided or a start image is held, and until the bank of its channel is
-  // free, so its start never needs the hold buffer and answers at once.
+  // free, so its start never needs the hold buffer and answers at once. An
+  // acquisition start also waits while every marker place is reserved.
   assign acq_select = !host_track_cmd_valid && acq_track_cmd_valid && !store_start_pending &&
-      store_start_ready[acq_track_cmd.channel[0]] && acq_checked_q;
+      store_start_ready[acq_track_cmd.channel[0]] && acq_checked_q &&
+      !((acq_track_cmd.op == CSL_OP_START) && queue_life_marker_full);
   assign cmd_valid = host_track_cmd_valid || acq_select;
   assign cmd = host_track_cmd_valid ? host_track_cmd : acq_track_cmd;
 
@@ -238,7 +242,7 @@ module csl_lifecycle
                                          csl_ch_state_e state_now, logic abort_now,
                                          logic swept_valid,
                                          logic [CSL_BLOCK_INDEX_W-1:0] swept_index,
-                                         logic rate_fit);
+                                         logic rate_fit, logic marker_full);
     csl_result_e result;
 
     result = CSL_RESULT_ACCEPTED;
@@ -247,7 +251,7 @@ module csl_lifecycle
     end else begin
       case (command.op)
         CSL_OP_START: begin
-          if ((state_now != CSL_CH_STOPPED) || abort_now) begin
+          if ((state_now != CSL_CH_STOPPED) || abort_now || marker_full) begin
             result = CSL_RESULT_BUSY;
           end else if (!fields.start_ok) begin
             result = CSL_RESULT_BAD_FIELD;
@@ -531,11 +535,11 @@ module csl_lifecycle
   // to keep the host's valid off the decision's inputs
   assign host_result = decide(
       host_track_cmd, host_fields_q, host_state, host_abort_pending, sched_swept_valid,
-      sched_swept_index, host_rate_ok
+      sched_swept_index, host_rate_ok, queue_life_marker_full
   );
   assign acq_result = decide(
       acq_track_cmd, acq_fields_q, acq_state, acq_abort_pending, sched_swept_valid,
-      sched_swept_index, acq_rate_ok
+      sched_swept_index, acq_rate_ok, queue_life_marker_full
   );
   assign host_start = (host_track_cmd.op == CSL_OP_START) && (host_result == CSL_RESULT_ACCEPTED);
   assign acq_start = (acq_track_cmd.op == CSL_OP_START) && (acq_result == CSL_RESULT_ACCEPTED);
@@ -643,6 +647,9 @@ module csl_lifecycle
   assign life_read_abort = sched_slot_valid && abort_ready;
   assign life_read_live = sched_slot_valid && live;
   assign life_read_apply = life_read_live && apply_ready && !queue_life_apply_hold;
+
+  // An armed channel stopped by its abort never sends its start marker
+  assign life_queue_abort_armed = life_read_abort && (read_state == CSL_CH_ARMED);
 
   // Per-channel flops, updated in the order command, arm, writeback, read
   always_ff @(posedge clk or negedge rst_n) begin

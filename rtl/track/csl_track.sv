@@ -156,7 +156,9 @@ module csl_track
   logic                                       integ_queue_push;
   csl_dump_t                                  integ_queue_dump;
   logic                                       wb_write;
+  logic                                       queue_life_marker_full;
   logic                                       queue_life_apply_hold;
+  logic                                       life_queue_abort_armed;
 
   csl_sched u_sched (
       .clk                    (clk),
@@ -201,7 +203,9 @@ module csl_track
       .life_commit_mask         (life_commit_mask),
       .life_commit_fields       (life_commit_fields),
       .commit_life_pending      (commit_life_pending),
+      .queue_life_marker_full   (queue_life_marker_full),
       .queue_life_apply_hold    (queue_life_apply_hold),
+      .life_queue_abort_armed   (life_queue_abort_armed),
       .sched_next_valid         (sched_next_valid),
       .sched_next_channel       (sched_next_channel),
       .sched_slot_valid         (sched_slot_valid),
@@ -421,6 +425,10 @@ module csl_track
       .queue_host_valid(track_host_dump_valid),
       .queue_host_dump (track_host_dump),
       .host_queue_ready(host_track_dump_ready),
+      .life_queue_start           (life_store_start),
+      .life_queue_apply           (life_read_apply),
+      .life_queue_abort_armed     (life_queue_abort_armed),
+      .queue_life_marker_full     (queue_life_marker_full),
       .queue_life_apply_hold      (queue_life_apply_hold),
       .track_host_queue_drop_valid(track_host_queue_drop_valid),
       .track_host_queue_drop      (track_host_queue_drop)
