@@ -42,6 +42,7 @@ rtl/track/csl_corr_sum.sv
 rtl/track/csl_corr_wipe.sv
 rtl/track/csl_ctx_store.sv
 rtl/track/csl_dump_queue.sv
+rtl/track/csl_cmd_check.sv
 rtl/track/csl_lifecycle.sv
 rtl/track/csl_meas_buffer.sv
 rtl/track/csl_nco_stage.sv

@@ -31,6 +31,7 @@ rtl/chk/csl_host_chk.sv
 rtl/chk/csl_host_win_chk.sv
 rtl/chk/csl_ic_notch_chk.sv
 rtl/chk/csl_lifecycle_chk.sv
+rtl/chk/csl_cmd_check_chk.sv
 rtl/chk/csl_loop_disc_chk.sv
 rtl/chk/csl_loop_chk.sv
 rtl/chk/csl_loop_order_chk.sv

@@ -189,10 +189,24 @@ module csl_lifecycle_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       life_store_start |-> !queue_life_marker_full);
 
-  // The rate check reads the staged image and mask a cycle before the valid
+  // The host's image checks take three stages, so the staged image and mask
+  // must hold for three cycles before the valid
+  int host_image_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_image_age <= 0;
+    end else if (!$stable(host_track_cmd.image) || !$stable(host_track_cmd.mask)) begin
+      host_image_age <= 0;
+    end else if (host_image_age < 3) begin
+      host_image_age <= host_image_age + 1;
+    end
+  end
+
   host_image_held_before_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_track_cmd_valid |-> $stable(host_track_cmd.image) && $stable(host_track_cmd.mask));
+      host_track_cmd_valid |-> $stable(host_track_cmd.image) && $stable(host_track_cmd.mask) &&
+      host_image_age >= 2);
 
   // The host waits for a start's answer before its next command
   no_command_while_start_pending :

@@ -4,10 +4,9 @@
 // in the same cycle order, so none of them undoes a command decided after the
 // slot was read. Host and acquisition commands share one decision, the host
 // first, and an acquisition start waits for a cycle in which its image can go
-// straight into the banks. The field checks and the image half of the dump
-// rate check are worked out a cycle ahead, since the staged image is held for
-// a cycle before the command's valid, and the slot read's apply and abort are
-// decided a cycle ahead from the next slot's channel.
+// straight into the banks. The field and rate checks come from csl_cmd_check,
+// and the slot read's apply and abort are decided a cycle ahead from the next
+// slot's channel.
 module csl_lifecycle
   import csl_pkg::*;
 (
@@ -174,71 +173,11 @@ module csl_lifecycle
     end
   end
 
-  // Field limits
-  function automatic logic offset_ok(logic [CSL_OFFSET_W-1:0] offset);
-    return (offset >= CSL_OFFSET_W'(1)) && (offset <= CSL_OFFSET_W'(CSL_OFFSET_MAX));
-  endfunction
-
-  function automatic logic interval_ok(logic [CSL_INTERVAL_W-1:0] epochs,
-                                       logic [CSL_SHIFT_W-1:0] shift, csl_align_e align);
-    return (epochs >= CSL_INTERVAL_W'(1)) && (epochs <= CSL_INTERVAL_W'(CSL_INTERVAL_MAX)) &&
-        (shift <= CSL_SHIFT_W'(2)) && (align != 2'd3);
-  endfunction
-
-  function automatic logic secondary_ok(logic [CSL_SEC_LEN_W-1:0] len,
-                                        logic [CSL_SEC_INDEX_W-1:0] init);
-    return ((len <= CSL_SEC_LEN_W'(CSL_SEC_MAX)) && (CSL_SEC_LEN_W'(init) < len)) ||
-        ((len == '0) && (init == '0));
-  endfunction
-
-  function automatic logic lfsr_ok(logic [CSL_LFSR_W-1:0] mask_pilot,
-                                   logic [CSL_LFSR_W-1:0] mask_data,
-                                   logic [CSL_LFSR_STAGES_W-1:0] stages);
-    return ((mask_pilot == '0) && (mask_data == '0)) ||
-        ((stages >= CSL_LFSR_STAGES_W'(1)) && (stages <= CSL_LFSR_STAGES_W'(CSL_LFSR_W)));
-  endfunction
-
-  // Field limits of a command. A start checks every field, a commit only the
-  // fields it names. Under multiplexing an LFSR only steps on its own
-  // stream's chips, so a mask on the other stream is refused rather than
-  // given a meaning.
-  typedef struct packed {
-    logic start_ok;
-    logic commit_ok;
-  } field_check_t;
-
-  // Only the fields with limits are read
+  // Only the fields that decide the result are read
   /* verilator lint_off UNUSEDSIGNAL */
 
-  function automatic field_check_t field_check(csl_cmd_t command);
-    csl_setup_t   setup;
-    logic         rate_ok;
-    logic         code_ok;
-    logic         interval_fields_ok;
-    logic         offsets_ok;
-    field_check_t check;
-
-    setup = command.image.setup;
-    rate_ok = command.image.code_rate <= CSL_RATE_MAX;
-    code_ok = (setup.code_len >= CSL_CHIP_W'(CSL_CODE_LEN_MIN)) &&
-        (command.image.code_chip < setup.code_len) &&
-        (setup.boc_log2 <= CSL_BOC_W'(CSL_BOC_LOG2_MAX));
-    interval_fields_ok = interval_ok(setup.interval_epochs, setup.sum_shift, setup.align);
-    offsets_ok = offset_ok(setup.offset_early) && offset_ok(setup.offset_very_early);
-    check.start_ok = rate_ok && code_ok && interval_fields_ok && offsets_ok &&
-        secondary_ok(setup.sec_pilot_len, setup.sec_pilot_init) &&
-        secondary_ok(setup.sec_data_len, setup.sec_data_init) &&
-        lfsr_ok(setup.lfsr[0].mask_pilot, setup.lfsr[0].mask_data, setup.lfsr[0].stages) &&
-        lfsr_ok(setup.lfsr[1].mask_pilot, setup.lfsr[1].mask_data, setup.lfsr[1].stages) &&
-        (!setup.mux || ((setup.lfsr[0].mask_data == '0) && (setup.lfsr[1].mask_pilot == '0)));
-    check.commit_ok = (!command.mask[CSL_FIELD_CODE_RATE] || rate_ok) &&
-        (!command.mask[CSL_FIELD_CORR] || offsets_ok) &&
-        (!command.mask[CSL_FIELD_INTERVAL] || interval_fields_ok);
-    return check;
-  endfunction
-
   // Result of a command against the flops of its channel
-  function automatic csl_result_e decide(csl_cmd_t command, field_check_t fields,
+  function automatic csl_result_e decide(csl_cmd_t command, logic start_ok, logic commit_ok,
                                          csl_ch_state_e state_now, logic abort_now,
                                          logic swept_valid,
                                          logic [CSL_BLOCK_INDEX_W-1:0] swept_index,
@@ -253,7 +192,7 @@ module csl_lifecycle
         CSL_OP_START: begin
           if ((state_now != CSL_CH_STOPPED) || abort_now || marker_full) begin
             result = CSL_RESULT_BUSY;
-          end else if (!fields.start_ok) begin
+          end else if (!start_ok) begin
             result = CSL_RESULT_BAD_FIELD;
           end else if (!rate_fit) begin
             result = CSL_RESULT_TOO_FAST;
@@ -265,7 +204,7 @@ module csl_lifecycle
           if ((state_now != CSL_CH_ARMED) && (state_now != CSL_CH_WAIT_EPOCH) &&
               (state_now != CSL_CH_RUNNING)) begin
             result = CSL_RESULT_NOT_RUNNING;
-          end else if (!fields.commit_ok) begin
+          end else if (!commit_ok) begin
             result = CSL_RESULT_BAD_FIELD;
           end else if (!rate_fit) begin
             result = CSL_RESULT_TOO_FAST;
@@ -285,208 +224,29 @@ module csl_lifecycle
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Dump rate check, E x L >= need with need = ceil(2176 x R / 2^32). The
-  // image parts are worked out a cycle ahead, because the staged image is
-  // held while a command is decided, and the channel parts come from flops:
-  // the code length, the chips of the shortest interval (E x L) and the
-  // fewest epochs that cover the checked rate's need. With both parts known
-  // only compares are left for the decision.
-  localparam int unsigned RATE_LENGTH_W = 11;
-  localparam int unsigned RATE_NEED_W = 12;
-  localparam int unsigned RATE_SCALED_W = CSL_RATE_W + RATE_NEED_W;
-  localparam int unsigned RATE_RECIP_SHIFT = 18;
-  localparam int unsigned RATE_RECIP_W = RATE_RECIP_SHIFT + 1;
-  localparam int unsigned RATE_EPOCHS_NEVER = CSL_INTERVAL_MAX + 1;
+  logic host_start_ok;
+  logic host_commit_ok;
+  logic host_rate_ok;
+  logic acq_start_ok;
+  logic acq_commit_ok;
+  logic acq_rate_ok;
 
-  typedef struct packed {
-    logic [CSL_INTERVAL_W-1:0] epochs;
-    logic [RATE_LENGTH_W-1:0]  length;
-    logic [RATE_NEED_W-1:0]    need;
-    logic [RATE_NEED_W-1:0]    chips;
-    logic                      start_fits;
-    logic [RATE_NEED_W-1:0]    length_need;
-  } rate_image_t;
-
-  typedef struct packed {
-    logic [RATE_LENGTH_W-1:0]  length;
-    logic [RATE_NEED_W-1:0]    chips;
-    logic [CSL_INTERVAL_W-1:0] epochs_need;
-  } rate_channel_t;
-
-  function automatic logic [RATE_NEED_W-1:0] rate_chips(logic [CSL_INTERVAL_W-1:0] epochs,
-                                                         logic [RATE_LENGTH_W-1:0] length);
-    logic [CSL_INTERVAL_W+RATE_LENGTH_W-1:0] product;
-    product = (CSL_INTERVAL_W + RATE_LENGTH_W)'(epochs) *
-        (CSL_INTERVAL_W + RATE_LENGTH_W)'(length);
-    return (product > (CSL_INTERVAL_W + RATE_LENGTH_W)'({RATE_NEED_W{1'b1}})) ? '1 :
-        product[RATE_NEED_W-1:0];
-  endfunction
-
-  // Fewest epochs of this length that cover the need, by constant multiples
-  function automatic logic [CSL_INTERVAL_W-1:0] rate_epochs_need(
-      logic [RATE_LENGTH_W-1:0] length, logic [RATE_NEED_W-1:0] need);
-    logic [CSL_INTERVAL_W-1:0] epochs;
-    epochs = CSL_INTERVAL_W'(RATE_EPOCHS_NEVER);
-    for (int count = CSL_INTERVAL_MAX; count >= 1; count--) begin
-      if ((RATE_NEED_W + CSL_INTERVAL_W)'(length) * (RATE_NEED_W + CSL_INTERVAL_W)'(count) >=
-          (RATE_NEED_W + CSL_INTERVAL_W)'(need)) begin
-        epochs = CSL_INTERVAL_W'(count);
-      end
-    end
-    return epochs;
-  endfunction
-
-  // ceil(need / epochs) by a reciprocal, exact for a need below 2^12
-  function automatic logic [RATE_RECIP_W-1:0] rate_recip(logic [CSL_INTERVAL_W-1:0] epochs);
-    logic [RATE_RECIP_W-1:0] recip;
-    recip = '0;
-    for (int count = 1; count <= CSL_INTERVAL_MAX; count++) begin
-      if (epochs == CSL_INTERVAL_W'(count)) begin
-        recip = RATE_RECIP_W'(((1 << RATE_RECIP_SHIFT) + count - 1) / count);
-      end
-    end
-    return recip;
-  endfunction
-
-  function automatic logic [RATE_NEED_W-1:0] rate_length_need(logic [CSL_INTERVAL_W-1:0] epochs,
-                                                               logic [RATE_NEED_W:0] rounded);
-    logic [RATE_NEED_W+RATE_RECIP_W:0] quotient;
-    quotient = (RATE_NEED_W + RATE_RECIP_W + 1)'(rounded) *
-        (RATE_NEED_W + RATE_RECIP_W + 1)'(rate_recip(epochs));
-    return RATE_NEED_W'(quotient >> RATE_RECIP_SHIFT);
-  endfunction
-
-  // Each function reads a few fields of the command
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  function automatic rate_image_t rate_image(csl_cmd_t command);
-    rate_image_t                     view;
-    logic        [RATE_SCALED_W-1:0] scaled;
-    logic        [  RATE_SCALED_W:0] rounded_sum;
-    logic        [CSL_CHIP_W-1:0]    length;
-
-    length = command.image.setup.code_len;
-    view.epochs = (command.image.setup.align == CSL_ALIGN_CODE) ?
-        command.image.setup.interval_epochs : CSL_INTERVAL_W'(1);
-    view.length = (length > CSL_CHIP_W'({RATE_LENGTH_W{1'b1}})) ? '1 :
-        length[RATE_LENGTH_W-1:0];
-    scaled = RATE_SCALED_W'(command.image.code_rate) *
-        RATE_SCALED_W'(CSL_MIN_INTERVAL_SAMPLES);
-    view.need = scaled[RATE_SCALED_W-1:CSL_RATE_W] +
-        RATE_NEED_W'(scaled[CSL_RATE_W-1:0] != '0);
-    view.chips = rate_chips(view.epochs, view.length);
-    view.start_fits = view.chips >= view.need;
-    // need + E - 1 from the scaled rate in one add, (2176 x R + E x 2^32 - 1) / 2^32,
-    // to keep a second carry chain off the multiply
-    rounded_sum = (RATE_SCALED_W + 1)'(scaled) +
-        {(RATE_SCALED_W + 1 - CSL_RATE_W)'(view.epochs), CSL_RATE_W'(0)} - 1'b1;
-    view.length_need = rate_length_need(view.epochs, rounded_sum[RATE_SCALED_W:CSL_RATE_W]);
-    return view;
-  endfunction
-
-  // A commit that names neither the rate nor the interval is not checked
-  function automatic logic rate_checked(csl_cmd_t command);
-    return (command.op == CSL_OP_START) || ((command.op == CSL_OP_COMMIT) &&
-        (command.mask[CSL_FIELD_INTERVAL] || command.mask[CSL_FIELD_CODE_RATE]));
-  endfunction
-
-  function automatic logic rate_fits(csl_cmd_t command, rate_image_t image,
-                                     rate_channel_t channel);
-    logic named_interval;
-    logic named_rate;
-    named_interval = command.mask[CSL_FIELD_INTERVAL];
-    named_rate = command.mask[CSL_FIELD_CODE_RATE];
-    if (command.op == CSL_OP_START) begin
-      return image.start_fits;
-    end else if (named_interval && named_rate) begin
-      return (RATE_NEED_W)'(channel.length) >= image.length_need;
-    end else if (named_rate) begin
-      return channel.chips >= image.need;
-    end
-    return image.epochs >= channel.epochs_need;
-  endfunction
-
-  // The channel's values after an accepted start or checked commit
-  function automatic rate_channel_t rate_next(csl_cmd_t command, rate_image_t image,
-                                              rate_channel_t channel);
-    rate_channel_t next;
-    next = channel;
-    if (command.op == CSL_OP_START) begin
-      next.length = image.length;
-      next.chips = image.chips;
-      next.epochs_need = rate_epochs_need(image.length, image.need);
-    end else begin
-      if (command.mask[CSL_FIELD_INTERVAL]) next.chips = rate_chips(image.epochs, channel.length);
-      if (command.mask[CSL_FIELD_CODE_RATE]) begin
-        next.epochs_need = rate_epochs_need(channel.length, image.need);
-      end
-    end
-    return next;
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  rate_channel_t rate_stored      [CSL_CHANNELS];
-  field_check_t  host_fields_q;
-  field_check_t  acq_fields_q;
-  rate_image_t   host_rate_image_q;
-  rate_image_t   acq_rate_image_q;
-  rate_channel_t acq_rate_seen;
-  rate_channel_t acq_rate_seen_q;
-  rate_channel_t host_rate_stored;
-  rate_channel_t acq_rate_stored;
-  rate_channel_t host_rate_channel;
-  rate_channel_t acq_rate_channel;
-  rate_channel_t cmd_rate_channel;
-  rate_image_t   cmd_rate_image;
-  logic          host_rate_ok;
-  logic          acq_rate_ok;
-  logic          rate_write;
-  logic          rate_write_q;
-  logic          [CSL_CHANNEL_W-1:0] rate_channel_q;
-  rate_channel_t rate_next_q;
-
-  // Image checks, a cycle ahead of the decision
-  always_ff @(posedge clk) begin
-    host_fields_q     <= field_check(host_track_cmd);
-    acq_fields_q      <= field_check(acq_track_cmd);
-    host_rate_image_q <= rate_image(host_track_cmd);
-    acq_rate_image_q  <= rate_image(acq_track_cmd);
-  end
-
-  always_comb begin
-    host_rate_stored = '0;
-    acq_rate_stored  = '0;
-    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-      if (host_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
-        host_rate_stored = rate_stored[channel];
-      end
-      if (acq_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
-        acq_rate_stored = rate_stored[channel];
-      end
-    end
-  end
-
-  // The values of the last decided command are written a cycle late, so a
-  // command decided in the next cycle on the same channel takes them from
-  // the write register. The acquisition's channel is held with its command,
-  // so its values are read a cycle ahead and only that register can change
-  // them.
-  assign host_rate_channel = (rate_write_q && (rate_channel_q == host_track_cmd.channel)) ?
-      rate_next_q : host_rate_stored;
-  assign acq_rate_seen = (rate_write_q && (rate_channel_q == acq_track_cmd.channel)) ?
-      rate_next_q : acq_rate_stored;
-  assign acq_rate_channel = (rate_write_q && (rate_channel_q == acq_track_cmd.channel)) ?
-      rate_next_q : acq_rate_seen_q;
-
-  always_ff @(posedge clk) begin
-    acq_rate_seen_q <= acq_rate_seen;
-  end
-
-  assign host_rate_ok = !rate_checked(host_track_cmd) ||
-      rate_fits(host_track_cmd, host_rate_image_q, host_rate_channel);
-  assign acq_rate_ok = !rate_checked(acq_track_cmd) ||
-      rate_fits(acq_track_cmd, acq_rate_image_q, acq_rate_channel);
+  csl_cmd_check u_cmd_check (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .host_track_cmd_valid(host_track_cmd_valid),
+      .host_track_cmd      (host_track_cmd),
+      .acq_track_cmd       (acq_track_cmd),
+      .life_check_valid    (cmd_valid),
+      .life_check_accepted (cmd_accepted),
+      .life_check_cmd      (cmd),
+      .check_host_start_ok (host_start_ok),
+      .check_host_commit_ok(host_commit_ok),
+      .check_host_rate_ok  (host_rate_ok),
+      .check_acq_start_ok  (acq_start_ok),
+      .check_acq_commit_ok (acq_commit_ok),
+      .check_acq_rate_ok   (acq_rate_ok)
+  );
 
   // An acquisition command is decided once its image has been seen for a cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -497,48 +257,14 @@ module csl_lifecycle
     end
   end
 
-  // Values follow every accepted start and checked commit
-  assign rate_write = cmd_accepted && rate_checked(cmd);
-  assign cmd_rate_image = host_track_cmd_valid ? host_rate_image_q : acq_rate_image_q;
-  assign cmd_rate_channel = host_track_cmd_valid ? host_rate_channel : acq_rate_channel;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rate_write_q <= 1'b0;
-    end else begin
-      rate_write_q <= rate_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cmd_valid) begin
-      rate_channel_q <= cmd_channel;
-      rate_next_q    <= rate_next(cmd, cmd_rate_image, cmd_rate_channel);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-        rate_stored[channel] <= '0;
-      end
-    end else begin
-      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-        if (rate_write_q && (rate_channel_q == CSL_CHANNEL_W'(channel))) begin
-          rate_stored[channel] <= rate_next_q;
-        end
-      end
-    end
-  end
-
   // Each source is decided on its own and the results are selected after,
   // to keep the host's valid off the decision's inputs
   assign host_result = decide(
-      host_track_cmd, host_fields_q, host_state, host_abort_pending, sched_swept_valid,
+      host_track_cmd, host_start_ok, host_commit_ok, host_state, host_abort_pending, sched_swept_valid,
       sched_swept_index, host_rate_ok, queue_life_marker_full
   );
   assign acq_result = decide(
-      acq_track_cmd, acq_fields_q, acq_state, acq_abort_pending, sched_swept_valid,
+      acq_track_cmd, acq_start_ok, acq_commit_ok, acq_state, acq_abort_pending, sched_swept_valid,
       sched_swept_index, acq_rate_ok, queue_life_marker_full
   );
   assign host_start = (host_track_cmd.op == CSL_OP_START) && (host_result == CSL_RESULT_ACCEPTED);

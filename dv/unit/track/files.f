@@ -28,6 +28,7 @@ rtl/track/csl_corr_integ.sv
 rtl/track/csl_dump_queue.sv
 rtl/track/csl_meas_buffer.sv
 rtl/track/csl_sched.sv
+rtl/track/csl_cmd_check.sv
 rtl/track/csl_lifecycle.sv
 rtl/track/csl_ctx_store.sv
 rtl/track/csl_commit_file.sv
@@ -45,4 +46,5 @@ rtl/chk/csl_meas_buffer_chk.sv
 rtl/chk/csl_track_chk.sv
 rtl/chk/csl_ctx_store_chk.sv
 rtl/chk/csl_lifecycle_chk.sv
+rtl/chk/csl_cmd_check_chk.sv
 dv/unit/track/csl_track_tb.sv
