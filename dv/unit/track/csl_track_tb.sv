@@ -30,6 +30,8 @@ module csl_track_tb
     input  logic [ 2:0] cmd_boc_log2,
     input  logic [ 7:0] cmd_sec_len,
     input  logic [ 6:0] cmd_sec_init,
+    input  logic [ 7:0] cmd_sec_data_len,
+    input  logic [ 6:0] cmd_sec_data_init,
     input  logic [26:0] cmd_lfsr_mask,
     input  logic [ 4:0] cmd_lfsr_stages,
     input  logic [255:0] cmd_loop_cfg,
@@ -101,6 +103,7 @@ module csl_track_tb
     output logic       dump_setup_version,
     output logic       dump_freq_committed,
     output logic       dump_gap,
+    output logic       dump_first,
     output logic       drop_valid,
     output logic [6:0] drop_channel,
     input  logic       dump_ready,
@@ -146,7 +149,10 @@ module csl_track_tb
     output logic [ 4:0] probe_slot_interval_epochs,
     output logic [ 1:0] probe_slot_align,
     output logic [ 1:0] probe_slot_sum_shift,
-    output logic        probe_slot_one_bit
+    output logic        probe_slot_one_bit,
+
+    // Marker reservations of the dump queue
+    output logic [ 7:0] probe_marker_reserved
 );
 
   // The test reads a few fields of the dump, the slot and the measurement,
@@ -197,6 +203,8 @@ module csl_track_tb
     cmd.image.setup.boc_log2           = cmd_boc_log2;
     cmd.image.setup.sec_pilot_len      = cmd_sec_len;
     cmd.image.setup.sec_pilot_init     = cmd_sec_init;
+    cmd.image.setup.sec_data_len       = cmd_sec_data_len;
+    cmd.image.setup.sec_data_init      = cmd_sec_data_init;
     cmd.image.setup.lfsr[0].mask_pilot = cmd_lfsr_mask;
     cmd.image.setup.lfsr[0].stages     = cmd_lfsr_stages;
     cmd.image.setup.loop_cfg           = cmd_loop_cfg;
@@ -329,6 +337,7 @@ module csl_track_tb
   assign dump_setup_version           = dump.setup_version;
   assign dump_freq_committed          = dump.freq_committed;
   assign dump_gap                     = dump.gap;
+  assign dump_first                   = dump.first;
   assign drop_channel                 = drop.channel;
 
   // Probes
@@ -365,5 +374,6 @@ module csl_track_tb
   assign probe_slot_align             = 2'(slot.setup.align);
   assign probe_slot_sum_shift         = slot.setup.sum_shift;
   assign probe_slot_one_bit           = slot.setup.one_bit;
+  assign probe_marker_reserved        = 8'(u_dut.u_dump_queue.reserved);
 
 endmodule

@@ -36,11 +36,16 @@ enum Result {
   kResultStopped = 6,
   kTooFast = 7
 };
-// Dump rate check and queue limits of the interface specification
+// Dump rate check, field rules and queue places of the interface specification
 constexpr uint64_t kMinIntervalSamples = 2176;
+constexpr uint64_t kEpochSamples = 2064;
 constexpr int kQueueDepth = 192;
 constexpr int kQueueDumps = 96;
-constexpr int kApplyLimit = 160;
+constexpr int kMarkerPlaces = 96;
+// ST_SYNC.USE_DATA
+constexpr uint32_t kSyncUseData = 1u << 5;
+// The host shows a command's image four cycles before its valid
+constexpr int kImageHold = 4;
 enum Field {
   kFieldCarr = 1,
   kFieldRate = 2,
@@ -70,7 +75,7 @@ struct Ctx {
   bool epoch_at_first = false;
   int interval_count = 0;
   bool boundary = false, setup_version = false, wrote_carr = false, wrote_rate = false,
-       freq_committed = false, aligned = false, align_pending = false;
+       freq_committed = false, aligned = false, align_pending = false, first = false;
 };
 
 struct Command {
@@ -79,7 +84,8 @@ struct Command {
   uint64_t start_block = 0;
   uint32_t phase = 0, freq = 0, rate = 0, frac = 0, chip = 0, code_len = 16;
   int interval_epochs = 1, align = 0, sum_shift = 0, one_bit = 0, offset_early = 8,
-      offset_very_early = 8, boc_log2 = 0, sec_len = 0, sec_init = 0, lfsr_stages = 10;
+      offset_very_early = 8, boc_log2 = 0, sec_len = 0, sec_init = 0, sec_data_len = 0,
+      sec_data_init = 0, lfsr_stages = 10;
   uint32_t lfsr_mask = 0;
   uint32_t loop[kLoopWords] = {};
   uint32_t sync = 0;
@@ -134,9 +140,12 @@ struct Channel {
   Setup setup;
   bool ram_known = false;
   LoopStatus status;
-  // Values that the dump rate check uses, as the start and commits left them
+  // Values that the dump rate check and the field rules use, as the start
+  // and the commits accepted since left them
   int rate_epochs = 0, rate_align = 0;
   uint32_t rate_length = 0, rate_value = 0;
+  bool use_data = false;
+  int pilot_len = 0, data_len = 0;
 };
 
 struct SlotExpect {
@@ -158,7 +167,8 @@ struct Writeback {
 
 struct Dump {
   int channel = 0, generation = 0;
-  bool start_marker = false, last = false, setup_version = false, freq_committed = false;
+  bool start_marker = false, last = false, setup_version = false, freq_committed = false,
+       first = false;
   uint64_t read_cycle = 0;
   bool optional = false;
   bool gap = false, dropped = false;
@@ -255,6 +265,11 @@ class Model {
   int sync_realigns = 0;
   int stale_aligns = 0;
   int applies_held = 0;
+  // Marker reservations, and what they held back
+  int reserved = 0;
+  int reserved_peak = 0;
+  int applies_held_reserved = 0, starts_busy_reserved = 0, acq_waits_reserved = 0;
+  int aborts_armed = 0, aborts_armed_at_start = 0, applies_at_95 = 0, applies_held_at_95 = 0;
   Channel ch[kChannels];
   std::vector<Dump> dumps;
   uint64_t cycle = 0;
@@ -294,6 +309,7 @@ class Model {
     align_posted_prev = -1;
     words_apply_cycle = ~0ull;
     acq_seen_prev = false;
+    reserved = 0;
   }
 
   // One cycle: expected outputs for the inputs of this cycle, then the state
@@ -323,14 +339,54 @@ class Model {
     if (cmd.valid) {
       result = decide(cmd);
       accepted = result == kAccepted;
+      if (cmd.op == kStart && cmd.channel < kChannels && ch[cmd.channel].state == kStopped &&
+          !ch[cmd.channel].abort && reserved >= kMarkerPlaces) {
+        starts_busy_reserved++;
+      }
       if (!(accepted && cmd.op == kStart)) {
         e.cmd_done = true;
         e.cmd_result = result;
       }
     }
 
+    // Banks taken by the slot read and the writeback of this cycle
+    bool busy[2] = {false, false};
+    if (slot_read) {
+      const Channel& c = ch[slot_channel];
+      const bool starting = start_pending && start_channel == slot_channel;
+      if (c.state != kStopped && !c.abort && !starting) busy[slot_channel & 1] = true;
+    }
+    const Writeback* due = nullptr;
+    if (!writebacks.empty() && writebacks.front().first == t) {
+      due = &writebacks.front().second;
+      busy[due->channel & 1] = true;
+    }
+
+    // The acquisition's command is decided in a cycle without a host
+    // command or a held start, once the bank of its channel is free. A start
+    // waits while every marker place is reserved.
+    Command eff = cmd;
+    bool acq_now = false;
+    const bool words_busy = words_apply_cycle == t;
+    const bool acq_checked = acq_seen_prev;
+    const bool acq_ready = !cmd.valid && in.acq.valid && !start_pending &&
+                           !busy[in.acq.channel & 1] && !words_busy && acq_checked;
+    if (acq_ready && in.acq.op == kStart && reserved >= kMarkerPlaces) acq_waits_reserved++;
+    if (acq_ready && !(in.acq.op == kStart && reserved >= kMarkerPlaces)) {
+      acq_now = true;
+      eff = in.acq;
+      result = decide(eff);
+      accepted = result == kAccepted;
+      e.acq_done = true;
+      e.acq_result = result;
+    }
+    const bool start_accepted = accepted && eff.op == kStart;
+    // An apply and a start in one cycle take two places
+    const bool apply_hold =
+        reserved >= kMarkerPlaces || (reserved == kMarkerPlaces - 1 && start_accepted);
+
     // Slot read effects decided from the start-of-cycle state
-    bool read_live = false, read_abort = false, read_apply = false;
+    bool read_live = false, read_abort = false, read_apply = false, abort_armed = false;
     SlotExpect slot;
     Writeback wb;
     bool has_dump = false;
@@ -341,6 +397,7 @@ class Model {
     if (slot_read) {
       Channel& c = ch[slot_channel];
       read_abort = c.abort;
+      abort_armed = read_abort && c.state == kArmed;
       const bool starting = start_pending && start_channel == slot_channel;
       read_live = c.state != kStopped && !c.abort && !starting;
       slot.active = read_live;
@@ -356,11 +413,14 @@ class Model {
           slot.start_apply = true;
           arms.push_back({t + 1, slot_channel});
         }
-        read_apply = c.boundary && c.commit_mask != 0 && c.state != kArmed &&
-                     in.queue_count <= kApplyLimit;
-        if (c.boundary && c.commit_mask != 0 && c.state != kArmed && !read_apply) {
+        const bool apply_due = c.boundary && c.commit_mask != 0 && c.state != kArmed;
+        read_apply = apply_due && !apply_hold;
+        if (apply_due && apply_hold) {
           applies_held++;
+          applies_held_reserved++;
         }
+        if (read_apply && reserved == kMarkerPlaces - 1) applies_at_95++;
+        if (apply_due && apply_hold && reserved == kMarkerPlaces - 1) applies_held_at_95++;
         if (read_apply) {
           slot.commit_apply = true;
           const int m = c.commit_mask;
@@ -484,8 +544,15 @@ class Model {
           } else {
             if ((s.align != 0 && !x.aligned) || x.interval_count + 1 >= s.interval_epochs) {
               has_dump = true;
-              dump = {slot_channel, c.generation, false, slot.state == kStopping, x.setup_version,
-                      x.freq_committed, t};
+              dump = Dump();
+              dump.channel = slot_channel;
+              dump.generation = c.generation;
+              dump.last = slot.state == kStopping;
+              dump.setup_version = x.setup_version;
+              dump.freq_committed = x.freq_committed;
+              dump.first = x.first;
+              dump.read_cycle = t;
+              x.first = false;
               x.interval_count = 0;
               x.boundary = true;
               x.freq_committed = false;
@@ -539,37 +606,16 @@ class Model {
     }
 
     // Bank activity: slot read, writeback, start image, read-back
-    bool busy[2] = {false, false};
     if (slot_read && read_live) {
       BankOp& b = e.bank[slot_channel & 1];
       b.en = b.setup_en = true;
       b.addr = slot_channel >> 1;
-      busy[slot_channel & 1] = true;
     }
-    const Writeback* due = nullptr;
-    if (!writebacks.empty() && writebacks.front().first == t) {
-      due = &writebacks.front().second;
+    if (due) {
       BankOp& b = e.bank[due->channel & 1];
       b.en = b.write = true;
       b.setup_en = b.setup_write = due->apply;
       b.addr = due->channel >> 1;
-      busy[due->channel & 1] = true;
-    }
-
-    // The acquisition's command is decided in a cycle without a host
-    // command or a held start, once the bank of its channel is free
-    Command eff = cmd;
-    bool acq_now = false;
-    const bool words_busy = words_apply_cycle == t;
-    const bool acq_checked = acq_seen_prev;
-    if (!cmd.valid && in.acq.valid && !start_pending && !busy[in.acq.channel & 1] &&
-        !words_busy && acq_checked) {
-      acq_now = true;
-      eff = in.acq;
-      result = decide(eff);
-      accepted = result == kAccepted;
-      e.acq_done = true;
-      e.acq_result = result;
     }
 
     bool start_now = false;
@@ -626,9 +672,21 @@ class Model {
         c.rate_epochs = eff.interval_epochs;
         c.rate_align = eff.align;
       }
-      if (eff.op == kStart) c.rate_length = eff.code_len;
+      if (eff.op == kStart) {
+        c.rate_length = eff.code_len;
+        c.pilot_len = eff.sec_len;
+        c.data_len = eff.sec_data_len;
+      }
       if (eff.op == kStart || (eff.mask & kFieldRate)) c.rate_value = eff.rate;
     }
+    if (accepted && (eff.op == kStart || (eff.op == kCommit && (eff.mask & kFieldSync)))) {
+      ch[eff.channel].use_data = (eff.sync & kSyncUseData) != 0;
+    }
+
+    // Marker reservations: the counts at the start of the cycle decided it
+    reserved += int(start_accepted) + int(read_apply) - int(abort_armed);
+    if (abort_armed) aborts_armed++;
+    if (reserved > reserved_peak) reserved_peak = reserved;
 
     // End of cycle: command, arm, writeback, read, in this order
     if ((cmd.valid || acq_now) && eff.channel < kChannels) {
@@ -680,6 +738,7 @@ class Model {
     if (start_now) {
       Channel& c = ch[start_image.channel];
       Ctx x;
+      x.first = true;
       x.start_block = start_image.start_block;
       x.phase = start_image.phase;
       x.freq = start_image.freq;
@@ -706,6 +765,9 @@ class Model {
     // Commit mask: the read clears first, a commit of this cycle merges after
     if (slot_read) {
       Channel& c = ch[slot_channel];
+      if (read_abort && c.state == kArmed && block_index == c.ctx.start_block) {
+        aborts_armed_at_start++;
+      }
       if (read_abort) {
         c.state = kStopped;
         c.abort = false;
@@ -816,6 +878,37 @@ class Model {
     return c.op == kStart || (c.op == kCommit && (c.mask & (kFieldInterval | kFieldRate)));
   }
 
+  // Field rules: with align secondary the followed code has a length that
+  // the other code's divides, and with align bit or secondary one code
+  // period at the clamp's highest rate lasts 2,064 samples or more
+  static bool followable(bool use_data, int pilot_len, int data_len) {
+    const int followed = use_data ? data_len : pilot_len;
+    const int other = use_data ? pilot_len : data_len;
+    return followed != 0 && (other == 0 || followed % other == 0);
+  }
+
+  static bool epoch_long(uint32_t code_len, uint32_t rate) {
+    uint64_t top = uint64_t(rate) + (rate >> 4);
+    if (top > kRateMax) top = kRateMax;
+    return ((unsigned __int128)code_len << 32) >= (unsigned __int128)kEpochSamples * top;
+  }
+
+  static bool rules_ok(int align, bool use_data, int pilot_len, int data_len, uint32_t code_len,
+                       uint32_t rate) {
+    return (align != 2 || followable(use_data, pilot_len, data_len)) &&
+           (align == 0 || epoch_long(code_len, rate));
+  }
+
+  // The rules as a commit sees them: its named values, the channel's for the rest
+  bool commit_rules_ok(const Command& c) const {
+    if (!(c.mask & (kFieldInterval | kFieldRate | kFieldSync))) return true;
+    const Channel& k = ch[c.channel];
+    return rules_ok((c.mask & kFieldInterval) ? c.align : k.rate_align,
+                    (c.mask & kFieldSync) ? (c.sync & kSyncUseData) != 0 : k.use_data,
+                    k.pilot_len, k.data_len, k.rate_length,
+                    (c.mask & kFieldRate) ? c.rate : k.rate_value);
+  }
+
   int decide(const Command& c) const {
     if (c.channel >= kChannels) return kBadChannel;
     const Channel& k = ch[c.channel];
@@ -825,13 +918,17 @@ class Model {
     };
     switch (c.op) {
       case kStart: {
-        if (k.state != kStopped || k.abort) return kBusy;
+        if (k.state != kStopped || k.abort || reserved >= kMarkerPlaces) return kBusy;
         bool ok = c.rate <= kRateMax && c.code_len >= 16 && c.chip < c.code_len &&
                   interval_ok(c) && offset_ok(c.offset_early) &&
                   offset_ok(c.offset_very_early) && c.boc_log2 <= 4 &&
                   ((c.sec_len <= 128 && c.sec_init < c.sec_len) ||
                    (c.sec_len == 0 && c.sec_init == 0)) &&
-                  (c.lfsr_mask == 0 || (c.lfsr_stages >= 1 && c.lfsr_stages <= 27));
+                  ((c.sec_data_len <= 128 && c.sec_data_init < c.sec_data_len) ||
+                   (c.sec_data_len == 0 && c.sec_data_init == 0)) &&
+                  (c.lfsr_mask == 0 || (c.lfsr_stages >= 1 && c.lfsr_stages <= 27)) &&
+                  rules_ok(c.align, (c.sync & kSyncUseData) != 0, c.sec_len, c.sec_data_len,
+                           c.code_len, c.rate);
         if (!ok) return kBadField;
         if (!rate_fits(c.align, c.interval_epochs, c.code_len, c.rate)) return kTooFast;
         if (swept_valid && c.start_block <= swept_index) return kLate;
@@ -842,7 +939,7 @@ class Model {
         bool ok = (!(c.mask & kFieldRate) || c.rate <= kRateMax) &&
                   (!(c.mask & kFieldCorr) ||
                    (offset_ok(c.offset_early) && offset_ok(c.offset_very_early))) &&
-                  (!(c.mask & kFieldInterval) || interval_ok(c));
+                  (!(c.mask & kFieldInterval) || interval_ok(c)) && commit_rules_ok(c);
         if (!ok) return kBadField;
         if (rate_checked(c)) {
           const bool named_interval = (c.mask & kFieldInterval) != 0;
@@ -964,6 +1061,8 @@ class Bench {
     // Slots in flight never reach the queue, which restarts empty
     queue_next = model.dumps.size();
     queue_count = 0;
+    queue_dumps = 0;
+    queue_markers = 0;
     drop_expected = -1;
     for (auto& flag : gap) flag = false;
   }
@@ -1016,6 +1115,8 @@ class Bench {
     dut->cmd_boc_log2 = c.boc_log2;
     dut->cmd_sec_len = c.sec_len;
     dut->cmd_sec_init = c.sec_init;
+    dut->cmd_sec_data_len = c.sec_data_len;
+    dut->cmd_sec_data_init = c.sec_data_init;
     dut->cmd_lfsr_mask = c.lfsr_mask;
     dut->cmd_lfsr_stages = c.lfsr_stages;
     dut->status_channel = in.status_channel;
@@ -1044,6 +1145,8 @@ class Bench {
     const uint64_t t = model.cycle;
     Inputs model_in = in;
     model_in.queue_count = queue_count;
+    // Reservations as they stand at the start of the cycle
+    expect_eq(t, "marker reservations", dut->probe_marker_reserved, model.reserved);
     Expect e = model.step(model_in);
     check(e, t);
     track_queue(t);
@@ -1158,7 +1261,9 @@ class Bench {
   }
 
   // The queue as the specification gives it: pushes from the model's slots,
-  // pops seen at the port. Dumps find room below 96 entries, markers below 192.
+  // pops seen at the port. A dump finds room while fewer than 96 dumps wait,
+  // and a marker always does. A marker taken frees its reservation from the
+  // next cycle.
   void track_queue(uint64_t t) {
     // Drop event of the previous cycle's push
     expect_eq(t, "drop_valid", dut->drop_valid, drop_expected >= 0);
@@ -1173,24 +1278,42 @@ class Bench {
     if (queue_next < want.size() && want[queue_next].read_cycle + kSlotLatency == t) {
       Dump& d = want[queue_next++];
       const bool marker = d.start_marker || d.apply_marker;
-      const bool room = marker ? queue_count < kQueueDepth : queue_count < kQueueDumps;
+      const bool room = marker || queue_dumps < kQueueDumps;
       if (!room) {
         d.dropped = true;
         gap[d.channel] = true;
         drop_expected = d.channel;
         drops++;
-        if (marker) marker_drops++;
-      } else {
-        if (!marker) {
-          d.gap = gap[d.channel];
-          gap[d.channel] = false;
-          if (d.gap) gaps++;
+        if (d.last) last_drops++;
+      } else if (marker) {
+        if (queue_markers >= kMarkerPlaces || queue_count >= kQueueDepth) {
+          fail(t, "marker without a place", queue_markers, queue_count);
         }
+        if (queue_dumps >= kQueueDumps) markers_behind_full++;
+        queue_markers++;
+        queue_count++;
+      } else {
+        d.gap = gap[d.channel];
+        gap[d.channel] = false;
+        if (d.gap) {
+          gaps++;
+          if (d.first) gaps_on_first++;
+        }
+        queue_dumps++;
         queue_count++;
       }
     }
-    if (dut->dump_valid && dump_ready) queue_count--;
+    if (dut->dump_valid && dump_ready) {
+      queue_count--;
+      if (dut->dump_start_marker || dut->dump_apply_marker) {
+        queue_markers--;
+        model.reserved--;
+      } else {
+        queue_dumps--;
+      }
+    }
     if (queue_count > queue_peak) queue_peak = queue_count;
+    if (queue_dumps > dumps_peak) dumps_peak = queue_dumps;
   }
 
   void collect_dump() {
@@ -1204,6 +1327,7 @@ class Bench {
     d.freq_committed = dut->dump_freq_committed;
     d.apply_marker = dut->dump_apply_marker;
     d.gap = dut->dump_gap;
+    d.first = dut->dump_first;
     if (d.start_marker || d.apply_marker) {
       d.boundary = dut->dump_boundary;
       d.carr_freq = dut->dump_carr_freq;
@@ -1259,6 +1383,7 @@ class Bench {
                         a.start_marker == b.start_marker && a.last == b.last &&
                         a.setup_version == b.setup_version &&
                         a.freq_committed == b.freq_committed && a.gap == b.gap &&
+                        (a.start_marker || a.apply_marker || a.first == b.first) &&
                         same_marker(a, b);
       if (same) {
         i++;
@@ -1267,11 +1392,13 @@ class Bench {
         j++;
       } else {
         std::printf(
-            "FAIL dump %zu: got ch %d gen %d marker %d/%d last %d sv %d fc %d gap %d mask %x "
-            "freq %x, want ch %d gen %d marker %d/%d last %d sv %d fc %d gap %d mask %x freq %x\n",
-            i, a.channel, a.generation, a.start_marker, a.apply_marker, a.last, a.setup_version,
-            a.freq_committed, a.gap, a.mask, a.carr_freq, b.channel, b.generation, b.start_marker,
-            b.apply_marker, b.last, b.setup_version, b.freq_committed, b.gap, b.mask, b.carr_freq);
+            "FAIL dump %zu: got ch %d gen %d marker %d/%d last %d first %d sv %d fc %d gap %d "
+            "mask %x freq %x, want ch %d gen %d marker %d/%d last %d first %d sv %d fc %d gap %d "
+            "mask %x freq %x\n",
+            i, a.channel, a.generation, a.start_marker, a.apply_marker, a.last, a.first,
+            a.setup_version, a.freq_committed, a.gap, a.mask, a.carr_freq, b.channel, b.generation,
+            b.start_marker, b.apply_marker, b.last, b.first, b.setup_version, b.freq_committed,
+            b.gap, b.mask, b.carr_freq);
         errors++;
         return;
       }
@@ -1331,9 +1458,54 @@ class Bench {
     return limit > kRateMax ? kRateMax : uint32_t(limit);
   }
 
-  uint32_t legal_rate(int align, int epochs, uint32_t code_len) {
+  // Largest code rate whose code period at the clamp's highest rate lasts
+  // 2,064 samples, found by search on the rule itself
+  static uint32_t epoch_rate_limit(uint32_t code_len) {
+    uint64_t low = 0, high = kRateMax;
+    while (low < high) {
+      const uint64_t mid = (low + high + 1) / 2;
+      if (Model::epoch_long(code_len, uint32_t(mid))) {
+        low = mid;
+      } else {
+        high = mid - 1;
+      }
+    }
+    return uint32_t(low);
+  }
+
+  // Largest rate that passes the dump rate check and the epoch bound
+  static uint32_t rule_limit(int align, int epochs, uint32_t code_len) {
     const uint32_t limit = rate_limit(align, epochs, code_len);
+    if (align == 0) return limit;
+    const uint32_t epoch_limit = epoch_rate_limit(code_len);
+    return limit < epoch_limit ? limit : epoch_limit;
+  }
+
+  uint32_t legal_rate(int align, int epochs, uint32_t code_len) {
+    const uint32_t limit = rule_limit(align, epochs, code_len);
     return limit ? 1 + uint32_t(rng() % limit) : 0;
+  }
+
+  // Secondary lengths that the field rule takes: with align secondary the
+  // followed length is set and the other one is 0 or a divisor of it
+  void legal_secondary(Command& c) {
+    const bool use_data = (c.sync & kSyncUseData) != 0;
+    int followed = rng() % 2 ? 0 : 1 + rng() % 128;
+    int other = rng() % 2 ? 0 : 1 + rng() % 128;
+    if (c.align == 2) {
+      if (followed == 0) followed = 1 + rng() % 128;
+      if (other != 0) {
+        std::vector<int> divisors;
+        for (int d = 1; d <= followed; d++) {
+          if (followed % d == 0) divisors.push_back(d);
+        }
+        other = divisors[rng() % divisors.size()];
+      }
+    }
+    c.sec_len = use_data ? other : followed;
+    c.sec_data_len = use_data ? followed : other;
+    c.sec_init = c.sec_len ? rng() % c.sec_len : 0;
+    c.sec_data_init = c.sec_data_len ? rng() % c.sec_data_len : 0;
   }
 
   Command legal_start(int channel, uint64_t block) {
@@ -1356,12 +1528,11 @@ class Bench {
     c.offset_very_early = 1 + rng() % 16;
     c.one_bit = rng() & 1;
     c.boc_log2 = rng() % 5;
-    c.sec_len = rng() % 2 ? 0 : 1 + rng() % 128;
-    c.sec_init = c.sec_len ? rng() % c.sec_len : 0;
     c.lfsr_mask = rng() % 2 ? 0 : 1 + rng() % 1000;
     c.lfsr_stages = 1 + rng() % 27;
     for (int w = 0; w < kLoopWords; w++) c.loop[w] = rng();
     c.sync = rng() & 0xFFFF;
+    legal_secondary(c);
     c.rate = legal_rate(c.align, c.interval_epochs, c.code_len);
     return c;
   }
@@ -1373,7 +1544,7 @@ class Bench {
     c.code_len = 16;
     c.chip %= 16;
     c.interval_epochs = 1;
-    c.rate = rate_limit(c.align, c.interval_epochs, c.code_len);
+    c.rate = rule_limit(c.align, c.interval_epochs, c.code_len);
     c.boost = true;
     return c;
   }
@@ -1395,17 +1566,21 @@ class Bench {
     c.freq = rng();
     c.offset_early = 1 + rng() % 16;
     c.offset_very_early = 1 + rng() % 16;
-    c.interval_epochs = 1 + rng() % 3;
-    c.align = rng() % 3;
-    // A rate that passes against the channel's values
-    const Channel& k = model.ch[channel];
-    const bool named_interval = (mask & kFieldInterval) != 0;
-    c.rate = legal_rate(named_interval ? c.align : k.rate_align,
-                        named_interval ? c.interval_epochs : k.rate_epochs, k.rate_length);
     c.sum_shift = rng() % 3;
     c.one_bit = rng() & 1;
     for (int w = 0; w < kLoopWords; w++) c.loop[w] = rng();
-    c.sync = rng() & 0xFFFF;
+    // An alignment, sync word and rate that pass against the channel's
+    // values, where a few tries find them
+    const Channel& k = model.ch[channel];
+    const bool named_interval = (mask & kFieldInterval) != 0;
+    for (int attempt = 0; attempt < 16; attempt++) {
+      c.interval_epochs = 1 + rng() % 3;
+      c.align = attempt < 8 ? rng() % 3 : 0;
+      c.sync = rng() & 0xFFFF;
+      c.rate = legal_rate(named_interval ? c.align : k.rate_align,
+                          named_interval ? c.interval_epochs : k.rate_epochs, k.rate_length);
+      if (model.commit_rules_ok(c)) break;
+    }
     return c;
   }
 
@@ -1418,13 +1593,16 @@ class Bench {
     acq_hold = c;
   }
 
-  // The host holds a command's fields for a cycle before its valid, and the
-  // command is decided in the second cycle
+  // The host holds a command's fields for four cycles before its valid, and
+  // the command is decided in the fifth
   void issue(const Command& c) {
-    Inputs in = next_inputs();
-    in.cmd = c;
-    in.cmd.valid = false;
-    tick(in);
+    Inputs in;
+    for (int hold = 0; hold < kImageHold; hold++) {
+      in = next_inputs();
+      in.cmd = c;
+      in.cmd.valid = false;
+      tick(in);
+    }
     in = next_inputs();
     in.cmd = c;
     tick(in);
@@ -1495,11 +1673,11 @@ class Bench {
   std::vector<Dump> seen_dumps;
   std::vector<int> watch = {0, 1, 2, 3, 12, 33, 46, 47, 48, 70, 93, 94, 95};
   bool dump_ready = true;
-  int queue_count = 0, queue_peak = 0;
+  int queue_count = 0, queue_peak = 0, queue_dumps = 0, queue_markers = 0, dumps_peak = 0;
   size_t queue_next = 0;
   int drop_expected = -1;
   bool gap[kChannels] = {};
-  int drops = 0, marker_drops = 0, gaps = 0;
+  int drops = 0, last_drops = 0, gaps = 0, gaps_on_first = 0, markers_behind_full = 0;
   size_t status_rotation = 0;
   uint64_t next_block = 10;
   uint64_t next_block_cycle = 0;
@@ -1549,7 +1727,7 @@ void phase_start_window(Bench& b) {
       b.tick(b.next_inputs());  // block_valid of the block before B
       const uint64_t target = b.next_block;
       const uint64_t valid_cycle = b.next_block_cycle;
-      while (b.model.cycle + 1 < valid_cycle + offset) b.tick(b.next_inputs());
+      while (b.model.cycle + kImageHold < valid_cycle + offset) b.tick(b.next_inputs());
       b.issue(b.legal_start(channel, target));
       // The spec's own boundary, checked apart from the model
       const int want = offset <= 0 ? kAccepted : kLate;
@@ -1599,7 +1777,7 @@ void phase_start_busy_bank(Bench& b) {
     }
     b.run_to_block_valid();
     b.tick(b.next_inputs());
-    b.run(pair[1] - 2);
+    b.run(pair[1] - 1 - kImageHold);
     b.issue(b.legal_start(channel, b.next_block));
     b.expect_eq(b.model.cycle, "start held for a free cycle", b.model.start_pending, 1);
     b.run(400);
@@ -1643,11 +1821,19 @@ void phase_refusals(Bench& b) {
   fast.rate = Bench::rate_limit(0, 20, 16) + 1;
   b.issue(fast);
   b.expect_eq(b.model.cycle, "start above the rate limit", b.model.ch[40].last_result, kTooFast);
+  // Aligned, the epoch bound is the stricter below the clamp's cap, and a
+  // refusal for a field comes first
   fast.align = 1;
   fast.rate = Bench::rate_limit(1, 20, 16) + 1;
   b.issue(fast);
   b.expect_eq(b.model.cycle, "unaligned start above the rate limit", b.model.ch[40].last_result,
-              kTooFast);
+              kBadField);
+  // At the cap 815 chips pass the epoch bound (774) but not the rate (816)
+  fast.code_len = 815;
+  fast.rate = kRateMax;
+  b.issue(fast);
+  b.expect_eq(b.model.cycle, "unaligned start at the cap above the rate limit",
+              b.model.ch[40].last_result, kTooFast);
   // Legal edges
   Command edge = b.legal_start(41, b.next_block + 5);
   edge.align = 0;
@@ -1729,7 +1915,7 @@ void phase_commit_vs_apply(Bench& b) {
     // Leave a pending entry from before, so the apply has something to take
     b.issue(b.commit(channel, kFieldCorr));
     const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
-    while (b.model.cycle + 1 < read_cycle + offset) b.tick(b.next_inputs());
+    while (b.model.cycle + kImageHold < read_cycle + offset) b.tick(b.next_inputs());
     b.issue(b.commit(channel, (offset & 1) ? kFieldCarr | kFieldInterval : kFieldRate));
     b.run(60);
   }
@@ -1758,7 +1944,7 @@ void phase_stop_abort(Bench& b) {
       b.tick(b.next_inputs());
     }
     const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
-    while (b.model.cycle + 1 < read_cycle + offset) b.tick(b.next_inputs());
+    while (b.model.cycle + kImageHold < read_cycle + offset) b.tick(b.next_inputs());
     b.issue(b.simple(kStop, channel));
     // A new start around the writeback that stops the channel: busy up to
     // that cycle, accepted after it
@@ -1767,7 +1953,7 @@ void phase_stop_abort(Bench& b) {
     const uint64_t stop_cycle = b.model.stopping_writeback(channel);
     if (stop_cycle != 0) {
       const uint64_t at = stop_cycle + (offset + 3) % 3 - 1;
-      while (b.model.cycle + 1 < at) b.tick(b.next_inputs());
+      while (b.model.cycle + kImageHold < at) b.tick(b.next_inputs());
       b.issue(b.legal_start(channel, b.next_block + 3));
       b.issue(b.legal_start(channel, b.next_block + 3));
       while (b.model.start_pending) b.tick(b.next_inputs());
@@ -1783,7 +1969,7 @@ void phase_stop_abort(Bench& b) {
     b.issue(c);
     b.run_to_block_valid();
     const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
-    while (b.model.cycle + 1 < read_cycle + offset) b.tick(b.next_inputs());
+    while (b.model.cycle + kImageHold < read_cycle + offset) b.tick(b.next_inputs());
     b.issue(b.simple(kAbort, channel));
     b.issue(b.simple(kAbort, channel));
     b.wait_state(channel, kStopped, 1000);
@@ -1801,7 +1987,7 @@ void phase_stop_abort(Bench& b) {
     b.run(2);
     b.issue(b.simple(kAbort, channel));
     const uint64_t read_cycle = b.next_block_cycle - kBlockCycles + 1 + channel;
-    while (b.model.cycle + 1 < read_cycle + offset) b.tick(b.next_inputs());
+    while (b.model.cycle + kImageHold < read_cycle + offset) b.tick(b.next_inputs());
     b.issue(b.legal_start(channel, b.next_block + 5));
     const int want = offset == 0 ? kBusy : kAccepted;
     b.expect_eq(b.model.cycle, "start at the abort read", b.model.ch[channel].last_result, want);
@@ -1819,8 +2005,8 @@ void phase_stop_abort(Bench& b) {
     b.require_state(channel, kRunning, 3000);
     b.run_to_block_valid();
     const uint64_t read_cycle = b.next_block_cycle + 1 + channel;
-    // Host commands are two cycles apart at the least
-    while (b.model.cycle + 1 < read_cycle - 2) b.tick(b.next_inputs());
+    // Host commands are five cycles apart at the least
+    while (b.model.cycle + kImageHold < read_cycle - 1 - kImageHold) b.tick(b.next_inputs());
     b.issue(b.simple(kAbort, channel));
     b.issue(b.simple(round ? kStop : kCommit, channel));
     b.run(300);
@@ -1950,44 +2136,237 @@ void phase_sync_commit(Bench& b) {
   }
 }
 
-// Dumps faster than the queue drains: drops and gap flags, applies held back
-// near the top, and start markers that meet a full queue
+// Dumps faster than the queue drains: drops, channels and gap flags, a
+// dropped last dump, markers behind 96 waiting dumps, and reservations at
+// the limit holding applies and starts
+void stop_all(Bench& b) {
+  for (int channel = 0; channel < kChannels; channel++) {
+    if (b.model.ch[channel].state != kStopped && !b.model.ch[channel].abort) {
+      b.issue(b.simple(kAbort, channel));
+    }
+  }
+  b.run(400);
+}
+
 void phase_queue_overflow(Bench& b) {
   b.phase = "queue overflow";
-  auto stop_all = [&b]() {
-    for (int channel = 0; channel < kChannels; channel++) {
-      if (b.model.ch[channel].state != kStopped && !b.model.ch[channel].abort) {
-        b.issue(b.simple(kAbort, channel));
-      }
-    }
-    b.run(400);
-  };
-  stop_all();
+  stop_all(b);
   b.dump_ready = false;
-  for (int channel = 0; channel < kChannels; channel += 2) {
+  for (int channel = 0; channel < 40; channel++) {
     b.issue(b.fast_start(channel, b.next_block + 2));
   }
   b.run(3000);
+  b.expect_eq(b.model.cycle, "dumps waiting at the limit", b.queue_dumps, kQueueDumps);
+
+  // A stop whose last dump meets the full queue, then a start once the
+  // queue drains: the new generation's first dump carries the gap
+  const int last_channel = 7;
+  b.issue(b.simple(kStop, last_channel));
+  b.require_state(last_channel, kStopped, 20000);
+  b.expect_eq(b.model.cycle, "last dump dropped", b.last_drops > 0, 1);
+
+  // Commits on running channels while 96 dumps wait: their apply markers
+  // find places, until the reservations reach 96 and applies are held
   for (int round = 0; round < 3; round++) {
-    for (int channel = 0; channel < kChannels; channel += 2) {
+    for (int channel = 0; channel < 40; channel++) {
       if (b.model.ch[channel].state == kRunning) b.issue(b.commit(channel, kFieldCarr));
     }
     b.run(1500);
   }
-  for (int channel = 1; channel < kChannels; channel += 2) {
-    b.issue(b.legal_start(channel, b.next_block + 2));
-    while (b.model.start_pending) b.tick(b.next_inputs());
-  }
-  b.run(1000);
+  b.expect_eq(b.model.cycle, "reservations at the limit", b.model.reserved, kMarkerPlaces);
+
+  // A host start on a stopped channel is busy, an acquisition start waits
+  b.issue(b.legal_start(90, b.next_block + 2));
+  b.expect_eq(b.model.cycle, "host start at 96 reservations", b.model.ch[90].last_result, kBusy);
+  b.start_acq(b.legal_start(91, b.next_block + 200));
+  b.run(300);
+  b.expect_eq(b.model.cycle, "acquisition start waits at 96 reservations", b.acq_hold.valid, 1);
+
+  // The dump side takes entries again: the acquisition start is decided,
+  // the held applies go through at later boundaries
   b.dump_ready = true;
+  int guard = 0;
+  while (b.acq_hold.valid && guard++ < 2000) b.tick(b.next_inputs());
+  b.expect_eq(b.model.cycle, "acquisition start decided", b.model.ch[91].last_result, kAccepted);
   b.run(6000);
-  stop_all();
-  std::printf("queue overflow: peak %d, drops %d (%d markers), gaps %d, applies held %d\n",
-              b.queue_peak, b.drops, b.marker_drops, b.gaps, b.model.applies_held);
-  if (b.drops == 0 || b.marker_drops == 0 || b.gaps == 0 || b.model.applies_held == 0) {
+  b.issue(b.fast_start(last_channel, b.next_block + 2));
+  b.run(6000);
+  stop_all(b);
+  std::printf("queue overflow: peak %d (%d dumps), drops %d (%d last), gaps %d (%d on a first "
+              "dump), markers behind 96 dumps %d, applies held %d, busy starts %d, acquisition "
+              "waits %d\n",
+              b.queue_peak, b.dumps_peak, b.drops, b.last_drops, b.gaps, b.gaps_on_first,
+              b.markers_behind_full, b.model.applies_held_reserved, b.model.starts_busy_reserved,
+              b.model.acq_waits_reserved);
+  if (b.drops == 0 || b.last_drops == 0 || b.gaps == 0 || b.gaps_on_first == 0 ||
+      b.markers_behind_full == 0 || b.model.applies_held_reserved == 0 ||
+      b.model.starts_busy_reserved == 0 || b.model.acq_waits_reserved == 0) {
     std::printf("FAIL: the queue overflow phase missed a case\n");
     b.errors++;
   }
+}
+
+// Reservations at 95: an apply and a start in one cycle, the start first.
+// Reservations come back from aborted armed channels, also at the slot of
+// their own block.
+void phase_reservation_edges(Bench& b) {
+  b.phase = "reservation edges";
+  stop_all(b);
+  const int target = 12;
+  const int filler = 13;
+  b.issue(b.fast_start(target, b.next_block + 2));
+  b.issue(b.fast_start(filler, b.next_block + 2));
+  b.require_state(target, kRunning, 3000);
+  b.require_state(filler, kRunning, 3000);
+  b.run(400);
+  b.dump_ready = false;
+  for (int channel = 20; channel < kChannels; channel++) {
+    b.issue(b.legal_start(channel, b.next_block + 100000));
+    while (b.model.start_pending) b.tick(b.next_inputs());
+  }
+  // Applies of the filler, taken one at a time, bring the count to 95
+  int guard = 0;
+  while (b.model.reserved < kMarkerPlaces - 1 && guard++ < 40) {
+    b.issue(b.commit(filler, kFieldCarr));
+    int wait = 0;
+    while (b.model.ch[filler].commit_mask != 0 && wait++ < 5000) b.tick(b.next_inputs());
+  }
+  int next_stopped = 0;
+  for (int offset = -1; offset <= 1; offset++) {
+    b.expect_eq(b.model.cycle, "reservations at 95", b.model.reserved, kMarkerPlaces - 1);
+    // A pending commit, and a start decided around the read that applies it
+    b.issue(b.commit(target, kFieldCarr));
+    guard = 0;
+    while (guard++ < 40) {
+      b.run_to_block_valid();
+      if (b.model.ch[target].boundary) break;
+      b.tick(b.next_inputs());
+    }
+    const uint64_t read_cycle = b.next_block_cycle + 1 + target;
+    while (b.model.cycle + kImageHold < read_cycle + offset) b.tick(b.next_inputs());
+    b.issue(b.legal_start(next_stopped++, b.next_block + 100000));
+    while (b.model.start_pending) b.tick(b.next_inputs());
+    b.run(200);
+    // Aborts of far starts give places back at their next slot
+    guard = 0;
+    while (b.model.reserved > kMarkerPlaces - 1 && guard++ < 10) {
+      for (int channel = kChannels - 1; channel >= 20; channel--) {
+        if (b.model.ch[channel].state == kArmed && !b.model.ch[channel].abort) {
+          b.issue(b.simple(kAbort, channel));
+          break;
+        }
+      }
+      b.run(200);
+    }
+  }
+  // An abort pending at the slot of the channel's own block B
+  const int armed = 16;
+  b.issue(b.legal_start(armed, b.next_block + 1));
+  while (b.model.start_pending) b.tick(b.next_inputs());
+  b.run_to_block_valid();
+  const uint64_t read_cycle = b.next_block_cycle + 1 + armed;
+  while (b.model.cycle < read_cycle + 2) b.tick(b.next_inputs());
+  b.issue(b.simple(kAbort, armed));
+  b.wait_state(armed, kStopped, 400);
+  b.dump_ready = true;
+  b.run(3000);
+  stop_all(b);
+  std::printf("reservation edges: applies at 95 %d, held at 95 by a start %d, armed aborts %d "
+              "(%d at block B), peak %d\n",
+              b.model.applies_at_95, b.model.applies_held_at_95, b.model.aborts_armed,
+              b.model.aborts_armed_at_start, b.model.reserved_peak);
+  if (b.model.applies_at_95 == 0 || b.model.applies_held_at_95 == 0 ||
+      b.model.aborts_armed_at_start == 0) {
+    std::printf("FAIL: the reservation edge phase missed a case\n");
+    b.errors++;
+  }
+}
+
+// The field rules of starts and commits at their edges, each result given
+// here from the rules. 64 chips at 0x0778965B last 2,064 samples at the
+// clamp's rate and one more step falls below. At the cap 774 chips last
+// 2,064 samples and 773 do not.
+void phase_field_rules(Bench& b) {
+  b.phase = "field rules";
+  stop_all(b);
+  const int channel = 44;
+  const uint32_t clamp_edge = 0x0778965Bu;
+  const uint32_t cap_rate = 0x5A5A5A60u;
+  auto start = [&b, channel](int align, bool use_data, int pilot, int data, uint32_t code_len,
+                             uint32_t rate, int want, const char* what) {
+    if (b.model.ch[channel].state != kStopped) {
+      b.issue(b.simple(kAbort, channel));
+      b.wait_state(channel, kStopped, 400);
+    }
+    Command c = b.legal_start(channel, b.next_block + 100000);
+    c.align = align;
+    c.interval_epochs = 1;
+    c.sync = use_data ? kSyncUseData : 0;
+    c.sec_len = pilot;
+    c.sec_init = 0;
+    c.sec_data_len = data;
+    c.sec_data_init = 0;
+    c.code_len = code_len;
+    c.chip = 0;
+    c.rate = rate;
+    b.issue(c);
+    while (b.model.start_pending) b.tick(b.next_inputs());
+    b.expect_eq(b.model.cycle, what, b.model.ch[channel].last_result, want);
+  };
+  const uint32_t slow = 0x01000000u;
+  // Secondary lengths with align secondary
+  start(2, false, 20, 10, 1023, slow, kAccepted, "pilot NH20 followed, NH10 divides it");
+  start(2, true, 20, 10, 1023, slow, kBadField, "data NH10 followed, NH20 does not divide it");
+  start(2, false, 100, 20, 1023, slow, kAccepted, "E5a on the pilot");
+  start(2, false, 100, 30, 1023, slow, kBadField, "30 does not divide 100");
+  start(2, true, 5, 100, 1023, slow, kAccepted, "data 100 followed, 5 divides it");
+  start(2, true, 30, 100, 1023, slow, kBadField, "data 100 followed, 30 does not divide it");
+  start(2, false, 0, 10, 1023, slow, kBadField, "followed pilot length 0");
+  start(2, true, 10, 0, 1023, slow, kBadField, "followed data length 0");
+  start(2, true, 0, 10, 1023, slow, kAccepted, "followed data, no pilot code");
+  start(2, false, 128, 128, 1023, slow, kAccepted, "equal lengths");
+  start(2, false, 128, 1, 1023, slow, kAccepted, "length 1 divides");
+  start(1, true, 20, 0, 1023, slow, kAccepted, "align bit leaves the lengths alone");
+  start(0, true, 20, 0, 16, kRateMax, kTooFast, "align code, only the rate check");
+  // Epoch bound at the clamp and at the cap
+  start(1, false, 0, 0, 64, clamp_edge, kAccepted, "2,064 samples at the clamp");
+  start(1, false, 0, 0, 64, clamp_edge + 1, kBadField, "below 2,064 samples at the clamp");
+  start(2, false, 20, 0, 64, clamp_edge + 1, kBadField, "below 2,064 samples, secondary");
+  start(0, false, 0, 0, 64, clamp_edge + 1, kAccepted, "align code has no epoch bound");
+  start(1, false, 0, 0, 774, cap_rate, kAccepted, "2,064 samples at the cap");
+  start(1, false, 0, 0, 773, cap_rate, kBadField, "below 2,064 samples at the cap");
+  start(1, false, 0, 0, 16, 0, kAccepted, "rate 0 passes");
+
+  // Commits against the channel's values: align code, pilot 20, data 10
+  auto commit = [&b, channel](int mask, int align, bool use_data, uint32_t rate, int want,
+                              const char* what) {
+    Command c = b.commit(channel, mask);
+    c.align = align;
+    c.interval_epochs = 1;
+    c.sum_shift = 0;
+    c.sync = use_data ? kSyncUseData : 0;
+    c.rate = rate;
+    b.issue(c);
+    b.expect_eq(b.model.cycle, what, b.model.ch[channel].last_result, want);
+  };
+  start(0, false, 20, 10, 64, clamp_edge, kAccepted, "start for the commits");
+  commit(kFieldSync, 0, true, 0, kAccepted, "USE_DATA on align code");
+  commit(kFieldInterval, 2, false, 0, kBadField, "align secondary on the data code");
+  commit(kFieldInterval | kFieldSync, 2, false, 0, kAccepted, "align secondary on the pilot");
+  commit(kFieldSync, 0, true, 0, kBadField, "USE_DATA against a pending align secondary");
+  commit(kFieldRate, 0, false, clamp_edge + 1, kBadField, "rate below 2,064 samples");
+  commit(kFieldRate, 0, false, clamp_edge, kAccepted, "rate at 2,064 samples");
+  commit(kFieldInterval, 1, false, 0, kAccepted, "align bit at the channel's rate");
+  commit(kFieldOneBit | kFieldCarr, 3, true, 0, kAccepted, "input mode names no rule field");
+  commit(kFieldInterval, 0, false, 0, kAccepted, "back to align code");
+  commit(kFieldRate, 0, false, clamp_edge + 1, kAccepted, "align code takes the faster rate");
+  commit(kFieldInterval, 1, false, 0, kBadField, "align bit at the channel's faster rate");
+  commit(kFieldInterval | kFieldRate, 1, false, clamp_edge, kAccepted, "both named together");
+  start(0, false, 0, 10, 64, clamp_edge, kAccepted, "start with no pilot code");
+  commit(kFieldInterval, 2, true, 0, kBadField, "USE_DATA in the image but not named");
+  commit(kFieldInterval | kFieldSync, 2, true, 0, kAccepted, "USE_DATA named with it");
+  b.issue(b.simple(kAbort, channel));
+  b.run(400);
 }
 
 // Random commands, updates and read-backs over a few channels
@@ -1995,23 +2374,26 @@ void phase_random(Bench& b, int cycles) {
   b.phase = "random";
   b.jitter = true;
   const int pool[] = {0, 1, 2, 3, 46, 47, 48, 93, 94, 95};
-  // A host command shows its fields a cycle before its valid
+  // A host command shows its fields four cycles before its valid
   Command host_next;
-  bool host_held = false;
+  int host_held = 0;
   for (int i = 0; i < cycles; i++) {
     Inputs in = b.next_inputs();
     const int channel = pool[b.rng() % 10];
     const unsigned pick = b.rng() % 100;
     Command host;
-    if (host_held) {
+    if (host_held > 0) {
       in.cmd = host_next;
-      host_held = false;
+      in.cmd.valid = host_held == 1;
+      host_held--;
     } else if (b.model.start_pending) {
       // The host sends nothing while a start waits for its image
     } else if (pick < 3) {
       host = b.legal_start(channel, b.next_block + (b.rng() % 3));
       if (b.rng() % 8 == 0) host.rate = 0;
       if (b.rng() % 8 == 0) host.rate = kRateMax;
+      if (b.rng() % 8 == 0) host.sync ^= kSyncUseData;
+      if (b.rng() % 8 == 0) host.sec_data_len = b.rng() % 21;
     } else if (pick < 6) {
       host = b.commit(channel, 1 + b.rng() % kFieldAll);
       if (b.rng() % 8 == 0) host.rate = kRateMax;
@@ -2048,11 +2430,11 @@ void phase_random(Bench& b, int cycles) {
       in.cmd = host;
       in.cmd.valid = false;
       host_next = host;
-      host_held = true;
+      host_held = kImageHold;
     }
     b.tick(in);
     if (in.acq_load) b.acq_hold = in.acq_image;
-    if (!host_held && b.rng() % 2000 == 0) {
+    if (host_held == 0 && b.rng() % 2000 == 0) {
       b.paused_readbacks({pool[b.rng() % 10], pool[b.rng() % 10]});
     }
   }
@@ -2195,6 +2577,8 @@ int main(int argc, char** argv) {
   phase_updates(b);
   phase_sync_commit(b);
   phase_queue_overflow(b);
+  phase_reservation_edges(b);
+  phase_field_rules(b);
   phase_readback_in_sweep(b);
   phase_acq(b);
   phase_status(b);
