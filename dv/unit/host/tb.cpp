@@ -2145,6 +2145,65 @@ void test_queue_drop() {
   write_ok(kErrStatus, 0xFFFFFFFF);
 }
 
+// One drop placed in each cycle from two before to six after the accept
+// cycle of an ERR_STATUS.QUEUE_DROP clear, with the bit set by an earlier
+// drop. Every drop counts. The specification has a drop in the cycle of the
+// clear count as the first one, so QUEUE_DROP_CHAN then names it and the
+// bit reads 1 after the clear, while a drop before the clear leaves the
+// earlier channel and a cleared bit. It gives no cycle for that boundary, so
+// each offset is checked for one outcome or the other and the boundary for
+// a single step from before to after.
+void test_queue_drop_at_clear() {
+  g_test = "queue drop at the clear";
+  reset_dut();
+  int boundary = -100;
+  long response = 0;
+  bool ordered = true;
+  for (int offset = -2; offset <= 6; offset++) {
+    const int channel = 40 + offset;
+    write_ok(kErrStatus, kErrQueueDrop);
+    g_track.queue_drop = 5;
+    cycle();
+    run(3);
+    const uint32_t count_before = read_ok(kQueueDropCount);
+    check_eq(read_ok(kErrStatus), kErrQueueDrop, "QUEUE_DROP set before the clear");
+    check_eq(read_ok(kQueueDropChan), 5, "first channel before the clear");
+
+    for (int early = offset; early < 0; early++) {
+      g_track.queue_drop = early == offset ? channel : -1;
+      cycle();
+    }
+    long accept = -1;
+    g_cycle_hook = [&accept, offset, channel] {
+      if (accept < 0) accept = g_cycle;
+      if (offset >= 0 && g_cycle == accept + offset) g_track.queue_drop = channel;
+    };
+    const AxilResult clear = axil_write(kErrStatus, kErrQueueDrop);
+    run(8);
+    g_cycle_hook = nullptr;
+    check_eq(clear.resp, kOkay, "clear OKAY");
+    check_eq(clear.accept_cycle, accept, "clear accepted in its first cycle");
+    response = clear.response_cycle - clear.accept_cycle;
+
+    const uint32_t count = read_ok(kQueueDropCount);
+    const uint32_t first = read_ok(kQueueDropChan);
+    const bool set = (read_ok(kErrStatus) & kErrQueueDrop) != 0;
+    check_eq(count, count_before + 1, "the drop at the clear counts");
+    const bool after = first == static_cast<uint32_t>(channel);
+    check(after || first == 5, "QUEUE_DROP_CHAN names the earlier or the new drop", first, channel);
+    check_eq(set, after, "QUEUE_DROP set exactly when the drop counts as the first");
+    if (after && boundary == -100) boundary = offset;
+    if (!after && boundary != -100) ordered = false;
+  }
+  check(ordered, "drops before the clear come before those after it", boundary, 0);
+  check(boundary >= 0 && boundary <= response, "the clear acts by the write's response",
+        boundary, response);
+  std::printf("queue drop at the clear: a drop from %d cycles after the accept counts as the "
+              "first\n",
+              boundary);
+  write_ok(kErrStatus, 0xFFFFFFFF);
+}
+
 void test_read_write_same_cycle() {
   g_test = "read and write together";
   reset_dut();
@@ -2407,6 +2466,7 @@ int main(int argc, char** argv) {
   test_loop_status();
   test_unit_events();
   test_queue_drop();
+  test_queue_drop_at_clear();
   test_dump_burst(false);
   test_dump_burst(true);
   test_outstanding();
