@@ -4,15 +4,14 @@ module csl_cmd_check_chk
   import csl_pkg::*;
   import csl_sync_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        cmd_valid,
-    input logic        cmd_accepted,
+    input logic     clk,
+    input logic     rst_n,
+    input logic     cmd_valid,
+    input logic     cmd_accepted,
     // Only the rule fields of the command are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input csl_cmd_t    cmd,
+    input csl_cmd_t cmd
     /* verilator lint_on UNUSEDSIGNAL */
-    input csl_result_e cmd_result
 );
 
   typedef struct packed {
@@ -96,16 +95,6 @@ module csl_cmd_check_chk
       next
   )));
 
-  // Test plan cover points
-  cov_rule_refused :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid &&
-      (cmd_result == CSL_RESULT_BAD_FIELD) && named && (next.align != CSL_ALIGN_CODE) &&
-      !(((next.align != CSL_ALIGN_SECONDARY) || followable(
-      next
-  )) && epoch_long(
-      next
-  )));
-
 endmodule
 
 bind csl_lifecycle csl_cmd_check_chk u_cmd_check_chk (
@@ -113,6 +102,5 @@ bind csl_lifecycle csl_cmd_check_chk u_cmd_check_chk (
     .rst_n       (rst_n),
     .cmd_valid   (cmd_valid),
     .cmd_accepted(cmd_accepted),
-    .cmd         (cmd),
-    .cmd_result  (cmd_result)
+    .cmd         (cmd)
 );

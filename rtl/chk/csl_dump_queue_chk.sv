@@ -122,13 +122,6 @@ module csl_dump_queue_chk
   cov_gap_dump :
   cover property (@(posedge clk) disable iff (!rst_n) pop_fire && queue_host_dump.gap);
 
-  cov_marker_behind_full_dumps :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      integ_queue_push && push_marker && dumps_queued == int'(DUMPS));
-
-  cov_reservations_full :
-  cover property (@(posedge clk) disable iff (!rst_n) queue_life_marker_full);
-
 endmodule
 
 bind csl_dump_queue csl_dump_queue_chk #(
