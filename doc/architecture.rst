@@ -137,9 +137,13 @@ channel can run must reach 2,176 samples (136 blocks), and a command that
 fails is refused with ``TOO_FAST``. The extra 8 blocks cover a loop that
 raises the code rate by up to 6.25%, which is as far as the loop unit's clamp
 lets it go. Markers are outside this budget, so commits at every interval on
-many channels can still outrun the loop unit. The check sits in the command
-decision, which keeps a few bits of code length, checked rate and interval of
-every channel in flops.
+many channels can still outrun the loop unit. The check sits beside the
+command decision in ``csl_cmd_check``, which keeps a few bits of code length,
+checked rate and interval of every channel in flops, together with the bits
+of the field rules (the alignment, ``USE_DATA``, whether the epoch bound holds
+at the channel's rate and which secondary codes can be followed). The host
+holds its staged image for four cycles before a command, so the image half of
+every check is worked out in three register stages ahead of the decision.
 
 Dumps and markers have 96 places each in the queue, counted apart, so a
 marker never takes a dump's place. A marker is never dropped. The tracking
@@ -256,8 +260,8 @@ Storage
    * - Channel loop status
      - 96 words of 124 bits on two 128x64 register files for measurement,
        a 96 x 32 flop copy for the host, and a reset flop per channel
-   * - Lifecycle, generation, pending flags, dump rate values
-     - Reset flops (the rate check keeps 29 bits per channel)
+   * - Lifecycle, generation, pending flags, dump rate and field rule values
+     - Reset flops (``csl_cmd_check`` keeps 34 bits per channel)
    * - Code memory
      - 4,096 words of 32 bits, single port, tracking before acquisition
        before host

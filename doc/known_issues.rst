@@ -50,10 +50,8 @@ Features not built or not run
   minutes on 2026-12-20, before the marker overflow test and three proofs
   joined CI and two unit tests grew. The tree as it stands was not timed on
   two cores, and the margin to the limit of 100 minutes is under a fifth.
-* The block is not released as version 1.0, because layout is incomplete,
-  static timing of the full design misses 384 MHz, and one known issue can
-  corrupt data (a secondary search on the data code of L5, E5a or B2a with
-  ``USE_DATA`` set).
+* The block is not released as version 1.0, because layout is incomplete
+  and static timing of the full design misses 384 MHz.
 
 Targets missed or not measured
 ------------------------------
@@ -97,9 +95,15 @@ Failing tests
 * ``queue_drop`` (``make test-long``) fails: it finds no dump dropped. It
   commits on all 96 channels at every interval at the rate bound, also in
   bursts of 96, and the loop unit kept up every time (about 110 cycles an
-  entry against its bound of 213), while a stalled bus makes the ring writer
-  drop records rather than hold the queue. ``queue_drop_markers`` reaches the
-  drop path at the top level in another way (see the weaknesses).
+  entry against its bound of 208), while a stalled bus makes the ring writer
+  drop records rather than hold the queue.
+* ``queue_drop_markers`` fails: it finds no dump dropped. It was written for
+  apply markers that took the places of dumps, which they no longer do, and
+  its expectations have not been changed yet.
+* ``dump_rate`` fails: it and the model (``dv/model``) expect ``TOO_FAST``
+  for a bit-aligned start and commit on a code period of 1,600 samples,
+  which the epoch bound now refuses first with ``BAD_FIELD``. The model does
+  not apply the field rules yet.
 
 Weaknesses
 ----------
@@ -107,23 +111,29 @@ Weaknesses
 Tracking path and host
 ~~~~~~~~~~~~~~~~~~~~~~
 
-* The dump rate check counts dumps only. Apply markers also take the loop
-  unit's time, so commits at every interval on many channels near the bound
-  can outrun the loop unit, and dumps are then dropped and reported.
-  A commit at every interval on 96 channels is not enough to overflow the
-  queue (``queue_drop``).
-* Markers count against the 96 entries that a dump may find, so apply markers
-  that land just ahead of a burst of dumps drop dumps even though the channels
-  keep within the dump rate. In ``queue_drop_markers`` (two groups of 48
-  channels one block apart) m commits ahead of a 48-dump burst dropped m - 11
-  dumps. Counting only dumps against that limit would avoid it, but was not
-  built.
-* Holding an apply while the queue holds more than 160 entries, a dropped
-  start marker, a dropped ``LAST`` dump and a drop in the cycle of a
-  ``QUEUE_DROP`` clear are reached by no top-level test.
-* A start marker that meets a full queue is dropped and reported like a
-  dump. The units behind the queue then ignore that generation until the next
-  start.
+* The dump rate check counts dumps only. Markers have places of their own
+  in the queue but take the loop unit's time, so a commit round on many
+  channels that close in one block at the shortest intervals can make the
+  loop unit fall behind, and dumps are then dropped and reported (the limit
+  the interface specification states for firmware). A commit at every
+  interval on 96 channels is not enough to overflow the queue
+  (``queue_drop``).
+* Armed channels hold their marker reservations until the slot of their
+  block ``B``, which has no bound. With 95 channels armed for far-off
+  blocks, every apply of the one running channel waits while a single
+  marker of its own is queued, and host starts answer ``BUSY``. The count
+  is not readable by firmware, and ``BUSY`` does not say which of its
+  causes refused the start.
+* The marker reservations at their limit (applies held, a host start busy,
+  an acquisition start waiting), a dropped ``LAST`` dump and a drop in the
+  cycle of a ``QUEUE_DROP`` clear are reached only by ``unit/track`` and
+  ``unit/host``, by no top-level test.
+* The apply hold at 95 reservations depends on the start decided in the same
+  cycle, so the start decision now reaches the slot read's apply, and the
+  acquisition's image checks (field rules and rate) still take one cycle
+  where the host's take three. Neither path has been through synthesis
+  since.
+
 * A commit of ``ST_SYNC`` or ``ST_INTERVAL`` returns an aligned channel to
   1-epoch intervals, and the loop keeps the gains of its setup. Firmware must
   commit gains fit for 1-epoch intervals in the same commit (review R3-5).
@@ -188,23 +198,19 @@ Dump side
 ~~~~~~~~~
 
 * The alignment timing and the one-bit alignment version assume that every
-  epoch is longer than 2,048 samples, which rests on the dump rate check and
-  the loop unit's code rate clamp. An epoch of 2,050 samples, which the
-  clamp allows, can end two samples into the block after a boundary, where
-  the secondary restart would land one epoch late (design review R4-7).
-  ``sync_epoch_bound`` runs bit alignment
-  on epochs of 2,176 to 2,219 samples with open loops, but no test runs an
-  aligned channel whose loop has raised its code rate to the clamp, where the
-  epoch is 2,048 samples.
+  epoch of an aligned channel lasts at least 2,064 samples, which the field
+  rule of starts and commits keeps at the loop clamp's highest rate. The
+  rule is tested at its edges in ``unit/track`` only. ``sync_epoch_bound``
+  runs bit alignment on epochs of 2,176 to 2,219 samples with open loops,
+  but no test runs an aligned channel whose loop has raised its code rate to
+  the clamp.
 * At 30 dB-Hz and the reset settings, bit sync declares on a wrong edge in
   about 0.025% of searches (model study, ``unit/sync +study=20000``), so
   about one ``unit/sync`` seed in 100 sees one such channel.
-* With ``ST_SYNC.USE_DATA`` set, the secondary search follows the data code
-  and restarts both codes on its edge, so a longer pilot code (NH20 against
-  NH10 on L5, and likewise E5a and B2a) lands in mid-period in part of the
-  searches and the pilot sums are then wiped with wrong signs. The
-  document asks firmware to search on the pilot for such signals, but the
-  design does not refuse the setting, and no test runs it.
+* A secondary search on a followed code whose length the other code's does
+  not divide (the data code of L5, E5a or B2a) is refused with
+  ``BAD_FIELD``. The refusal is tested in ``unit/track``, and no top-level
+  test runs it.
 * Secondary sync needs one more hit in a row for each doubling of the code
   periods seen, so a weak signal takes longer the later in the search it
   appears. At 30 dB-Hz NH20 declares within 2,000 epochs in only 32% of
@@ -377,8 +383,8 @@ Verification
   to keep ``make ci`` within its time on two cores. The secondary sync of
   ``sync_sec_short`` and the 96 mixed signals of ``mixed_96`` are reached by
   no CI test since.
-* The model does not predict queue drops or the holding of applies while
-  the queue is nearly full, so ``QUEUE_DROP_COUNT``, ``QUEUE_DROP_CHAN`` and
+* The model does not predict queue drops or the holding of applies at the
+  marker reservation limit, so ``QUEUE_DROP_COUNT``, ``QUEUE_DROP_CHAN`` and
   ``ERR_STATUS.QUEUE_DROP`` are left out of its read predictions and the
   tests check them directly. The drop tests run their stimulus twice from
   reset and give the model the drops that the first run found, so that the

@@ -90,7 +90,17 @@ written in the test from the specification.
        sync words through starts and commits, start and apply markers with
        their contents, the loop status store with its measurement residual
        and host port timing, acquisition commands against host commands and
-       busy banks, alignment merge rules and 1-epoch intervals until aligned
+       busy banks, alignment merge rules and 1-epoch intervals until aligned.
+       The dump queue with dumps and markers counted apart: dumps dropped
+       with their channel and the gap flag on the next dump, a dropped
+       ``LAST`` dump whose gap reaches the next generation's ``FIRST`` dump,
+       markers admitted while 96 dumps wait, and the marker reservations
+       (compared every cycle) at 95 and 96 with applies held, a host start
+       busy, an acquisition start waiting and aborts of armed channels, one
+       of them at the slot of its block ``B``. The field rules of starts and
+       commits at their edges: lengths that divide and that do not, a
+       followed length of 0, and the epoch bound at 2,064 samples and one
+       rate step past it, at the clamp and at the cap
    * - ``unit/sync``
      - Dump side: bit sync, secondary sync on NH10, NH20 and a 25-chip code,
        failures on noise, restarts and commits, stale generations, alignment
@@ -99,7 +109,8 @@ written in the test from the specification.
      - Registers, SLVERR cases, command pulses, record bytes with the loop
        results, markers dropped, ring writer under backpressure and bus
        errors, interrupts including the unit events and handover refusals,
-       register windows, ``CH_LOOP`` timing
+       register windows, ``CH_LOOP`` timing, a queue drop in each cycle
+       around a ``QUEUE_DROP`` clear
    * - ``unit/loopdisc``
      - Discriminator datapath: every field bit for bit against the integer
        definition and within 1 LSB of double precision over sign and ratio
@@ -901,6 +912,15 @@ issue in the same way, which covers every record.
      - k-induction, depth 3
      - ``commit_file/``
      - ``csl_commit_order_chk``
+   * - ``dump_queue``
+     - ``csl_dump_queue`` with two places for dumps and two for markers,
+       behind slots that start channels (refused at the limit), apply
+       commits (held by the queue), arm channels and abort armed ones:
+       every marker finds a place and the reservations never pass the
+       marker places
+     - k-induction, depth 6
+     - ``dump_queue/``
+     - ``csl_dump_queue_chk``
    * - ``update_file``
      - ``csl_update_file``, one free channel: one update and one alignment
        entry per channel, a later post replaces the earlier one, a post in
@@ -956,6 +976,9 @@ Each proof reads its unit whole except for the cuts below.
      - The SRAMs read free, and the four datapath sub-units are stand-ins
    * - ``commit_file``, ``update_file``
      - The register files keep only the tracked channel's word
+   * - ``dump_queue``
+     - Two places of each kind instead of 96, and the slot pipeline is a
+       three-stage delay that carries markers only
    * - ``ring_writer``
      - The record FIFO's storage reads free
    * - ``ring_seq``
@@ -970,7 +993,10 @@ Each proof reads its unit whole except for the cuts below.
 The dump queue is a ``csl_fifo`` of 192 entries. It is proved at depths 2, 4
 and 5, which covers both the power-of-two and the other address wrap, and
 ``csl_fifo_chk`` and ``csl_dump_queue_chk`` check it at full depth in
-simulation. Together the
+simulation. Its marker places are proved at two of each kind in
+``dump_queue``, whose induction rests on the reservation count being the
+markers queued, in flight and armed. ``csl_lifecycle_chk`` asserts that
+equality at full size in every simulation of the tracking path. Together the
 proofs give these progress bounds, each with its consumer ready:
 
 .. list-table::
@@ -1109,6 +1135,11 @@ same machine.
    * - ``front_strobe_gen``
      - pass
      - 4.3
+
+``dump_queue`` joined the list after that run. Run alone with
+``commit_file``, ``update_file`` and ``slot_prep`` through
+``scripts/formal.py`` (the script behind ``make formal``) on two cores, it
+passed by k-induction in 15.2 s.
 
 The front end copies the strobe compare and period a cycle before it uses
 them, so the strobe proof steps from those copies. ``csl_front_chk`` asserts
