@@ -414,6 +414,8 @@ module csl_cmd_check
   channel_t                          acq_channel;
   channel_t                          cmd_channel_values;
   image_t                            cmd_image;
+  logic                              host_rate_fits;
+  logic                              acq_rate_fits;
   logic                              write;
   logic                              write_q;
   logic          [CSL_CHANNEL_W-1:0] write_channel_q;
@@ -457,18 +459,12 @@ module csl_cmd_check
   // Results
   assign check_host_start_ok = host_image_q.start_ok;
   assign check_host_commit_ok = commit_fits(host_track_cmd, host_image_q, host_channel);
-  assign check_host_rate_ok = !rate_checked(
-      host_track_cmd
-  ) || rate_fits(
-      host_track_cmd, host_image_q, host_channel
-  );
+  assign host_rate_fits = rate_fits(host_track_cmd, host_image_q, host_channel);
+  assign acq_rate_fits = rate_fits(acq_track_cmd, acq_image_q, acq_channel);
+  assign check_host_rate_ok = !rate_checked(host_track_cmd) || host_rate_fits;
   assign check_acq_start_ok = acq_image_q.start_ok;
   assign check_acq_commit_ok = commit_fits(acq_track_cmd, acq_image_q, acq_channel);
-  assign check_acq_rate_ok = !rate_checked(
-      acq_track_cmd
-  ) || rate_fits(
-      acq_track_cmd, acq_image_q, acq_channel
-  );
+  assign check_acq_rate_ok = !rate_checked(acq_track_cmd) || acq_rate_fits;
 
   // Values follow every accepted start and checked commit
   assign write = life_check_accepted && values_follow(life_check_cmd);
