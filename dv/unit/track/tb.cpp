@@ -2110,6 +2110,8 @@ void phase_sync_commit(Bench& b) {
   Command c = b.fast_start(channel, b.next_block + 1);
   c.align = 1;
   c.interval_epochs = 3;
+  // Bit alignment brings in the epoch bound
+  c.rate = Bench::rule_limit(c.align, 1, c.code_len);
   b.issue(c);
   b.require_state(channel, kRunning, 3000);
   for (int round = 0; round < 3; round++) {
