@@ -128,11 +128,16 @@ Tracking path and host
   an acquisition start waiting), a dropped ``LAST`` dump and a drop in the
   cycle of a ``QUEUE_DROP`` clear are reached only by ``unit/track`` and
   ``unit/host``, by no top-level test.
-* The apply hold at 95 reservations depends on the start decided in the same
-  cycle, so the start decision now reaches the slot read's apply, and the
-  acquisition's image checks (field rules and rate) still take one cycle
-  where the host's take three. Neither path has been through synthesis
-  since.
+* The acquisition's image checks (field rules and rate) take one cycle,
+  because its command is decided from its second cycle, where the host's
+  take three. Synthesized alone (``make synth SYNTH_TOPS=csl_lifecycle
+  SYNTH_REACH=0``), ``csl_lifecycle`` meets 2,604 ps by the layout estimate
+  (+26 ps), but static timing of its netlist misses by 191.7 ps at those
+  checks (the secondary lengths' remainder and the rate check's reciprocal
+  multiply) and by 77.9 ps at the channel values written after a decision.
+  The apply hold at 95 reservations also puts the same cycle's start
+  decision in front of the slot read's apply. The full design was not
+  synthesized again.
 
 * A commit of ``ST_SYNC`` or ``ST_INTERVAL`` returns an aligned channel to
   1-epoch intervals, and the loop keeps the gains of its setup. Firmware must
