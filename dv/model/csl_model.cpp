@@ -1145,6 +1145,20 @@ bool Model::too_fast(uint32_t epochs, uint8_t align, uint32_t code_len, uint32_t
   return interval < (unsigned __int128)2176 * code_rate;
 }
 
+bool Model::epoch_too_short(uint8_t align, uint32_t code_len, uint32_t code_rate) {
+  if (align != 1 && align != 2) return false;
+  const unsigned __int128 period = (unsigned __int128)code_len << 32;
+  const uint64_t clamped = std::min<uint64_t>(uint64_t(code_rate) + (code_rate >> 4), kRateMax);
+  return period < (unsigned __int128)2064 * clamped;
+}
+
+bool Model::secondary_unmatched(uint8_t align, bool use_data, uint8_t pilot_len, uint8_t data_len) {
+  if (align != 2) return false;
+  const uint8_t followed = use_data ? data_len : pilot_len;
+  const uint8_t other = use_data ? pilot_len : data_len;
+  return followed == 0 || (other != 0 && followed % other != 0);
+}
+
 bool Model::commit_fields_legal(uint16_t mask) const {
   const Staging &s = staging_;
   if ((mask & 0x02) && s.code_rate > kRateMax) return false;
@@ -1237,7 +1251,10 @@ void Model::command(uint32_t data, Position when) {
         if (state != ChannelState::Stopped || ch.abort_pending) {
           result = Result::Busy;
           err_bit = err::kStartBusy;
-        } else if (!start_fields_legal(setup)) {
+        } else if (!start_fields_legal(setup) ||
+                   secondary_unmatched(setup.align, setup.sync_cfg & kSyncUseData, setup.sec_pilot_len,
+                                    setup.sec_data_len) ||
+                   (dump_rate_check && epoch_too_short(setup.align, setup.code_len, staging_.code_rate))) {
           result = Result::BadField;
         } else if (dump_rate_check && too_fast(setup.interval_epochs, setup.align, setup.code_len, staging_.code_rate)) {
           result = Result::TooFast;
@@ -1280,6 +1297,7 @@ void Model::command(uint32_t data, Position when) {
           ch.checked_rate = staging_.code_rate;
           ch.checked_epochs = setup.interval_epochs;
           ch.checked_align = setup.align;
+          ch.checked_use_data = setup.sync_cfg & kSyncUseData;
           ch.state = ChannelState::Armed;
         }
         break;
@@ -1291,10 +1309,19 @@ void Model::command(uint32_t data, Position when) {
         const uint32_t rate = names_rate ? staging_.code_rate : ch.checked_rate;
         const uint8_t epochs = names_interval ? uint8_t(staging_.interval & 0x1F) : ch.checked_epochs;
         const uint8_t align = names_interval ? uint8_t((staging_.interval >> 8) & 3) : ch.checked_align;
+        const bool names_sync = mask & field::kSync;
+        const bool use_data = names_sync ? (staging_.sync & kSyncUseData) != 0 : ch.checked_use_data;
+        // Joint rules on the named values and the channel's own, with the
+        // secondary lengths and code length of the start
+        const bool joint_checked = names_rate || names_interval || names_sync;
+        const bool joint_bad =
+            joint_checked &&
+            (secondary_unmatched(align, use_data, ch.setup.sec_pilot_len, ch.setup.sec_data_len) ||
+             (dump_rate_check && epoch_too_short(align, ch.setup.code_len, rate)));
         if (state != ChannelState::Armed && state != ChannelState::WaitEpoch &&
             state != ChannelState::Running) {
           result = Result::NotRunning;
-        } else if (!commit_fields_legal(mask)) {
+        } else if (!commit_fields_legal(mask) || joint_bad) {
           result = Result::BadField;
         } else if (dump_rate_check && (names_rate || names_interval) && too_fast(epochs, align, ch.setup.code_len, rate)) {
           result = Result::TooFast;
@@ -1302,6 +1329,7 @@ void Model::command(uint32_t data, Position when) {
           ch.checked_rate = rate;
           ch.checked_epochs = epochs;
           ch.checked_align = align;
+          ch.checked_use_data = use_data;
           // A commit that names no field changes nothing
           CommitEntry &entry = ch.commit;
           entry.pending = true;

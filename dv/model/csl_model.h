@@ -199,6 +199,9 @@ constexpr uint16_t kSync = 1u << 13;
 constexpr uint16_t kAll = 0x3FFF;
 }  // namespace field
 
+// ST_SYNC.USE_DATA
+constexpr uint16_t kSyncUseData = 1u << 5;
+
 constexpr int kLoopSetupWords = 8;
 constexpr uint64_t kUpdateDelay = 128;  // blocks from a dump to its posts' target
 
@@ -523,11 +526,13 @@ struct Channel {
   bool commit_wrote_carr = false;
   bool commit_wrote_rate = false;
 
-  // What the dump rate check sees: the start's values and the commits
-  // accepted since, pending ones included, but no loop update
+  // What the dump rate check and the joint field rules see: the start's
+  // values and the commits accepted since, pending ones included, but no
+  // loop update
   uint32_t checked_rate = 0;
   uint8_t checked_epochs = 1;
   uint8_t checked_align = 0;
+  bool checked_use_data = false;
 };
 
 struct Compare {
@@ -629,7 +634,8 @@ class Model {
   // Units present in the design. Set before the first access; reset() keeps it.
   Units units;
   // The model's self-tests clear this to run the NCO and epoch rules on short
-  // codes that the design refuses with TOO_FAST
+  // codes that the design refuses with TOO_FAST, or aligned with BAD_FIELD
+  // by the epoch bound
   bool dump_rate_check = true;
   // Models of the units behind the dump queue, not owned. Without one, the
   // unit's results are 0 and it posts nothing, as in a design without it.
@@ -705,6 +711,12 @@ class Model {
   // Dump rate check: the shortest interval of E epochs of L chips at rate R
   // is below 2,176 samples
   static bool too_fast(uint32_t epochs, uint8_t align, uint32_t code_len, uint32_t code_rate);
+  // Epoch bound of aligned channels: one code period at the loop's clamp,
+  // min(R + (R >> 4), 0x60000000), is below 2,064 samples
+  static bool epoch_too_short(uint8_t align, uint32_t code_len, uint32_t code_rate);
+  // A secondary search whose followed code has no length, or whose other
+  // code's length does not divide it
+  static bool secondary_unmatched(uint8_t align, bool use_data, uint8_t pilot_len, uint8_t data_len);
   // Chips 0 to count - 1 of a stream as the channel generator makes them,
   // reading the model's code SRAM
   std::vector<int8_t> generator_chips(const Setup &setup, bool data, int64_t count);

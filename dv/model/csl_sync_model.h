@@ -17,7 +17,6 @@ constexpr uint16_t kCount = 0x0C;
 
 // ST_SYNC fields
 constexpr uint16_t kSyncBitLenMask = 0x1F;
-constexpr uint16_t kSyncUseData = 1u << 5;
 constexpr uint16_t kSyncCfgMask = 0x3F;
 
 class SyncModel : public DumpSide {

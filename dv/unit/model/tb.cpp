@@ -1589,12 +1589,14 @@ void test_dump_rate_check() {
   bench.model.dump_rate_check = true;
   Position p = bench.before(1);
   const uint32_t too_fast = uint32_t(csl::Result::TooFast);
+  const uint32_t bad_field = uint32_t(csl::Result::BadField);
   const uint32_t fastest = csl::kRateMax;
 
   auto try_start = [&](int channel, uint32_t length, uint32_t epochs, uint32_t align, uint32_t rate) {
     csl::Setup setup = plain_setup(length);
     setup.interval_epochs = uint8_t(epochs);
     setup.align = uint8_t(align);
+    setup.sec_pilot_len = align == 2 ? 4 : 0;
     bench.staging(setup, p);
     return bench.start(channel, 40, 0, 0, rate, 0, 0, p);
   };
@@ -1605,7 +1607,7 @@ void test_dump_rate_check() {
   check_eq("816 chips on the bound", try_start(3, 816, 1, 0, fastest), 0);
   check_eq("815 chips", try_start(4, 815, 1, 0, fastest), too_fast);
   check_eq("408 chips in two epochs, code aligned", try_start(5, 408, 2, 0, fastest), 0);
-  check_eq("408 chips in two epochs, bit aligned", try_start(6, 408, 2, 1, fastest), too_fast);
+  check_eq("408 chips in two epochs, bit aligned", try_start(6, 408, 2, 1, fastest), bad_field);
   check_eq("816 chips secondary aligned", try_start(7, 816, 20, 2, fastest), 0);
   check_eq("code rate 0", try_start(8, 16, 1, 0, 0), 0);
   check_eq("TOO_FAST sets CMD_REFUSED", bench.read(reg::kErrStatus, p) & csl::err::kCmdRefused, csl::err::kCmdRefused);
@@ -1634,7 +1636,7 @@ void test_dump_rate_check() {
   p = bench.before(30);
   const uint16_t both = csl::field::kInterval | csl::field::kCodeRate;
   check_eq("commit of one epoch", commit(csl::field::kInterval, 1, 0, 0), too_fast);
-  check_eq("commit of bit alignment", commit(csl::field::kInterval, 4, 1, 0), too_fast);
+  check_eq("commit of bit alignment", commit(csl::field::kInterval, 4, 1, 0), bad_field);
   check_eq("commit of loop words alone", commit(csl::field::kLoop, 1, 0, 0), 0);
   check_eq("commit of ST_SYNC alone", commit(csl::field::kSync, 1, 0, 0), 0);
   check_eq("commit of the rate limit", commit(csl::field::kCodeRate, 1, 0, fastest), 0);
@@ -1645,6 +1647,31 @@ void test_dump_rate_check() {
   check_eq("one epoch at half the limit", commit(both, 1, 0, 0x30000000), 0);
   check_eq("the pending one epoch counts", commit(csl::field::kCodeRate, 1, 0, 0x30000001), too_fast);
   check_eq("commit of code rate 0", commit(csl::field::kCodeRate, 1, 0, 0), 0);
+}
+
+// Joint field rules of aligned channels: the epoch bound at the loop's
+// clamp with its cap, and the lengths of the followed secondary code
+void test_field_rules() {
+  using csl::Model;
+  check_eq("773 chips at 0x5A5A5A5A", Model::epoch_too_short(1, 773, 0x5A5A5A5A), 1);
+  check_eq("774 chips at 0x5A5A5A5A", Model::epoch_too_short(1, 774, 0x5A5A5A5A), 0);
+  check_eq("774 chips at 0x60000000, capped clamp", Model::epoch_too_short(2, 774, 0x60000000), 0);
+  check_eq("773 chips at 0x60000000", Model::epoch_too_short(2, 773, 0x60000000), 1);
+  check_eq("700 chips at 0x51B6EC81", Model::epoch_too_short(1, 700, 0x51B6EC81), 0);
+  check_eq("700 chips at 0x51B6EC82", Model::epoch_too_short(1, 700, 0x51B6EC82), 1);
+  check_eq("16 chips with code alignment", Model::epoch_too_short(0, 16, 0x60000000), 0);
+  check_eq("rate 0", Model::epoch_too_short(1, 16, 0), 0);
+
+  check_eq("L5 on the pilot", Model::secondary_unmatched(2, false, 20, 10), 0);
+  check_eq("L5 on the data", Model::secondary_unmatched(2, true, 20, 10), 1);
+  check_eq("data 20, pilot 10", Model::secondary_unmatched(2, true, 10, 20), 0);
+  check_eq("equal lengths", Model::secondary_unmatched(2, true, 10, 10), 0);
+  check_eq("no data code on the data", Model::secondary_unmatched(2, true, 10, 0), 1);
+  check_eq("no pilot code on the data", Model::secondary_unmatched(2, true, 0, 10), 0);
+  check_eq("no pilot code on the pilot", Model::secondary_unmatched(2, false, 0, 10), 1);
+  check_eq("E5a on the data", Model::secondary_unmatched(2, true, 100, 20), 1);
+  check_eq("B2a on the pilot", Model::secondary_unmatched(2, false, 100, 5), 0);
+  check_eq("bit alignment", Model::secondary_unmatched(1, true, 20, 10), 0);
 }
 
 void test_commands_and_registers() {
@@ -1820,6 +1847,7 @@ int main(int argc, char **argv) {
   test_strobes();
   test_commands_and_registers();
   test_dump_rate_check();
+  test_field_rules();
   test_input_conditioning();
   test_sync_model(checks, failures);
   test_conditioning_model(checks, failures);
