@@ -60,12 +60,13 @@ DropReadout read_drop_registers(Harness &h) {
   return out;
 }
 
-// The model cannot know when the queue is full, so every drop test runs its
-// stimulus twice from reset. The first run matches records by channel and
-// boundary and learns which dumps never came. The second run gives that list
-// to the model, which then leaves those dumps out, numbers the records as the
-// design does and sets GAP on each channel's next dump, so every record and
-// the loop's handling of each gap are compared bit for bit.
+// The model cannot know when the queue is full, so a test that may see drops
+// runs its stimulus twice from reset. The first run matches records by
+// channel and boundary and learns which dumps never came. The second run
+// gives that list to the model, which then leaves those dumps out, numbers
+// the records as the design does and sets GAP on each channel's next dump, so
+// every record and the loop's handling of each gap are compared bit for bit.
+// A run without drops is compared in full the second time as well.
 template <typename Body>
 DropList run_twice(Harness &h, const BenchSetup &setup, Body body, DropReadout &first, DropReadout &second) {
   h.dump.queue_lossy = true;
@@ -102,18 +103,25 @@ DropList run_twice(Harness &h, const BenchSetup &setup, Body body, DropReadout &
 
 // Checks shared by the drop tests on the second run. `named` is the channel
 // that QUEUE_DROP_CHAN must hold at the end, the first drop since the last
-// clear of QUEUE_DROP.
+// clear of QUEUE_DROP. Drops are allowed here, not required.
 void check_drops(Harness &h, const DropList &lost, const DropReadout &got, int named) {
-  if (!h.check(!lost.empty(), "no dump dropped at the queue")) return;
+  h.check(h.dump.drop_count == 0, "the ring dropped %u records", h.dump.drop_count);
+  h.check((got.errors & (ERR_LOOP_LATE | ERR_UPDATE_MISSED | ERR_DUMP_DROP)) == 0,
+          "ERR_STATUS 0x%08x: late or missed update, or a ring drop", got.errors);
+  if (lost.empty()) {
+    h.check(got.count == 0, "QUEUE_DROP_COUNT %u with every dump in the ring", got.count);
+    h.check((got.errors & ERR_QUEUE_DROP) == 0, "ERR_STATUS.QUEUE_DROP set with every dump in the ring");
+    int gaps = 0;
+    for (const auto &record : h.dump.seen) gaps += (record.bytes[2] & 0x80) != 0;
+    h.check(gaps == 0, "%d records carry GAP without a drop", gaps);
+    return;
+  }
   h.check(got.count == lost.size(), "QUEUE_DROP_COUNT %u, %zu dumps dropped in the first run", got.count,
           lost.size());
   h.check(static_cast<int>(got.channel) == named, "QUEUE_DROP_CHAN %u, first dropped channel %d", got.channel,
           named);
   h.check((got.errors & ERR_QUEUE_DROP) != 0, "ERR_STATUS.QUEUE_DROP not set (0x%08x)", got.errors);
-  h.check((got.errors & (ERR_LOOP_LATE | ERR_UPDATE_MISSED | ERR_DUMP_DROP)) == 0,
-          "ERR_STATUS 0x%08x: late or missed update, or a ring drop, besides the queue drops", got.errors);
   h.check((got.irq_status & IRQ_ERROR) != 0 && got.irq, "error interrupt not raised by the drops");
-  h.check(h.dump.drop_count == 0, "the ring dropped %u records as well", h.dump.drop_count);
 
   // GAP on the next record of every dropped channel, and nowhere else
   std::array<bool, kChannels> due{};
@@ -143,13 +151,12 @@ void check_drops(Harness &h, const DropList &lost, const DropReadout &got, int n
 
 // Two groups of 48 channels at the bound, one block apart. Channels 0 to 47
 // close in block b and apply their commits in block b + 1, in the slots ahead
-// of the dumps that channels 48 to 95 push in that block. The first dump of
-// the second group then finds 48 dumps and m markers, less at most 18 that the
-// dump side's buffer and the loop unit have taken (eight buffered, one in the
-// loop unit, at most eight finished at 32 cycles each), so from m = 19 on the
-// last dumps of the burst find 96 entries and are dropped. At 213 cycles an
-// entry the loop unit clears 96 entries in 20,448 cycles, within the 21,760 of
-// an interval, so every round starts from an empty queue.
+// of the dumps that channels 48 to 95 push in that block. Markers have their
+// own places in the queue, so the burst of 48 dumps finds at most 48 dumps
+// waiting however many markers went ahead of it, and nothing is dropped. At
+// most 48 apply markers are reserved at once, far below the 95 that hold an
+// apply back. At 213 cycles an entry the loop unit clears 96 dumps in 20,448
+// cycles, within the 21,760 of an interval.
 struct Stagger {
   uint64_t start = 0;
   int sync_channel = -1;
@@ -207,91 +214,121 @@ Component bound_signal(Harness &h, const Image &image, uint64_t start, double do
   return sat;
 }
 
-// After a burst in the second run: QUEUE_DROP_CHAN names the burst's first
-// dropped channel, and writing one to QUEUE_DROP lets the next burst's first
-// drop in
-void check_burst(Harness &h, uint64_t boundary, uint64_t &cleared_through) {
-  int first = -1;
-  for (const auto &[channel, at] : h.model.queue_drops) {
-    if (at == boundary && (first < 0 || channel < first)) first = channel;
-  }
-  const uint32_t errors = h.read(reg::ERR_STATUS);
-  if (first < 0) {
-    h.check((errors & ERR_QUEUE_DROP) == 0, "QUEUE_DROP set after a burst without drops at %llu",
-            static_cast<unsigned long long>(boundary));
-    return;
-  }
-  h.check((errors & ERR_QUEUE_DROP) != 0, "QUEUE_DROP clear after the drops at %llu",
-          static_cast<unsigned long long>(boundary));
-  const uint32_t named = h.read(reg::QUEUE_DROP_CHAN) & 0x7F;
-  h.check(static_cast<int>(named) == first, "QUEUE_DROP_CHAN %u after the drops at %llu, first dropped channel %d",
-          named, static_cast<unsigned long long>(boundary), first);
-  h.write(reg::ERR_STATUS, ERR_QUEUE_DROP);
-  cleared_through = boundary;
-}
-
 bool bit_sync_flag(const csl::Record &record) { return (record.bytes[63] & 0x01) != 0; }
 bool aligned_flag(const csl::Record &record) { return (record.bytes[3] & 0x01) != 0; }
 
 }  // namespace
 
-// Apply markers ahead of a burst of dumps overflow the dump queue within the
-// rate bound. The commits per round rise from 0 to 48 so that the rounds cross
-// the point where drops begin.
-CSL_TEST(queue_drop_markers, 1400000) {
+// Apply markers just ahead of a burst of dumps take no dump's place: with 0
+// to 48 commits a round, every dump of the burst reaches the ring and nothing
+// is counted as dropped
+CSL_TEST(queue_drop_markers, 1000000) {
   BenchSetup setup;
   setup.dump_log2 = 12;
   setup.meas_ring = false;
+  bring_up(h, setup);
+  h.write(reg::IRQ_ENABLE, IRQ_ERROR);
+  fixed_noise(h);
+
   const std::vector<int> schedule = {0, 8, 16, 24, 32, 40, 48, 0, 48};
-  uint64_t cleared_through = 0;
+  Stagger plan;
+  plan.start = block_ahead(h, 120);
+  plan.max_rounds = static_cast<int>(schedule.size());
+  plan.commits = [&](Harness &r, int round) {
+    if (round > 0) {
+      const uint32_t errors = r.read(reg::ERR_STATUS);
+      r.check((errors & ERR_QUEUE_DROP) == 0, "QUEUE_DROP set after round %d", round - 1);
+    }
+    return schedule[static_cast<size_t>(round)];
+  };
+  run_stagger(h, plan, short_code_image(kBoundCode, kFastRate, plan.start, 0));
+  for (int channel = 0; channel < kChannels; ++channel) {
+    clear_of_slot(h, channel);
+    h.read(static_cast<uint16_t>(reg::CH_LOOP + 4 * channel));
+  }
+  finish(h);
+
+  const DropReadout got = read_drop_registers(h);
+  int gaps = 0;
+  for (const auto &record : h.dump.seen) gaps += (record.bytes[2] & 0x80) != 0;
+  h.note("%llu records, QUEUE_DROP_COUNT %u, ERR_STATUS 0x%08x", static_cast<unsigned long long>(h.dump.records),
+         got.count, got.errors);
+  h.check(got.count == 0, "QUEUE_DROP_COUNT %u: dumps dropped behind the markers", got.count);
+  h.check((got.errors & ERR_QUEUE_DROP) == 0, "ERR_STATUS.QUEUE_DROP set");
+  h.check((got.errors & (ERR_LOOP_LATE | ERR_UPDATE_MISSED | ERR_DUMP_DROP)) == 0,
+          "ERR_STATUS 0x%08x: late or missed update, or a ring drop", got.errors);
+  h.check((got.irq_status & IRQ_ERROR) == 0 && !got.irq, "error interrupt raised");
+  h.check(h.dump.drop_count == 0 && h.dump.gaps == 0, "the ring lost records (DROP_COUNT %u, %llu skipped)",
+          h.dump.drop_count, static_cast<unsigned long long>(h.dump.gaps));
+  h.check(gaps == 0, "%d records carry GAP", gaps);
+  const uint64_t expected = static_cast<uint64_t>(kChannels) * schedule.size();
+  h.check(h.dump.records >= expected, "%llu dump records, at least %llu expected",
+          static_cast<unsigned long long>(h.dump.records), static_cast<unsigned long long>(expected));
+}
+
+// Commits of a loop word on 94 channels at every interval of the shortest
+// legal length, with all 96 channels closing in the same block, so that each
+// interval brings 96 dumps and 94 apply markers. The loop unit may fall behind
+// and the queue may then drop dumps. Every dump must reach the ring bit for
+// bit or be counted as dropped, with its channel, GAP and the error interrupt.
+// Channels 94 and 95 make no commits: with 95 marker reservations an apply is
+// held for a later boundary, which the model does not predict.
+CSL_TEST(queue_drop, 3600000) {
+  BenchSetup setup;
+  setup.dump_log2 = 10;
+  setup.meas_ring = false;
+  constexpr int kCommitting = kChannels - 2;
+  int commits = 0;
   DropReadout first, second;
   const DropList lost = run_twice(
       h, setup,
       [&](Harness &run, bool replay) {
         fixed_noise(run);
-        Stagger plan;
-        plan.start = block_ahead(run, 120);
-        plan.max_rounds = static_cast<int>(schedule.size());
-        plan.commits = [&](Harness &r, int round) {
-          if (replay && round > 0) check_burst(r, 16 * (plan.start + 1 + kBoundBlocks * round), cleared_through);
-          return schedule[static_cast<size_t>(round)];
-        };
-        run_stagger(run, plan, short_code_image(kBoundCode, kFastRate, plan.start, 0));
+        const uint64_t start = block_ahead(run, 400);
+        for (int channel = 0; channel < kChannels; ++channel) {
+          Image image = short_code_image(kBoundCode, kFastRate, start, 0);
+          image.carr_freq = static_cast<uint32_t>(channel) * 0x01234567u;
+          start_channel(run, channel, image);
+        }
+        run.check(run.current_block() < start, "the 96 starts ran past the start block");
 
-        // Loop status of every channel, after the last round's updates
-        if (replay) {
-          for (int channel = 0; channel < kChannels; ++channel) {
-            clear_of_slot(run, channel);
-            run.read(static_cast<uint16_t>(reg::CH_LOOP + 4 * channel));
+        // The first commits wait until the start markers have left, so that
+        // their reservations cannot hold an apply
+        while (run.current_block() < start + 100) run.run(160);
+        run.check((run.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) == 0, "QUEUE_DROP before the commits");
+
+        // Both loops closed with all gains 0, so the loop unit runs its filters
+        // on every dump but posts the words the channel already has
+        commits = 0;
+        const uint64_t end = run.cycle() + 700000;
+        while (run.cycle() < end) {
+          for (int channel = 0; channel < kCommitting && run.cycle() < end; ++channel) {
+            run.write(reg::ST_LOOP, 0x3u | (1u << 4) | (3u << 12));
+            run.write(reg::ST_MASK, MASK_LOOP_WORD0);
+            if (run.command(channel, OP_COMMIT) == RESULT_ACCEPTED) ++commits;
           }
         }
+        run.run(60000);
+        if (replay) run.read(reg::QUEUE_DROP_CHAN);
       },
       first, second);
 
-  std::map<uint64_t, int> per_block;
-  for (const auto &[channel, boundary] : lost) per_block[boundary / 16] += 1;
-  for (const auto &[block, count] : per_block) {
-    h.note("block %llu: %d dumps dropped", static_cast<unsigned long long>(block), count);
-  }
-  int named = -1;
-  for (const auto &[channel, boundary] : lost) {
-    if (boundary > cleared_through) {
-      named = channel;
-      break;
-    }
-  }
-  check_drops(h, lost, second, named);
+  h.note("%d commits in the second run, %zu dumps dropped", commits, lost.size());
+  check_drops(h, lost, second, lost.empty() ? -1 : lost.front().first);
   h.check(first.count == second.count, "the two runs differ: QUEUE_DROP_COUNT %u and %u", first.count,
           second.count);
-  for (const auto &[channel, boundary] : lost) {
-    h.check(channel >= kGroup, "channel %d of the first group dropped at %llu", channel,
-            static_cast<unsigned long long>(boundary));
+  if (!lost.empty()) {
+    h.write(reg::ERR_STATUS, ERR_QUEUE_DROP);
+    h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) == 0, "QUEUE_DROP not cleared by writing one");
   }
 }
 
-// A sync dump dropped after bit sync was declared. The gap dump restarts the
-// search, so the channel's records read bit_sync clear until the new search
-// declares again, and only then does the channel align.
+// Commits on the first group in the round after a bit sync declaration,
+// while the sync channel searches and aligns. A sync dump dropped after the
+// declaration would restart the search: the channel's records would read
+// bit_sync clear from the gap dump until the restarted search declares, and
+// only then align. Drops are allowed here, not required, so without one the
+// channel must simply declare and align, and every record is compared.
 CSL_TEST(queue_drop_sync, 6000000) {
   BenchSetup setup;
   setup.dump_log2 = 12;
@@ -299,6 +336,7 @@ CSL_TEST(queue_drop_sync, 6000000) {
   const int channel = kChannels - 1;
   int drop_round = -1;
   uint64_t start = 0;
+  uint64_t declared_at = 0;
   DropReadout first, second;
   const DropList lost = run_twice(
       h, setup,
@@ -322,24 +360,22 @@ CSL_TEST(queue_drop_sync, 6000000) {
         image.carr_phase = sat.phase(16 * (plan.start + 1));
         start_channel(run, channel, image);
 
-        // The first run drops the dump after the declaration and ends once
-        // the drop round's records are in. The second repeats the drop and
-        // runs on until two aligned records follow it.
+        // The round after the declaration commits on the whole first group.
+        // The second run goes on until two aligned records follow it.
         plan.commits = [&](Harness &r, int round) {
           if (!replay && drop_round < 0) {
             const auto &state = r.sync_model.channel(channel);
             if (!state.bit_sync) return 0;
-            r.check(!state.posted, "the alignment was posted from the declaring dump, so no sync dump is left");
             drop_round = round;
+            declared_at = 16 * r.current_block();
             return kGroup;
           }
           if (round < drop_round) return 0;
           if (round == drop_round) return kGroup;
           if (!replay) return round > drop_round + 2 ? -1 : 0;
-          const uint64_t dropped_at = 16 * (start + 1 + kBoundBlocks * static_cast<uint64_t>(drop_round + 1));
           int aligned = 0;
           for (const auto &record : r.dump.seen) {
-            if ((record.bytes[1] & 0x7F) == channel && record.dump().boundary > dropped_at && aligned_flag(record)) {
+            if ((record.bytes[1] & 0x7F) == channel && record.dump().boundary > declared_at && aligned_flag(record)) {
               ++aligned;
             }
           }
@@ -350,44 +386,49 @@ CSL_TEST(queue_drop_sync, 6000000) {
       },
       first, second);
 
-  h.note("bit sync declared in round %d", drop_round);
+  h.note("bit sync declared in round %d, %zu dumps dropped", drop_round, lost.size());
   check_drops(h, lost, second, lost.empty() ? -1 : lost.front().first);
+  h.check(first.count == second.count, "the two runs differ: QUEUE_DROP_COUNT %u and %u", first.count,
+          second.count);
   if (!h.check(drop_round >= 0, "bit sync never declared")) return;
-  const uint64_t dropped_at = 16 * (start + 1 + kBoundBlocks * static_cast<uint64_t>(drop_round + 1));
-  const bool hit = std::find(lost.begin(), lost.end(), std::make_pair(channel, dropped_at)) != lost.end();
-  if (!h.check(hit, "the sync channel's dump at %llu was not dropped", static_cast<unsigned long long>(dropped_at))) {
-    return;
+  uint64_t dropped_at = 0;
+  for (const auto &[lost_channel, boundary] : lost) {
+    if (lost_channel == channel && dropped_at == 0) dropped_at = boundary;
   }
+  h.note(dropped_at != 0 ? "a sync channel dump was dropped" : "no sync channel dump was dropped");
 
-  // Before the drop: declared. From the gap dump: clear and unaligned until a
-  // new declaration, then aligned intervals again.
+  // Before a drop: declared. From the gap dump: clear and unaligned until a
+  // new declaration, then aligned intervals again. Without a drop the
+  // channel stays declared and aligns.
   bool declared_before = false;
-  bool gap_seen = false;
+  bool gap_seen = dropped_at == 0;
   bool cleared = true;
-  bool declared_again = false;
+  bool declared_again = dropped_at == 0;
   int aligned_after = 0;
   for (const auto &record : h.dump.seen) {
     if ((record.bytes[1] & 0x7F) != channel) continue;
     const uint64_t boundary = record.dump().boundary;
-    if (boundary < dropped_at) {
+    if (dropped_at == 0 || boundary < dropped_at) {
       declared_before |= bit_sync_flag(record);
+      if (aligned_flag(record)) ++aligned_after;
       continue;
     }
     if (!gap_seen) {
       gap_seen = true;
       h.check((record.bytes[2] & 0x80) != 0, "the dump after the drop carries no GAP");
       cleared = !bit_sync_flag(record) && !aligned_flag(record);
+      aligned_after = 0;
       continue;
     }
     if (!declared_again && bit_sync_flag(record)) declared_again = true;
     if (!declared_again && aligned_flag(record)) cleared = false;
     if (aligned_flag(record)) ++aligned_after;
   }
-  h.check(declared_before, "no record of the channel showed bit sync before the drop");
+  h.check(declared_before, "no record of the channel showed bit sync");
   h.check(gap_seen && cleared, "bit_sync or ALIGNED not clear after the gap until the new declaration");
-  h.check(declared_again && aligned_after >= 2, "the restarted search did not declare and align (%d aligned)",
+  h.check(declared_again && aligned_after >= 2, "the channel did not declare and align (%d aligned)",
           aligned_after);
-  h.check(h.sync_model.channel(channel).bit_sync, "the model's restarted search did not declare");
+  h.check(h.sync_model.channel(channel).bit_sync, "the model's search did not declare");
 }
 
 // Codes whose epoch lies at or just above the shortest admitted interval of

@@ -134,8 +134,10 @@ CSL_TEST(dump_rate, 1400000) {
   bring_up(h, setup);
   h.model.keep_chain = true;
 
-  // Refused starts: a 16-chip code even with 20 epochs, one chip short of the
-  // bound, and bit alignment on 600 chips, whose shortest interval is one epoch
+  // Refused starts: a 16-chip code even with 20 epochs, and one chip short of
+  // the bound. Bit alignment on 600 chips, whose shortest interval is one
+  // epoch, falls below the epoch bound of aligned channels, which is checked
+  // ahead of the rate and refuses it as a bad field.
   const uint32_t refused_before = h.read(reg::REFUSE_COUNT);
   Image tiny = short_code_image(16, kFastRate, block_ahead(h, 10), 0);
   tiny.interval = 20;
@@ -143,7 +145,7 @@ CSL_TEST(dump_rate, 1400000) {
   start_channel(h, 95, short_code_image(kShortestCode - 1, kFastRate, block_ahead(h, 10), 0), RESULT_TOO_FAST);
   Image bit = short_code_image(600, kFastRate, block_ahead(h, 10), 0);
   bit.interval = interval_word(4, ALIGN_BIT, 0);
-  start_channel(h, 95, bit, RESULT_TOO_FAST);
+  start_channel(h, 95, bit, RESULT_BAD_FIELD);
   h.check(h.read(reg::REFUSE_COUNT) - refused_before == 3, "REFUSE_COUNT did not count the three refusals");
   h.check((h.read(reg::ERR_STATUS) & ERR_CMD_REFUSED) != 0, "CMD_REFUSED not set by TOO_FAST");
   h.check(status_state(channel_status(h, 95)) == STATE_STOPPED, "channel 95 left stopped by its refusals");
@@ -164,7 +166,7 @@ CSL_TEST(dump_rate, 1400000) {
   h.check(h.command(95, OP_COMMIT) == RESULT_TOO_FAST, "commit of a 1,600-sample interval not refused");
   change.interval = interval_word(4, ALIGN_BIT, 0);
   h.stage(change);
-  h.check(h.command(95, OP_COMMIT) == RESULT_TOO_FAST, "commit of bit alignment not refused");
+  h.check(h.command(95, OP_COMMIT) == RESULT_BAD_FIELD, "commit of bit alignment not refused");
   change.mask = MASK_LOOP_WORD0;
   h.stage(change);
   h.check(h.command(95, OP_COMMIT) == RESULT_ACCEPTED, "commit of a loop word refused for the rate");
@@ -190,63 +192,6 @@ CSL_TEST(dump_rate, 1400000) {
   }
   h.check(other == 0, "channel 95 closed %d intervals of other than four epochs", other);
   h.note("ring dropped %u records, %llu written", h.dump.drop_count, static_cast<unsigned long long>(h.dump.records));
-}
-
-// Commits on all 96 channels at the shortest legal interval add an apply
-// marker to every dump, and with every channel closing in the same block the
-// bursts outrun the loop unit, so the queue drops dumps.
-// Each drop must be counted in QUEUE_DROP_COUNT, name its channel in
-// QUEUE_DROP_CHAN while QUEUE_DROP is clear, raise the error interrupt, take
-// no sequence number and set GAP on the channel's next record.
-CSL_TEST(queue_drop, 1600000) {
-  BenchSetup setup;
-  setup.dump_log2 = 10;
-  setup.meas_ring = false;
-  bring_up(h, setup);
-  h.dump.queue_lossy = true;
-  h.write(reg::IRQ_ENABLE, IRQ_ERROR);
-
-  // Every channel closes in the same block, so each interval brings a burst of
-  // 96 dumps and, a block later, 96 apply markers
-  const uint64_t start = block_ahead(h, 400);
-  for (int channel = 0; channel < kChannels; ++channel) {
-    Image image = short_code_image(kShortestCode, kFastRate, start, 0);
-    image.carr_freq = static_cast<uint32_t>(channel) * 0x01234567u;
-    start_channel(h, channel, image);
-  }
-  h.check(h.current_block() < start, "the 96 starts ran past the start block");
-  h.run(40000);
-  h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) == 0, "QUEUE_DROP before the commits");
-
-  // Both loops closed with all gains 0, so the loop unit runs its filters on
-  // every dump but posts the words the channel already has, and a dropped
-  // dump cannot steer a channel away from the model
-  int commits = 0;
-  const uint64_t end = h.cycle() + 700000;
-  while (h.cycle() < end) {
-    for (int channel = 0; channel < kChannels && h.cycle() < end; ++channel) {
-      h.write(reg::ST_LOOP, 0x3u | (1u << 4) | (3u << 12));
-      h.write(reg::ST_MASK, MASK_LOOP_WORD0);
-      if (h.command(channel, OP_COMMIT) == RESULT_ACCEPTED) ++commits;
-    }
-  }
-  h.run(60000);
-  finish(h);
-
-  const uint32_t count = h.read(reg::QUEUE_DROP_COUNT);
-  const uint32_t first = h.read(reg::QUEUE_DROP_CHAN) & 0x7F;
-  h.note("%d commits, %llu dumps dropped at the queue, QUEUE_DROP_COUNT %u, first channel %d (register %u)", commits,
-         static_cast<unsigned long long>(h.dump.queue_drops), count, h.dump.first_drop_channel, first);
-  if (!h.check(h.dump.queue_drops > 0, "no dump dropped at the queue with a commit at every interval")) return;
-  h.check(count == static_cast<uint32_t>(h.dump.queue_drops), "QUEUE_DROP_COUNT %u, %llu records missing", count,
-          static_cast<unsigned long long>(h.dump.queue_drops));
-  h.check(static_cast<int>(first) == h.dump.first_drop_channel, "QUEUE_DROP_CHAN %u, first missing record on %d",
-          first, h.dump.first_drop_channel);
-  h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) != 0, "QUEUE_DROP not set");
-  h.check((h.read(reg::IRQ_STATUS) & IRQ_ERROR) != 0 && h.dut_irq(), "error interrupt not raised by the drops");
-  h.check(h.dump.drop_count == 0, "the ring dropped %u records as well", h.dump.drop_count);
-  h.write(reg::ERR_STATUS, ERR_QUEUE_DROP);
-  h.check((h.read(reg::ERR_STATUS) & ERR_QUEUE_DROP) == 0, "QUEUE_DROP not cleared by writing one");
 }
 
 CSL_TEST(axi_errors, 900000) {

@@ -610,7 +610,11 @@ CSL_TEST(sync_soak, 4000000) {
     Image image = place(ca_image(20 + n, sat, 0), sat, kCaSpan, block_ahead(h, 12));
     const uint32_t align = static_cast<uint32_t>(h.between(0, 2));
     image.interval = interval_word(static_cast<uint32_t>(h.between(1, 6)), align, 0);
-    image.sync = static_cast<uint32_t>(h.between(0, 6)) | (h.between(0, 1) ? SYNC_USE_DATA : 0);
+    // The data streams carry no secondary code, so a secondary search
+    // follows the pilot
+    const uint32_t bit_len = static_cast<uint32_t>(h.between(0, 6));
+    const bool use_data = h.between(0, 1) && align != ALIGN_SECONDARY;
+    image.sync = bit_len | (use_data ? SYNC_USE_DATA : 0);
     if (align == ALIGN_SECONDARY || h.between(0, 1)) {
       image.sec_ctrl = 10;
       image.sec_pilot[0] = csl::codes::kNh10;
