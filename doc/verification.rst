@@ -313,38 +313,80 @@ Top-level tests
        and above it (counted drops, no corruption)
    * - ``dump_rate``
      - Starts refused with ``TOO_FAST`` (a 16-chip code at 20 epochs, one chip
-       short of the bound, bit alignment), commits refused for one epoch and
-       for alignment while a loop word commit passes, then a frozen bus behind
-       95 channels at the shortest legal interval: records lost at the ring
-       only, as ``DROP_COUNT`` counts them, with ``QUEUE_DROP``,
-       ``QUEUE_DROP_COUNT``, ``LOOP_LATE`` and ``UPDATE_MISSED`` clear
+       short of the bound), bit alignment on 600 chips refused with
+       ``BAD_FIELD`` by the epoch bound, a commit of one epoch refused with
+       ``TOO_FAST`` and one of bit alignment with ``BAD_FIELD`` while a loop
+       word commit passes, then a frozen bus behind 95 channels at the
+       shortest legal interval: records lost at the ring only, as
+       ``DROP_COUNT`` counts them, with ``QUEUE_DROP``, ``QUEUE_DROP_COUNT``,
+       ``LOOP_LATE`` and ``UPDATE_MISSED`` clear
    * - ``queue_drop``
-     - A loop word commit on all 96 channels at every interval of the
-       shortest legal length, every channel closing in the same block, meant
-       to let the apply markers outrun the loop unit so that the dump queue
-       drops dumps. The loop unit kept up in the runs so far, so the test
-       fails its first check. The dump ring reader matches records by
-       channel and boundary in this test, counts the dumps that never came,
-       and checks consecutive ``SEQ``, ``GAP`` on each channel's next record,
-       ``QUEUE_DROP_COUNT``, ``QUEUE_DROP_CHAN``, ``QUEUE_DROP`` and the
-       error interrupt. The model cannot know which dumps drop, so the setup
-       version bit and the loop results after a channel's first drop are not
-       compared
+     - A loop word commit on 94 of 96 channels at every interval of the
+       shortest legal length, every channel closing in the same block, so
+       that each interval brings 96 dumps and 94 apply markers. The first
+       commits wait 100 blocks after the start block, and two channels never
+       commit, so no apply meets the reservation limit. Drops are allowed, not
+       required. The stimulus runs twice from reset. The first run finds the
+       dropped dumps by channel and boundary, and the second gives them to
+       the model, so every dump is either in the ring bit for bit or counted
+       as dropped, with ``QUEUE_DROP_COUNT``,
+       ``QUEUE_DROP_CHAN``, ``QUEUE_DROP``, the error interrupt and ``GAP``
+       on the channel's next record
    * - ``queue_drop_markers``
      - Two groups of 48 channels at the rate bound, one block apart, and loop
        word commits on 0 to 48 channels of the first group, so that their
-       apply markers land just ahead of the second group's burst of dumps and
-       the queue drops dumps. The stimulus runs twice from reset. The first
-       run finds the dropped dumps by channel and boundary, and the second
-       gives them to the model and compares every record bit for bit, the
-       ``CH_LOOP`` words, ``QUEUE_DROP_COUNT`` against the missing records,
-       ``QUEUE_DROP_CHAN`` after each burst and after a clear of
-       ``QUEUE_DROP``, and the error interrupt
+       apply markers land just ahead of the second group's burst of dumps.
+       Markers have their own places, so no dump is dropped:
+       ``QUEUE_DROP_COUNT`` 0, ``QUEUE_DROP`` clear after every round, no
+       error interrupt, no ``GAP``, ``LOOP_LATE`` and ``UPDATE_MISSED``
+       clear, every record bit for bit and the ``CH_LOOP`` words at the end.
+       The test relies on the loop unit's measured pace. At its worst-case
+       208 cycles an entry, rounds of 96 dumps and 48 markers would let it
+       fall behind
    * - ``queue_drop_sync``
-     - The same overflow drops the sync dump that follows a bit sync
-       declaration, and the records show ``bit_sync`` clear from the gap dump
-       until the restarted search declares, then aligned intervals, compared
-       with the model as above
+     - The first group commits in the round after a bit sync declaration on
+       a 96th channel. Drops are allowed, not required. A dropped sync dump
+       must show ``bit_sync`` clear from the gap dump until the restarted
+       search declares, then aligned intervals, and without a drop the
+       channel declares and aligns, every record compared with the model as
+       in ``queue_drop``
+   * - ``use_data_refused``
+     - The secondary code rule: starts refused with ``BAD_FIELD`` for a data
+       search on a 20-bit pilot and a 10-bit data code, a data search without
+       a data code, a pilot search with a longer data code and a pilot search
+       without a pilot code, each with ``CMD``, ``CH_STATUS``,
+       ``REFUSE_COUNT`` and ``CMD_REFUSED`` checked and the channel stopped.
+       Accepted at the edges: equal lengths, no pilot code, a pilot length
+       that divides the data length, L5's lengths on the pilot, and bit
+       alignment on the data with unequal lengths. A commit of ``USE_DATA``
+       on the pilot search and one of secondary alignment on the bit channel
+       (with its own ``USE_DATA``) are refused, and the refused channel
+       applies nothing and keeps its setup version. Alignment and ``ST_SYNC``
+       named together, and a code rate checked with the channel's own values,
+       pass
+   * - ``sync_sec_data``
+     - A data search on an 832-chip code with five-bit pilot and data
+       secondary codes: secondary sync on the data code, then five-epoch
+       intervals closing on code edges with coherent sums on both the pilot
+       and the data prompt, every record bit for bit
+   * - ``epoch_bound_refused``
+     - The epoch bound of aligned channels: 773 chips refused at 0x5A5A5A5A
+       (bit and secondary) and at 0x60000000 (``BAD_FIELD`` ahead of
+       ``TOO_FAST``), 774 chips accepted at 0x5A5A5A5A and refused only as
+       ``TOO_FAST`` at 0x60000000, where the clamp's cap holds the bound, and
+       816 chips accepted there. 700 chips refused at 0x51B6EC82 and accepted
+       at 0x51B6EC81. Commits refused for a code rate one step past the bound
+       and for bit alignment at a code-aligned channel's own rate, and
+       accepted for ``ST_SYNC`` alone, for alignment named with a legal rate,
+       and for a rate of 0
+   * - ``sync_clamp_bit``
+     - A 774-chip code at 0x5A5A5A5A with bit alignment, whose code loop
+       sits at the clamp 0x5FFFFFFF, where one epoch lasts 2,064.0000013
+       samples. The signal stays half a chip ahead of the replica, following
+       the replica's rate from the model's first dump, so every code error is
+       positive and the DLL's gain puts every posted rate on the clamp. Bit
+       sync, then three aligned 2-epoch intervals, every dump from the first
+       update's target block at the clamp, and every record bit for bit
    * - ``sync_epoch_bound``
      - Bit alignment on codes of 816, 817, 820 and 832 chips at the fastest
        code clock (epochs of 2,176 to 2,219 samples, at and just above the
