@@ -154,9 +154,10 @@ void check_drops(Harness &h, const DropList &lost, const DropReadout &got, int n
 // of the dumps that channels 48 to 95 push in that block. Markers have their
 // own places in the queue, so the burst of 48 dumps finds at most 48 dumps
 // waiting however many markers went ahead of it, and nothing is dropped. At
-// most 48 apply markers are reserved at once, far below the 95 that hold an
-// apply back. At 213 cycles an entry the loop unit clears 96 dumps in 20,448
-// cycles, within the 21,760 of an interval.
+// most 48 apply markers are reserved at once, far below the 96 that hold an
+// apply back. A round of 96 dumps and 48 markers needs the loop unit's
+// measured pace of about 110 cycles an entry to clear within the 21,760
+// cycles of an interval. At its worst case of 208 cycles it would fall behind.
 struct Stagger {
   uint64_t start = 0;
   int sync_channel = -1;
