@@ -783,6 +783,15 @@ Invariants and corner cases
        corner sweep is in the discriminator unit's own test
    * - Acquisition peak on a Doppler-bin edge
      - ``unit/acq``, bin edge case
+   * - A dump is dropped only when 96 dumps wait, and markers never take a
+       dump's place
+     - ``queue_drop_markers`` (no drop behind 48 markers), ``queue_drop``
+       (every dump in the ring or counted)
+   * - An aligned epoch lasts at least 2,064 samples at the loop's clamp
+     - ``epoch_bound_refused`` at the refusal's edges, ``sync_clamp_bit``
+       with the loop held on the clamp through bit alignment
+   * - A secondary search follows a code that the other code's length divides
+     - ``use_data_refused``, ``sync_sec_data``, ``unit/model``
 
 Every test starts from random RAM contents (``+csl_ram_seed``).
 
