@@ -160,8 +160,8 @@ nothing.
 When stage 1 merges an update that carries a status, the status store keeps
 it with the low bits of the update's target block. Measurement reads it as
 the slot passes on to the measurement buffer and evaluates the PCPC residual
-at the strobe sample in four more stages (one 32-bit subtract, four 16x16
-multiplies side by side, then two rounds of adds). The residual's whole
+at the strobe sample in five more stages (one 32-bit subtract, sixteen 8x8
+multiplies side by side, then three rounds of adds). The residual's whole
 cycles go into the measured carrier cycle count and its fraction into
 ``RESIDUAL``. The host reads C/N0 and
 flags from a copy of its own, so the two readers never wait for each other.

@@ -58,8 +58,8 @@ bind csl_meas_buffer csl_meas_buffer_chk #(
 ) u_csl_meas_buffer_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .write_entry              (write_s5),
-    .channel_entry            (channel_s5),
+    .write_entry              (write_s6),
+    .channel_entry            (channel_s6),
     .fill_count               (fill_count),
     .pop_count                (pop_count),
     .drained                  (drained),

@@ -2,7 +2,7 @@
 // The sweep that carries a strobe writes one entry per channel, in channel
 // order, and the host side reads them back in the same order while the sweep
 // is still writing. On the way in, the loop status is read and the PCPC
-// residual is evaluated at the strobe sample over four stages, with its whole
+// residual is evaluated at the strobe sample over five stages, with its whole
 // cycles added to the carrier cycle count so that the measured phase never
 // wraps between two updates. The buffer
 // frees itself when the host has taken the last channel, and the front end
@@ -76,7 +76,7 @@ module csl_meas_buffer
   assign meas_status_read    = slot_write_s0;
   assign meas_status_channel = slot_in.channel;
 
-  // Status and residual stages, the write in s5
+  // Status and residual stages, the write in s6
   logic                       write_s1;
   entry_t                     entry_s1;
   logic                       measured_s1;
@@ -116,45 +116,50 @@ module csl_meas_buffer
   end
 
   // Samples since the status block, modulo 2^32
-  logic   [                  4:1] write_stage;
-  entry_t                         entry_s2;
-  entry_t                         entry_s3;
-  entry_t                         entry_s4;
-  entry_t                         entry_s5;
-  logic   [    CSL_CHANNEL_W-1:0] channel_s2;
-  logic   [    CSL_CHANNEL_W-1:0] channel_s3;
-  logic   [    CSL_CHANNEL_W-1:0] channel_s4;
-  logic   [    CSL_CHANNEL_W-1:0] channel_s5;
+  logic   [                   5:1] write_stage;
+  entry_t                          entry_s2;
+  entry_t                          entry_s3;
+  entry_t                          entry_s4;
+  entry_t                          entry_s5;
+  entry_t                          entry_s6;
+  logic   [     CSL_CHANNEL_W-1:0] channel_s2;
+  logic   [     CSL_CHANNEL_W-1:0] channel_s3;
+  logic   [     CSL_CHANNEL_W-1:0] channel_s4;
+  logic   [     CSL_CHANNEL_W-1:0] channel_s5;
+  logic   [     CSL_CHANNEL_W-1:0] channel_s6;
   logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s2;
   logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s3;
   logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s4;
   logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s5;
-  logic   [       CSL_SEQ_W-1:0] strobe_index_s2;
-  logic   [       CSL_SEQ_W-1:0] strobe_index_s3;
-  logic   [       CSL_SEQ_W-1:0] strobe_index_s4;
-  logic   [       CSL_SEQ_W-1:0] strobe_index_s5;
-  logic   [                 31:0] elapsed_s2;
-  logic   [                 31:0] phase_s2;
-  logic   [                 31:0] rate_s2;
-  logic   [                 31:0] product_low_s3;
-  logic   [                 31:0] product_cross_a_s3;
-  logic   [                 31:0] product_cross_b_s3;
-  logic   [                 31:0] product_high_s3;
-  logic   [                 31:0] phase_s3;
-  logic   [                 32:0] partial_s4;
-  logic   [                 32:0] cross_s4;
-  logic   [                 32:0] residual_sum_s4;
-  logic                           write_s5;
+  logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s6;
+  logic   [         CSL_SEQ_W-1:0] strobe_index_s2;
+  logic   [         CSL_SEQ_W-1:0] strobe_index_s3;
+  logic   [         CSL_SEQ_W-1:0] strobe_index_s4;
+  logic   [         CSL_SEQ_W-1:0] strobe_index_s5;
+  logic   [         CSL_SEQ_W-1:0] strobe_index_s6;
+  logic   [                  31:0] elapsed_s2;
+  logic   [                  31:0] phase_s2;
+  logic   [                  31:0] rate_s2;
+  logic   [                  15:0] product_s3        [4][4];
+  logic   [                  31:0] correction_s3;
+  logic   [                  31:0] phase_s3;
+  logic   [                  32:0] partial_s4;
+  logic   [                  32:0] cross_s4;
+  logic   [                  31:0] product_high_s4;
+  logic   [                  32:0] residual_sum_s4;
+  logic   [                  31:0] residual_s5;
+  logic                            residual_carry_s5;
+  logic                            write_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_stage <= '0;
     end else begin
-      write_stage <= {write_stage[3:1], write_s1};
+      write_stage <= {write_stage[4:1], write_s1};
     end
   end
 
-  assign write_s5 = write_stage[4];
+  assign write_s6 = write_stage[5];
 
   always_ff @(posedge clk) begin
     if (write_s1) begin
@@ -172,55 +177,78 @@ module csl_meas_buffer
     end
   end
 
-  // Full product from four 16 x 16 multiplies. The rate is signed and the
-  // elapsed count is not, so a negative rate takes the elapsed count off the
-  // cycles here, beside the multiplies.
+  // Products of every byte of the elapsed count with every byte of the
+  // rate, added up into the four 16 x 16 products in the next stage. Whole
+  // 16 x 16 products here missed the clock, because every operand bit drives
+  // some 32 gates. The rate is signed and the elapsed count is not, so a
+  // negative rate also takes the elapsed count off the cycles.
   always_ff @(posedge clk) begin
     if (write_stage[1]) begin
-      entry_s3             <= entry_s2;
-      entry_s3.carr_cycles <= entry_s2.carr_cycles - (rate_s2[31] ? CSL_CYCLES_W'(elapsed_s2) : '0);
-      channel_s3           <= channel_s2;
-      strobe_sample_s3     <= strobe_sample_s2;
-      strobe_index_s3      <= strobe_index_s2;
-      product_low_s3       <= elapsed_s2[15:0] * rate_s2[15:0];
-      product_cross_a_s3   <= elapsed_s2[15:0] * rate_s2[31:16];
-      product_cross_b_s3   <= elapsed_s2[31:16] * rate_s2[15:0];
-      product_high_s3      <= elapsed_s2[31:16] * rate_s2[31:16];
-      phase_s3             <= phase_s2;
+      entry_s3         <= entry_s2;
+      channel_s3       <= channel_s2;
+      strobe_sample_s3 <= strobe_sample_s2;
+      strobe_index_s3  <= strobe_index_s2;
+      for (int i = 0; i < 4; i++) begin
+        for (int j = 0; j < 4; j++) begin
+          product_s3[i][j] <= elapsed_s2[8*i+:8] * rate_s2[8*j+:8];
+        end
+      end
+      correction_s3 <= rate_s2[31] ? elapsed_s2 : '0;
+      phase_s3      <= phase_s2;
     end
   end
 
+  // Low, cross and high products
   always_ff @(posedge clk) begin
     if (write_stage[2]) begin
-      entry_s4             <= entry_s3;
-      entry_s4.carr_cycles <= entry_s3.carr_cycles + CSL_CYCLES_W'(product_high_s3);
-      channel_s4           <= channel_s3;
-      strobe_sample_s4     <= strobe_sample_s3;
-      strobe_index_s4      <= strobe_index_s3;
-      partial_s4           <= 33'(phase_s3) + 33'(product_low_s3);
-      cross_s4             <= 33'(product_cross_a_s3) + 33'(product_cross_b_s3);
+      entry_s4 <= entry_s3;
+      entry_s4.carr_cycles <= entry_s3.carr_cycles - CSL_CYCLES_W'(correction_s3);
+      channel_s4 <= channel_s3;
+      strobe_sample_s4 <= strobe_sample_s3;
+      strobe_index_s4 <= strobe_index_s3;
+      partial_s4 <= 33'(phase_s3) + 33'(product_s3[0][0]) + 33'({product_s3[0][1], 8'd0}) +
+          33'({product_s3[1][0], 8'd0}) + 33'({product_s3[1][1], 16'd0});
+      cross_s4 <= 33'(product_s3[0][2]) + 33'({product_s3[0][3], 8'd0}) +
+          33'({product_s3[1][2], 8'd0}) + 33'({product_s3[1][3], 16'd0}) +
+          33'(product_s3[2][0]) + 33'({product_s3[2][1], 8'd0}) +
+          33'({product_s3[3][0], 8'd0}) + 33'({product_s3[3][1], 16'd0});
+      product_high_s4 <= 32'(product_s3[2][2]) + 32'({product_s3[2][3], 8'd0}) +
+          32'({product_s3[3][2], 8'd0}) + {product_s3[3][3], 16'd0};
     end
   end
 
-  // Fraction into the residual, whole cycles into the count
+  // Fraction into the residual, whole cycles into the count. The carry out of
+  // the residual is added a stage later.
   assign residual_sum_s4 = 33'(partial_s4[31:0]) + 33'({cross_s4[15:0], 16'd0});
 
   always_ff @(posedge clk) begin
     if (write_stage[3]) begin
-      entry_s5             <= entry_s4;
-      entry_s5.residual    <= residual_sum_s4[31:0];
-      entry_s5.carr_cycles <= entry_s4.carr_cycles + CSL_CYCLES_W'(cross_s4[32:16]) +
-          CSL_CYCLES_W'(partial_s4[32]) + CSL_CYCLES_W'(residual_sum_s4[32]);
-      channel_s5           <= channel_s4;
-      strobe_sample_s5     <= strobe_sample_s4;
-      strobe_index_s5      <= strobe_index_s4;
+      entry_s5 <= entry_s4;
+      entry_s5.carr_cycles <= entry_s4.carr_cycles + CSL_CYCLES_W'(product_high_s4) +
+          CSL_CYCLES_W'(cross_s4[32:16]) + CSL_CYCLES_W'(partial_s4[32]);
+      channel_s5 <= channel_s4;
+      strobe_sample_s5 <= strobe_sample_s4;
+      strobe_index_s5 <= strobe_index_s4;
+      residual_s5 <= residual_sum_s4[31:0];
+      residual_carry_s5 <= residual_sum_s4[32];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write_s5 && (fill_count == '0)) begin
-      buffer_host_strobe_sample <= strobe_sample_s5;
-      buffer_host_strobe_index  <= strobe_index_s5;
+    if (write_stage[4]) begin
+      entry_s6             <= entry_s5;
+      entry_s6.residual    <= residual_s5;
+      entry_s6.carr_cycles <= entry_s5.carr_cycles + CSL_CYCLES_W'(residual_carry_s5);
+      channel_s6           <= channel_s5;
+      strobe_sample_s6     <= strobe_sample_s5;
+      strobe_index_s6      <= strobe_index_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_s6 && (fill_count == '0)) begin
+      buffer_host_strobe_sample <= strobe_sample_s6;
+      buffer_host_strobe_index  <= strobe_index_s6;
     end
   end
 
@@ -231,7 +259,7 @@ module csl_meas_buffer
       fill_count <= '0;
     end else if (drained) begin
       fill_count <= '0;
-    end else if (write_s5) begin
+    end else if (write_s6) begin
       fill_count <= fill_count + 1'b1;
     end
   end
@@ -254,9 +282,9 @@ module csl_meas_buffer
       .WIDTH($bits(entry_t))
   ) u_storage (
       .clk       (clk),
-      .write     (write_s5),
-      .write_addr(ADDR_W'(channel_s5)),
-      .wdata     (entry_s5),
+      .write     (write_s6),
+      .write_addr(ADDR_W'(channel_s6)),
+      .wdata     (entry_s6),
       .read      (ram_read),
       .read_addr (ADDR_W'(issue_count)),
       .rdata     (read_entry)
