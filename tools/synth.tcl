@@ -35,11 +35,14 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 
 read_sdc $sdc
+
+# One build from seed 0 at medium effort, named here rather than left to the
+# defaults, so that the same RTL gives the same netlist at any thread count
+set build_options [list -goal $goal -effort medium -seed 0 -tries 1]
 if {$stages ne ""} {
-  synthesize -goal $goal -stages $stages
-} else {
-  synthesize -goal $goal
+  lappend build_options -stages $stages
 }
+synthesize {*}$build_options
 
 # Reports
 report_results > $out/results.txt

@@ -2,6 +2,7 @@
 """Runs gatesyn on each top with tools/synth.tcl and writes REPORT.md."""
 
 import argparse
+import hashlib
 import re
 import shlex
 import shutil
@@ -217,6 +218,7 @@ def run_top(top, args):
     run["estimate_paths"] = parse_estimate(read_report(out, "estimate.txt"))
     run["latch_cells"], run["macros"] = parse_cells(read_report(out, "cells.txt"))
     run["latches"] = parse_latches(read_report(out, "latches.txt"))
+    run["netlist_sha256"] = hashlib.sha256((out / "netlist.v").read_bytes()).hexdigest()
     return run
 
 
@@ -313,7 +315,8 @@ def write_report(args, runs, failures):
         run = runs[top]
         lines.append(f"- {top}: self-check {run['self_check']}, {run['constant_bits']} "
                      f"register bits constant, {len(run['index'])} reads that can pass "
-                     f"the end of an array, {len(run['sdc'])} constraint warnings.")
+                     f"the end of an array, {len(run['sdc'])} constraint warnings, "
+                     f"netlist SHA-256 {run['netlist_sha256']}.")
         for warning in run["sdc"]:
             lines.append(f"  - {warning}")
     lines.append("")
@@ -369,7 +372,7 @@ def main():
         print(f"{top}: {run['cells']} cells, area {run['area']:.1f}, estimated slack "
               f"{run['estimate_slack']} ps, static WNS {run['results']['worst slack']} ps, "
               f"latches {max(run['latches'], run['latch_cells'])}, "
-              f"least period {reach}", flush=True)
+              f"least period {reach}, netlist SHA-256 {run['netlist_sha256'][:16]}", flush=True)
 
     write_report(args, runs, failures)
     print(f"report in {args.out / 'REPORT.md'}")
