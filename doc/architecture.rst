@@ -245,14 +245,14 @@ Storage
      - Two banks of 48 words of 626 bits, three 64x256 single-port macros per
        bank
    * - Loop and dump-side words (``csl_cfg_words_t``)
-     - 96 words of 272 bits on five 128x64 register files beside the banks,
-       written word by word through ``csl_rf_1r1w_mask``
+     - 96 words of 272 bits on ten 64x64 register files (two rows of five)
+       beside the banks, written word by word through ``csl_rf_1r1w_mask``
    * - Pending commit and update files
      - Per channel, register files behind ``csl_rf_1r1w``. The loop and
-       dump-side words of the commit file take five 128x64 register files,
+       dump-side words of the commit file take ten 64x64 register files,
        written word by word through ``csl_rf_1r1w_mask``
    * - Channel loop status
-     - 96 words of 124 bits on two 128x64 register files for measurement,
+     - 96 words of 124 bits on four 64x64 register files for measurement,
        a 96 x 32 flop copy for the host, and a reset flop per channel
    * - Lifecycle, generation, pending flags, dump rate values
      - Reset flops (the rate check keeps 29 bits per channel)
@@ -275,6 +275,10 @@ Storage
 
 Every RAM sits behind the wrappers in ``rtl/common``. Arrays of 4,096 bits or
 less are flops; larger ones map to the ASAP7 fakeram and fakeregfile macros.
+Register files use the 64x64 macro only, one row of macros for every 64
+words, because the router cannot reach the pins of the 128x64 one. A read
+picks its row by a registered copy of the upper address bits, so it still
+takes one cycle.
 
 Rules across units
 ------------------

@@ -17,7 +17,7 @@ export SDC_FILE = $(CSL_HOME)/syn/csl_baseband.sdc
 # typical-corner Liberty file for each, so the macros keep typical timing
 # at every corner.
 CSL_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 \
-	fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64
+	fakeram7_2048x39 fakeregfile_64x64
 export ADDITIONAL_LIBS = $(foreach macro,$(CSL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export ADDITIONAL_LEFS = $(foreach macro,$(CSL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 
@@ -38,7 +38,7 @@ export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 10
 
 # Register files of the host
-# The dump FIFO of csl_host is eight fakeregfile_128x64, whose pin columns need
+# The dump FIFO of csl_host is sixteen fakeregfile_64x64, whose pin columns need
 # room for their wiring.
 ifeq ($(DESIGN_NAME),csl_host)
 export CORE_UTILIZATION = 30

@@ -16,9 +16,8 @@ package csl_ram_pkg;
   localparam int unsigned CSL_MACRO_SRAM_256X32 = 3;
   localparam int unsigned CSL_MACRO_SRAM_2048X39 = 4;
 
-  // Register file macros
-  localparam int unsigned CSL_MACRO_RF_128X64 = 5;
-  localparam int unsigned CSL_MACRO_RF_64X64 = 6;
+  // Register file macro
+  localparam int unsigned CSL_MACRO_RF_64X64 = 5;
 
   function automatic int unsigned csl_macro_depth(int unsigned macro);
     case (macro)
@@ -27,7 +26,6 @@ package csl_ram_pkg;
       CSL_MACRO_SRAM_128X64: return 128;
       CSL_MACRO_SRAM_256X32: return 256;
       CSL_MACRO_SRAM_2048X39: return 2048;
-      CSL_MACRO_RF_128X64: return 128;
       CSL_MACRO_RF_64X64: return 64;
       default: return 1;
     endcase
@@ -40,7 +38,6 @@ package csl_ram_pkg;
       CSL_MACRO_SRAM_128X64: return 64;
       CSL_MACRO_SRAM_256X32: return 32;
       CSL_MACRO_SRAM_2048X39: return 39;
-      CSL_MACRO_RF_128X64: return 64;
       CSL_MACRO_RF_64X64: return 64;
       default: return 1;
     endcase
@@ -53,7 +50,6 @@ package csl_ram_pkg;
       CSL_MACRO_SRAM_128X64: return 344;
       CSL_MACRO_SRAM_256X32: return 344;
       CSL_MACRO_SRAM_2048X39: return 3354;
-      CSL_MACRO_RF_128X64: return 275;
       CSL_MACRO_RF_64X64: return 229;
       default: return 0;
     endcase

@@ -66,9 +66,10 @@ module csl_rf_1r1w_mask
 
   end else begin : g_macros
 
-    localparam int unsigned MACRO = csl_macro_choice(
-        CSL_MACRO_RF_128X64, CSL_MACRO_RF_64X64, WORDS, WIDTH
-    );
+    // Deeper arrays take rows of 64x64 register files, not the 128x64 one,
+    // because the router cannot reach the 128x64 pins. Its M4 power
+    // rectangles stop 0.024 um from them (0.072 um on the 64x64).
+    localparam int unsigned MACRO = CSL_MACRO_RF_64X64;
     localparam int unsigned MACRO_DEPTH = csl_macro_depth(MACRO);
     localparam int unsigned MACRO_WIDTH = csl_macro_width(MACRO);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -130,34 +131,17 @@ module csl_rf_1r1w_mask
     // Tiles
     for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        case (MACRO)
-          CSL_MACRO_RF_128X64: begin : g_128x64
-            fakeregfile_128x64 u_rf (
-                .rclk     (clk),
-                .wclk     (clk),
-                .ren_in   (row_read[row_index]),
-                .wen_in   (row_write[row_index]),
-                .raddr_in (macro_read_addr),
-                .waddr_in (macro_write_addr),
-                .wdata_in (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in (padded_wmask[column*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rdata_out(row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH])
-            );
-          end
-          CSL_MACRO_RF_64X64: begin : g_64x64
-            fakeregfile_64x64 u_rf (
-                .rclk     (clk),
-                .wclk     (clk),
-                .ren_in   (row_read[row_index]),
-                .wen_in   (row_write[row_index]),
-                .raddr_in (macro_read_addr),
-                .waddr_in (macro_write_addr),
-                .wdata_in (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in (padded_wmask[column*MACRO_WIDTH+:MACRO_WIDTH]),
-                .rdata_out(row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH])
-            );
-          end
-        endcase
+        fakeregfile_64x64 u_rf (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (row_read[row_index]),
+            .wen_in   (row_write[row_index]),
+            .raddr_in (macro_read_addr),
+            .waddr_in (macro_write_addr),
+            .wdata_in (padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in (padded_wmask[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rdata_out(row_rdata[row_index][column*MACRO_WIDTH+:MACRO_WIDTH])
+        );
       end
     end
 

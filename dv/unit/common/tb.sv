@@ -406,7 +406,7 @@ module tb;
       .done  (done[4])
   );
 
-  // A small array forced into one 128x64 register file
+  // A small array forced into two 64x64 register files
   csl_rf_1r1w_test #(
       .WORDS(96),
       .WIDTH(32),
@@ -417,7 +417,7 @@ module tb;
       .done  (done[13])
   );
 
-  // Two rows of eight 128x64 register files
+  // Three rows of eight 64x64 register files
   csl_rf_1r1w_test #(
       .WORDS(192),
       .WIDTH(470)
@@ -437,7 +437,7 @@ module tb;
       .done  (done[6])
   );
 
-  // Masked writes in flops, and over five 128x64 register files
+  // Masked writes in flops, and over two rows of five 64x64 register files
   csl_rf_1r1w_test #(
       .WORDS (96),
       .WIDTH (32),
@@ -489,7 +489,7 @@ module tb;
       .done  (done[9])
   );
 
-  // Dump queue depth, two macro rows
+  // Dump queue depth, three macro rows
   csl_fifo_test #(
       .DEPTH(192),
       .WIDTH(100)
@@ -507,13 +507,13 @@ module tb;
     u_sram_code.u_dut.g_macros.g_row[1].g_column[0].g_2048x39.u_ram.clk,
     u_sram_rows.u_dut.g_macros.g_row[2].g_column[0].g_128x64.u_ram.clk,
     u_rf_small.g_plain.u_dut.u_rf.g_flops.mem[0][0],
-    u_rf_queue.g_plain.u_dut.u_rf.g_macros.g_row[1].g_column[7].g_128x64.u_rf.rclk,
-    u_rf_narrow.g_plain.u_dut.u_rf.g_macros.g_row[0].g_column[1].g_64x64.u_rf.rclk,
-    u_fifo_records.u_dut.u_storage.u_rf.g_macros.g_row[0].g_column[7].g_128x64.u_rf.rclk,
-    u_fifo_dumps.u_dut.u_storage.u_rf.g_macros.g_row[1].g_column[1].g_128x64.u_rf.rclk,
+    u_rf_queue.g_plain.u_dut.u_rf.g_macros.g_row[2].g_column[7].u_rf.rclk,
+    u_rf_narrow.g_plain.u_dut.u_rf.g_macros.g_row[0].g_column[1].u_rf.rclk,
+    u_fifo_records.u_dut.u_storage.u_rf.g_macros.g_row[1].g_column[7].u_rf.rclk,
+    u_fifo_dumps.u_dut.u_storage.u_rf.g_macros.g_row[2].g_column[1].u_rf.rclk,
     u_rf_mask_small.g_masked.u_dut.g_flops.mem[0][0],
-    u_rf_mask_wide.g_masked.u_dut.g_macros.g_row[0].g_column[4].g_128x64.u_rf.rclk,
-    u_rf_small_macro.g_plain.u_dut.u_rf.g_macros.g_row[0].g_column[0].g_128x64.u_rf.rclk
+    u_rf_mask_wide.g_masked.u_dut.g_macros.g_row[1].g_column[4].u_rf.rclk,
+    u_rf_small_macro.g_plain.u_dut.u_rf.g_macros.g_row[1].g_column[0].u_rf.rclk
   };
 
   // Reset synchronizer: assert at once, release on the second edge
