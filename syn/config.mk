@@ -69,3 +69,9 @@ endif
 ifeq ($(DESIGN_NAME),csl_lifecycle)
 export CORE_UTILIZATION = 35
 endif
+
+# The status store is six fakeregfile_64x64 and little logic, so its core is
+# sized to hold the macros and their 10 um halos rather than its cells
+ifeq ($(DESIGN_NAME),csl_status_store)
+export CORE_UTILIZATION = 12
+endif
