@@ -31,9 +31,14 @@ set_output_delay -max $io_max -clock $clk_name [all_outputs]
 # does a unit without flops
 set launch_reference {}
 if {[info exists ::env(CSL_LAYOUT)] && $::env(CSL_LAYOUT) == 1} {
-  set launch_pins [all_registers -edge_triggered -clock_pins]
-  if {[llength $launch_pins] > 0} {
-    set launch_reference [list -reference_pin [lindex $launch_pins 0]]
+  # RAM macros are passed over, because the clock tree reaches their pins up
+  # to 300 ps before the flops' (csl_ctx_store), and every input would then
+  # need that much in hold buffers.
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {![get_property [get_cells -of_objects $pin] is_memory]} {
+      set launch_reference [list -reference_pin $pin]
+      break
+    }
   }
 }
 set_input_delay -min $io_min -clock $clk_name {*}$launch_reference $non_clock_inputs
