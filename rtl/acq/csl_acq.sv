@@ -6,7 +6,10 @@
 module csl_acq
   import csl_pkg::*;
   import csl_acq_pkg::*;
-(
+#(
+    // Correlators and noncoherent sums, reduced only to lay the unit out whole
+    parameter int unsigned HYPS = CSL_ACQ_HYPS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -316,7 +319,9 @@ module csl_acq
       .feed_corr_wipe_q         (feed_corr_wipe_q)
   );
 
-  csl_acq_corr u_corr (
+  csl_acq_corr #(
+      .HYPS(HYPS)
+  ) u_corr (
       .clk                (clk),
       .rst_n              (rst_n),
       .feed_corr_tag      (feed_corr_tag),
@@ -332,7 +337,9 @@ module csl_acq
       .corr_power_drain   (corr_power_drain)
   );
 
-  csl_acq_power u_power (
+  csl_acq_power #(
+      .HYPS(HYPS)
+  ) u_power (
       .clk                 (clk),
       .rst_n               (rst_n),
       .corr_power_drain    (corr_power_drain),

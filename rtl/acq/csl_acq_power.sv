@@ -4,7 +4,9 @@
 module csl_acq_power
   import csl_pkg::*;
   import csl_acq_pkg::*;
-(
+#(
+    parameter int unsigned HYPS = CSL_ACQ_HYPS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -128,15 +130,15 @@ module csl_acq_power
   assign total_clipped = total[CSL_ACQ_POWER_W] ? '1 : total[CSL_ACQ_POWER_W-1:0];
 
   csl_rf_1r1w #(
-      .WORDS(CSL_ACQ_HYPS),
+      .WORDS(HYPS),
       .WIDTH(CSL_ACQ_POWER_W)
   ) u_noncoherent (
       .clk       (clk),
       .write     (meta_s3.valid),
-      .write_addr(meta_s3.hyp[CSL_ACQ_HYP_INDEX_W-1:0]),
+      .write_addr($clog2(HYPS)'(meta_s3.hyp[CSL_ACQ_HYP_INDEX_W-1:0])),
       .wdata     (total_clipped),
       .read      (rf_read),
-      .read_addr (corr_power_drain.hyp[CSL_ACQ_HYP_INDEX_W-1:0]),
+      .read_addr ($clog2(HYPS)'(corr_power_drain.hyp[CSL_ACQ_HYP_INDEX_W-1:0])),
       .rdata     (rf_rdata)
   );
 
