@@ -69,3 +69,17 @@ endif
 ifeq ($(DESIGN_NAME),csl_lifecycle)
 export CORE_UTILIZATION = 35
 endif
+
+# The slot delay carries two slots of 2,297 bits as ports, which need a die
+# perimeter of about 441 um
+ifeq ($(DESIGN_NAME),csl_slot_delay)
+export CORE_UTILIZATION = 35
+endif
+
+# The reset synchronizer is two flops, and a core sized by their area leaves no
+# room for the M6 power straps, so its die is given instead
+ifeq ($(DESIGN_NAME),csl_reset_sync)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 20 20
+export CORE_AREA = 1 1 19 19
+endif
