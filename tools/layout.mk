@@ -2,19 +2,26 @@
 
 BUILD ?= build
 PNR_DIR = $(abspath $(BUILD))/pnr
-# Units past about 40,000 cells are laid out by their submodules. The loop unit's
-# own glue and RAMs and the top levels of track and acquisition are then not laid out.
-PNR_WHOLE_UNITS = csl_front csl_sync csl_host
+# Units past about 40,000 cells are also laid out by their submodules. The loop
+# unit is laid out whole at its own size and the acquisition unit at a reduced
+# one. Track and csl_baseband are laid out by their parts only, among them the
+# slot delay and the reset synchronizer that are their own logic.
+PNR_WHOLE_UNITS = csl_front csl_sync csl_host csl_loop csl_acq
 PNR_LOOP_PARTS = csl_loop_step csl_loop_lock csl_loop_calc csl_loop_disc
 PNR_TRACK_PARTS = csl_sched csl_lifecycle csl_ctx_store csl_commit_file csl_update_file \
 	csl_slot_prep csl_status_store csl_nco_stage csl_codegen_stage csl_code_mem csl_dump_queue \
-	csl_meas_buffer csl_corr_integ
+	csl_meas_buffer csl_corr_integ csl_slot_delay
+PNR_TOP_PARTS = csl_reset_sync
 PNR_ACQ_PARTS = csl_acq_regs csl_acq_queue csl_acq_ctrl csl_acq_fill csl_acq_capture \
 	csl_acq_code_read csl_acq_feed csl_acq_power csl_acq_detect csl_acq_post csl_acq_corr
 # The acquisition correlators are laid out at a reduced size, which synthesis and
 # the equivalence check both take from here
 PNR_PARAMETERS_csl_acq_corr ?= HYPS=64
-PNR_UNITS ?= $(PNR_WHOLE_UNITS) $(PNR_LOOP_PARTS) $(PNR_TRACK_PARTS) $(PNR_ACQ_PARTS)
+PNR_PARAMETERS_csl_acq ?= HYPS=64
+# The slot delay at the depth it has in csl_track
+PNR_PARAMETERS_csl_slot_delay ?= DEPTH=6
+PNR_UNITS ?= $(PNR_WHOLE_UNITS) $(PNR_LOOP_PARTS) $(PNR_TRACK_PARTS) $(PNR_ACQ_PARTS) \
+	$(PNR_TOP_PARTS)
 PNR_THREADS ?= 4
 EQUIV_BUDGET ?= 1800
 LAYPNR ?= $(shell command -v laypnr)
