@@ -469,3 +469,115 @@ are defects that runs and tests found before or beside it.
      - medium
      - None, the drop is counted and reported, and the case is a known issue
      - ``queue_drop_markers``, ``queue_drop_sync``
+
+Fifth review
+------------
+
+The dump queue's admission rule, the marker reservations and two new field
+rules (the followed secondary code's length and the shortest aligned epoch)
+went to a reviewer who had only the requirements and the changed sections of
+the specification, before their RTL was written. Rows R5-1 to R5-13 are that
+review's findings. The reviewer also worked through thirteen cases that held,
+among them the reservation bound at 94, 95 and 96 with an apply and a start in
+one cycle, the 2,064-sample bound against an epoch that starts on the first
+sample of a block, and a mass start of 96 channels for one block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - Markers take the loop unit's time, so 96 channels at 2,176-sample
+       intervals that close in one block and all commit once leave dumps of a
+       later burst without a place at the worst-case entry time
+     - high
+     - None in the design. The dump rate check states the limit and what
+       firmware must keep to (intervals of 3,994 samples, or fewer than three
+       applies a block in a commit round), and the case is a known issue
+     - ``queue_drop`` (``make test-long``) at the measured pace only
+   * - R5-2
+     - The budget text gave 213 cycles an entry, at which the last update of
+       a 96-dump burst misses block ``b + 128`` by 480 cycles
+     - high
+     - The bound is 208 cycles an entry, which the loop checker asserts, and
+       every text now gives it
+     - ``csl_loop_chk`` in every test, ``loop_burst_96``
+   * - R5-3
+     - On a pilot search of L5 the data code's index would be set to the
+       pilot's, outside the NH10 code
+     - none
+     - Does not hold: the post's index is always 0, at the start of the
+       followed code, which starts the other code too once its length
+       divides the followed one (R5-8)
+     - ``sync_sec_data``, ``sync_sec_l5`` (``make test-long``)
+   * - R5-4
+     - An abort that stops an armed channel at the slot read of its block
+       ``B`` kept its reservation for good
+     - medium
+     - Every slot read that finds an armed channel with an abort pending
+       returns the reservation, at block ``B`` too, and a meeting point says so
+     - ``unit/track`` (reservation edges, aborts at block ``B``)
+   * - R5-5
+     - Channels armed for a far-off block held enough reservations to hold
+       the applies of a running channel until that block
+     - medium
+     - Applies are held only at 96 reservations (95 with a start in the same
+       cycle), so with one channel running at most 95 are armed starts and
+       its apply goes through
+     - ``unit/track`` (reservation edges)
+   * - R5-6
+     - A commit of ``one_bit`` (``ST_MASK`` bit 4) alone could be read as
+       naming ``ST_INTERVAL`` on one side only, which would split the
+       alignment versions
+     - medium
+     - Stated: only bit 3 names ``ST_INTERVAL``, as the tracking side, the
+       dump side and the loop unit already read it
+     - No test commits ``one_bit`` alone on an aligned channel
+   * - R5-7
+     - A dump pushed, or a start or apply decided, in the cycle in which the
+       dump side takes an entry had no stated outcome
+     - medium
+     - Stated: the counts at the start of the cycle decide, and a freed place
+       counts from the next cycle
+     - ``unit/track``, ``make formal`` (``dump_queue``)
+   * - R5-8
+     - A pilot search with a 10-bit pilot and a 20-bit data code restarts the
+       data code on a pilot edge, half of the time in mid-period
+     - medium
+     - With ``align`` secondary the other code's length, when not 0, must
+       divide the followed code's, or the command is refused ``BAD_FIELD``
+     - ``use_data_refused``, ``unit/track`` (field rules)
+   * - R5-9
+     - The hold at 95 deferred the last apply of a full commit round by a
+       whole interval
+     - low
+     - The hold is at 96, or 95 only in a cycle in which a start is accepted
+     - ``unit/track`` (reservation edges)
+   * - R5-10
+     - The mass-start example named a busy refusal that cannot arise and hid
+       the applies held behind the start markers
+     - low
+     - The example now gives the held applies and when the reservations free
+     - none
+   * - R5-11
+     - An acquisition handover met at 96 reservations was refused and lost
+     - low
+     - An acquisition start waits while the count is 96. A host start is
+       still refused ``BUSY``, which the document explains
+     - ``unit/track`` (acquisition waits)
+   * - R5-12
+     - The epoch bound took ``R + (R >> 4)`` past the clamp's cap of
+       0x60000000 and refused codes of 774 to 822 chips at the highest rate
+     - low
+     - The bound takes ``min(R + (R >> 4), 0x60000000)``
+     - ``epoch_bound_refused``, ``sync_clamp_bit``, ``unit/track``
+   * - R5-13
+     - A secondary search on a code of length 0 was accepted
+     - low
+     - Refused ``BAD_FIELD`` when the followed code has no secondary code
+     - ``use_data_refused``, ``unit/track`` (field rules)
