@@ -207,6 +207,11 @@ module csl_corr_unit_tb
       .integ_queue_dump(integ_queue_dump)
   );
 
+  // The bench has no lifecycle, so each marker takes its place as it is pushed
+  logic queue_marker_push;
+  assign queue_marker_push = integ_queue_push &&
+      (integ_queue_dump.start_marker || integ_queue_dump.apply_marker);
+
   csl_dump_queue u_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -215,6 +220,10 @@ module csl_corr_unit_tb
       .queue_host_valid(queue_host_valid),
       .queue_host_dump(queue_host_dump),
       .host_queue_ready(q_ready),
+      .life_queue_start(1'b0),
+      .life_queue_apply(queue_marker_push),
+      .life_queue_abort_armed(1'b0),
+      .queue_life_marker_full(),
       .queue_life_apply_hold(queue_apply_hold),
       .track_host_queue_drop_valid(queue_drop_valid),
       .track_host_queue_drop(queue_drop)

@@ -21,8 +21,7 @@ constexpr int kChannels = 96;
 constexpr int kSamples = 16;
 constexpr int kCorrelators = 6;
 constexpr int kLatency = 9;
-constexpr size_t kQueueDepth = 192;
-constexpr size_t kQueueDumps = 96;
+constexpr size_t kQueuePlaces = 96;
 constexpr int kAccBits = 24;
 constexpr int32_t kAccMax = (1 << (kAccBits - 1)) - 1;
 constexpr int32_t kAccMin = -(1 << (kAccBits - 1));
@@ -430,6 +429,13 @@ class Test {
   Channel channels_[kChannels];
   std::deque<Result> pipe_;
   std::deque<Dump> queue_;
+
+  // Entries of one kind waiting in the queue
+  size_t queued(bool markers) const {
+    size_t count = 0;
+    for (const Dump& entry : queue_) count += entry.start_marker == markers ? 1 : 0;
+    return count;
+  }
   std::deque<Meas> meas_;
   long cycle_ = 0;
   long errors_ = 0;
@@ -851,7 +857,7 @@ void Test::step(const Slot& slot, const Result& res) {
 
   pipe_.push_back(res);
   check_outputs();
-  if (queue_.size() > max_queue_) max_queue_ = queue_.size();
+  if (queued(false) > max_queue_) max_queue_ = queued(false);
 }
 
 int Test::run(long blocks) {
@@ -895,11 +901,11 @@ int Test::run(long blocks) {
       }
       Result res = reference(slot);
 
-      // The queue has no backpressure and drops a dump that finds 96 entries,
-      // a marker one that finds it full. The test holds slots back instead,
-      // and the tracking test covers the drops.
-      const size_t room = res.dump.start_marker ? kQueueDepth : kQueueDumps;
-      while (res.push && queue_.size() >= room) {
+      // The queue has no backpressure and drops a dump that finds 96 dumps
+      // waiting, while the lifecycle keeps markers within their own 96 places.
+      // The test holds slots back instead, and the tracking test covers the
+      // drops and the reservations.
+      while (res.push && queued(res.dump.start_marker) >= kQueuePlaces) {
         cover("queue_held_full");
         step(idle, Result());
       }
@@ -942,7 +948,7 @@ int Test::run(long blocks) {
   for (const auto& name : needed) {
     if (coverage[name] == 0) fail("coverage point not reached: " + name);
   }
-  if (max_queue_ < size_t(kQueueDumps)) fail("queue never reached its dump limit");
+  if (max_queue_ < kQueuePlaces) fail("queue never reached its dump limit");
   if (strobes_done_ < 3) fail("fewer than three strobes drained");
 
 #if VM_COVERAGE
@@ -962,8 +968,9 @@ int Test::run(long blocks) {
   return 0;
 }
 
-// The queue has no backpressure: a start marker that finds it full is dropped
-// and reported, with no assertion firing
+// A full marker part takes nothing from the dumps: with 96 markers waiting,
+// 96 dumps still enter and the 97th is dropped and reported, with no
+// assertion firing
 int Test::overflow_check() {
   // The model goes before its context, which the coverage build checks
   dut_.reset();
@@ -972,6 +979,8 @@ int Test::overflow_check() {
   context_->fatalOnError(false);
   dut_ = std::make_unique<Vcsl_corr_unit_tb>(context_.get());
   Slot idle;
+  int drops = 0;
+  int drop_channel = -1;
   auto clock = [&](const Slot& slot) {
     apply(slot);
     dut_->q_ready = 0;
@@ -981,35 +990,41 @@ int Test::overflow_check() {
     dut_->clk = 1;
     dut_->eval();
     context_->timeInc(1);
+    if (dut_->q_drop_valid) {
+      drops++;
+      drop_channel = dut_->q_drop_channel;
+    }
   };
 
   dut_->rst_n = 0;
   for (int i = 0; i < 5; i++) clock(idle);
   dut_->rst_n = 1;
 
-  int drops = 0;
-  int drop_channel = -1;
-  for (size_t n = 0; n <= kQueueDepth; n++) {
+  // Markers first
+  for (size_t n = 0; n < kQueuePlaces; n++) {
     Slot s;
     s.valid = true;
     s.channel = int(n % kChannels);
-    s.block = 5000 + uint64_t(n / kChannels);
+    s.block = 5000;
     s.state = WAIT_EPOCH;
     s.start_apply = true;
     clock(s);
-    if (dut_->q_drop_valid) {
-      drops++;
-      drop_channel = dut_->q_drop_channel;
-    }
   }
-  for (int i = 0; i < kLatency + 2; i++) {
-    clock(idle);
-    if (dut_->q_drop_valid) {
-      drops++;
-      drop_channel = dut_->q_drop_channel;
-    }
+
+  // Then one dump more than the dump places
+  for (size_t n = 0; n <= kQueuePlaces; n++) {
+    Slot s;
+    s.valid = true;
+    s.channel = int(n % kChannels);
+    s.block = 5001 + uint64_t(n / kChannels);
+    s.state = RUNNING;
+    s.epoch_valid = true;
+    s.epoch_sample = 3;
+    clock(s);
   }
-  const int last_channel = int(kQueueDepth % kChannels);
+  for (int i = 0; i < kLatency + 2; i++) clock(idle);
+
+  const int last_channel = int(kQueuePlaces % kChannels);
   if (drops != 1 || drop_channel != last_channel) {
     std::printf("FAIL %d drops reported (channel %d), one expected for channel %d\n", drops,
                 drop_channel, last_channel);
