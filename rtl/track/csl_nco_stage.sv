@@ -1,8 +1,9 @@
 // Carrier and code NCOs of the slot pipeline. From the block's first-sample
-// words we form k * F and k * R by shift-add (stages 1 and 2), add them to the
-// phase and the chip fraction (stage 3), then find the epoch, the strobe
-// values and the next block's words (stage 4). The 40-bit carrier cycle
-// counts get their low 20 bits in stage 4 and their high 20 bits in stage 5.
+// words we form k * F and k * R by shift-add (stages 1 and 2) and add them to
+// the phase and the chip fraction (the lower half in stage 2, the upper in
+// stage 3), then find the epoch, the strobe values and the next block's words
+// (stage 4). The 40-bit carrier cycle counts get their low 20 bits in stage 4
+// and their high 20 bits in stage 5.
 module csl_nco_stage
   import csl_pkg::*;
 (
@@ -24,28 +25,59 @@ module csl_nco_stage
   typedef logic signed [CARRY_W-1:0] carry_t;
   typedef logic [CSL_REL_CHIP_W-1:0] rel_t;
 
-  // k * value from value and 3 * value, one add at most
-  function automatic wide_t multiple(input wide_t value, input wide_t value3,
-                                     input int unsigned factor);
+  // k * value from value and 3 * value as two terms and a carry, where a
+  // difference takes the complement and a carry of 1
+  typedef struct packed {
+    wide_t first;
+    wide_t second;
+    logic  carry;
+  } terms_t;
+
+  function automatic terms_t multiple(input wide_t value, input wide_t value3,
+                                      input int unsigned factor);
     case (factor)
-      0: return '0;
-      1: return value;
-      2: return value <<< 1;
-      3: return value3;
-      4: return value <<< 2;
-      5: return (value <<< 2) + value;
-      6: return value3 <<< 1;
-      7: return (value <<< 3) - value;
-      8: return value <<< 3;
-      9: return (value <<< 3) + value;
-      10: return (value <<< 3) + (value <<< 1);
-      11: return (value <<< 3) + value3;
-      12: return value3 <<< 2;
-      13: return (value <<< 4) - value3;
-      14: return (value <<< 4) - (value <<< 1);
-      15: return (value <<< 4) - value;
-      default: return value <<< 4;
+      0: return '{'0, '0, 1'b0};
+      1: return '{value, '0, 1'b0};
+      2: return '{value <<< 1, '0, 1'b0};
+      3: return '{value3, '0, 1'b0};
+      4: return '{value <<< 2, '0, 1'b0};
+      5: return '{value <<< 2, value, 1'b0};
+      6: return '{value3 <<< 1, '0, 1'b0};
+      7: return '{value <<< 3, ~value, 1'b1};
+      8: return '{value <<< 3, '0, 1'b0};
+      9: return '{value <<< 3, value, 1'b0};
+      10: return '{value <<< 3, value <<< 1, 1'b0};
+      11: return '{value <<< 3, value3, 1'b0};
+      12: return '{value3 <<< 2, '0, 1'b0};
+      13: return '{value <<< 4, ~value3, 1'b1};
+      14: return '{value <<< 4, ~(value <<< 1), 1'b1};
+      15: return '{value <<< 4, ~value, 1'b1};
+      default: return '{value <<< 4, '0, 1'b0};
     endcase
+  endfunction
+
+  // Sum of a word and k * value in two halves, the lower one with its carry
+  // out, so that stage 3 only carries into the upper half. Each stage then
+  // holds an add of half the width, because the whole 38-bit sum in stage 3
+  // missed the clock.
+  localparam int unsigned LOW_W = WIDE_W / 2;
+  localparam int unsigned HIGH_W = WIDE_W - LOW_W;
+
+  typedef struct packed {
+    logic [HIGH_W-1:0] high;
+    logic [1:0]        carry;
+    logic [LOW_W-1:0]  low;
+  } split_t;
+
+  function automatic split_t split_sum(input wide_t word, input terms_t terms);
+    logic   [LOW_W+1:0] low;
+    split_t             split;
+    low = (LOW_W + 2)'(word[LOW_W-1:0]) + (LOW_W + 2)'(terms.first[LOW_W-1:0]) +
+        (LOW_W + 2)'(terms.second[LOW_W-1:0]) + (LOW_W + 2)'(terms.carry);
+    split.low = low[LOW_W-1:0];
+    split.carry = low[LOW_W+1:LOW_W];
+    split.high = word[WIDE_W-1:LOW_W] + terms.first[WIDE_W-1:LOW_W] + terms.second[WIDE_W-1:LOW_W];
+    return split;
   endfunction
 
   // Stage 1: three times F and R, chips left in the epoch
@@ -92,12 +124,13 @@ module csl_nco_stage
     end
   end
 
-  // Stage 2: sixteen multiples of F and R
+  // Stage 2: sixteen multiples of F and R, added to the phase and the chip
+  // fraction in halves
   logic                        valid_s2;
   csl_slot_t                   slot_s2;
   logic                        active_s2;
-  wide_t     [     POINTS-1:0] freq_step_s2;
-  wide_t     [     POINTS-1:0] rate_step_s2;
+  split_t    [     POINTS-1:0] phase_split_s2;
+  split_t    [     POINTS-1:0] code_split_s2;
   rel_t                        left_s2;
   logic      [CSL_EPOCH_W-1:0] epoch_next_s2;
 
@@ -116,8 +149,12 @@ module csl_nco_stage
       left_s2       <= left_s1;
       epoch_next_s2 <= epoch_next_s1;
       for (int unsigned point = 0; point < POINTS; point++) begin
-        freq_step_s2[point] <= multiple(freq_s1, freq3_s1, point);
-        rate_step_s2[point] <= multiple(rate_s1, rate3_s1, point);
+        phase_split_s2[point] <= split_sum(
+            WIDE_W'(slot_s1.ctx.carr_phase), multiple(freq_s1, freq3_s1, point)
+        );
+        code_split_s2[point] <= split_sum(
+            WIDE_W'(slot_s1.ctx.code_frac), multiple(rate_s1, rate3_s1, point)
+        );
       end
     end
   end
@@ -138,8 +175,12 @@ module csl_nco_stage
 
   always_comb begin
     for (int unsigned point = 0; point < POINTS; point++) begin
-      phase_sum_s2[point] = WIDE_W'(slot_s2.ctx.carr_phase) + freq_step_s2[point];
-      code_sum_s2[point]  = WIDE_W'(slot_s2.ctx.code_frac) + rate_step_s2[point];
+      phase_sum_s2[point] = {
+        phase_split_s2[point].high + HIGH_W'(phase_split_s2[point].carry), phase_split_s2[point].low
+      };
+      code_sum_s2[point] = {
+        code_split_s2[point].high + HIGH_W'(code_split_s2[point].carry), code_split_s2[point].low
+      };
     end
   end
 
