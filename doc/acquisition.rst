@@ -646,8 +646,8 @@ Implementation
 The correlator add is one 24-bit add per stage, and the power path takes the
 rounding, the two 16 x 16 squares, their sum and the saturating add in
 separate stages. The detection and handover products are formed one 16-bit
-digit per cycle with one 16 x 16 multiply and one add of at most 34 bits per
-stage, and the ``N`` search adds ``P`` once per cycle, so the handover takes
+digit per cycle with two 16 x 8 multiplies and one add of at most 34 bits
+per stage, and the ``N`` search adds ``P`` once per cycle, so the handover takes
 about ``N`` cycles plus the command.
 
 The requantizer compares ``|S|`` with the seven multiples of ``n T``, formed

@@ -113,7 +113,8 @@ module csl_acq_ctrl
   logic                                  short_snap;
   logic                                  snap_held;
   logic                                  snap_boc;
-  logic         [        CSL_RATE_W-1:0] snap_rate;
+  logic         [        CSL_RATE_W-1:0] snap_rate_low;
+  logic         [        CSL_RATE_W-1:0] snap_rate_high;
   logic                                  reuse_refused;
   logic                                  refused;
 
@@ -343,26 +344,30 @@ module csl_acq_ctrl
     end
   end
 
-  // Rate and BOC flag of the last capture started, and the refusal of a job
-  // that reuses its snapshot outside about 15 ppm of that rate
+  // Rate bounds and BOC flag of the last capture started, and the refusal of a
+  // job that reuses its snapshot outside about 15 ppm of that rate. The bounds
+  // are worked out at the capture so that the setup only compares. The upper
+  // bound wraps at 32 bits for a rate near the top of its range.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snap_held <= 1'b0;
-      snap_boc  <= 1'b0;
-      snap_rate <= '0;
-      refused   <= 1'b0;
+      snap_held      <= 1'b0;
+      snap_boc       <= 1'b0;
+      snap_rate_low  <= '0;
+      snap_rate_high <= '0;
+      refused        <= 1'b0;
     end else begin
       if (ctrl_capture_start) begin
-        snap_held <= 1'b1;
-        snap_boc  <= job.boc;
-        snap_rate <= job.rate;
+        snap_held      <= 1'b1;
+        snap_boc       <= job.boc;
+        snap_rate_low  <= job.rate - (job.rate >> 16);
+        snap_rate_high <= job.rate + (job.rate >> 16);
       end
       if (state == CTRL_SETUP) refused <= reuse_refused;
     end
   end
 
   assign reuse_refused = !job.new_snapshot && (!snap_held || job.boc != snap_boc ||
-      job.rate < snap_rate - (snap_rate >> 16) || job.rate > snap_rate + (snap_rate >> 16));
+      job.rate < snap_rate_low || job.rate > snap_rate_high);
 
   // Cycle counts
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,5 +1,5 @@
 // Digit-serial multiplier for the once-per-job products: up to four 16-bit
-// digits of A times a 16-bit B, one 16 x 16 product and one 32-bit add per
+// digits of A times a 16-bit B, two 16 x 8 products and one 32-bit add per
 // cycle, low digit first
 module csl_acq_mul
   import csl_acq_pkg::*;
@@ -17,17 +17,18 @@ module csl_acq_mul
 
   localparam int unsigned DIGIT_W = CSL_ACQ_DIGIT_W;
 
-  logic [4*DIGIT_W-1:0] a;
-  logic [  DIGIT_W-1:0] b;
-  logic [          1:0] last_digit;
-  logic                 issuing;
-  logic [          1:0] issue_digit;
-  logic                 partial_valid;
-  logic                 partial_last;
-  logic [          1:0] partial_digit;
-  logic [2*DIGIT_W-1:0] partial;
-  logic [  DIGIT_W-1:0] carry_digit;
-  logic [2*DIGIT_W-1:0] sum;
+  logic [  4*DIGIT_W-1:0] a;
+  logic [    DIGIT_W-1:0] b;
+  logic [            1:0] last_digit;
+  logic                   issuing;
+  logic [            1:0] issue_digit;
+  logic                   partial_valid;
+  logic                   partial_last;
+  logic [            1:0] partial_digit;
+  logic [3*DIGIT_W/2-1:0] partial_low;
+  logic [3*DIGIT_W/2-1:0] partial_high;
+  logic [    DIGIT_W-1:0] carry_digit;
+  logic [  2*DIGIT_W-1:0] sum;
 
   // Partial products
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,11 +62,14 @@ module csl_acq_mul
     end else if (issuing) begin
       a <= a >> DIGIT_W;
     end
-    partial <= a[DIGIT_W-1:0] * b;
+    partial_low  <= a[DIGIT_W-1:0] * b[DIGIT_W/2-1:0];
+    partial_high <= a[DIGIT_W-1:0] * b[DIGIT_W-1:DIGIT_W/2];
   end
 
-  // Accumulation, one result digit per cycle
-  assign sum = partial + {{DIGIT_W{1'b0}}, carry_digit};
+  // Accumulation, one result digit per cycle. The product comes as two
+  // 16 x 8 halves, added here, because one 16 x 16 multiply missed the clock.
+  assign sum = (2 * DIGIT_W)'(partial_low) + {partial_high, {(DIGIT_W / 2) {1'b0}}} +
+      {{DIGIT_W{1'b0}}, carry_digit};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
