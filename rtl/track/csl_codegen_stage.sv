@@ -31,6 +31,13 @@ module csl_codegen_stage
   typedef csl_codegen_chip_t [STEPS-1:0] chips_t;
   typedef csl_chip_t [STEPS-1:0] values_t;
 
+  typedef struct packed {
+    logic [CSL_SEC_INDEX_W-1:0] pilot;
+    logic [CSL_SEC_INDEX_W-1:0] data;
+  } sec_index_t;
+
+  typedef sec_index_t [STEPS-1:0] sec_indexes_t;
+
   // Pipeline registers
   logic                                     valid_s1;
   logic                                     valid_s2;
@@ -86,6 +93,9 @@ module csl_codegen_stage
   chips_t                                   chips_s1;
   chips_t                                   chips_s2;
   chips_t                                   chips_s3;
+  sec_indexes_t                             sec_index_s1;
+  sec_indexes_t                             sec_index_s2;
+  sec_indexes_t                             sec_index_s3;
   values_t                                  pilot_s4;
   values_t                                  data_s4;
   logic               [CSL_CODE_DATA_W-1:0] fetched_s4;
@@ -142,20 +152,33 @@ module csl_codegen_stage
   assign word_sel_start_in = state_in.armed ? CSL_WORD_HELD : CSL_WORD_FIRST;
 
   // Chip 0 ahead of the arm epoch, at window position L - chip of the block
-  logic [CSL_CHIP_W:0] preview_left_in;
-  logic                preview_in;
+  advance_t                preview_pos_in;
+  logic                    preview_in;
 
-  always_comb begin
-    if (slot_in.ctx.epoch_at_first) begin
-      preview_left_in = (CSL_CHIP_W + 1)'(advance_in) - (CSL_CHIP_W + 1)'(slot_in.ctx.code_chip);
-    end else begin
-      preview_left_in = (CSL_CHIP_W + 1)'(slot_in.setup.code_len) -
-          (CSL_CHIP_W + 1)'(slot_in.ctx.code_chip) + (CSL_CHIP_W + 1)'(advance_in);
-    end
-  end
+  // The distance is worked out for both values of the fraction carry, and the
+  // carry only picks, because its 32-bit compare ahead of the add and the
+  // window compare missed the clock. The advance wraps at its 3 bits in both.
+  advance_t                advance_plain_in;
+  advance_t                advance_carry_in;
+  logic     [CSL_CHIP_W:0] preview_base_in;
+  logic     [CSL_CHIP_W:0] preview_left_plain_in;
+  logic     [CSL_CHIP_W:0] preview_left_carry_in;
+  logic                    preview_near_in;
+
+  assign advance_plain_in = slot_in.nco.code_pos[CSL_BLOCK_SAMPLES-1].rel_chip;
+  assign advance_carry_in = advance_plain_in + advance_t'(1);
+  assign preview_base_in = slot_in.ctx.epoch_at_first ?
+      (CSL_CHIP_W + 1)'(0) - (CSL_CHIP_W + 1)'(slot_in.ctx.code_chip) :
+      (CSL_CHIP_W + 1)'(slot_in.setup.code_len) - (CSL_CHIP_W + 1)'(slot_in.ctx.code_chip);
+  assign preview_left_plain_in = preview_base_in + (CSL_CHIP_W + 1)'(advance_plain_in);
+  assign preview_left_carry_in = preview_base_in + (CSL_CHIP_W + 1)'(advance_carry_in);
+  assign preview_pos_in = advance_t'(frac_carry_in ? preview_left_carry_in : preview_left_plain_in);
+  assign preview_near_in = frac_carry_in ?
+      (preview_left_carry_in <= (CSL_CHIP_W + 1)'(CSL_CODEGEN_WINDOW - 2)) :
+      (preview_left_plain_in <= (CSL_CHIP_W + 1)'(CSL_CODEGEN_WINDOW - 2));
 
   assign preview_in = active_in && !state_in.armed && (slot_in.state == CSL_CH_WAIT_EPOCH) &&
-      !slot_in.nco.epoch_valid && (preview_left_in <= (CSL_CHIP_W + 1)'(CSL_CODEGEN_WINDOW - 2));
+      !slot_in.nco.epoch_valid && preview_near_in;
 
   // Memory fetch
   logic                       mem_any_in;
@@ -300,18 +323,21 @@ module csl_codegen_stage
 
   always_ff @(posedge clk) begin
     if (slot_in.valid) begin
-      slot_s1        <= slot_cut_in;
-      code_last_s1   <= slot_in.setup.code_len - CSL_CHIP_W'(1);
-      active_s1      <= active_in;
-      arm_s1         <= arm_in;
-      preview_s1     <= preview_in;
-      preview_pos_s1 <= advance_t'(preview_left_in);
-      steps_s1       <= steps_in;
-      advance_s1     <= advance_in;
-      gen_s1         <= gen_step_out[1];
-      word_sel_s1    <= word_sel_step_out[1];
-      chips_s1       <= '0;
-      chips_s1[1:0]  <= chip_chain[1:0];
+      slot_s1         <= slot_cut_in;
+      code_last_s1    <= slot_in.setup.code_len - CSL_CHIP_W'(1);
+      active_s1       <= active_in;
+      arm_s1          <= arm_in;
+      preview_s1      <= preview_in;
+      preview_pos_s1  <= preview_pos_in;
+      steps_s1        <= steps_in;
+      advance_s1      <= advance_in;
+      gen_s1          <= gen_step_out[1];
+      word_sel_s1     <= word_sel_step_out[1];
+      chips_s1        <= '0;
+      chips_s1[1:0]   <= chip_chain[1:0];
+      sec_index_s1    <= '0;
+      sec_index_s1[0] <= '{gen_step_in[0].sec_pilot, gen_step_in[0].sec_data};
+      sec_index_s1[1] <= '{gen_step_in[1].sec_pilot, gen_step_in[1].sec_data};
     end
   end
 
@@ -326,18 +352,21 @@ module csl_codegen_stage
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      slot_s2        <= slot_s1;
-      code_last_s2   <= code_last_s1;
-      active_s2      <= active_s1;
-      arm_s2         <= arm_s1;
-      preview_s2     <= preview_s1;
-      preview_pos_s2 <= preview_pos_s1;
-      steps_s2       <= steps_s1;
-      advance_s2     <= advance_s1;
-      gen_s2         <= gen_step_out[3];
-      word_sel_s2    <= word_sel_step_out[3];
-      chips_s2       <= chips_s1;
-      chips_s2[3:2]  <= chip_chain[3:2];
+      slot_s2         <= slot_s1;
+      code_last_s2    <= code_last_s1;
+      active_s2       <= active_s1;
+      arm_s2          <= arm_s1;
+      preview_s2      <= preview_s1;
+      preview_pos_s2  <= preview_pos_s1;
+      steps_s2        <= steps_s1;
+      advance_s2      <= advance_s1;
+      gen_s2          <= gen_step_out[3];
+      word_sel_s2     <= word_sel_step_out[3];
+      chips_s2        <= chips_s1;
+      chips_s2[3:2]   <= chip_chain[3:2];
+      sec_index_s2    <= sec_index_s1;
+      sec_index_s2[2] <= '{gen_step_in[2].sec_pilot, gen_step_in[2].sec_data};
+      sec_index_s2[3] <= '{gen_step_in[3].sec_pilot, gen_step_in[3].sec_data};
     end
   end
 
@@ -352,18 +381,21 @@ module csl_codegen_stage
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      slot_s3        <= slot_s2;
-      code_last_s3   <= code_last_s2;
-      active_s3      <= active_s2;
-      arm_s3         <= arm_s2;
-      preview_s3     <= preview_s2;
-      preview_pos_s3 <= preview_pos_s2;
-      steps_s3       <= steps_s2;
-      advance_s3     <= advance_s2;
-      gen_s3         <= gen_step_out[5];
-      word_sel_s3    <= word_sel_step_out[5];
-      chips_s3       <= chips_s2;
-      chips_s3[5:4]  <= chip_chain[5:4];
+      slot_s3         <= slot_s2;
+      code_last_s3    <= code_last_s2;
+      active_s3       <= active_s2;
+      arm_s3          <= arm_s2;
+      preview_s3      <= preview_s2;
+      preview_pos_s3  <= preview_pos_s2;
+      steps_s3        <= steps_s2;
+      advance_s3      <= advance_s2;
+      gen_s3          <= gen_step_out[5];
+      word_sel_s3     <= word_sel_step_out[5];
+      chips_s3        <= chips_s2;
+      chips_s3[5:4]   <= chip_chain[5:4];
+      sec_index_s3    <= sec_index_s2;
+      sec_index_s3[4] <= '{gen_step_in[4].sec_pilot, gen_step_in[4].sec_data};
+      sec_index_s3[5] <= '{gen_step_in[5].sec_pilot, gen_step_in[5].sec_data};
     end
   end
 
@@ -411,9 +443,18 @@ module csl_codegen_stage
   assign state_s3 = csl_codegen_state_t'(slot_s3.ctx.codegen);
   assign first_word_s3 = (arm_s3 || preview_s3) ? mem_codegen_data : state_s3.first_word;
 
-  // The last step runs in stage 5, so this stage resolves the first seven
+  // The last step runs in stage 5, so this stage resolves the first seven.
+  // The secondary bits of the first six chips are looked up here from their
+  // registered indexes and not in their steps, because the 128-way select
+  // loaded each index bit of the generator chain with some 70 gates.
   always_comb begin
     chips_all_s3 = chips_s3;
+    for (int unsigned step = 0; step < STEPS - 2; step++) begin
+      chips_all_s3[step].pilot_sec = (slot_s3.setup.sec_pilot_len != '0) &&
+          slot_s3.setup.sec_pilot[sec_index_s3[step].pilot];
+      chips_all_s3[step].data_sec = (slot_s3.setup.sec_data_len != '0) &&
+          slot_s3.setup.sec_data[sec_index_s3[step].data];
+    end
     chips_all_s3[6] = chip_chain[6];
   end
 
