@@ -137,6 +137,8 @@ module csl_update_file
     end
   end
 
+  // A stale entry is cleared by its own channel's version compare rather than
+  // by align_stale, which keeps the slot mux off the path into every flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_valid <= '0;
@@ -146,7 +148,8 @@ module csl_update_file
           align_valid[channel] <= 1'b1;
         end else if ((life_store_start && (life_store_start_channel == CSL_CHANNEL_W'(channel))) ||
                      (life_read_abort && (sched_slot_channel == CSL_CHANNEL_W'(channel))) ||
-                     (sched_slot_valid && align_stale &&
+                     (sched_slot_valid &&
+                      ((entry_version[channel] != align_version[channel]) ^ align_restart) &&
                       (sched_slot_channel == CSL_CHANNEL_W'(channel))) ||
                      (prep_align_clear && !align_posted_at_read &&
                       (prep_update_channel == CSL_CHANNEL_W'(channel)))) begin
