@@ -31,9 +31,11 @@ module csl_ic_notch
   localparam int unsigned Z_FRAC = 14;
   localparam int unsigned PHASE_W = 4;
   localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(8);
-  localparam int unsigned LOW_W = 10;
-  localparam int unsigned HIGH_W = STATE_W - LOW_W;
+  localparam int unsigned LOW_W = 7;
+  localparam int unsigned MID_W = 7;
+  localparam int unsigned HIGH_W = STATE_W - MID_W - LOW_W;
   localparam int unsigned HIGH_PART_W = Z_W + HIGH_W;
+  localparam int unsigned MID_PART_W = Z_W + MID_W + 1;
   localparam int unsigned LOW_PART_W = Z_W + LOW_W + 1;
 
   function automatic logic signed [CSL_COND_W-1:0] saturate_out(
@@ -199,22 +201,24 @@ module csl_ic_notch
   // Phase 1 follows the filter cycle and phase 2 updates the estimate. Phases
   // 3 to 6 then issue z_r a_i, z_i a_q, z_r a_q and z_i a_i, each product
   // taking two cycles.
-  logic        [  PHASE_W-1:0] phase;
-  logic        [  PHASE_W-1:0] phase_next;
-  logic                        pick_z_i;
-  logic                        pick_state_q;
-  logic signed [      Z_W-1:0] factor_z;
-  logic signed [  STATE_W-1:0] factor_state;
-  logic signed [   HIGH_W-1:0] state_high;
-  logic signed [      LOW_W:0] state_low;
-  logic signed [ HIGH_PART_W-1:0] partial_high;
-  logic signed [  LOW_PART_W-1:0] partial_low;
-  logic signed [PRODUCT_W-1:0] product;
-  logic signed [PRODUCT_W-1:0] first_product;
-  logic                        issue;
-  logic                        sum;
-  logic                        load_w_i;
-  logic                        load_w_q;
+  logic        [    PHASE_W-1:0] phase;
+  logic        [    PHASE_W-1:0] phase_next;
+  logic                          pick_z_i;
+  logic                          pick_state_q;
+  logic signed [        Z_W-1:0] factor_z;
+  logic signed [    STATE_W-1:0] factor_state;
+  logic signed [     HIGH_W-1:0] state_high;
+  logic signed [        MID_W:0] state_mid;
+  logic signed [        LOW_W:0] state_low;
+  logic signed [HIGH_PART_W-1:0] partial_high;
+  logic signed [ MID_PART_W-1:0] partial_mid;
+  logic signed [ LOW_PART_W-1:0] partial_low;
+  logic signed [  PRODUCT_W-1:0] product;
+  logic signed [  PRODUCT_W-1:0] first_product;
+  logic                          issue;
+  logic                          sum;
+  logic                          load_w_i;
+  logic                          load_w_q;
 
   always_comb begin
     if (front_notch_valid && front_notch_enable) begin
@@ -257,21 +261,25 @@ module csl_ic_notch
 
   // Split multiply
   // The 16x20 product is too deep for one cycle, so the state is cut into a
-  // signed high part and an unsigned low part and the two partial products
-  // are added in the next cycle.
-  assign state_high = factor_state[STATE_W-1:LOW_W];
-  assign state_low = {1'b0, factor_state[LOW_W-1:0]};
+  // signed high part and unsigned middle and low parts, and the three partial
+  // products are added in the next cycle. Two parts left a 16x11 multiply
+  // that still missed the clock.
+  assign state_high = factor_state[STATE_W-1:MID_W+LOW_W];
+  assign state_mid  = {1'b0, factor_state[MID_W+LOW_W-1:LOW_W]};
+  assign state_low  = {1'b0, factor_state[LOW_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (issue) begin
       partial_high <= HIGH_PART_W'(factor_z) * HIGH_PART_W'(state_high);
-      partial_low <= LOW_PART_W'(factor_z) * LOW_PART_W'(state_low);
+      partial_mid  <= MID_PART_W'(factor_z) * MID_PART_W'(state_mid);
+      partial_low  <= LOW_PART_W'(factor_z) * LOW_PART_W'(state_low);
     end
   end
 
   always_ff @(posedge clk) begin
     if (sum) begin
-      product <= (PRODUCT_W'(partial_high) <<< LOW_W) + PRODUCT_W'(partial_low);
+      product <= (PRODUCT_W'(partial_high) <<< (MID_W + LOW_W)) +
+          (PRODUCT_W'(partial_mid) <<< LOW_W) + PRODUCT_W'(partial_low);
     end
   end
 
