@@ -77,16 +77,28 @@ Targets missed or not measured
   table. Combining the two code cells around a peak gave no gain in the model
   study, so it was not built.
 * Static timing of the full design misses 384 MHz at the slow corner by
-  264.5 ps at 53 endpoints after four attempts (``make synth``: 632,921
-  cells, estimate of the layout met by 3 ps). The best figure so far was
-  -128.4 ps, on the RTL before the last attempt, which missed at 1,253
-  endpoints. The command decision, the slot read's apply, the update file's
-  alignment flags, the acquisition handover and the loop CORDIC now pass.
-  The misses are the measurement buffer's products (-264.5 ps) and the rate
-  check's first image stage from the host's staged image (-186.6 ps).
-  ``csl_track`` alone shows -313.2 ps static with its estimate met by 7 ps.
-  Results move by up to a few hundred ps between runs of the same RTL, and by
-  more on a loaded machine. Hold is timed only in the layouts.
+  127.0 ps at 27 endpoints (``make synth``: 636,834 cells, estimate of the
+  layout met by 17 ps). Twenty-two of them lie in the command checks of
+  ``csl_lifecycle``, which are being reworked together with new field
+  checks and were left alone here. The rate values' next state misses by
+  127.0 ps at 17 endpoints, from the rate write register through the bypass
+  of a pending write and the rate products into ``rate_next_q``. The first
+  image stage misses by 60.5 ps at 5 endpoints, from the host's staged image
+  into ``host_rate_image_q``. The other five are the code generator's third
+  stage (``gen_s3`` from ``gen_s2``, -34.4 ps), where two generator steps
+  follow each other and each step's LFSR feedback and counter compares drive
+  20 to 30 gates. The same stage passed by 3.9 and 145.4 ps on earlier
+  versions of the RTL, so it sits within the spread that any edit brings.
+  The measurement buffer, the NCO sums, the code generator's preview and
+  secondary bits, the acquisition sequencer, the update file's stale clear
+  and the notch multiply now pass. ``csl_track`` alone shows -318.1 ps
+  static with its estimate met by 15 ps, all of it in the lifecycle's paths
+  from its command ports. Synthesis repeats byte for byte for the same RTL,
+  but an edit anywhere moves untouched paths by up to about 150 ps (see
+  ``tools/README.rst``), so the paths that pass by less than that can fail
+  after an unrelated change. The closest are the acquisition peak list
+  (+28.4 ps) and the loop's lock detector (+38.1 ps). Hold is timed only in
+  the layouts.
 * The phase jitter and dynamics targets are met on the loop unit
   (``unit/loop``, ``make test-long``). The 50 ms top-level measurement is
   above.
