@@ -1,7 +1,6 @@
 rtl/csl_pkg.sv
 dv/macros/csl_macro_pkg.sv
 dv/macros/csl_regfile_model.sv
-dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_64x64.sv
 rtl/common/csl_ram_pkg.sv
 rtl/common/csl_rf_1r1w_mask.sv

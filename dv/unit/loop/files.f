@@ -15,7 +15,6 @@ dv/macros/fakeram7_256x256.sv
 dv/macros/fakeram7_128x64.sv
 dv/macros/fakeram7_256x32.sv
 dv/macros/fakeram7_2048x39.sv
-dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_64x64.sv
 rtl/loop/csl_loop_cordic.sv
 rtl/loop/csl_loop_div.sv
