@@ -83,3 +83,9 @@ export CORE_UTILIZATION =
 export DIE_AREA = 0 0 20 20
 export CORE_AREA = 1 1 19 19
 endif
+
+# The host registers have 3,377 ports, which need a die perimeter of about
+# 324 um
+ifeq ($(DESIGN_NAME),csl_host_regs)
+export CORE_UTILIZATION = 18
+endif
