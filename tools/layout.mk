@@ -12,6 +12,9 @@ PNR_TRACK_PARTS = csl_sched csl_lifecycle csl_ctx_store csl_commit_file csl_upda
 	csl_slot_prep csl_status_store csl_nco_stage csl_codegen_stage csl_code_mem csl_dump_queue \
 	csl_meas_buffer csl_corr_integ csl_slot_delay
 PNR_TOP_PARTS = csl_reset_sync
+# The host's parts apart from the ring writer, whose record FIFO holds 128x64
+# register files, and the record builder, which has no clock
+PNR_HOST_PARTS = csl_axil_slave csl_host_regs csl_host_irq csl_ring_ctrl csl_axi_writer
 PNR_ACQ_PARTS = csl_acq_regs csl_acq_queue csl_acq_ctrl csl_acq_fill csl_acq_capture \
 	csl_acq_code_read csl_acq_feed csl_acq_power csl_acq_detect csl_acq_post csl_acq_corr
 # The acquisition correlators are laid out at a reduced size, which synthesis and
@@ -21,7 +24,7 @@ PNR_PARAMETERS_csl_acq ?= HYPS=64
 # The slot delay at the depth it has in csl_track
 PNR_PARAMETERS_csl_slot_delay ?= DEPTH=6
 PNR_UNITS ?= $(PNR_WHOLE_UNITS) $(PNR_LOOP_PARTS) $(PNR_TRACK_PARTS) $(PNR_ACQ_PARTS) \
-	$(PNR_TOP_PARTS)
+	$(PNR_TOP_PARTS) $(PNR_HOST_PARTS)
 PNR_THREADS ?= 4
 EQUIV_BUDGET ?= 1800
 LAYPNR ?= $(shell command -v laypnr)
