@@ -1646,9 +1646,10 @@ Meeting points
        host's is decided and the acquisition's waits. An acquisition command
        is also held back while a host start waits for its bank and until the
        bank of its channel is free, so a handover start answers in the cycle
-       of its decision. It is decided no earlier than the second cycle in
-       which it is presented, because its rate check takes a cycle, and it
-       waits a cycle in which an apply writes loop or dump-side words. A refusal counts in ``REFUSE_COUNT``, sets the same
+       of its decision. It is decided no earlier than the third cycle in
+       which it is presented, because its field and rate checks take two
+       cycles, and it waits a cycle in which an apply writes loop or
+       dump-side words. A refusal counts in ``REFUSE_COUNT``, sets the same
        ``ERR_STATUS`` bit as a host refusal, and shows in the channel's
        ``CH_STATUS`` result
    * - Context snapshot and slots

@@ -228,6 +228,14 @@ module csl_lifecycle_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       track_acq_cmd_done && life_store_start |-> store_start_written);
 
+  // The acquisition's image checks take two stages, so it is decided from
+  // its third cycle
+  acq_decided_from_third_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_acq_cmd_done |-> $past(acq_track_cmd_valid, 1) && $past(acq_track_cmd_valid, 2) &&
+      !$past(track_acq_cmd_done, 1) && !$past(track_acq_cmd_done, 2) &&
+      (acq_track_cmd == $past(acq_track_cmd, 1)) && (acq_track_cmd == $past(acq_track_cmd, 2)));
+
 
   // Test plan cover points
   cov_freq_commit_at_apply :

@@ -107,7 +107,8 @@ module csl_lifecycle
   logic                                 acq_start;
   csl_result_e                          cmd_result;
   logic                                 cmd_accepted;
-  logic                                 acq_checked_q;
+  logic          [                 1:0] acq_presented_q;
+  logic          [    CSL_CHANNELS-1:0] acq_channel_q;
 
   // Read fields
   csl_ch_state_e                        read_state;
@@ -128,7 +129,7 @@ module csl_lifecycle
   // free, so its start never needs the hold buffer and answers at once. An
   // acquisition start also waits while every marker place is reserved.
   assign acq_select = !host_track_cmd_valid && acq_track_cmd_valid && !store_start_pending &&
-      store_start_ready[acq_track_cmd.channel[0]] && acq_checked_q &&
+      store_start_ready[acq_track_cmd.channel[0]] && acq_presented_q[1] &&
       !((acq_track_cmd.op == CSL_OP_START) && queue_life_marker_full);
   assign cmd_valid = host_track_cmd_valid || acq_select;
   assign cmd = host_track_cmd_valid ? host_track_cmd : acq_track_cmd;
@@ -154,7 +155,7 @@ module csl_lifecycle
         host_state         = state[channel];
         host_abort_pending = abort_pending[channel];
       end
-      if (acq_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
+      if (acq_channel_q[channel]) begin
         acq_state         = state[channel];
         acq_abort_pending = abort_pending[channel];
       end
@@ -248,12 +249,21 @@ module csl_lifecycle
       .check_acq_rate_ok   (acq_rate_ok)
   );
 
-  // An acquisition command is decided once its image has been seen for a cycle
+  // An acquisition command is decided once it has been presented for two
+  // cycles, when its image has passed both check stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acq_checked_q <= 1'b0;
+      acq_presented_q <= '0;
     end else begin
-      acq_checked_q <= acq_track_cmd_valid && !track_acq_cmd_done;
+      acq_presented_q[0] <= acq_track_cmd_valid && !track_acq_cmd_done;
+      acq_presented_q[1] <= acq_presented_q[0] && acq_track_cmd_valid && !track_acq_cmd_done;
+    end
+  end
+
+  // Its channel is decoded a cycle ahead for the same reason
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      acq_channel_q[channel] <= acq_track_cmd.channel == CSL_CHANNEL_W'(channel);
     end
   end
 

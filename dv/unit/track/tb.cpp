@@ -309,6 +309,7 @@ class Model {
     align_posted_prev = -1;
     words_apply_cycle = ~0ull;
     acq_seen_prev = false;
+    acq_seen_twice = false;
     reserved = 0;
   }
 
@@ -368,7 +369,7 @@ class Model {
     Command eff = cmd;
     bool acq_now = false;
     const bool words_busy = words_apply_cycle == t;
-    const bool acq_checked = acq_seen_prev;
+    const bool acq_checked = acq_seen_twice;
     const bool acq_ready = !cmd.valid && in.acq.valid && !start_pending &&
                            !busy[in.acq.channel & 1] && !words_busy && acq_checked;
     if (acq_ready && in.acq.op == kStart && reserved >= kMarkerPlaces) acq_waits_reserved++;
@@ -664,7 +665,8 @@ class Model {
       missed.pop_front();
     }
 
-    // The acquisition's check needs its command for a cycle
+    // The acquisition's checks need its command for two cycles
+    acq_seen_twice = acq_seen_prev && in.acq.valid && !e.acq_done;
     acq_seen_prev = in.acq.valid && !e.acq_done;
     if (accepted && rate_checked(eff)) {
       Channel& c = ch[eff.channel];
@@ -1022,6 +1024,7 @@ class Model {
   int align_posted_prev = -1;
   uint64_t words_apply_cycle = ~0ull;
   bool acq_seen_prev = false;
+  bool acq_seen_twice = false;
 };
 
 // Harness
