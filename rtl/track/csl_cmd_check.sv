@@ -5,7 +5,7 @@
 // only compares and selects are left for the decision cycle. The host holds
 // its staged image for four cycles before a command, and its image checks
 // take three register stages. The acquisition's command is decided from its
-// second cycle, so its checks take one.
+// third cycle, so its checks take two.
 module csl_cmd_check
   import csl_pkg::*;
   import csl_sync_pkg::*;
@@ -42,10 +42,29 @@ module csl_cmd_check
   localparam int unsigned RATE_RECIP_W = RATE_RECIP_SHIFT + 1;
   localparam int unsigned RATE_EPOCHS_NEVER = CSL_INTERVAL_MAX + 1;
 
+  function automatic int unsigned trailing_zeros(int unsigned value);
+    int unsigned count;
+    count = 0;
+    for (int bit_index = 31; bit_index >= 0; bit_index--) begin
+      if (value[bit_index]) count = bit_index;
+    end
+    return count;
+  endfunction
+
+  // The scale is an odd number times 2^RATE_SCALE_ZEROS (2176 = 17 x 2^7)
+  localparam int unsigned RATE_SCALE_ZEROS = trailing_zeros(CSL_MIN_INTERVAL_SAMPLES);
+
   // Epoch bound, L >= ceil(2064 x min(R + (R >> 4), RATE_MAX) / 2^32)
   localparam int unsigned EPOCH_SAMPLES = 2064;
   localparam int unsigned EPOCH_NEED_W = 11;
   localparam int unsigned EPOCH_SCALED_W = CSL_RATE_W + EPOCH_NEED_W + 1;
+
+  // Highest rate that the clamp leaves below RATE_MAX, R = 16 q + r with
+  // 17 q + r at most RATE_MAX
+  localparam longint unsigned RATE_RAISE_QUOTIENT = longint'(CSL_RATE_MAX) / 17;
+  localparam longint unsigned RATE_RAISE_REST = longint'(CSL_RATE_MAX) - 17 * RATE_RAISE_QUOTIENT;
+  localparam logic [CSL_RATE_W-1:0] RATE_RAISE_LIMIT = CSL_RATE_W'(16 * RATE_RAISE_QUOTIENT +
+      ((RATE_RAISE_REST > 15) ? 15 : RATE_RAISE_REST));
 
   // Restoring remainder of the secondary lengths, half the steps a stage
   localparam int unsigned REM_STEPS = CSL_SEC_LEN_W;
@@ -60,6 +79,7 @@ module csl_cmd_check
     logic [CSL_INTERVAL_W-1:0] epochs;
     logic [RATE_LENGTH_W-1:0]  length;
     logic [RATE_SCALED_W-1:0]  scaled;
+    logic                      scaled_whole;
     logic [RATE_NEED_W-1:0]    chips;
     logic [RATE_RECIP_W-1:0]   recip;
     logic [CSL_RATE_W-1:0]     rate_top;
@@ -200,10 +220,10 @@ module csl_cmd_check
   /* verilator lint_off UNUSEDSIGNAL */
 
   function automatic image_first_t image_first(csl_cmd_t command);
-    csl_slot_setup_t                setup;
-    csl_sync_cfg_t                  sync_cfg;
-    image_first_t                   view;
-    logic            [CSL_RATE_W:0] rate_raised;
+    csl_slot_setup_t                  setup;
+    csl_sync_cfg_t                    sync_cfg;
+    image_first_t                     view;
+    logic            [CSL_RATE_W-1:0] rate_raised;
 
     setup = command.image.setup.slot;
     sync_cfg = csl_sync_cfg_t'(command.image.setup.sync_cfg);
@@ -228,14 +248,17 @@ module csl_cmd_check
         setup.code_len[RATE_LENGTH_W-1:0];
     view.scaled = RATE_SCALED_W'(command.image.code_rate) *
         RATE_SCALED_W'(CSL_MIN_INTERVAL_SAMPLES);
+    // The low half of the scaled rate is zero exactly when the rate's low
+    // bits below 2^(32 - RATE_SCALE_ZEROS) are, so the test runs beside the
+    // multiply
+    view.scaled_whole = command.image.code_rate[CSL_RATE_W-1-RATE_SCALE_ZEROS:0] == '0;
     view.chips = rate_chips(view.epochs, view.length);
     view.recip = rate_recip(view.epochs);
 
-    // Epoch bound at the loop clamp's highest rate
-    rate_raised = (CSL_RATE_W + 1)'(command.image.code_rate) +
-        (CSL_RATE_W + 1)'(command.image.code_rate >> 4);
-    view.rate_top = (rate_raised > (CSL_RATE_W + 1)'(CSL_RATE_MAX)) ? CSL_RATE_MAX :
-        rate_raised[CSL_RATE_W-1:0];
+    // Epoch bound at the loop clamp's highest rate. The clamp is selected
+    // from the rate itself, beside the add rather than after it.
+    rate_raised = command.image.code_rate + (command.image.code_rate >> 4);
+    view.rate_top = (command.image.code_rate > RATE_RAISE_LIMIT) ? CSL_RATE_MAX : rate_raised;
     view.code_len = setup.code_len;
 
     // Secondary lengths, each against the other
@@ -253,7 +276,6 @@ module csl_cmd_check
   function automatic image_second_t image_second(image_first_t first);
     image_second_t                      view;
     logic          [EPOCH_SCALED_W-1:0] epoch_scaled;
-    logic          [   RATE_SCALED_W:0] rounded_sum;
     logic          [         REM_W-1:0] pilot_rem;
     logic          [         REM_W-1:0] data_rem;
 
@@ -269,14 +291,12 @@ module csl_cmd_check
     view.align = first.align;
     view.use_data = first.use_data;
 
-    view.need = first.scaled[RATE_SCALED_W-1:CSL_RATE_W] +
-        RATE_NEED_W'(first.scaled[CSL_RATE_W-1:0] != '0);
+    view.need = first.scaled[RATE_SCALED_W-1:CSL_RATE_W] + RATE_NEED_W'(!first.scaled_whole);
     view.start_fits = view.chips >= view.need;
-    // need + E - 1 from the scaled rate in one add, (2176 x R + E x 2^32 - 1) / 2^32,
-    // to keep a second carry chain off the multiply
-    rounded_sum = (RATE_SCALED_W + 1)'(first.scaled) +
-        {(RATE_SCALED_W + 1 - CSL_RATE_W)'(first.epochs), CSL_RATE_W'(0)} - 1'b1;
-    view.rounded = rounded_sum[RATE_SCALED_W:CSL_RATE_W];
+
+    // need + E - 1 in one add, to keep a second carry chain off the multiply
+    view.rounded = (RATE_NEED_W + 1)'(first.scaled[RATE_SCALED_W-1:CSL_RATE_W]) +
+        (RATE_NEED_W + 1)'(first.epochs) - (RATE_NEED_W + 1)'(first.scaled_whole);
 
     epoch_scaled = EPOCH_SCALED_W'(first.rate_top) * EPOCH_SCALED_W'(EPOCH_SAMPLES);
     view.epoch_need = epoch_scaled[EPOCH_SCALED_W-2:CSL_RATE_W] +
@@ -373,10 +393,11 @@ module csl_cmd_check
   endfunction
 
   // The channel's values after an accepted start or checked commit
-  function automatic channel_t channel_next(csl_cmd_t command, image_t image, channel_t channel);
+  function automatic channel_t channel_next(csl_op_e op, logic [CSL_FIELDS-1:0] mask, image_t image,
+                                            channel_t channel);
     channel_t next;
     next = channel;
-    if (command.op == CSL_OP_START) begin
+    if (op == CSL_OP_START) begin
       next.length = image.length;
       next.chips = image.chips;
       next.epochs_need = rate_epochs_need(image.length, image.need);
@@ -386,15 +407,15 @@ module csl_cmd_check
       next.pilot_follow = image.pilot_follow;
       next.data_follow = image.data_follow;
     end else begin
-      if (command.mask[CSL_FIELD_INTERVAL]) begin
+      if (mask[CSL_FIELD_INTERVAL]) begin
         next.chips = rate_chips(image.epochs, channel.length);
         next.align = image.align;
       end
-      if (command.mask[CSL_FIELD_CODE_RATE]) begin
+      if (mask[CSL_FIELD_CODE_RATE]) begin
         next.epochs_need = rate_epochs_need(channel.length, image.need);
         next.epoch_ok = RATE_NEED_W'(channel.length) >= RATE_NEED_W'(image.epoch_need);
       end
-      if (command.mask[CSL_FIELD_SYNC]) next.use_data = image.use_data;
+      if (mask[CSL_FIELD_SYNC]) next.use_data = image.use_data;
     end
     return next;
   endfunction
@@ -405,6 +426,7 @@ module csl_cmd_check
   image_first_t                      host_first_q;
   image_second_t                     host_second_q;
   image_t                            host_image_q;
+  image_first_t                      acq_first_q;
   image_t                            acq_image_q;
   channel_t                          acq_seen;
   channel_t                          acq_seen_q;
@@ -419,16 +441,22 @@ module csl_cmd_check
   logic                              write;
   logic                              write_q;
   logic          [CSL_CHANNEL_W-1:0] write_channel_q;
-  channel_t                          write_values_q;
+  csl_op_e                           write_op_q;
+  logic          [   CSL_FIELDS-1:0] write_mask_q;
+  image_t                            write_image_q;
+  channel_t                          write_before_q;
+  channel_t                          write_values;
 
   // Image checks. The host's image is held for four cycles before its
   // valid, so its checks run in three stages that need no valid. The
-  // acquisition's command is decided once it has been seen for a cycle.
+  // acquisition's command is held until done and decided from its third
+  // cycle, so its checks run in two.
   always_ff @(posedge clk) begin
     host_first_q  <= image_first(host_track_cmd);
     host_second_q <= image_second(host_first_q);
     host_image_q  <= image_last(host_second_q);
-    acq_image_q   <= image_last(image_second(image_first(acq_track_cmd)));
+    acq_first_q   <= image_first(acq_track_cmd);
+    acq_image_q   <= image_last(image_second(acq_first_q));
   end
 
   always_comb begin
@@ -440,17 +468,21 @@ module csl_cmd_check
     end
   end
 
-  // The values of the last decided command are written a cycle late, so a
-  // command decided in the next cycle on the same channel takes them from
-  // the write register. The acquisition's channel is held with its command,
+  // The last decided command is registered as it was decided, and its new
+  // values are worked out from that register in the next cycle and written
+  // at its end. This keeps the multiplies of the new values off the channel
+  // select. A command decided in that cycle on the same channel takes them
+  // from the register. The acquisition's channel is held with its command,
   // so its values are read a cycle ahead and only that register can change
   // them.
+  assign write_values = channel_next(write_op_q, write_mask_q, write_image_q, write_before_q);
+
   assign host_channel = (write_q && (write_channel_q == host_track_cmd.channel)) ?
-      write_values_q : host_stored;
+      write_values : host_stored;
   assign acq_seen = (write_q && (write_channel_q == acq_track_cmd.channel)) ?
-      write_values_q : acq_stored;
+      write_values : acq_stored;
   assign acq_channel = (write_q && (write_channel_q == acq_track_cmd.channel)) ?
-      write_values_q : acq_seen_q;
+      write_values : acq_seen_q;
 
   always_ff @(posedge clk) begin
     acq_seen_q <= acq_seen;
@@ -482,7 +514,10 @@ module csl_cmd_check
   always_ff @(posedge clk) begin
     if (life_check_valid) begin
       write_channel_q <= life_check_cmd.channel;
-      write_values_q  <= channel_next(life_check_cmd, cmd_image, cmd_channel_values);
+      write_op_q      <= life_check_cmd.op;
+      write_mask_q    <= life_check_cmd.mask;
+      write_image_q   <= cmd_image;
+      write_before_q  <= cmd_channel_values;
     end
   end
 
@@ -494,7 +529,7 @@ module csl_cmd_check
     end else begin
       for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
         if (write_q && (write_channel_q == CSL_CHANNEL_W'(channel))) begin
-          stored[channel] <= write_values_q;
+          stored[channel] <= write_values;
         end
       end
     end
