@@ -86,6 +86,11 @@ module csl_cmd_check_chk
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The rate check takes its scale as a sum of two powers of two
+  initial begin
+    scale_two_terms : assert ($countones(CSL_MIN_INTERVAL_SAMPLES) == 2);
+  end
+
   accepted_follows_rules :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd_accepted && named && (cmd.channel < CSL_CHANNEL_W'(CSL_CHANNELS)) |->

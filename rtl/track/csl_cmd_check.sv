@@ -37,10 +37,10 @@ module csl_cmd_check
   // (E x L) and the fewest epochs that cover the checked rate's need.
   localparam int unsigned RATE_LENGTH_W = 11;
   localparam int unsigned RATE_NEED_W = 12;
-  localparam int unsigned RATE_SCALED_W = CSL_RATE_W + RATE_NEED_W;
   localparam int unsigned RATE_RECIP_SHIFT = 18;
   localparam int unsigned RATE_RECIP_W = RATE_RECIP_SHIFT + 1;
   localparam int unsigned RATE_EPOCHS_NEVER = CSL_INTERVAL_MAX + 1;
+  localparam int unsigned RATE_HALF_W = CSL_RATE_W / 2;
 
   function automatic int unsigned trailing_zeros(int unsigned value);
     int unsigned count;
@@ -51,13 +51,17 @@ module csl_cmd_check
     return count;
   endfunction
 
-  // The scale is an odd number times 2^RATE_SCALE_ZEROS (2176 = 17 x 2^7)
-  localparam int unsigned RATE_SCALE_ZEROS = trailing_zeros(CSL_MIN_INTERVAL_SAMPLES);
+  // Both scales are sums of two powers of two (2176 = 2^11 + 2^7)
+  localparam int unsigned RATE_SCALE_LOW = trailing_zeros(CSL_MIN_INTERVAL_SAMPLES);
+  localparam int unsigned RATE_SCALE_TOP = trailing_zeros(
+      CSL_MIN_INTERVAL_SAMPLES - (1 << RATE_SCALE_LOW)
+  );
 
-  // Epoch bound, L >= ceil(2064 x min(R + (R >> 4), RATE_MAX) / 2^32)
-  localparam int unsigned EPOCH_SAMPLES = 2064;
+  // Epoch bound, L >= ceil(2064 x min(R + (R >> 4), RATE_MAX) / 2^32),
+  // 2064 = 2^11 + 2^4
+  localparam int unsigned EPOCH_SCALE_TOP = 11;
+  localparam int unsigned EPOCH_SCALE_LOW = 4;
   localparam int unsigned EPOCH_NEED_W = 11;
-  localparam int unsigned EPOCH_SCALED_W = CSL_RATE_W + EPOCH_NEED_W + 1;
 
   // Highest rate that the clamp leaves below RATE_MAX, R = 16 q + r with
   // 17 q + r at most RATE_MAX
@@ -78,10 +82,10 @@ module csl_cmd_check
     logic                      other_ok;
     logic [CSL_INTERVAL_W-1:0] epochs;
     logic [RATE_LENGTH_W-1:0]  length;
-    logic [RATE_SCALED_W-1:0]  scaled;
+    logic [RATE_NEED_W-1:0]    scaled_high;
     logic                      scaled_whole;
-    logic [RATE_NEED_W-1:0]    chips;
     logic [RATE_RECIP_W-1:0]   recip;
+    logic [RATE_RECIP_W-1:0]   rounding;
     logic [CSL_RATE_W-1:0]     rate_top;
     logic [CSL_CHIP_W-1:0]     code_len;
     logic [CSL_SEC_LEN_W-1:0]  pilot_len;
@@ -103,8 +107,9 @@ module csl_cmd_check
     logic [RATE_NEED_W-1:0]    need;
     logic [RATE_NEED_W-1:0]    chips;
     logic                      start_fits;
-    logic [RATE_NEED_W:0]      rounded;
+    logic [RATE_NEED_W-1:0]    scaled_high;
     logic [RATE_RECIP_W-1:0]   recip;
+    logic [RATE_RECIP_W-1:0]   rounding;
     logic [EPOCH_NEED_W-1:0]   epoch_need;
     logic [CSL_CHIP_W-1:0]     code_len;
     logic                      pilot_follow;
@@ -203,6 +208,50 @@ module csl_cmd_check
     return recip;
   endfunction
 
+  // (E - whole) x ceil(2^18 / E), the part of (need + E - 1) x ceil(2^18 / E)
+  // that does not come from the high half of the scaled rate
+  function automatic logic [RATE_RECIP_W-1:0] rate_rounding(logic [CSL_INTERVAL_W-1:0] epochs,
+                                                            logic whole);
+    logic [RATE_RECIP_W-1:0] rounding;
+    rounding = '0;
+    for (int count = 1; count <= CSL_INTERVAL_MAX; count++) begin
+      if (epochs == CSL_INTERVAL_W'(count)) begin
+        rounding = RATE_RECIP_W'((count - int'(whole)) *
+                                 (((1 << RATE_RECIP_SHIFT) + count - 1) / count));
+      end
+    end
+    return rounding;
+  endfunction
+
+  // Sum of two rates in two halves, the high half formed for both carries
+  function automatic logic [CSL_RATE_W-1:0] rate_sum(logic [CSL_RATE_W-1:0] first,
+                                                     logic [CSL_RATE_W-1:0] second);
+    logic [  RATE_HALF_W:0] low;
+    logic [RATE_HALF_W-1:0] high;
+    logic [RATE_HALF_W-1:0] high_carried;
+    low = {1'b0, first[RATE_HALF_W-1:0]} + {1'b0, second[RATE_HALF_W-1:0]};
+    high = first[CSL_RATE_W-1:RATE_HALF_W] + second[CSL_RATE_W-1:RATE_HALF_W];
+    high_carried = first[CSL_RATE_W-1:RATE_HALF_W] + second[CSL_RATE_W-1:RATE_HALF_W] + 1'b1;
+    return {low[RATE_HALF_W] ? high_carried : high, low[RATE_HALF_W-1:0]};
+  endfunction
+
+  // R x (2^top + 2^low) / 2^32 rounded down. Only the carry of the low 32
+  // bits is needed, and it selects between two sums of the high bits.
+  function automatic logic [CSL_RATE_W-1:0] rate_scaled_high(logic [CSL_RATE_W-1:0] rate,
+                                                             int unsigned top, int unsigned low);
+    logic [CSL_RATE_W-1:0] shifted_top;
+    logic [CSL_RATE_W-1:0] shifted_low;
+    logic [  CSL_RATE_W:0] low_sum;
+    logic [CSL_RATE_W-1:0] high;
+    logic [CSL_RATE_W-1:0] high_carried;
+    shifted_top = rate << top;
+    shifted_low = rate << low;
+    low_sum = {1'b0, shifted_top} + {1'b0, shifted_low};
+    high = (rate >> (CSL_RATE_W - top)) + (rate >> (CSL_RATE_W - low));
+    high_carried = (rate >> (CSL_RATE_W - top)) + (rate >> (CSL_RATE_W - low)) + 1'b1;
+    return low_sum[CSL_RATE_W] ? high_carried : high;
+  endfunction
+
   // Steps of a restoring remainder, divisor shifted by FIRST down to LAST bits
   function automatic logic [REM_W-1:0] remainder_steps(
       logic [REM_W-1:0] remainder, logic [CSL_SEC_LEN_W-1:0] divisor, int first, int last);
@@ -246,18 +295,17 @@ module csl_cmd_check
     view.epochs = (setup.align == CSL_ALIGN_CODE) ? setup.interval_epochs : CSL_INTERVAL_W'(1);
     view.length = (setup.code_len > CSL_CHIP_W'({RATE_LENGTH_W{1'b1}})) ? '1 :
         setup.code_len[RATE_LENGTH_W-1:0];
-    view.scaled = RATE_SCALED_W'(command.image.code_rate) *
-        RATE_SCALED_W'(CSL_MIN_INTERVAL_SAMPLES);
-    // The low half of the scaled rate is zero exactly when the rate's low
-    // bits below 2^(32 - RATE_SCALE_ZEROS) are, so the test runs beside the
-    // multiply
-    view.scaled_whole = command.image.code_rate[CSL_RATE_W-1-RATE_SCALE_ZEROS:0] == '0;
-    view.chips = rate_chips(view.epochs, view.length);
+    view.scaled_high =
+        RATE_NEED_W'(rate_scaled_high(command.image.code_rate, RATE_SCALE_TOP, RATE_SCALE_LOW));
+    // The scale is 2^RATE_SCALE_LOW times an odd number, so the low 32 bits
+    // of the scaled rate are zero exactly when these bits of the rate are
+    view.scaled_whole = command.image.code_rate[CSL_RATE_W-1-RATE_SCALE_LOW:0] == '0;
     view.recip = rate_recip(view.epochs);
+    view.rounding = rate_rounding(view.epochs, view.scaled_whole);
 
     // Epoch bound at the loop clamp's highest rate. The clamp is selected
     // from the rate itself, beside the add rather than after it.
-    rate_raised = command.image.code_rate + (command.image.code_rate >> 4);
+    rate_raised = rate_sum(command.image.code_rate, command.image.code_rate >> 4);
     view.rate_top = (command.image.code_rate > RATE_RAISE_LIMIT) ? CSL_RATE_MAX : rate_raised;
     view.code_len = setup.code_len;
 
@@ -274,10 +322,10 @@ module csl_cmd_check
   endfunction
 
   function automatic image_second_t image_second(image_first_t first);
-    image_second_t                      view;
-    logic          [EPOCH_SCALED_W-1:0] epoch_scaled;
-    logic          [         REM_W-1:0] pilot_rem;
-    logic          [         REM_W-1:0] data_rem;
+    image_second_t                  view;
+    logic          [CSL_RATE_W-1:0] epoch_high;
+    logic          [     REM_W-1:0] pilot_rem;
+    logic          [     REM_W-1:0] data_rem;
 
     view.rate_ok = first.rate_ok;
     view.offsets_ok = first.offsets_ok;
@@ -285,22 +333,20 @@ module csl_cmd_check
     view.other_ok = first.other_ok;
     view.epochs = first.epochs;
     view.length = first.length;
-    view.chips = first.chips;
+    view.chips = rate_chips(first.epochs, first.length);
     view.recip = first.recip;
+    view.rounding = first.rounding;
+    view.scaled_high = first.scaled_high;
     view.code_len = first.code_len;
     view.align = first.align;
     view.use_data = first.use_data;
 
-    view.need = first.scaled[RATE_SCALED_W-1:CSL_RATE_W] + RATE_NEED_W'(!first.scaled_whole);
+    view.need = first.scaled_high + RATE_NEED_W'(!first.scaled_whole);
     view.start_fits = view.chips >= view.need;
 
-    // need + E - 1 in one add, to keep a second carry chain off the multiply
-    view.rounded = (RATE_NEED_W + 1)'(first.scaled[RATE_SCALED_W-1:CSL_RATE_W]) +
-        (RATE_NEED_W + 1)'(first.epochs) - (RATE_NEED_W + 1)'(first.scaled_whole);
-
-    epoch_scaled = EPOCH_SCALED_W'(first.rate_top) * EPOCH_SCALED_W'(EPOCH_SAMPLES);
-    view.epoch_need = epoch_scaled[EPOCH_SCALED_W-2:CSL_RATE_W] +
-        EPOCH_NEED_W'(epoch_scaled[CSL_RATE_W-1:0] != '0);
+    epoch_high = rate_scaled_high(first.rate_top, EPOCH_SCALE_TOP, EPOCH_SCALE_LOW);
+    view.epoch_need = EPOCH_NEED_W'(epoch_high) +
+        EPOCH_NEED_W'(first.rate_top[CSL_RATE_W-1-EPOCH_SCALE_LOW:0] != '0);
 
     pilot_rem = remainder_steps(first.pilot_rem, first.data_len, REM_STEPS / 2 - 1, 0);
     data_rem = remainder_steps(first.data_rem, first.pilot_len, REM_STEPS / 2 - 1, 0);
@@ -328,8 +374,11 @@ module csl_cmd_check
     view.align = second.align;
     view.use_data = second.use_data;
 
-    quotient = (RATE_NEED_W + RATE_RECIP_W + 1)'(second.rounded) *
-        (RATE_NEED_W + RATE_RECIP_W + 1)'(second.recip);
+    // (need + E - 1) x ceil(2^18 / E) with the rounding term added in the
+    // multiply, so that no add comes ahead of it
+    quotient = (RATE_NEED_W + RATE_RECIP_W + 1)'(second.scaled_high) *
+        (RATE_NEED_W + RATE_RECIP_W + 1)'(second.recip) +
+        (RATE_NEED_W + RATE_RECIP_W + 1)'(second.rounding);
     view.length_need = RATE_NEED_W'(quotient >> RATE_RECIP_SHIFT);
 
     view.epoch_ok = second.code_len >= CSL_CHIP_W'(second.epoch_need);

@@ -91,7 +91,10 @@ module csl_lifecycle
   csl_cmd_t                             cmd;
   csl_op_e                              cmd_op;
   logic          [   CSL_CHANNEL_W-1:0] cmd_channel;
-  logic                                 cmd_channel_ok;
+  logic          [    CSL_CHANNELS-1:0] cmd_hit;
+  logic                                 cmd_started;
+  logic                                 cmd_stopped;
+  logic                                 cmd_aborted;
   csl_start_t                           cmd_image;
   // The image goes to the banks whole, only the commit fields are read here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -136,7 +139,6 @@ module csl_lifecycle
 
   assign cmd_op         = cmd.op;
   assign cmd_channel    = cmd.channel;
-  assign cmd_channel_ok = cmd_channel < CSL_CHANNEL_W'(CSL_CHANNELS);
   assign cmd_image      = cmd.image;
   assign cmd_setup      = cmd.image.setup;
 
@@ -283,6 +285,18 @@ module csl_lifecycle
 
   assign cmd_accepted = cmd_valid && (cmd_result == CSL_RESULT_ACCEPTED);
 
+  // Strobes for the channel flops, decoded once. The decision drives every
+  // channel's flops, so it meets the channel decode only at the last gate.
+  assign cmd_started = cmd_accepted && (cmd_op == CSL_OP_START);
+  assign cmd_stopped = cmd_accepted && (cmd_op == CSL_OP_STOP);
+  assign cmd_aborted = cmd_accepted && (cmd_op == CSL_OP_ABORT);
+
+  always_comb begin
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      cmd_hit[channel] = cmd_valid && (cmd_channel == CSL_CHANNEL_W'(channel));
+    end
+  end
+
   // An accepted host start answers once its image is in the banks
   assign life_store_start = host_track_cmd_valid ? host_start : acq_select && acq_start;
   assign life_store_start_channel = cmd_channel;
@@ -400,22 +414,15 @@ module csl_lifecycle
       boundary      <= '0;
     end else begin
       for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-        if (cmd_valid && cmd_channel_ok && (cmd_channel == CSL_CHANNEL_W'(channel))) begin
-          last_result[channel] <= cmd_result;
-          if (cmd_accepted) begin
-            case (cmd_op)
-              CSL_OP_START: begin
-                state[channel]         <= CSL_CH_ARMED;
-                generation[channel]    <= generation[channel] + 1'b1;
-                setup_version[channel] <= 1'b0;
-                boundary[channel]      <= 1'b0;
-              end
-              CSL_OP_STOP:  state[channel] <= CSL_CH_STOPPING;
-              CSL_OP_ABORT: abort_pending[channel] <= 1'b1;
-              default:      ;
-            endcase
-          end
+        if (cmd_hit[channel]) last_result[channel] <= cmd_result;
+        if (cmd_hit[channel] && cmd_started) begin
+          state[channel]         <= CSL_CH_ARMED;
+          generation[channel]    <= generation[channel] + 1'b1;
+          setup_version[channel] <= 1'b0;
+          boundary[channel]      <= 1'b0;
         end
+        if (cmd_hit[channel] && cmd_stopped) state[channel] <= CSL_CH_STOPPING;
+        if (cmd_hit[channel] && cmd_aborted) abort_pending[channel] <= 1'b1;
 
         if (prep_life_arm && (prep_life_channel == CSL_CHANNEL_W'(channel)) &&
             (state[channel] == CSL_CH_ARMED)) begin
