@@ -1,32 +1,35 @@
-// Assertions on the field rules of accepted commands, against channel values
-// kept here in full and worked out by division
+// Assertions on the field rules and the dump rate check of decided commands,
+// against channel values kept here in full and worked out by division
 module csl_cmd_check_chk
   import csl_pkg::*;
   import csl_sync_pkg::*;
 (
-    input logic     clk,
-    input logic     rst_n,
-    input logic     cmd_valid,
-    input logic     cmd_accepted,
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cmd_valid,
+    input logic        cmd_accepted,
+    input csl_result_e cmd_result,
     // Only the rule fields of the command are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input csl_cmd_t cmd
+    input csl_cmd_t    cmd
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef struct packed {
-    logic [CSL_CHIP_W-1:0]    code_len;
-    logic [CSL_RATE_W-1:0]    code_rate;
-    csl_align_e               align;
-    logic                     use_data;
-    logic [CSL_SEC_LEN_W-1:0] pilot_len;
-    logic [CSL_SEC_LEN_W-1:0] data_len;
+    logic [CSL_CHIP_W-1:0]     code_len;
+    logic [CSL_RATE_W-1:0]     code_rate;
+    logic [CSL_INTERVAL_W-1:0] interval_epochs;
+    csl_align_e                align;
+    logic                      use_data;
+    logic [CSL_SEC_LEN_W-1:0]  pilot_len;
+    logic [CSL_SEC_LEN_W-1:0]  data_len;
   } values_t;
 
   values_t values[CSL_CHANNELS];
   values_t current;
   values_t next;
   logic    named;
+  logic    rate_named;
 
   // Values of the command's channel before and after the command
   /* verilator lint_off UNUSEDSIGNAL */
@@ -39,20 +42,26 @@ module csl_cmd_check_chk
     end
     next = current;
     if (cmd.op == CSL_OP_START) begin
-      next.code_len  = cmd.image.setup.slot.code_len;
-      next.code_rate = cmd.image.code_rate;
-      next.align     = cmd.image.setup.slot.align;
-      next.use_data  = sync_cfg.use_data;
-      next.pilot_len = cmd.image.setup.slot.sec_pilot_len;
-      next.data_len  = cmd.image.setup.slot.sec_data_len;
+      next.code_len        = cmd.image.setup.slot.code_len;
+      next.code_rate       = cmd.image.code_rate;
+      next.interval_epochs = cmd.image.setup.slot.interval_epochs;
+      next.align           = cmd.image.setup.slot.align;
+      next.use_data        = sync_cfg.use_data;
+      next.pilot_len       = cmd.image.setup.slot.sec_pilot_len;
+      next.data_len        = cmd.image.setup.slot.sec_data_len;
     end else begin
       if (cmd.mask[CSL_FIELD_CODE_RATE]) next.code_rate = cmd.image.code_rate;
-      if (cmd.mask[CSL_FIELD_INTERVAL]) next.align = cmd.image.setup.slot.align;
+      if (cmd.mask[CSL_FIELD_INTERVAL]) begin
+        next.interval_epochs = cmd.image.setup.slot.interval_epochs;
+        next.align = cmd.image.setup.slot.align;
+      end
       if (cmd.mask[CSL_FIELD_SYNC]) next.use_data = sync_cfg.use_data;
     end
     named = (cmd.op == CSL_OP_START) || ((cmd.op == CSL_OP_COMMIT) &&
         (cmd.mask[CSL_FIELD_CODE_RATE] || cmd.mask[CSL_FIELD_INTERVAL] ||
          cmd.mask[CSL_FIELD_SYNC]));
+    rate_named = (cmd.op == CSL_OP_START) || ((cmd.op == CSL_OP_COMMIT) &&
+        (cmd.mask[CSL_FIELD_CODE_RATE] || cmd.mask[CSL_FIELD_INTERVAL]));
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -84,6 +93,14 @@ module csl_cmd_check_chk
     return (longint'(value.code_len) << 32) >= 64'd2064 * rate_top;
   endfunction
 
+  // The shortest interval lasts 2,176 samples or more
+  function automatic logic rate_slow(values_t value);
+    longint epochs;
+    epochs = (value.align == CSL_ALIGN_CODE) ? longint'(value.interval_epochs) : 64'd1;
+    return ((epochs * longint'(value.code_len)) << 32) >=
+        longint'(CSL_MIN_INTERVAL_SAMPLES) * longint'(value.code_rate);
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The rate check takes its scale as a sum of two powers of two
@@ -100,6 +117,21 @@ module csl_cmd_check_chk
       next
   )));
 
+  // A rate-checked command is accepted only within the dump rate, and
+  // refused as too fast only beyond it
+  accepted_within_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_accepted && rate_named && (cmd.channel < CSL_CHANNEL_W'(CSL_CHANNELS)) |->
+      rate_slow(
+      next
+  ));
+
+  too_fast_beyond_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && (cmd_result == CSL_RESULT_TOO_FAST) |-> rate_named && !rate_slow(
+      next
+  ));
+
 endmodule
 
 bind csl_lifecycle csl_cmd_check_chk u_cmd_check_chk (
@@ -107,5 +139,6 @@ bind csl_lifecycle csl_cmd_check_chk u_cmd_check_chk (
     .rst_n       (rst_n),
     .cmd_valid   (cmd_valid),
     .cmd_accepted(cmd_accepted),
+    .cmd_result  (cmd_result),
     .cmd         (cmd)
 );
