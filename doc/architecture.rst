@@ -143,7 +143,9 @@ checked rate and interval of every channel in flops, together with the bits
 of the field rules (the alignment, ``USE_DATA``, whether the epoch bound holds
 at the channel's rate and which secondary codes can be followed). The host
 holds its staged image for four cycles before a command, so the image half of
-every check is worked out in three register stages ahead of the decision.
+every check is worked out in three register stages ahead of the decision. The
+acquisition holds its command until it is answered and is decided from its
+third cycle, so its image half takes two stages.
 
 Dumps and markers have 96 places each in the queue, counted apart, so a
 marker never takes a dump's place. A marker is never dropped. The tracking

@@ -128,16 +128,24 @@ Tracking path and host
   an acquisition start waiting), a dropped ``LAST`` dump and a drop in the
   cycle of a ``QUEUE_DROP`` clear are reached only by ``unit/track`` and
   ``unit/host``, by no top-level test.
-* The acquisition's image checks (field rules and rate) take one cycle,
-  because its command is decided from its second cycle, where the host's
-  take three. Synthesized alone (``make synth SYNTH_TOPS=csl_lifecycle
-  SYNTH_REACH=0``), ``csl_lifecycle`` meets 2,604 ps by the layout estimate
-  (+26 ps), but static timing of its netlist misses by 191.7 ps at those
-  checks (the secondary lengths' remainder and the rate check's reciprocal
-  multiply) and by 77.9 ps at the channel values written after a decision.
-  The apply hold at 95 reservations also puts the same cycle's start
-  decision in front of the slot read's apply. The full design was not
-  synthesized again.
+* The acquisition's command is decided from its third cycle, so its image
+  checks have two stages, and the new values of a channel are worked out in
+  the cycle after the decision. Synthesized alone (``make synth
+  SYNTH_TOPS=csl_lifecycle SYNTH_REACH=0``), ``csl_lifecycle`` meets
+  2,604 ps with +40 ps by the layout estimate and +97.1 ps by static timing.
+  The estimate's worst path now runs from the register of the decided command
+  through the new values of its channel to a command decided in the next
+  cycle on that channel, and on to the result outputs. ``csl_track`` alone
+  (``make synth SYNTH_TOPS=csl_track SYNTH_REACH=0``) gives +28 ps by the
+  estimate and -383.2 ps by static timing, with 4,575 endpoints missed. All
+  of them start at the sweep's channel register, and the worst runs through
+  a single inverter that drives the read addresses of the register files
+  (142 fF) in 969 ps, because static timing puts no buffer on that net. No
+  endpoint of the command checks misses there. The RTL before these changes
+  gave +28 ps and -516.9 ps with 860 endpoints missed in the same way. The
+  apply hold at 95 reservations also puts the same cycle's start decision in
+  front of the slot read's apply. The full design was not synthesized again,
+  and ``csl_lifecycle`` was not laid out again.
 
 * A commit of ``ST_SYNC`` or ``ST_INTERVAL`` returns an aligned channel to
   1-epoch intervals, and the loop keeps the gains of its setup. Firmware must
