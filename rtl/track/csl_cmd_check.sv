@@ -5,7 +5,7 @@
 // only compares and selects are left for the decision cycle. The host holds
 // its staged image for four cycles before a command, and its image checks
 // take three register stages. The acquisition's command is decided from its
-// second cycle, so its checks take one.
+// third cycle, so its checks take two.
 module csl_cmd_check
   import csl_pkg::*;
   import csl_sync_pkg::*;
@@ -37,15 +37,38 @@ module csl_cmd_check
   // (E x L) and the fewest epochs that cover the checked rate's need.
   localparam int unsigned RATE_LENGTH_W = 11;
   localparam int unsigned RATE_NEED_W = 12;
-  localparam int unsigned RATE_SCALED_W = CSL_RATE_W + RATE_NEED_W;
   localparam int unsigned RATE_RECIP_SHIFT = 18;
   localparam int unsigned RATE_RECIP_W = RATE_RECIP_SHIFT + 1;
   localparam int unsigned RATE_EPOCHS_NEVER = CSL_INTERVAL_MAX + 1;
+  localparam int unsigned RATE_HALF_W = CSL_RATE_W / 2;
 
-  // Epoch bound, L >= ceil(2064 x min(R + (R >> 4), RATE_MAX) / 2^32)
-  localparam int unsigned EPOCH_SAMPLES = 2064;
+  function automatic int unsigned trailing_zeros(int unsigned value);
+    int unsigned count;
+    count = 0;
+    for (int bit_index = 31; bit_index >= 0; bit_index--) begin
+      if (value[bit_index]) count = bit_index;
+    end
+    return count;
+  endfunction
+
+  // Both scales are sums of two powers of two (2176 = 2^11 + 2^7)
+  localparam int unsigned RATE_SCALE_LOW = trailing_zeros(CSL_MIN_INTERVAL_SAMPLES);
+  localparam int unsigned RATE_SCALE_TOP = trailing_zeros(
+      CSL_MIN_INTERVAL_SAMPLES - (1 << RATE_SCALE_LOW)
+  );
+
+  // Epoch bound, L >= ceil(2064 x min(R + (R >> 4), RATE_MAX) / 2^32),
+  // 2064 = 2^11 + 2^4
+  localparam int unsigned EPOCH_SCALE_TOP = 11;
+  localparam int unsigned EPOCH_SCALE_LOW = 4;
   localparam int unsigned EPOCH_NEED_W = 11;
-  localparam int unsigned EPOCH_SCALED_W = CSL_RATE_W + EPOCH_NEED_W + 1;
+
+  // Highest rate that the clamp leaves below RATE_MAX, R = 16 q + r with
+  // 17 q + r at most RATE_MAX
+  localparam longint unsigned RATE_RAISE_QUOTIENT = longint'(CSL_RATE_MAX) / 17;
+  localparam longint unsigned RATE_RAISE_REST = longint'(CSL_RATE_MAX) - 17 * RATE_RAISE_QUOTIENT;
+  localparam logic [CSL_RATE_W-1:0] RATE_RAISE_LIMIT = CSL_RATE_W'(16 * RATE_RAISE_QUOTIENT +
+      ((RATE_RAISE_REST > 15) ? 15 : RATE_RAISE_REST));
 
   // Restoring remainder of the secondary lengths, half the steps a stage
   localparam int unsigned REM_STEPS = CSL_SEC_LEN_W;
@@ -59,9 +82,10 @@ module csl_cmd_check
     logic                      other_ok;
     logic [CSL_INTERVAL_W-1:0] epochs;
     logic [RATE_LENGTH_W-1:0]  length;
-    logic [RATE_SCALED_W-1:0]  scaled;
-    logic [RATE_NEED_W-1:0]    chips;
+    logic [RATE_NEED_W-1:0]    scaled_high;
+    logic                      scaled_whole;
     logic [RATE_RECIP_W-1:0]   recip;
+    logic [RATE_RECIP_W-1:0]   rounding;
     logic [CSL_RATE_W-1:0]     rate_top;
     logic [CSL_CHIP_W-1:0]     code_len;
     logic [CSL_SEC_LEN_W-1:0]  pilot_len;
@@ -83,8 +107,9 @@ module csl_cmd_check
     logic [RATE_NEED_W-1:0]    need;
     logic [RATE_NEED_W-1:0]    chips;
     logic                      start_fits;
-    logic [RATE_NEED_W:0]      rounded;
+    logic [RATE_NEED_W-1:0]    scaled_high;
     logic [RATE_RECIP_W-1:0]   recip;
+    logic [RATE_RECIP_W-1:0]   rounding;
     logic [EPOCH_NEED_W-1:0]   epoch_need;
     logic [CSL_CHIP_W-1:0]     code_len;
     logic                      pilot_follow;
@@ -183,6 +208,50 @@ module csl_cmd_check
     return recip;
   endfunction
 
+  // (E - whole) x ceil(2^18 / E), the part of (need + E - 1) x ceil(2^18 / E)
+  // that does not come from the high half of the scaled rate
+  function automatic logic [RATE_RECIP_W-1:0] rate_rounding(logic [CSL_INTERVAL_W-1:0] epochs,
+                                                            logic whole);
+    logic [RATE_RECIP_W-1:0] rounding;
+    rounding = '0;
+    for (int count = 1; count <= CSL_INTERVAL_MAX; count++) begin
+      if (epochs == CSL_INTERVAL_W'(count)) begin
+        rounding = RATE_RECIP_W'((count - int'(whole)) *
+                                 (((1 << RATE_RECIP_SHIFT) + count - 1) / count));
+      end
+    end
+    return rounding;
+  endfunction
+
+  // Sum of two rates in two halves, the high half formed for both carries
+  function automatic logic [CSL_RATE_W-1:0] rate_sum(logic [CSL_RATE_W-1:0] first,
+                                                     logic [CSL_RATE_W-1:0] second);
+    logic [  RATE_HALF_W:0] low;
+    logic [RATE_HALF_W-1:0] high;
+    logic [RATE_HALF_W-1:0] high_carried;
+    low = {1'b0, first[RATE_HALF_W-1:0]} + {1'b0, second[RATE_HALF_W-1:0]};
+    high = first[CSL_RATE_W-1:RATE_HALF_W] + second[CSL_RATE_W-1:RATE_HALF_W];
+    high_carried = first[CSL_RATE_W-1:RATE_HALF_W] + second[CSL_RATE_W-1:RATE_HALF_W] + 1'b1;
+    return {low[RATE_HALF_W] ? high_carried : high, low[RATE_HALF_W-1:0]};
+  endfunction
+
+  // R x (2^top + 2^low) / 2^32 rounded down. Only the carry of the low 32
+  // bits is needed, and it selects between two sums of the high bits.
+  function automatic logic [CSL_RATE_W-1:0] rate_scaled_high(logic [CSL_RATE_W-1:0] rate,
+                                                             int unsigned top, int unsigned low);
+    logic [CSL_RATE_W-1:0] shifted_top;
+    logic [CSL_RATE_W-1:0] shifted_low;
+    logic [  CSL_RATE_W:0] low_sum;
+    logic [CSL_RATE_W-1:0] high;
+    logic [CSL_RATE_W-1:0] high_carried;
+    shifted_top = rate << top;
+    shifted_low = rate << low;
+    low_sum = {1'b0, shifted_top} + {1'b0, shifted_low};
+    high = (rate >> (CSL_RATE_W - top)) + (rate >> (CSL_RATE_W - low));
+    high_carried = (rate >> (CSL_RATE_W - top)) + (rate >> (CSL_RATE_W - low)) + 1'b1;
+    return low_sum[CSL_RATE_W] ? high_carried : high;
+  endfunction
+
   // Steps of a restoring remainder, divisor shifted by FIRST down to LAST bits
   function automatic logic [REM_W-1:0] remainder_steps(
       logic [REM_W-1:0] remainder, logic [CSL_SEC_LEN_W-1:0] divisor, int first, int last);
@@ -200,10 +269,10 @@ module csl_cmd_check
   /* verilator lint_off UNUSEDSIGNAL */
 
   function automatic image_first_t image_first(csl_cmd_t command);
-    csl_slot_setup_t                setup;
-    csl_sync_cfg_t                  sync_cfg;
-    image_first_t                   view;
-    logic            [CSL_RATE_W:0] rate_raised;
+    csl_slot_setup_t                  setup;
+    csl_sync_cfg_t                    sync_cfg;
+    image_first_t                     view;
+    logic            [CSL_RATE_W-1:0] rate_raised;
 
     setup = command.image.setup.slot;
     sync_cfg = csl_sync_cfg_t'(command.image.setup.sync_cfg);
@@ -226,16 +295,18 @@ module csl_cmd_check
     view.epochs = (setup.align == CSL_ALIGN_CODE) ? setup.interval_epochs : CSL_INTERVAL_W'(1);
     view.length = (setup.code_len > CSL_CHIP_W'({RATE_LENGTH_W{1'b1}})) ? '1 :
         setup.code_len[RATE_LENGTH_W-1:0];
-    view.scaled = RATE_SCALED_W'(command.image.code_rate) *
-        RATE_SCALED_W'(CSL_MIN_INTERVAL_SAMPLES);
-    view.chips = rate_chips(view.epochs, view.length);
+    view.scaled_high =
+        RATE_NEED_W'(rate_scaled_high(command.image.code_rate, RATE_SCALE_TOP, RATE_SCALE_LOW));
+    // The scale is 2^RATE_SCALE_LOW times an odd number, so the low 32 bits
+    // of the scaled rate are zero exactly when these bits of the rate are
+    view.scaled_whole = command.image.code_rate[CSL_RATE_W-1-RATE_SCALE_LOW:0] == '0;
     view.recip = rate_recip(view.epochs);
+    view.rounding = rate_rounding(view.epochs, view.scaled_whole);
 
-    // Epoch bound at the loop clamp's highest rate
-    rate_raised = (CSL_RATE_W + 1)'(command.image.code_rate) +
-        (CSL_RATE_W + 1)'(command.image.code_rate >> 4);
-    view.rate_top = (rate_raised > (CSL_RATE_W + 1)'(CSL_RATE_MAX)) ? CSL_RATE_MAX :
-        rate_raised[CSL_RATE_W-1:0];
+    // Epoch bound at the loop clamp's highest rate. The clamp is selected
+    // from the rate itself, beside the add rather than after it.
+    rate_raised = rate_sum(command.image.code_rate, command.image.code_rate >> 4);
+    view.rate_top = (command.image.code_rate > RATE_RAISE_LIMIT) ? CSL_RATE_MAX : rate_raised;
     view.code_len = setup.code_len;
 
     // Secondary lengths, each against the other
@@ -251,11 +322,10 @@ module csl_cmd_check
   endfunction
 
   function automatic image_second_t image_second(image_first_t first);
-    image_second_t                      view;
-    logic          [EPOCH_SCALED_W-1:0] epoch_scaled;
-    logic          [   RATE_SCALED_W:0] rounded_sum;
-    logic          [         REM_W-1:0] pilot_rem;
-    logic          [         REM_W-1:0] data_rem;
+    image_second_t                  view;
+    logic          [CSL_RATE_W-1:0] epoch_high;
+    logic          [     REM_W-1:0] pilot_rem;
+    logic          [     REM_W-1:0] data_rem;
 
     view.rate_ok = first.rate_ok;
     view.offsets_ok = first.offsets_ok;
@@ -263,24 +333,20 @@ module csl_cmd_check
     view.other_ok = first.other_ok;
     view.epochs = first.epochs;
     view.length = first.length;
-    view.chips = first.chips;
+    view.chips = rate_chips(first.epochs, first.length);
     view.recip = first.recip;
+    view.rounding = first.rounding;
+    view.scaled_high = first.scaled_high;
     view.code_len = first.code_len;
     view.align = first.align;
     view.use_data = first.use_data;
 
-    view.need = first.scaled[RATE_SCALED_W-1:CSL_RATE_W] +
-        RATE_NEED_W'(first.scaled[CSL_RATE_W-1:0] != '0);
+    view.need = first.scaled_high + RATE_NEED_W'(!first.scaled_whole);
     view.start_fits = view.chips >= view.need;
-    // need + E - 1 from the scaled rate in one add, (2176 x R + E x 2^32 - 1) / 2^32,
-    // to keep a second carry chain off the multiply
-    rounded_sum = (RATE_SCALED_W + 1)'(first.scaled) +
-        {(RATE_SCALED_W + 1 - CSL_RATE_W)'(first.epochs), CSL_RATE_W'(0)} - 1'b1;
-    view.rounded = rounded_sum[RATE_SCALED_W:CSL_RATE_W];
 
-    epoch_scaled = EPOCH_SCALED_W'(first.rate_top) * EPOCH_SCALED_W'(EPOCH_SAMPLES);
-    view.epoch_need = epoch_scaled[EPOCH_SCALED_W-2:CSL_RATE_W] +
-        EPOCH_NEED_W'(epoch_scaled[CSL_RATE_W-1:0] != '0);
+    epoch_high = rate_scaled_high(first.rate_top, EPOCH_SCALE_TOP, EPOCH_SCALE_LOW);
+    view.epoch_need = EPOCH_NEED_W'(epoch_high) +
+        EPOCH_NEED_W'(first.rate_top[CSL_RATE_W-1-EPOCH_SCALE_LOW:0] != '0);
 
     pilot_rem = remainder_steps(first.pilot_rem, first.data_len, REM_STEPS / 2 - 1, 0);
     data_rem = remainder_steps(first.data_rem, first.pilot_len, REM_STEPS / 2 - 1, 0);
@@ -308,8 +374,11 @@ module csl_cmd_check
     view.align = second.align;
     view.use_data = second.use_data;
 
-    quotient = (RATE_NEED_W + RATE_RECIP_W + 1)'(second.rounded) *
-        (RATE_NEED_W + RATE_RECIP_W + 1)'(second.recip);
+    // (need + E - 1) x ceil(2^18 / E) with the rounding term added in the
+    // multiply, so that no add comes ahead of it
+    quotient = (RATE_NEED_W + RATE_RECIP_W + 1)'(second.scaled_high) *
+        (RATE_NEED_W + RATE_RECIP_W + 1)'(second.recip) +
+        (RATE_NEED_W + RATE_RECIP_W + 1)'(second.rounding);
     view.length_need = RATE_NEED_W'(quotient >> RATE_RECIP_SHIFT);
 
     view.epoch_ok = second.code_len >= CSL_CHIP_W'(second.epoch_need);
@@ -373,10 +442,11 @@ module csl_cmd_check
   endfunction
 
   // The channel's values after an accepted start or checked commit
-  function automatic channel_t channel_next(csl_cmd_t command, image_t image, channel_t channel);
+  function automatic channel_t channel_next(csl_op_e op, logic [CSL_FIELDS-1:0] mask, image_t image,
+                                            channel_t channel);
     channel_t next;
     next = channel;
-    if (command.op == CSL_OP_START) begin
+    if (op == CSL_OP_START) begin
       next.length = image.length;
       next.chips = image.chips;
       next.epochs_need = rate_epochs_need(image.length, image.need);
@@ -386,15 +456,15 @@ module csl_cmd_check
       next.pilot_follow = image.pilot_follow;
       next.data_follow = image.data_follow;
     end else begin
-      if (command.mask[CSL_FIELD_INTERVAL]) begin
+      if (mask[CSL_FIELD_INTERVAL]) begin
         next.chips = rate_chips(image.epochs, channel.length);
         next.align = image.align;
       end
-      if (command.mask[CSL_FIELD_CODE_RATE]) begin
+      if (mask[CSL_FIELD_CODE_RATE]) begin
         next.epochs_need = rate_epochs_need(channel.length, image.need);
         next.epoch_ok = RATE_NEED_W'(channel.length) >= RATE_NEED_W'(image.epoch_need);
       end
-      if (command.mask[CSL_FIELD_SYNC]) next.use_data = image.use_data;
+      if (mask[CSL_FIELD_SYNC]) next.use_data = image.use_data;
     end
     return next;
   endfunction
@@ -405,6 +475,7 @@ module csl_cmd_check
   image_first_t                      host_first_q;
   image_second_t                     host_second_q;
   image_t                            host_image_q;
+  image_first_t                      acq_first_q;
   image_t                            acq_image_q;
   channel_t                          acq_seen;
   channel_t                          acq_seen_q;
@@ -419,16 +490,22 @@ module csl_cmd_check
   logic                              write;
   logic                              write_q;
   logic          [CSL_CHANNEL_W-1:0] write_channel_q;
-  channel_t                          write_values_q;
+  csl_op_e                           write_op_q;
+  logic          [   CSL_FIELDS-1:0] write_mask_q;
+  image_t                            write_image_q;
+  channel_t                          write_before_q;
+  channel_t                          write_values;
 
   // Image checks. The host's image is held for four cycles before its
   // valid, so its checks run in three stages that need no valid. The
-  // acquisition's command is decided once it has been seen for a cycle.
+  // acquisition's command is held until done and decided from its third
+  // cycle, so its checks run in two.
   always_ff @(posedge clk) begin
     host_first_q  <= image_first(host_track_cmd);
     host_second_q <= image_second(host_first_q);
     host_image_q  <= image_last(host_second_q);
-    acq_image_q   <= image_last(image_second(image_first(acq_track_cmd)));
+    acq_first_q   <= image_first(acq_track_cmd);
+    acq_image_q   <= image_last(image_second(acq_first_q));
   end
 
   always_comb begin
@@ -440,17 +517,21 @@ module csl_cmd_check
     end
   end
 
-  // The values of the last decided command are written a cycle late, so a
-  // command decided in the next cycle on the same channel takes them from
-  // the write register. The acquisition's channel is held with its command,
+  // The last decided command is registered as it was decided, and its new
+  // values are worked out from that register in the next cycle and written
+  // at its end. This keeps the multiplies of the new values off the channel
+  // select. A command decided in that cycle on the same channel takes them
+  // from the register. The acquisition's channel is held with its command,
   // so its values are read a cycle ahead and only that register can change
   // them.
+  assign write_values = channel_next(write_op_q, write_mask_q, write_image_q, write_before_q);
+
   assign host_channel = (write_q && (write_channel_q == host_track_cmd.channel)) ?
-      write_values_q : host_stored;
+      write_values : host_stored;
   assign acq_seen = (write_q && (write_channel_q == acq_track_cmd.channel)) ?
-      write_values_q : acq_stored;
+      write_values : acq_stored;
   assign acq_channel = (write_q && (write_channel_q == acq_track_cmd.channel)) ?
-      write_values_q : acq_seen_q;
+      write_values : acq_seen_q;
 
   always_ff @(posedge clk) begin
     acq_seen_q <= acq_seen;
@@ -482,7 +563,10 @@ module csl_cmd_check
   always_ff @(posedge clk) begin
     if (life_check_valid) begin
       write_channel_q <= life_check_cmd.channel;
-      write_values_q  <= channel_next(life_check_cmd, cmd_image, cmd_channel_values);
+      write_op_q      <= life_check_cmd.op;
+      write_mask_q    <= life_check_cmd.mask;
+      write_image_q   <= cmd_image;
+      write_before_q  <= cmd_channel_values;
     end
   end
 
@@ -494,7 +578,7 @@ module csl_cmd_check
     end else begin
       for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
         if (write_q && (write_channel_q == CSL_CHANNEL_W'(channel))) begin
-          stored[channel] <= write_values_q;
+          stored[channel] <= write_values;
         end
       end
     end

@@ -91,7 +91,10 @@ module csl_lifecycle
   csl_cmd_t                             cmd;
   csl_op_e                              cmd_op;
   logic          [   CSL_CHANNEL_W-1:0] cmd_channel;
-  logic                                 cmd_channel_ok;
+  logic          [    CSL_CHANNELS-1:0] cmd_hit;
+  logic                                 cmd_started;
+  logic                                 cmd_stopped;
+  logic                                 cmd_aborted;
   csl_start_t                           cmd_image;
   // The image goes to the banks whole, only the commit fields are read here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -107,7 +110,8 @@ module csl_lifecycle
   logic                                 acq_start;
   csl_result_e                          cmd_result;
   logic                                 cmd_accepted;
-  logic                                 acq_checked_q;
+  logic          [                 1:0] acq_presented_q;
+  logic          [    CSL_CHANNELS-1:0] acq_channel_q;
 
   // Read fields
   csl_ch_state_e                        read_state;
@@ -128,14 +132,13 @@ module csl_lifecycle
   // free, so its start never needs the hold buffer and answers at once. An
   // acquisition start also waits while every marker place is reserved.
   assign acq_select = !host_track_cmd_valid && acq_track_cmd_valid && !store_start_pending &&
-      store_start_ready[acq_track_cmd.channel[0]] && acq_checked_q &&
+      store_start_ready[acq_track_cmd.channel[0]] && acq_presented_q[1] &&
       !((acq_track_cmd.op == CSL_OP_START) && queue_life_marker_full);
   assign cmd_valid = host_track_cmd_valid || acq_select;
   assign cmd = host_track_cmd_valid ? host_track_cmd : acq_track_cmd;
 
   assign cmd_op         = cmd.op;
   assign cmd_channel    = cmd.channel;
-  assign cmd_channel_ok = cmd_channel < CSL_CHANNEL_W'(CSL_CHANNELS);
   assign cmd_image      = cmd.image;
   assign cmd_setup      = cmd.image.setup;
 
@@ -154,7 +157,7 @@ module csl_lifecycle
         host_state         = state[channel];
         host_abort_pending = abort_pending[channel];
       end
-      if (acq_track_cmd.channel == CSL_CHANNEL_W'(channel)) begin
+      if (acq_channel_q[channel]) begin
         acq_state         = state[channel];
         acq_abort_pending = abort_pending[channel];
       end
@@ -248,12 +251,21 @@ module csl_lifecycle
       .check_acq_rate_ok   (acq_rate_ok)
   );
 
-  // An acquisition command is decided once its image has been seen for a cycle
+  // An acquisition command is decided once it has been presented for two
+  // cycles, when its image has passed both check stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acq_checked_q <= 1'b0;
+      acq_presented_q <= '0;
     end else begin
-      acq_checked_q <= acq_track_cmd_valid && !track_acq_cmd_done;
+      acq_presented_q[0] <= acq_track_cmd_valid && !track_acq_cmd_done;
+      acq_presented_q[1] <= acq_presented_q[0] && acq_track_cmd_valid && !track_acq_cmd_done;
+    end
+  end
+
+  // Its channel is decoded a cycle ahead for the same reason
+  always_ff @(posedge clk) begin
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      acq_channel_q[channel] <= acq_track_cmd.channel == CSL_CHANNEL_W'(channel);
     end
   end
 
@@ -272,6 +284,18 @@ module csl_lifecycle
   assign cmd_result = host_track_cmd_valid ? host_result : acq_result;
 
   assign cmd_accepted = cmd_valid && (cmd_result == CSL_RESULT_ACCEPTED);
+
+  // Strobes for the channel flops, decoded once. The decision drives every
+  // channel's flops, so it meets the channel decode only at the last gate.
+  assign cmd_started = cmd_accepted && (cmd_op == CSL_OP_START);
+  assign cmd_stopped = cmd_accepted && (cmd_op == CSL_OP_STOP);
+  assign cmd_aborted = cmd_accepted && (cmd_op == CSL_OP_ABORT);
+
+  always_comb begin
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      cmd_hit[channel] = cmd_valid && (cmd_channel == CSL_CHANNEL_W'(channel));
+    end
+  end
 
   // An accepted host start answers once its image is in the banks
   assign life_store_start = host_track_cmd_valid ? host_start : acq_select && acq_start;
@@ -390,22 +414,15 @@ module csl_lifecycle
       boundary      <= '0;
     end else begin
       for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-        if (cmd_valid && cmd_channel_ok && (cmd_channel == CSL_CHANNEL_W'(channel))) begin
-          last_result[channel] <= cmd_result;
-          if (cmd_accepted) begin
-            case (cmd_op)
-              CSL_OP_START: begin
-                state[channel]         <= CSL_CH_ARMED;
-                generation[channel]    <= generation[channel] + 1'b1;
-                setup_version[channel] <= 1'b0;
-                boundary[channel]      <= 1'b0;
-              end
-              CSL_OP_STOP:  state[channel] <= CSL_CH_STOPPING;
-              CSL_OP_ABORT: abort_pending[channel] <= 1'b1;
-              default:      ;
-            endcase
-          end
+        if (cmd_hit[channel]) last_result[channel] <= cmd_result;
+        if (cmd_hit[channel] && cmd_started) begin
+          state[channel]         <= CSL_CH_ARMED;
+          generation[channel]    <= generation[channel] + 1'b1;
+          setup_version[channel] <= 1'b0;
+          boundary[channel]      <= 1'b0;
         end
+        if (cmd_hit[channel] && cmd_stopped) state[channel] <= CSL_CH_STOPPING;
+        if (cmd_hit[channel] && cmd_aborted) abort_pending[channel] <= 1'b1;
 
         if (prep_life_arm && (prep_life_channel == CSL_CHANNEL_W'(channel)) &&
             (state[channel] == CSL_CH_ARMED)) begin
