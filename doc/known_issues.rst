@@ -104,18 +104,8 @@ Targets missed or not measured
 Failing tests
 -------------
 
-* ``queue_drop`` (``make test-long``) fails: it finds no dump dropped. It
-  commits on all 96 channels at every interval at the rate bound, also in
-  bursts of 96, and the loop unit kept up every time (about 110 cycles an
-  entry against its bound of 208), while a stalled bus makes the ring writer
-  drop records rather than hold the queue.
-* ``queue_drop_markers`` fails: it finds no dump dropped. It was written for
-  apply markers that took the places of dumps, which they no longer do, and
-  its expectations have not been changed yet.
-* ``dump_rate`` fails: it and the model (``dv/model``) expect ``TOO_FAST``
-  for a bit-aligned start and commit on a code period of 1,600 samples,
-  which the epoch bound now refuses first with ``BAD_FIELD``. The model does
-  not apply the field rules yet.
+No test of ``make test`` or ``make test-long`` is known to fail on this
+version.
 
 Weaknesses
 ----------
@@ -170,9 +160,20 @@ Tracking path and host
   opened at that boundary after one epoch, with ``ALIGNED`` clear. A run of
   ``loop_realign`` met this on two channels, with the design and the model
   in agreement, but no test checks it on purpose.
-* The rate check reads the host's staged image in the cycle before the
-  command is valid. A checker asserts that the image is then stable, and it
-  holds in every test.
+* The command checks read the host's staged image from three cycles before
+  the command is valid, over three stages. ``csl_lifecycle_chk`` asserts that
+  the image is stable from then on, and it holds in every test, but it rests
+  on the host register block's write timing.
+* ``queue_drop_markers`` shows no dump lost behind a commit round of 48
+  channels only at the loop unit's measured pace of about 110 cycles an
+  entry. At the worst case of 208 cycles an entry, rounds of 96 dumps and 48
+  markers would fall behind (review R5-1), and no test runs the loop unit at
+  its worst case.
+* The model leaves out the marker reservations, so a test in which an apply
+  is held, a host start is refused at 96 reservations or an acquisition start
+  waits would disagree with it. ``queue_drop`` commits on 94 channels from
+  100 blocks after their start, when the start markers have been taken, to
+  stay clear of them.
 * Removing the loop and dump-side setup words from the slot pipeline saved
   8,101 of 87,870 registers of ``csl_track`` and did not change the
   simulation speed, which the simulated design's size sets (about 500,000
@@ -254,8 +255,10 @@ Dump side
   within a search.
 * A sync dump after a gap restarts the search, so a channel that had
   declared sync but whose post was lost reads ``bit_sync`` and ``sec_sync``
-  clear until the new search ends. ``queue_drop_sync`` drops the sync dump
-  after a bit sync declaration and checks this against the model.
+  clear until the new search ends. Since markers no longer take dump
+  places, no top-level test drops a dump, so this is checked only in
+  ``unit/sync`` and against the model in ``unit/track``'s drops.
+  ``queue_drop_sync`` (``make test-long``) now expects no drop.
 * Secondary sync assumes that data symbols start on code edges, and
   secondary alignment assumes that the pilot and data codes start at the
   same epoch.
