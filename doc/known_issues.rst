@@ -257,7 +257,7 @@ Dump side
   declared sync but whose post was lost reads ``bit_sync`` and ``sec_sync``
   clear until the new search ends. Since markers no longer take dump
   places, no top-level test drops a dump, so this is checked only in
-  ``unit/sync`` and against the model in ``unit/track``'s drops.
+  ``unit/sync``.
   ``queue_drop_sync`` (``make test-long``) now expects no drop.
 * Secondary sync assumes that data symbols start on code edges, and
   secondary alignment assumes that the pilot and data codes start at the
