@@ -12,6 +12,10 @@ package csl_pkg;
   localparam int unsigned CSL_BANK_WORDS = 48;
   localparam int unsigned CSL_BANK_ADDR_W = 6;
 
+  // Copies of the sweep channel register that drive register file reads
+  localparam int unsigned CSL_COMMIT_READS = 6;
+  localparam int unsigned CSL_UPDATE_READS = 3;
+
   // Cycle-exact latencies that the interface specification names
   localparam int unsigned CSL_SWEEP_DELAY = 40;
   localparam int unsigned CSL_CMD_DELAY = 2;

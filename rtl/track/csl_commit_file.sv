@@ -21,14 +21,16 @@ module csl_commit_file
     input logic [CSL_CHANNEL_W-1:0] life_store_start_channel,
 
     // Slot read, applied or aborted
-    input  logic                                   sched_slot_valid,
-    input  logic               [CSL_CHANNEL_W-1:0] sched_slot_channel,
-    input  logic                                   life_read_apply,
-    input  logic                                   life_read_abort,
-    output logic               [   CSL_FIELDS-1:0] commit_read_mask,
-    output csl_commit_fields_t                     commit_slot_fields_s1,
+    input  logic                                                         sched_slot_valid,
+    input  logic               [   CSL_CHANNEL_W-1:0]                    sched_slot_channel,
+    input  logic               [CSL_COMMIT_READS-1:0][CSL_CHANNEL_W-1:0] sched_read_channel,
+    input  logic                                                         life_read_apply,
+    input  logic                                                         life_read_abort,
+    output logic               [      CSL_FIELDS-1:0]                    commit_read_mask,
+    output csl_commit_fields_t                                           commit_slot_fields_s1,
 
-    output logic [CSL_CHANNELS-1:0] commit_life_pending
+    output logic [CSL_CHANNELS-1:0] commit_life_pending,
+    output logic [CSL_CHANNELS-1:0] commit_restart_pending
 );
 
   localparam int unsigned CORR_W = 2 * CSL_OFFSET_W;
@@ -69,6 +71,8 @@ module csl_commit_file
   always_comb begin
     for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
       commit_life_pending[channel] = mask[channel] != '0;
+      commit_restart_pending[channel] = mask[channel][CSL_FIELD_INTERVAL] ||
+          mask[channel][CSL_FIELD_SYNC];
     end
   end
 
@@ -79,7 +83,7 @@ module csl_commit_file
     end
   end
 
-  // Field groups
+  // Field groups, each register file with its own copy of the read address
   assign group_write = life_commit_write ? life_commit_mask : '0;
   assign corr_wdata = {life_commit_fields.offset_early, life_commit_fields.offset_very_early};
   assign interval_wdata = {
@@ -95,7 +99,7 @@ module csl_commit_file
       .write_addr(life_commit_channel),
       .wdata     (life_commit_fields.carr_freq),
       .read      (sched_slot_valid),
-      .read_addr (sched_slot_channel),
+      .read_addr (sched_read_channel[0]),
       .rdata     (commit_slot_fields_s1.carr_freq)
   );
 
@@ -108,7 +112,7 @@ module csl_commit_file
       .write_addr(life_commit_channel),
       .wdata     (life_commit_fields.code_rate),
       .read      (sched_slot_valid),
-      .read_addr (sched_slot_channel),
+      .read_addr (sched_read_channel[1]),
       .rdata     (commit_slot_fields_s1.code_rate)
   );
 
@@ -121,7 +125,7 @@ module csl_commit_file
       .write_addr(life_commit_channel),
       .wdata     (corr_wdata),
       .read      (sched_slot_valid),
-      .read_addr (sched_slot_channel),
+      .read_addr (sched_read_channel[2]),
       .rdata     (corr_rdata)
   );
 
@@ -134,7 +138,7 @@ module csl_commit_file
       .write_addr(life_commit_channel),
       .wdata     (interval_wdata),
       .read      (sched_slot_valid),
-      .read_addr (sched_slot_channel),
+      .read_addr (sched_read_channel[3]),
       .rdata     (interval_rdata)
   );
 
@@ -147,7 +151,7 @@ module csl_commit_file
       .write_addr(life_commit_channel),
       .wdata     (life_commit_fields.one_bit),
       .read      (sched_slot_valid),
-      .read_addr (sched_slot_channel),
+      .read_addr (sched_read_channel[4]),
       .rdata     (commit_slot_fields_s1.one_bit)
   );
 
@@ -170,7 +174,7 @@ module csl_commit_file
       .wdata     ({life_commit_fields.sync_cfg, life_commit_fields.loop_cfg}),
       .wmask     (words_wmask),
       .read      (sched_slot_valid),
-      .read_addr (sched_slot_channel),
+      .read_addr (sched_read_channel[5]),
       .rdata     ({commit_slot_fields_s1.sync_cfg, commit_slot_fields_s1.loop_cfg})
   );
 

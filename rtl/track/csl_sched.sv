@@ -11,43 +11,74 @@ module csl_sched
     input csl_block_t  front_track_block,
     input csl_strobe_t front_track_strobe,
 
-    output logic                                sched_next_valid,
-    output logic        [    CSL_CHANNEL_W-1:0] sched_next_channel,
-    output logic                                sched_slot_valid,
-    output logic        [    CSL_CHANNEL_W-1:0] sched_slot_channel,
-    output logic                                sched_slot_bank,
-    output logic        [  CSL_BANK_ADDR_W-1:0] sched_slot_addr,
-    output csl_block_t                          sched_block,
-    output csl_strobe_t                         sched_strobe,
-    output logic                                sched_swept_valid,
-    output logic        [CSL_BLOCK_INDEX_W-1:0] sched_swept_index
+    output logic                                                   sched_next_valid,
+    output logic        [    CSL_CHANNEL_W-1:0]                    sched_next_channel,
+    output logic                                                   sched_slot_valid,
+    output logic        [    CSL_CHANNEL_W-1:0]                    sched_slot_channel,
+    output logic                                                   sched_slot_bank,
+    output logic        [  CSL_BANK_ADDR_W-1:0]                    sched_slot_addr,
+    output logic        [    CSL_CHANNEL_W-1:0]                    sched_commit_channel,
+    output logic        [ CSL_COMMIT_READS-1:0][CSL_CHANNEL_W-1:0] sched_commit_read,
+    output logic        [    CSL_CHANNEL_W-1:0]                    sched_update_channel,
+    output logic        [ CSL_UPDATE_READS-1:0][CSL_CHANNEL_W-1:0] sched_update_read,
+    output csl_block_t                                             sched_block,
+    output csl_strobe_t                                            sched_strobe,
+    output logic                                                   sched_swept_valid,
+    output logic        [CSL_BLOCK_INDEX_W-1:0]                    sched_swept_index
 );
 
   localparam logic [CSL_CHANNEL_W-1:0] LAST_CHANNEL = CSL_CHANNEL_W'(CSL_CHANNELS - 1);
 
+  // Slot, banks, commit masks, update flags, then the register files
+  localparam int unsigned COPY_SLOT = 0;
+  localparam int unsigned COPY_BANK = 1;
+  localparam int unsigned COPY_COMMIT = 2;
+  localparam int unsigned COPY_UPDATE = 3;
+  localparam int unsigned COPY_COMMIT_READ = 4;
+  localparam int unsigned COPY_UPDATE_READ = COPY_COMMIT_READ + CSL_COMMIT_READS;
+  localparam int unsigned COPIES = COPY_UPDATE_READ + CSL_UPDATE_READS;
+
   logic                     sweep_active;
-  logic [CSL_CHANNEL_W-1:0] sweep_channel;
   logic [CSL_CHANNEL_W-1:0] sweep_following;
   logic                     sweep_last;
+
+  // The sweep channel drives every slot read address, several hundred pins in
+  // all. We keep one equal copy per group of readers so that no net carries
+  // more than a few dozen, and the attribute stops synthesis from joining them.
+  (* dont_touch = "true" *)
+  logic [CSL_CHANNEL_W-1:0] sweep_channel   [COPIES];
 
   // Sweep counter, with the following channel kept in its own flops so the
   // decisions taken a cycle ahead start from a flop, not an incrementer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_active    <= 1'b0;
-      sweep_channel   <= '0;
       sweep_following <= '0;
       sweep_last      <= 1'b0;
     end else if (front_track_block_valid) begin
       sweep_active    <= 1'b1;
-      sweep_channel   <= '0;
       sweep_following <= CSL_CHANNEL_W'(1);
       sweep_last      <= 1'b0;
     end else if (sweep_active) begin
       sweep_active    <= !sweep_last;
-      sweep_channel   <= sweep_following;
       sweep_following <= sweep_following + 1'b1;
       sweep_last      <= sweep_following == LAST_CHANNEL;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        sweep_channel[copy] <= '0;
+      end
+    end else if (front_track_block_valid) begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        sweep_channel[copy] <= '0;
+      end
+    end else if (sweep_active) begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        sweep_channel[copy] <= sweep_following;
+      end
     end
   end
 
@@ -74,9 +105,20 @@ module csl_sched
   assign sched_next_valid = front_track_block_valid || (sweep_active && !sweep_last);
   assign sched_next_channel = front_track_block_valid ? '0 : sweep_following;
 
+  // Slot of this cycle
   assign sched_slot_valid = sweep_active;
-  assign sched_slot_channel = sweep_channel;
-  assign sched_slot_bank = sweep_channel[0];
-  assign sched_slot_addr = sweep_channel[CSL_BANK_ADDR_W:1];
+  assign sched_slot_channel = sweep_channel[COPY_SLOT];
+  assign sched_slot_bank = sweep_channel[COPY_BANK][0];
+  assign sched_slot_addr = sweep_channel[COPY_BANK][CSL_BANK_ADDR_W:1];
+  assign sched_commit_channel = sweep_channel[COPY_COMMIT];
+  assign sched_update_channel = sweep_channel[COPY_UPDATE];
+
+  for (genvar copy = 0; copy < CSL_COMMIT_READS; copy++) begin : g_commit_read
+    assign sched_commit_read[copy] = sweep_channel[COPY_COMMIT_READ+copy];
+  end
+
+  for (genvar copy = 0; copy < CSL_UPDATE_READS; copy++) begin : g_update_read
+    assign sched_update_read[copy] = sweep_channel[COPY_UPDATE_READ+copy];
+  end
 
 endmodule

@@ -84,6 +84,10 @@ module csl_track
   logic               [    CSL_CHANNEL_W-1:0] sched_slot_channel;
   logic                                       sched_slot_bank;
   logic               [  CSL_BANK_ADDR_W-1:0] sched_slot_addr;
+  logic               [    CSL_CHANNEL_W-1:0] sched_commit_channel;
+  logic [CSL_COMMIT_READS-1:0][CSL_CHANNEL_W-1:0] sched_commit_read;
+  logic               [    CSL_CHANNEL_W-1:0] sched_update_channel;
+  logic [CSL_UPDATE_READS-1:0][CSL_CHANNEL_W-1:0] sched_update_read;
   csl_block_t                                 sched_block;
   csl_strobe_t                                sched_strobe;
   logic                                       sched_swept_valid;
@@ -113,6 +117,7 @@ module csl_track
   logic               [       CSL_FIELDS-1:0] commit_read_mask;
   csl_commit_fields_t                         commit_slot_fields_s1;
   logic               [     CSL_CHANNELS-1:0] commit_life_pending;
+  logic               [     CSL_CHANNELS-1:0] commit_restart_pending;
   logic                                       update_read_valid;
   csl_update_t                                update_slot_entry_s1;
   logic                                       align_read_valid;
@@ -172,6 +177,10 @@ module csl_track
       .sched_slot_channel     (sched_slot_channel),
       .sched_slot_bank        (sched_slot_bank),
       .sched_slot_addr        (sched_slot_addr),
+      .sched_commit_channel   (sched_commit_channel),
+      .sched_commit_read      (sched_commit_read),
+      .sched_update_channel   (sched_update_channel),
+      .sched_update_read      (sched_update_read),
       .sched_block            (sched_block),
       .sched_strobe           (sched_strobe),
       .sched_swept_valid      (sched_swept_valid),
@@ -270,12 +279,14 @@ module csl_track
       .life_store_start        (life_store_start),
       .life_store_start_channel(life_store_start_channel),
       .sched_slot_valid        (sched_slot_valid),
-      .sched_slot_channel      (sched_slot_channel),
+      .sched_slot_channel      (sched_commit_channel),
+      .sched_read_channel      (sched_commit_read),
       .life_read_apply         (life_read_apply),
       .life_read_abort         (life_read_abort),
       .commit_read_mask        (commit_read_mask),
       .commit_slot_fields_s1   (commit_slot_fields_s1),
-      .commit_life_pending     (commit_life_pending)
+      .commit_life_pending     (commit_life_pending),
+      .commit_restart_pending  (commit_restart_pending)
   );
 
   csl_update_file u_update_file (
@@ -290,10 +301,12 @@ module csl_track
       .life_store_start         (life_store_start),
       .life_store_start_channel (life_store_start_channel),
       .sched_slot_valid         (sched_slot_valid),
-      .sched_slot_channel       (sched_slot_channel),
+      .sched_slot_channel       (sched_update_channel),
+      .sched_read_channel       (sched_update_read),
       .life_read_abort          (life_read_abort),
       .life_read_apply          (life_read_apply),
       .commit_read_mask         (commit_read_mask),
+      .commit_restart_pending   (commit_restart_pending),
       .update_read_valid        (update_read_valid),
       .update_slot_entry_s1     (update_slot_entry_s1),
       .align_read_valid         (align_read_valid),

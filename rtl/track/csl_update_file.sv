@@ -25,15 +25,17 @@ module csl_update_file
     input logic [CSL_CHANNEL_W-1:0] life_store_start_channel,
 
     // Slot read
-    input  logic                                sched_slot_valid,
-    input  logic            [CSL_CHANNEL_W-1:0] sched_slot_channel,
-    input  logic                                life_read_abort,
-    input  logic                                life_read_apply,
-    input  logic            [   CSL_FIELDS-1:0] commit_read_mask,
-    output logic                                update_read_valid,
-    output csl_update_t                         update_slot_entry_s1,
-    output logic                                align_read_valid,
-    output csl_align_post_t                     align_slot_entry_s1,
+    input  logic                                                      sched_slot_valid,
+    input  logic            [   CSL_CHANNEL_W-1:0]                    sched_slot_channel,
+    input  logic            [CSL_UPDATE_READS-1:0][CSL_CHANNEL_W-1:0] sched_read_channel,
+    input  logic                                                      life_read_abort,
+    input  logic                                                      life_read_apply,
+    input  logic            [      CSL_FIELDS-1:0]                    commit_read_mask,
+    input  logic            [    CSL_CHANNELS-1:0]                    commit_restart_pending,
+    output logic                                                      update_read_valid,
+    output csl_update_t                                               update_slot_entry_s1,
+    output logic                                                      align_read_valid,
+    output csl_align_post_t                                           align_slot_entry_s1,
 
     // Consumed by stage 1
     input logic                     prep_update_clear,
@@ -82,14 +84,18 @@ module csl_update_file
   end
 
   // Alignment entries, same rules, and a version compare
-  logic [CSL_CHANNELS-1:0] align_valid;
-  logic                    align_posted_at_read;
-  logic                    align_channel_ok;
-  logic [CSL_CHANNELS-1:0] align_version;
-  logic [CSL_CHANNELS-1:0] entry_version;
-  logic                    align_restart;
-  logic                    align_differs;
-  logic                    align_stale;
+  logic [ CSL_CHANNELS-1:0] align_valid;
+  logic                     align_posted_at_read;
+  logic                     align_channel_ok;
+  logic [ CSL_CHANNELS-1:0] align_version;
+  logic [ CSL_CHANNELS-1:0] entry_version;
+  logic                     align_restart;
+  logic                     align_differs;
+  logic                     align_stale;
+  logic [CSL_CHANNEL_W-1:0] align_channel;
+  logic [ CSL_CHANNELS-1:0] channel_restart;
+
+  assign align_channel = sched_read_channel[0];
 
   assign align_channel_ok = sync_track_align_channel < CSL_CHANNEL_W'(CSL_CHANNELS);
 
@@ -102,13 +108,23 @@ module csl_update_file
   always_comb begin
     align_differs = 1'b0;
     for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-      if (sched_slot_channel == CSL_CHANNEL_W'(channel)) begin
+      if (align_channel == CSL_CHANNEL_W'(channel)) begin
         align_differs = entry_version[channel] != align_version[channel];
       end
     end
   end
 
   assign align_stale = align_differs ^ align_restart;
+
+  // The flops take the restart of their own channel from the commit file's
+  // pending bits. The muxed restart would reach all 96 of them after the slot
+  // mux, on one net of some two hundred pins.
+  always_comb begin
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      channel_restart[channel] = sched_slot_valid && life_read_apply &&
+          commit_restart_pending[channel] && (align_channel == CSL_CHANNEL_W'(channel));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,7 +134,7 @@ module csl_update_file
       for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
         if (life_store_start && (life_store_start_channel == CSL_CHANNEL_W'(channel))) begin
           align_version[channel] <= 1'b0;
-        end else if (align_restart && (sched_slot_channel == CSL_CHANNEL_W'(channel))) begin
+        end else if (channel_restart[channel]) begin
           align_version[channel] <= !align_version[channel];
         end
         if (sync_track_align_valid && (sync_track_align_channel == CSL_CHANNEL_W'(channel))) begin
@@ -133,12 +149,13 @@ module csl_update_file
       align_posted_at_read <= 1'b0;
     end else begin
       align_posted_at_read <= sync_track_align_valid && sched_slot_valid &&
-          (sync_track_align_channel == sched_slot_channel);
+          (sync_track_align_channel == align_channel);
     end
   end
 
-  // A stale entry is cleared by its own channel's version compare rather than
-  // by align_stale, which keeps the slot mux off the path into every flop.
+  // A stale entry is cleared by its own channel's version compare and restart
+  // rather than by align_stale, which keeps the slot mux off the path into
+  // every flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_valid <= '0;
@@ -147,10 +164,10 @@ module csl_update_file
         if (sync_track_align_valid && (sync_track_align_channel == CSL_CHANNEL_W'(channel))) begin
           align_valid[channel] <= 1'b1;
         end else if ((life_store_start && (life_store_start_channel == CSL_CHANNEL_W'(channel))) ||
-                     (life_read_abort && (sched_slot_channel == CSL_CHANNEL_W'(channel))) ||
+                     (life_read_abort && (align_channel == CSL_CHANNEL_W'(channel))) ||
                      (sched_slot_valid &&
-                      ((entry_version[channel] != align_version[channel]) ^ align_restart) &&
-                      (sched_slot_channel == CSL_CHANNEL_W'(channel))) ||
+                      ((entry_version[channel] != align_version[channel]) ^ channel_restart[channel]) &&
+                      (align_channel == CSL_CHANNEL_W'(channel))) ||
                      (prep_align_clear && !align_posted_at_read &&
                       (prep_update_channel == CSL_CHANNEL_W'(channel)))) begin
           align_valid[channel] <= 1'b0;
@@ -162,7 +179,7 @@ module csl_update_file
   always_comb begin
     align_read_valid = 1'b0;
     for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-      if (sched_slot_channel == CSL_CHANNEL_W'(channel)) align_read_valid = align_valid[channel];
+      if (align_channel == CSL_CHANNEL_W'(channel)) align_read_valid = align_valid[channel];
     end
     align_read_valid = align_read_valid && !align_stale;
   end
@@ -176,7 +193,7 @@ module csl_update_file
       .write_addr(sync_track_align_channel),
       .wdata     (sync_track_align),
       .read      (sched_slot_valid),
-      .read_addr (sched_slot_channel),
+      .read_addr (sched_read_channel[1]),
       .rdata     (align_slot_entry_s1)
   );
 
@@ -189,7 +206,7 @@ module csl_update_file
       .write_addr(loop_track_update_channel),
       .wdata     (loop_track_update),
       .read      (sched_slot_valid),
-      .read_addr (sched_slot_channel),
+      .read_addr (sched_read_channel[2]),
       .rdata     (update_slot_entry_s1)
   );
 
