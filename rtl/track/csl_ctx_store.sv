@@ -186,12 +186,18 @@ module csl_ctx_store
     end
   end
 
-  // Bank port selection
+  // Bank port selection. The start arrives late from the command checks, so
+  // we keep start_write off the address and data selects. Below the slot read
+  // and the writeback, start_aim picks the start address whenever start_here
+  // would, and never in a cycle where the read-back owns the bank. The data
+  // muxes take the writeback exactly when it writes, and the start otherwise.
   always_comb begin
     for (int bank = 0; bank < CSL_BANKS; bank++) begin
       logic start_here;
+      logic start_aim;
       logic readback_here;
       start_here = start_write && (start_want_channel[0] == 1'(bank));
+      start_aim = start_want && (start_want_channel[0] == 1'(bank)) && !prep_cfg_write;
       readback_here = readback_read && (readback_channel[0] == 1'(bank));
       bank_en[bank] = bank_busy[bank] || start_here || readback_here;
       bank_write[bank] = bank_wb_write[bank] || start_here;
@@ -202,14 +208,14 @@ module csl_ctx_store
         bank_addr[bank] = sched_store_addr;
       end else if (bank_wb_write[bank]) begin
         bank_addr[bank] = wb_store_channel[CSL_BANK_ADDR_W:1];
-      end else if (start_here) begin
+      end else if (start_aim) begin
         bank_addr[bank] = start_want_channel[CSL_BANK_ADDR_W:1];
       end else begin
         bank_addr[bank] = readback_channel[CSL_BANK_ADDR_W:1];
       end
-      bank_wdata[bank]       = start_here ? start_ctx : wb_store_ctx;
-      bank_setup_wdata[bank] = start_here ? start_want_image.setup.slot :
-          wb_store_setup;
+      bank_wdata[bank]       = bank_wb_write[bank] ? wb_store_ctx : start_ctx;
+      bank_setup_wdata[bank] = bank_wb_write[bank] ? wb_store_setup :
+          start_want_image.setup.slot;
     end
   end
 
