@@ -148,13 +148,24 @@ Tracking path and host
   The estimate's worst path now runs from the register of the decided command
   through the new values of its channel to a command decided in the next
   cycle on that channel, and on to the result outputs. ``csl_track`` alone
-  (``make synth SYNTH_TOPS=csl_track SYNTH_REACH=0``) gives +28 ps by the
-  estimate and -383.2 ps by static timing, with 4,575 endpoints missed. All
-  of them start at the sweep's channel register, and the worst runs through
-  a single inverter that drives the read addresses of the register files
-  (142 fF) in 969 ps, because static timing puts no buffer on that net. No
-  endpoint of the command checks misses there. The RTL before these changes
-  gave +28 ps and -516.9 ps with 860 endpoints missed in the same way. The
+  (``make synth SYNTH_TOPS=csl_track SYNTH_REACH=0``) missed by 383.2 ps
+  static at 4,575 endpoints, all from one inverter on the sweep's channel
+  register that drove the read addresses of the register files (142 fF) in
+  969 ps. The scheduler now keeps a copy of that register for each group of
+  readers. With the copies alone, the same run gives +50 ps by the estimate
+  and -19.3 ps static at 340 endpoints, none of them from the sweep. The
+  worst 84 are the bank address pins, reached from the command checks
+  through the start write and the wide data selects of the banks. The other
+  256 are the mask pins of the loop words in the word file beside the banks
+  (-13.1 ps), because one gate per loop word drives 32 bits in both rows of
+  macros, 64 pins of some 350 fF. The context store now keeps the start
+  write off the bank selects. That change was synthesized only together
+  with a registered write enable of the words in stage 1, which is not in
+  the RTL, and gave +1 ps and -121.1 ps. There the bank addresses passed by
+  212.2 ps, the word file's mask pins missed by 121.1 ps through a NAND2
+  that drove all 64 pins in 2,298 ps, and the code rate file's flops missed
+  by 40.8 ps from ``host_track_cmd``, on logic that had passed by 209.3 ps
+  in the build before. The RTL as it stands has not been synthesized. The
   apply hold at 95 reservations also puts the same cycle's start decision in
   front of the slot read's apply. The full design was not synthesized again,
   and ``csl_lifecycle`` was not laid out again.
