@@ -7,23 +7,27 @@ module csl_track_chk
 
     // Only a few fields of the slot and the image are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                             front_track_block_valid,
-    input logic                             sched_slot_valid,
-    input logic       [  CSL_CHANNEL_W-1:0] sched_slot_channel,
-    input logic                             sched_slot_bank,
-    input logic       [CSL_BANK_ADDR_W-1:0] sched_slot_addr,
-    input csl_block_t                       sched_block,
-    input logic                             life_read_live,
-    input logic                             wb_write,
-    input csl_slot_t                        corr_wb_slot,
-    input logic                             host_track_ctx_req,
-    input logic       [  CSL_CHANNEL_W-1:0] host_track_ctx_channel,
-    input logic                             store_start_pending,
-    input logic       [  CSL_CHANNEL_W-1:0] store_start_channel,
-    input csl_start_t                       start_held_image,
-    input logic                             acq_track_code_req,
-    input logic       [CSL_CODE_ADDR_W-1:0] acq_track_code_addr,
-    input logic                             track_acq_code_done
+    input logic                                                 front_track_block_valid,
+    input logic                                                 sched_slot_valid,
+    input logic       [   CSL_CHANNEL_W-1:0]                    sched_slot_channel,
+    input logic                                                 sched_slot_bank,
+    input logic       [ CSL_BANK_ADDR_W-1:0]                    sched_slot_addr,
+    input logic       [   CSL_CHANNEL_W-1:0]                    sched_commit_channel,
+    input logic       [CSL_COMMIT_READS-1:0][CSL_CHANNEL_W-1:0] sched_commit_read,
+    input logic       [   CSL_CHANNEL_W-1:0]                    sched_update_channel,
+    input logic       [CSL_UPDATE_READS-1:0][CSL_CHANNEL_W-1:0] sched_update_read,
+    input csl_block_t                                           sched_block,
+    input logic                                                 life_read_live,
+    input logic                                                 wb_write,
+    input csl_slot_t                                            corr_wb_slot,
+    input logic                                                 host_track_ctx_req,
+    input logic       [   CSL_CHANNEL_W-1:0]                    host_track_ctx_channel,
+    input logic                                                 store_start_pending,
+    input logic       [   CSL_CHANNEL_W-1:0]                    store_start_channel,
+    input csl_start_t                                           start_held_image,
+    input logic                                                 acq_track_code_req,
+    input logic       [ CSL_CODE_ADDR_W-1:0]                    acq_track_code_addr,
+    input logic                                                 track_acq_code_done
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -52,6 +56,14 @@ module csl_track_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_slot_valid |-> (sched_slot_bank == sched_slot_channel[0]) &&
       (sched_slot_addr == sched_slot_channel[CSL_BANK_ADDR_W:1]));
+
+  // Every copy of the sweep channel holds the same value
+  channel_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sched_commit_channel == sched_slot_channel) &&
+      (sched_update_channel == sched_slot_channel) &&
+      (sched_commit_read == {CSL_COMMIT_READS{sched_slot_channel}}) &&
+      (sched_update_read == {CSL_UPDATE_READS{sched_slot_channel}}));
 
   // Writeback of the slot read CSL_SLOT_LATENCY cycles earlier, on the other
   // bank from the read of the same cycle
@@ -95,8 +107,7 @@ module csl_track_chk
   ));
 
   acq_code_done_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      track_acq_code_done |-> acq_track_code_req);
+  assert property (@(posedge clk) disable iff (!rst_n) track_acq_code_done |-> acq_track_code_req);
 
   // The host refuses a snapshot of a channel past 95
   readback_channel_exists :
@@ -113,6 +124,10 @@ bind csl_track csl_track_chk u_track_chk (
     .sched_slot_channel     (sched_slot_channel),
     .sched_slot_bank        (sched_slot_bank),
     .sched_slot_addr        (sched_slot_addr),
+    .sched_commit_channel   (sched_commit_channel),
+    .sched_commit_read      (sched_commit_read),
+    .sched_update_channel   (sched_update_channel),
+    .sched_update_read      (sched_update_read),
     .sched_block            (sched_block),
     .life_read_live         (life_read_live),
     .wb_write               (wb_write),
