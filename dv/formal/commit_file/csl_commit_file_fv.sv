@@ -32,11 +32,13 @@ module csl_commit_file_fv
       .life_store_start_channel(life_store_start_channel),
       .sched_slot_valid        (sched_slot_valid),
       .sched_slot_channel      (sched_slot_channel),
+      .sched_read_channel      ({CSL_COMMIT_READS{sched_slot_channel}}),
       .life_read_apply         (life_read_apply),
       .life_read_abort         (life_read_abort),
       .commit_read_mask        (commit_read_mask),
       .commit_slot_fields_s1   (commit_slot_fields_s1),
-      .commit_life_pending     (commit_life_pending)
+      .commit_life_pending     (commit_life_pending),
+      .commit_restart_pending  ()
   );
 
   // Channel and field picked freely at the start, then held. Flops with no

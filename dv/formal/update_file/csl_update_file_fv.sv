@@ -28,6 +28,12 @@ module csl_update_file_fv
   logic            align_read_valid;
   csl_align_post_t align_slot_entry_s1;
 
+  // The commit file's restart flag of the channel read, as the read mask
+  // names it; the file reads only the slot channel's bit
+  logic read_restart;
+  assign read_restart = commit_read_mask[CSL_FIELD_INTERVAL] ||
+      commit_read_mask[CSL_FIELD_SYNC];
+
   csl_update_file u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -41,9 +47,11 @@ module csl_update_file_fv
       .life_store_start_channel (life_store_start_channel),
       .sched_slot_valid         (sched_slot_valid),
       .sched_slot_channel       (sched_slot_channel),
+      .sched_read_channel       ({CSL_UPDATE_READS{sched_slot_channel}}),
       .life_read_abort          (life_read_abort),
       .life_read_apply          (life_read_apply),
       .commit_read_mask         (commit_read_mask),
+      .commit_restart_pending   ({CSL_CHANNELS{read_restart}}),
       .update_read_valid        (update_read_valid),
       .update_slot_entry_s1     (update_slot_entry_s1),
       .align_read_valid         (align_read_valid),

@@ -146,6 +146,10 @@ module csl_sync_unit_tb
   csl_update_t     update_entry;
   logic            update_valid;
 
+  // Only the slot channel's bit of the commit file's restart flags is read
+  logic slot_restart;
+  assign slot_restart = slot_mask[CSL_FIELD_INTERVAL] || slot_mask[CSL_FIELD_SYNC];
+
   csl_update_file u_update_file (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -159,9 +163,11 @@ module csl_sync_unit_tb
       .life_store_start_channel (start_channel),
       .sched_slot_valid         (slot_valid),
       .sched_slot_channel       (slot_channel),
+      .sched_read_channel       ({CSL_UPDATE_READS{slot_channel}}),
       .life_read_abort          (1'b0),
       .life_read_apply          (slot_apply),
       .commit_read_mask         (slot_mask),
+      .commit_restart_pending   ({CSL_CHANNELS{slot_restart}}),
       .update_read_valid        (update_valid),
       .update_slot_entry_s1     (update_entry),
       .align_read_valid         (slot_align_valid),
