@@ -75,28 +75,29 @@ Targets missed or not measured
   table. Combining the two code cells around a peak gave no gain in the model
   study, so it was not built.
 * Static timing of the full design misses 384 MHz at the slow corner by
-  127.0 ps at 27 endpoints (``make synth``: 636,834 cells, estimate of the
-  layout met by 17 ps). Twenty-two of them lie in the command checks of
-  ``csl_lifecycle``, which are being reworked together with new field
-  checks and were left alone here. The rate values' next state misses by
-  127.0 ps at 17 endpoints, from the rate write register through the bypass
-  of a pending write and the rate products into ``rate_next_q``. The first
-  image stage misses by 60.5 ps at 5 endpoints, from the host's staged image
-  into ``host_rate_image_q``. The other five are the code generator's third
-  stage (``gen_s3`` from ``gen_s2``, -34.4 ps), where two generator steps
-  follow each other and each step's LFSR feedback and counter compares drive
-  20 to 30 gates. The same stage passed by 3.9 and 145.4 ps on earlier
-  versions of the RTL, so it sits within the spread that any edit brings.
-  The measurement buffer, the NCO sums, the code generator's preview and
-  secondary bits, the acquisition sequencer, the update file's stale clear
-  and the notch multiply now pass. ``csl_track`` alone shows -318.1 ps
-  static with its estimate met by 15 ps, all of it in the lifecycle's paths
-  from its command ports. Synthesis repeats byte for byte for the same RTL,
-  but an edit anywhere moves untouched paths by up to about 150 ps (see
-  ``tools/README.rst``), so the paths that pass by less than that can fail
-  after an unrelated change. The closest are the acquisition peak list
-  (+28.4 ps) and the loop's lock detector (+38.1 ps). Hold is timed only in
-  the layouts.
+  93.8 ps at 563 endpoints, after two attempts on this version's RTL (``make
+  synth``: 646,006 cells, 176,455 registers, estimate of the layout met by
+  1 ps). That is the best figure so far (-264.5 ps on the version before,
+  -128.4 ps before that). 560 of the misses lie in ``csl_lifecycle``, from
+  the registered value write of the command checks
+  (``u_cmd_check.write_before_q``) into the channel state flops of all 96
+  channels (-93.8 ps). The others are the loop lock detector's adder
+  (-15.3 ps, two endpoints) and the dump side's ``trusted_s1`` from the dump
+  queue's head (-20.3 ps). The measurement buffer's products, the rate
+  check's image stages, the NCO sums, the code generator's preview and
+  secondary bits, the acquisition sequencer, the update file's stale clear,
+  the notch multiply and the sweep channel's fan-out to the register files
+  now pass. ``csl_track`` alone shows -281.5 ps static with its estimate met
+  by 37 ps. Its misses are paths from its own command port under the full
+  port budget, which the full design does not see, and the context store's
+  word-file write mask, where one gate drives the mask pins of 64 macros.
+  Synthesis repeats byte for byte for the same RTL, but an edit anywhere
+  moves untouched paths by up to about 150 ps (see ``tools/README.rst``), so
+  paths that pass by less than that can fail after an unrelated change. A
+  look-ahead of the code generator's second step in stage 3 was built and
+  simulated against the old stage without a difference, but it gave no
+  gain in ``csl_track`` alone and was not taken. Hold is timed only in the
+  layouts.
 * The phase jitter and dynamics targets are met on the loop unit
   (``unit/loop``, ``make test-long``). The 50 ms top-level measurement is
   above.
@@ -130,35 +131,17 @@ Tracking path and host
   an acquisition start waiting), a dropped ``LAST`` dump and a drop in the
   cycle of a ``QUEUE_DROP`` clear are reached only by ``unit/track`` and
   ``unit/host``, by no top-level test.
-* The acquisition's command is decided from its third cycle, so its image
-  checks have two stages, and the new values of a channel are worked out in
-  the cycle after the decision. Synthesized alone (``make synth
-  SYNTH_TOPS=csl_lifecycle SYNTH_REACH=0``), ``csl_lifecycle`` meets
-  2,604 ps with +40 ps by the layout estimate and +97.1 ps by static timing.
-  The estimate's worst path now runs from the register of the decided command
-  through the new values of its channel to a command decided in the next
-  cycle on that channel, and on to the result outputs. ``csl_track`` alone
-  (``make synth SYNTH_TOPS=csl_track SYNTH_REACH=0``) missed by 383.2 ps
-  static at 4,575 endpoints, all from one inverter on the sweep's channel
-  register that drove the read addresses of the register files (142 fF) in
-  969 ps. The scheduler now keeps a copy of that register for each group of
-  readers. With the copies alone, the same run gives +50 ps by the estimate
-  and -19.3 ps static at 340 endpoints, none of them from the sweep. The
-  worst 84 are the bank address pins, reached from the command checks
-  through the start write and the wide data selects of the banks. The other
-  256 are the mask pins of the loop words in the word file beside the banks
-  (-13.1 ps), because one gate per loop word drives 32 bits in both rows of
-  macros, 64 pins of some 350 fF. The context store now keeps the start
-  write off the bank selects. That change was synthesized only together
-  with a registered write enable of the words in stage 1, which is not in
-  the RTL, and gave +1 ps and -121.1 ps. There the bank addresses passed by
-  212.2 ps, the word file's mask pins missed by 121.1 ps through a NAND2
-  that drove all 64 pins in 2,298 ps, and the code rate file's flops missed
-  by 40.8 ps from ``host_track_cmd``, on logic that had passed by 209.3 ps
-  in the build before. The RTL as it stands has not been synthesized. The
-  apply hold at 95 reservations also puts the same cycle's start decision in
-  front of the slot read's apply. The full design was not synthesized again,
-  and ``csl_lifecycle`` was not laid out again.
+* The acquisition's command is decided from its third cycle presented, so
+  that its image checks have two stages, and a handover start answers a
+  cycle later than before. The new values of a channel are worked out in the
+  cycle after the decision, from a register of the decided command, and that
+  register now starts the full design's worst static paths (see the static
+  timing line above).
+* The apply hold at 95 reservations puts the same cycle's start decision in
+  front of the slot read's apply.
+* The scheduler keeps 13 equal copies of the sweep channel register, one for
+  each group of readers, with an attribute that keeps synthesis from merging
+  them. ``csl_track_chk`` asserts that the copies agree.
 
 * A commit of ``ST_SYNC`` or ``ST_INTERVAL`` returns an aligned channel to
   1-epoch intervals, and the loop keeps the gains of its setup. Firmware must
