@@ -467,17 +467,10 @@ CSL_TEST(sync_epoch_bound, 2600000) {
   h.write(reg::STB_PERIOD, 10000);
   h.write(reg::STB_CTRL, CMP_ARM | CMP_PERIODIC);
 
-  auto aligned_dumps = [&](int channel) {
-    int aligned = 0;
-    for (const auto &link : h.model.chain) {
-      if (link.entry.channel == channel && !link.entry.marker() && link.entry.aligned) ++aligned;
-    }
-    return aligned;
-  };
   h.wait_until(
       [&] {
         for (int n = 0; n < count; ++n) {
-          if (aligned_dumps(10 + 20 * n) < 3) return false;
+          if (aligned_dumps(h, 10 + 20 * n) < 3) return false;
         }
         return true;
       },

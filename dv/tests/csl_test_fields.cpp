@@ -230,14 +230,7 @@ CSL_TEST(sync_sec_data, 1300000) {
   const int channel = 52;
   start_channel(h, channel, image);
 
-  auto aligned_dumps = [&] {
-    int count = 0;
-    for (const auto &link : h.model.chain) {
-      if (link.entry.channel == channel && !link.entry.marker() && link.entry.aligned) ++count;
-    }
-    return count;
-  };
-  h.wait_until([&] { return aligned_dumps() >= 3; }, 1100000, "three aligned intervals");
+  h.wait_until([&] { return aligned_dumps(h, channel) >= 3; }, 1100000, "three aligned intervals");
   h.check(((h.read(reg::SYNC_COUNT) >> 8) & 0xFF) == 1, "SYNC_COUNT.SEC is not 1");
   finish(h);
   h.check(h.sync_model.channel(channel).sec_sync, "the model did not declare secondary sync");
@@ -449,14 +442,7 @@ CSL_TEST(sync_clamp_bit, 1400000) {
   };
   start_channel(h, channel, image);
 
-  auto aligned_dumps = [&] {
-    int count = 0;
-    for (const auto &link : h.model.chain) {
-      if (link.entry.channel == channel && !link.entry.marker() && link.entry.aligned) ++count;
-    }
-    return count;
-  };
-  h.wait_until([&] { return aligned_dumps() >= 6; }, 1200000, "six aligned intervals at the clamp");
+  h.wait_until([&] { return aligned_dumps(h, channel) >= 6; }, 1200000, "six aligned intervals at the clamp");
   h.check((h.read(reg::SYNC_COUNT) & 0xFF) == 1, "SYNC_COUNT.BIT is not 1");
   h.check((h.read(reg::ERR_STATUS) & (ERR_UPDATE_MISSED | ERR_LOOP_LATE)) == 0, "late or missed update");
   finish(h);

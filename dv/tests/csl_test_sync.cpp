@@ -200,14 +200,7 @@ void bit_sync_run(Harness &h, bool stray_flip) {
   }
 
   // Until three aligned intervals have closed
-  auto aligned_dumps = [&] {
-    int count = 0;
-    for (const auto &link : h.model.chain) {
-      if (link.entry.channel == channel && !link.entry.marker() && link.entry.aligned) ++count;
-    }
-    return count;
-  };
-  h.wait_until([&] { return aligned_dumps() >= 3; }, 2000000, "three aligned intervals");
+  h.wait_until([&] { return aligned_dumps(h, channel) >= 3; }, 2000000, "three aligned intervals");
   const uint32_t irq_status = h.read(reg::IRQ_STATUS);
   h.check((irq_status & IRQ_SYNC_EVENT) != 0, "IRQ_STATUS.SYNC_EVENT not set after bit sync");
   h.check(h.dut_irq(), "irq low with SYNC_EVENT enabled and set");
@@ -261,14 +254,7 @@ void secondary_short_run(Harness &h) {
   image.interval = interval_word(length, ALIGN_SECONDARY, 0);
   start_channel(h, channel, image);
 
-  auto aligned_dumps = [&] {
-    int count = 0;
-    for (const auto &link : h.model.chain) {
-      if (link.entry.channel == channel && !link.entry.marker() && link.entry.aligned) ++count;
-    }
-    return count;
-  };
-  h.wait_until([&] { return aligned_dumps() >= 2; }, 3000000, "two aligned intervals");
+  h.wait_until([&] { return aligned_dumps(h, channel) >= 2; }, 3000000, "two aligned intervals");
   h.check((h.read(reg::IRQ_STATUS) & IRQ_SYNC_EVENT) != 0, "IRQ_STATUS.SYNC_EVENT not set after secondary sync");
   h.check(((h.read(reg::SYNC_COUNT) >> 8) & 0xFF) == 1, "SYNC_COUNT.SEC is not 1");
   finish(h);
@@ -344,14 +330,7 @@ CSL_TEST(sync_sec_l5, 24000000) {
   image.interval = interval_word(20, ALIGN_SECONDARY, 2);
   start_channel(h, channel, image);
 
-  auto aligned_dumps = [&] {
-    int count = 0;
-    for (const auto &link : h.model.chain) {
-      if (link.entry.channel == channel && !link.entry.marker() && link.entry.aligned) ++count;
-    }
-    return count;
-  };
-  h.wait_until([&] { return aligned_dumps() >= 1; }, 23000000, "an aligned pilot interval");
+  h.wait_until([&] { return aligned_dumps(h, channel) >= 1; }, 23000000, "an aligned pilot interval");
   h.check(((h.read(reg::SYNC_COUNT) >> 8) & 0xFF) == 1, "SYNC_COUNT.SEC is not 1");
   finish(h);
 

@@ -73,6 +73,15 @@ inline int start_channel(Harness &h, int channel, const Image &image, int expect
 // A block far enough ahead for the staging writes of one channel
 inline uint64_t block_ahead(Harness &h, uint64_t blocks) { return h.current_block() + blocks; }
 
+// Aligned dumps of one channel that the model has seen so far
+inline int aligned_dumps(const Harness &h, int channel) {
+  int count = 0;
+  for (const auto &link : h.model.chain) {
+    if (link.entry.channel == channel && !link.entry.marker() && link.entry.aligned) ++count;
+  }
+  return count;
+}
+
 // Input off, pipeline and bus idle, both rings read out and balanced
 inline void finish(Harness &h) {
   h.mem.policy.hold_until = 0;
