@@ -8,7 +8,7 @@ PNR_DIR = $(abspath $(BUILD))/pnr
 # slot delay and the reset synchronizer that are their own logic.
 PNR_WHOLE_UNITS = csl_front csl_sync csl_host csl_loop csl_acq
 PNR_LOOP_PARTS = csl_loop_step csl_loop_lock csl_loop_calc csl_loop_disc
-PNR_TRACK_PARTS = csl_sched csl_lifecycle csl_ctx_store csl_commit_file csl_update_file \
+PNR_TRACK_PARTS = csl_sched csl_lifecycle csl_cmd_check csl_ctx_store csl_commit_file csl_update_file \
 	csl_slot_prep csl_status_store csl_nco_stage csl_codegen_stage csl_code_mem csl_dump_queue \
 	csl_meas_buffer csl_corr_integ csl_slot_delay
 PNR_TOP_PARTS = csl_reset_sync
