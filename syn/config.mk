@@ -82,13 +82,6 @@ ifeq ($(DESIGN_NAME),csl_slot_delay)
 export CORE_UTILIZATION = 35
 endif
 
-# The tracking unit holds 96 macros (80 fakeregfile_64x64, 14 fakeram7_64x256
-# and two fakeram7_2048x39), which with their 10 um halos cover about
-# 174,000 um2, twice the area of its cells, so its core is sized for them
-ifeq ($(DESIGN_NAME),csl_track)
-export CORE_UTILIZATION = 25
-endif
-
 # The reset synchronizer is two flops, and a core sized by their area leaves no
 # room for the M6 power straps, so its die is given instead
 ifeq ($(DESIGN_NAME),csl_reset_sync)
