@@ -7,23 +7,28 @@ failing test, or a weakness found by a test, a probe or by reasoning.
 Features not built or not run
 -----------------------------
 
-* Layout (``make pnr``) passes for 20 units and parts (see the README). Units
-  with a 128x64 register file do not route clean after two attempts on
-  ``csl_host``: ``csl_host`` ended at 627 router violations (best final
-  count), ``csl_status_store`` at 411 and ``csl_acq_power`` at 1,096, every
-  one at the register files' pin columns, whose M4 power rectangles stop
-  0.024 um from the pins (0.072 um on the 64x64 register file, which routes
-  clean). Lower density, a wider halo and small macro shifts did not clear
-  it. Mapping that storage to pairs of 64x64 register files is the likely
-  fix and was not built. The other parts with that register file
-  (``csl_update_file``, ``csl_dump_queue``, ``csl_ctx_store``,
-  ``csl_meas_buffer``, ``csl_commit_file``) were not run for that reason.
-* ``csl_nco_stage``
-  (40,988 cells), ``csl_codegen_stage`` (59,138) and ``csl_corr_integ``
-  (89,585) are past 40,000 cells alone, have no size parameter and were not
-  laid out, and the glue and RAMs of ``csl_loop``, ``csl_track`` and
-  ``csl_acq`` are covered by no part. ``csl_acq_corr`` is laid out with 64
-  of its 512 correlators.
+* ``csl_track`` and ``csl_baseband`` are not laid out whole, so the wiring
+  between their parts is in no routed layout. Every other module of the
+  design is laid out alone or inside a unit laid out whole (see the README).
+  Neither top can be reduced in size by a parameter without rewriting it,
+  because the channel count is a package constant used in about 250 places
+  and the NCO, code generator and correlator stages alone come to about
+  190,000 cells whatever the channel count. Two attempts at ``csl_track``
+  whole at full size (about 345,000 cells after layout) routed clean, met
+  hold at both corners and were proved equal to the RTL, but missed setup at
+  WC by 111.7 ps at best (-273.5 ps in the second attempt), on the RTL before
+  the sweep channel copies. The failing path runs from the command checks'
+  value register to the combinational output ``track_acq_cmd_result``. It
+  takes 1,247 ps, within the 1,823 ps that the port allows, but the clock of
+  a unit laid out alone reaches that register about 690 ps late, and the
+  output budget counts from an ideal clock at the port. ``csl_baseband``
+  whole was not attempted. Its own logic, the reset synchronizer, is laid
+  out alone.
+* ``csl_acq`` and ``csl_acq_corr`` are laid out with 64 of their 512
+  correlators (``HYPS``). At that size the control and feed still count
+  passes of 512 hypotheses, so the reduced unit is not a working search and
+  is never simulated. Its layout is proved equal to its own RTL at that size.
+  ``csl_acq_power`` is also laid out alone at full size.
 * A unit laid out alone times hold at its ports against min delays counted
   from the clock arrival at one of its own flops (+18 ps at the inputs,
   -18 ps at the outputs). This holds in the chip only while a neighbour's
@@ -50,8 +55,9 @@ Features not built or not run
   minutes on 2026-12-20, before the marker overflow test and three proofs
   joined CI and two unit tests grew. The tree as it stands was not timed on
   two cores, and the margin to the limit of 100 minutes is under a fifth.
-* The block is not released as version 1.0, because layout is incomplete
-  and static timing of the full design misses 384 MHz.
+* The block is not released as version 1.0, because ``csl_track`` and
+  ``csl_baseband`` are not laid out whole and static timing of the full
+  design misses 384 MHz.
 
 Targets missed or not measured
 ------------------------------
