@@ -52,9 +52,11 @@ Features not built or not run
   so its figure carries a large sampling error: the run gave an RMS of
   0.499 degree, less than half the thermal sigma of 1.144 degree.
 * ``make ci`` with ``JOBS=2`` (``.ci/run`` held to two cores) took 81
-  minutes on 2026-12-20, before the marker overflow test and three proofs
-  joined CI and two unit tests grew. The tree as it stands was not timed on
-  two cores, and the margin to the limit of 100 minutes is under a fifth.
+  minutes on 2026-12-20, before the marker overflow test, four proofs and
+  the four top-level tests of the field rules (about 1.4 million simulated
+  cycles) joined CI and three unit tests grew. The tree as it stands was not
+  timed on two cores, and the margin to the limit of 100 minutes is under a
+  fifth.
 * The block is not released as version 1.0, because ``csl_track`` and
   ``csl_baseband`` are not laid out whole and static timing of the full
   design misses 384 MHz.
