@@ -3,8 +3,9 @@
 // cycle. Slot reads, the stage-1 arm and the writeback move the state later
 // in the same cycle order, so none of them undoes a command decided after the
 // slot was read. Host and acquisition commands share one decision, the host
-// first, and an acquisition start waits for a cycle in which its image can go
-// straight into the banks. The field and rate checks come from csl_cmd_check,
+// first. An acquisition command is decided from its third cycle, and a start
+// also waits for a free marker place and for a cycle in which its image can
+// go straight into the banks. The field and rate checks come from csl_cmd_check,
 // and the slot read's apply and abort are decided a cycle ahead from the next
 // slot's channel.
 module csl_lifecycle
