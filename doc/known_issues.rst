@@ -320,7 +320,7 @@ Loop unit
 * The discriminator datapath has no output backpressure, and a stalled host
   ready stalls the loop unit after its update is posted.
 * The state word gained the code rate reference ``R_REF``, which takes one
-  more 128x64 macro.
+  more 128x64 RAM macro.
 
 Acquisition
 ~~~~~~~~~~~
