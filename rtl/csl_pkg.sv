@@ -12,20 +12,18 @@ package csl_pkg;
   localparam int unsigned CSL_BANK_WORDS = 48;
   localparam int unsigned CSL_BANK_ADDR_W = 6;
 
-  // Copies of the sweep channel register that drive register file reads
+  // Copies of the sweep channel register for the commit and update files
   localparam int unsigned CSL_COMMIT_READS = 6;
   localparam int unsigned CSL_UPDATE_READS = 3;
 
   // Cycle-exact latencies that the interface specification names
   localparam int unsigned CSL_SWEEP_DELAY = 40;
-  localparam int unsigned CSL_CMD_DELAY = 2;
   localparam int unsigned CSL_SLOT_LATENCY = 31;
 
   // Stage latencies inside the slot pipeline
   localparam int unsigned CSL_NCO_LATENCY = 5;
   localparam int unsigned CSL_CODEGEN_LATENCY = 6;
   localparam int unsigned CSL_CORR_LATENCY = 9;
-  localparam int unsigned CSL_CODE_MEM_LATENCY = 2;
 
   // Time base
   localparam int unsigned CSL_SAMPLE_COUNT_W = 64;
@@ -45,6 +43,8 @@ package csl_pkg;
   localparam int unsigned CSL_PHASE_W = 32;
   localparam int unsigned CSL_FREQ_W = 32;
   localparam int unsigned CSL_CYCLES_W = 40;
+  // Bit where the cycle count adds split
+  localparam int unsigned CSL_CYCLES_SPLIT = 20;
   localparam int unsigned CSL_FRAC_W = 32;
   localparam int unsigned CSL_RATE_W = 32;
   localparam logic [CSL_RATE_W-1:0] CSL_RATE_MAX = 32'h6000_0000;
@@ -87,7 +87,6 @@ package csl_pkg;
   localparam int unsigned CSL_MIN_INTERVAL_SAMPLES = 2176;
 
   // Queues and records
-  localparam int unsigned CSL_DUMP_QUEUE_DEPTH = 192;
   localparam int unsigned CSL_DUMP_QUEUE_DUMPS = 96;
   localparam int unsigned CSL_DUMP_QUEUE_MARKERS = 96;
   localparam int unsigned CSL_RECORD_FIFO_DEPTH = 96;
@@ -104,6 +103,8 @@ package csl_pkg;
   localparam int unsigned CSL_AXI_ADDR_W = 40;
   localparam int unsigned CSL_AXI_DATA_W = 64;
   localparam int unsigned CSL_AXI_MAX_OUTSTANDING = 8;
+  localparam logic [1:0] CSL_AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] CSL_AXI_RESP_SLVERR = 2'b10;
 
   // Correlator order in sums, records and replicas
   typedef enum logic [2:0] {
@@ -123,6 +124,11 @@ package csl_pkg;
     CSL_CH_RUNNING    = 3'd3,
     CSL_CH_STOPPING   = 3'd4
   } csl_ch_state_e;
+
+  // Started: waiting for the epoch, running or stopping
+  function automatic logic csl_ch_started(input csl_ch_state_e state);
+    return (state == CSL_CH_WAIT_EPOCH) || (state == CSL_CH_RUNNING) || (state == CSL_CH_STOPPING);
+  endfunction
 
   typedef enum logic [2:0] {
     CSL_OP_COMMIT = 3'd0,
@@ -269,7 +275,7 @@ package csl_pkg;
     csl_sum_t [CSL_CORRELATORS-1:0] acc;
   } csl_ctx_t;
 
-  // Pending commit entry and start image
+  // Commit fields and start image
   typedef struct packed {
     logic [CSL_FREQ_W-1:0]     carr_freq;
     logic [CSL_RATE_W-1:0]     code_rate;
@@ -282,11 +288,6 @@ package csl_pkg;
     csl_loop_cfg_t             loop_cfg;
     logic [CSL_SYNC_CFG_W-1:0] sync_cfg;
   } csl_commit_fields_t;
-
-  typedef struct packed {
-    logic [CSL_FIELDS-1:0] mask;
-    csl_commit_fields_t    fields;
-  } csl_commit_t;
 
   typedef struct packed {
     logic [CSL_BLOCK_INDEX_W-1:0] start_block;
@@ -393,8 +394,31 @@ package csl_pkg;
     logic [CSL_EPOCH_W-1:0]                             meas_epoch_count;
   } csl_nco_res_t;
 
+  // Carrier table of the wipe-off, round(7 cos) and round(7 sin) at the
+  // centre of each phase of the first quadrant
+  typedef logic signed [CSL_CARR_VALUE_W-1:0] csl_carrier_t;
+
+  function automatic csl_carrier_t csl_carr_cos(input logic [CSL_CARR_TABLE_W-3:0] step);
+    case (step)
+      3'd0: return 4'sd7;
+      3'd1: return 4'sd7;
+      3'd2: return 4'sd6;
+      3'd3: return 4'sd5;
+      3'd4: return 4'sd4;
+      3'd5: return 4'sd3;
+      3'd6: return 4'sd2;
+      default: return 4'sd1;
+    endcase
+  endfunction
+
+  function automatic csl_carrier_t csl_carr_sin(input logic [CSL_CARR_TABLE_W-3:0] step);
+    return csl_carr_cos(~step);
+  endfunction
+
   // Replica chips per correlator and sample, each -1, 0 or +1
   typedef logic signed [1:0] csl_chip_t;
+  localparam csl_chip_t CSL_CHIP_PLUS = 2'sb01;
+  localparam csl_chip_t CSL_CHIP_MINUS = 2'sb11;
   typedef csl_chip_t [CSL_CORRELATORS-1:0][CSL_BLOCK_SAMPLES-1:0] csl_replica_t;
 
   // One slot travelling down the pipeline
@@ -407,7 +431,6 @@ package csl_pkg;
     logic                         start_apply;
     logic                         commit_apply;
     logic [CSL_FIELDS-1:0]        commit_mask;
-    logic                         last_interval;
     csl_block_t                   block;
     csl_strobe_t                  strobe;
     csl_slot_setup_t              setup;
@@ -476,6 +499,25 @@ package csl_pkg;
     logic [15:0] cn0;
     logic [15:0] flags;
   } csl_loop_res_t;
+
+  // Dump fields that make a dump record, kept by the ring writer from the
+  // dump's arrival. The sequence number stays in the top bits.
+  typedef struct packed {
+    logic [CSL_SEQ_W-1:0]           seq;
+    logic [CSL_CHANNEL_W-1:0]       channel;
+    logic [CSL_GENERATION_W-1:0]    generation;
+    logic                           setup_version;
+    logic                           gap;
+    logic                           aligned;
+    logic                           last;
+    logic                           first;
+    logic                           saturated;
+    logic                           freq_committed;
+    logic [CSL_SAMPLE_COUNT_W-1:0]  boundary;
+    csl_sum_t [CSL_CORRELATORS-1:0] sums;
+    logic [CSL_PHASE_W-1:0]         start_phase;
+    csl_loop_res_t                  loop_res;
+  } csl_dump_record_t;
 
   // Measurement of one channel at a strobe
   typedef struct packed {

@@ -1,4 +1,4 @@
-// Request and result of the loop unit's discriminator datapath
+// Request, result and leading-one length of the loop unit's discriminator datapath
 package csl_loop_disc_pkg;
   import csl_pkg::*;
 
@@ -29,5 +29,20 @@ package csl_loop_disc_pkg;
     logic signed [31:0] prompt_q;
     logic [31:0]        prompt_power;
   } csl_disc_out_t;
+
+  // Errors that the loop filters take
+  typedef struct packed {
+    logic signed [15:0] phase_err;
+    logic signed [15:0] freq_err;
+    logic signed [15:0] code_err;
+  } csl_disc_err_t;
+
+  // Position of the leading one plus one, 0 for a zero value
+  function automatic logic [5:0] csl_loop_bitlen(input logic [47:0] value);
+    csl_loop_bitlen = '0;
+    for (int b = 0; b < 48; b++) begin
+      if (value[b]) csl_loop_bitlen = 6'(b + 1);
+    end
+  endfunction
 
 endpackage

@@ -61,9 +61,6 @@ package csl_codegen_pkg;
     csl_word_sel_e word_sel;
   } csl_codegen_chip_t;
 
-  localparam csl_chip_t CSL_CODEGEN_PLUS = 2'sb01;
-  localparam csl_chip_t CSL_CODEGEN_MINUS = 2'sb11;
-
   // Low n bits set
   function automatic logic [CSL_LFSR_W-1:0] csl_codegen_stage_mask(
       input logic [CSL_LFSR_STAGES_W-1:0] stages);

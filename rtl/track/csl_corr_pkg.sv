@@ -5,9 +5,8 @@ package csl_corr_pkg;
   // Each module of the slice uses only part of the package
   /* verilator lint_off UNUSEDPARAM */
 
-  // Sample and carrier values are small signed integers
+  // Sample values are small signed integers
   localparam int unsigned CSL_CORR_SAMPLE_W = 3;
-  localparam int unsigned CSL_CORR_CARRIER_W = CSL_CARR_VALUE_W;
 
   // A wiped sample is at most 3 * 9 = 27 in magnitude
   localparam int unsigned CSL_CORR_WIPE_W = 6;
@@ -21,16 +20,11 @@ package csl_corr_pkg;
   localparam int unsigned CSL_CORR_PAIRS = CSL_BLOCK_SAMPLES / 2;
 
   typedef logic signed [CSL_CORR_SAMPLE_W-1:0] csl_corr_sample_t;
-  typedef logic signed [CSL_CORR_CARRIER_W-1:0] csl_corr_carrier_t;
   typedef logic signed [CSL_CORR_WIPE_W-1:0] csl_corr_wipe_t;
   typedef logic signed [CSL_CORR_PAIR_W-1:0] csl_corr_pair_t;
   typedef logic signed [CSL_CORR_QUAD_W-1:0] csl_corr_quad_t;
   typedef logic signed [CSL_CORR_OCTET_W-1:0] csl_corr_octet_t;
   typedef logic signed [CSL_CORR_SEGMENT_W-1:0] csl_corr_segment_t;
-
-  // Replica chip encodings
-  localparam csl_chip_t CSL_CORR_CHIP_PLUS = 2'sb01;
-  localparam csl_chip_t CSL_CORR_CHIP_MINUS = 2'sb11;
 
   // Shift right by 0 to 3 bits with rounding half to even
   function automatic csl_corr_segment_t csl_corr_round(input csl_corr_segment_t sum,
