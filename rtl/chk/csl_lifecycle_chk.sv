@@ -41,7 +41,9 @@ module csl_lifecycle_chk
     input logic                                 store_start_written,
     input logic                                 acq_track_cmd_valid,
     input csl_cmd_t                             acq_track_cmd,
-    input logic                                 track_acq_cmd_done
+    input logic                                 track_acq_cmd_done,
+    input logic                                 cmd_accepted,
+    input csl_op_e                              cmd_op
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -208,6 +210,12 @@ module csl_lifecycle_chk
       host_track_cmd_valid |-> $stable(host_track_cmd.image) && $stable(host_track_cmd.mask) &&
       host_image_age >= 2);
 
+  // The command checks work out a host command's channel bits in the cycle
+  // after its decision, so a second host command must not follow in it
+  host_commands_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_track_cmd_valid |=> !host_track_cmd_valid);
+
   // The host waits for a start's answer before its next command
   no_command_while_start_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -236,6 +244,10 @@ module csl_lifecycle_chk
       !$past(track_acq_cmd_done, 1) && !$past(track_acq_cmd_done, 2) &&
       (acq_track_cmd == $past(acq_track_cmd, 1)) && (acq_track_cmd == $past(acq_track_cmd, 2)));
 
+  // The commit write is decided apart from the start's late compare
+  commit_write_matches_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      life_commit_write == (cmd_accepted && (cmd_op == CSL_OP_COMMIT)));
 
   // Test plan cover points
   cov_freq_commit_at_apply :
@@ -282,5 +294,7 @@ bind csl_track csl_lifecycle_chk u_lifecycle_chk (
     .store_start_written     (store_start_written),
     .acq_track_cmd_valid     (acq_track_cmd_valid),
     .acq_track_cmd           (acq_track_cmd),
-    .track_acq_cmd_done      (track_acq_cmd_done)
+    .track_acq_cmd_done      (track_acq_cmd_done),
+    .cmd_accepted            (u_lifecycle.cmd_accepted),
+    .cmd_op                  (u_lifecycle.cmd_op)
 );

@@ -5,7 +5,8 @@
 // only compares and selects are left for the decision cycle. The host holds
 // its staged image for four cycles before a command, and its image checks
 // take three register stages. The acquisition's command is decided from its
-// third cycle, so its checks take two.
+// third cycle, so its checks take two, and it waits while a write to its
+// channel's bits is pending.
 module csl_cmd_check
   import csl_pkg::*;
   import csl_sync_pkg::*;
@@ -29,7 +30,10 @@ module csl_cmd_check
     output logic check_host_rate_ok,
     output logic check_acq_start_ok,
     output logic check_acq_commit_ok,
-    output logic check_acq_rate_ok
+    output logic check_acq_rate_ok,
+
+    // The acquisition's channel was written by the last decided command
+    output logic check_acq_wait
 );
 
   // Dump rate check, E x L >= need with need = ceil(2176 x R / 2^32). The
@@ -482,19 +486,30 @@ module csl_cmd_check
   channel_t                          host_stored;
   channel_t                          acq_stored;
   channel_t                          host_channel;
-  channel_t                          acq_channel;
-  channel_t                          cmd_channel_values;
-  image_t                            cmd_image;
+  logic                              host_from_acq;
+  logic                              host_from_late;
+  logic                              host_commit_stored;
+  logic                              host_commit_acq;
+  logic                              host_commit_late;
+  logic                              host_rate_stored;
+  logic                              host_rate_acq;
+  logic                              host_rate_late;
   logic                              host_rate_fits;
   logic                              acq_rate_fits;
+  channel_t                          acq_values;
+  channel_t                          acq_values_q;
   logic                              write;
   logic                              write_q;
+  logic                              write_acq_q;
   logic          [CSL_CHANNEL_W-1:0] write_channel_q;
   csl_op_e                           write_op_q;
   logic          [   CSL_FIELDS-1:0] write_mask_q;
   image_t                            write_image_q;
   channel_t                          write_before_q;
   channel_t                          write_values;
+  logic                              late_q;
+  logic          [CSL_CHANNEL_W-1:0] late_channel_q;
+  channel_t                          late_values_q;
 
   // Image checks. The host's image is held for four cycles before its
   // valid, so its checks run in three stages that need no valid. The
@@ -517,56 +532,81 @@ module csl_cmd_check
     end
   end
 
-  // The last decided command is registered as it was decided, and its new
-  // values are worked out from that register in the next cycle and written
-  // at its end. This keeps the multiplies of the new values off the channel
-  // select. A command decided in that cycle on the same channel takes them
-  // from the register. The acquisition's channel is held with its command,
-  // so its values are read a cycle ahead and only that register can change
-  // them.
-  assign write_values = channel_next(write_op_q, write_mask_q, write_image_q, write_before_q);
+  // New values reach the channel flops at the end of the second cycle after
+  // the decision. The host's are worked out in the cycle after it from the
+  // registered command and channel values, and registered again ahead of the
+  // store, so neither the channel select nor the store's fan-out is in
+  // series with the multiplies. The acquisition's are worked out in its
+  // decision cycle from registers alone. Two host commands are never decided
+  // in adjacent cycles, so a host command reads the pending values from a
+  // register. An acquisition command waits while a write to its channel is
+  // pending.
+  assign acq_values = channel_next(acq_track_cmd.op, acq_track_cmd.mask, acq_image_q, acq_seen_q);
+  assign write_values = write_acq_q ? acq_values_q : channel_next(
+      write_op_q, write_mask_q, write_image_q, write_before_q
+  );
 
-  assign host_channel = (write_q && (write_channel_q == host_track_cmd.channel)) ?
-      write_values : host_stored;
-  assign acq_seen = (write_q && (write_channel_q == acq_track_cmd.channel)) ?
-      write_values : acq_stored;
-  assign acq_channel = (write_q && (write_channel_q == acq_track_cmd.channel)) ?
-      write_values : acq_seen_q;
+  assign host_from_acq = write_q && write_acq_q && (write_channel_q == host_track_cmd.channel);
+  assign host_from_late = late_q && (late_channel_q == host_track_cmd.channel);
+  assign host_channel = host_from_acq ? acq_values_q : host_from_late ? late_values_q : host_stored;
+
+  // The acquisition's channel is held with its command, so its values are
+  // read a cycle ahead and taken past the store of that cycle
+  assign acq_seen = (late_q && (late_channel_q == acq_track_cmd.channel)) ?
+      late_values_q : acq_stored;
+  assign check_acq_wait = (write_q && (write_channel_q == acq_track_cmd.channel)) ||
+      (late_q && (late_channel_q == acq_track_cmd.channel));
 
   always_ff @(posedge clk) begin
     acq_seen_q <= acq_seen;
   end
 
-  // Results
+  // Results. The host's are worked out against each source of its channel's
+  // values and selected after, to keep the pending compares off the checks.
+  assign host_commit_stored = commit_fits(host_track_cmd, host_image_q, host_stored);
+  assign host_commit_acq = commit_fits(host_track_cmd, host_image_q, acq_values_q);
+  assign host_commit_late = commit_fits(host_track_cmd, host_image_q, late_values_q);
+  assign host_rate_stored = rate_fits(host_track_cmd, host_image_q, host_stored);
+  assign host_rate_acq = rate_fits(host_track_cmd, host_image_q, acq_values_q);
+  assign host_rate_late = rate_fits(host_track_cmd, host_image_q, late_values_q);
+
   assign check_host_start_ok = host_image_q.start_ok;
-  assign check_host_commit_ok = commit_fits(host_track_cmd, host_image_q, host_channel);
-  assign host_rate_fits = rate_fits(host_track_cmd, host_image_q, host_channel);
-  assign acq_rate_fits = rate_fits(acq_track_cmd, acq_image_q, acq_channel);
+  assign check_host_commit_ok = host_from_acq ? host_commit_acq :
+      host_from_late ? host_commit_late : host_commit_stored;
+  assign host_rate_fits = host_from_acq ? host_rate_acq :
+      host_from_late ? host_rate_late : host_rate_stored;
+  assign acq_rate_fits = rate_fits(acq_track_cmd, acq_image_q, acq_seen_q);
   assign check_host_rate_ok = !rate_checked(host_track_cmd) || host_rate_fits;
   assign check_acq_start_ok = acq_image_q.start_ok;
-  assign check_acq_commit_ok = commit_fits(acq_track_cmd, acq_image_q, acq_channel);
+  assign check_acq_commit_ok = commit_fits(acq_track_cmd, acq_image_q, acq_seen_q);
   assign check_acq_rate_ok = !rate_checked(acq_track_cmd) || acq_rate_fits;
 
   // Values follow every accepted start and checked commit
   assign write = life_check_accepted && values_follow(life_check_cmd);
-  assign cmd_image = host_track_cmd_valid ? host_image_q : acq_image_q;
-  assign cmd_channel_values = host_track_cmd_valid ? host_channel : acq_channel;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q <= 1'b0;
+      late_q  <= 1'b0;
     end else begin
       write_q <= write;
+      late_q  <= write_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (life_check_valid) begin
+      write_acq_q     <= !host_track_cmd_valid;
       write_channel_q <= life_check_cmd.channel;
       write_op_q      <= life_check_cmd.op;
       write_mask_q    <= life_check_cmd.mask;
-      write_image_q   <= cmd_image;
-      write_before_q  <= cmd_channel_values;
+      write_image_q   <= host_image_q;
+      write_before_q  <= host_channel;
+      acq_values_q    <= acq_values;
+    end
+    if (write_q) begin
+      late_channel_q <= write_channel_q;
+      late_values_q  <= write_values;
     end
   end
 
@@ -577,8 +617,8 @@ module csl_cmd_check
       end
     end else begin
       for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-        if (write_q && (write_channel_q == CSL_CHANNEL_W'(channel))) begin
-          stored[channel] <= write_values;
+        if (late_q && (late_channel_q == CSL_CHANNEL_W'(channel))) begin
+          stored[channel] <= late_values_q;
         end
       end
     end

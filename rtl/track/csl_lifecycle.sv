@@ -3,9 +3,10 @@
 // cycle. Slot reads, the stage-1 arm and the writeback move the state later
 // in the same cycle order, so none of them undoes a command decided after the
 // slot was read. Host and acquisition commands share one decision, the host
-// first. An acquisition command is decided from its third cycle, and a start
-// also waits for a free marker place and for a cycle in which its image can
-// go straight into the banks. The field and rate checks come from csl_cmd_check,
+// first. An acquisition command is decided from its third cycle and not in
+// the two cycles after a check write to its channel, and a start also waits
+// for a free marker place and for a cycle in which its image can go straight
+// into the banks. The field and rate checks come from csl_cmd_check,
 // and the slot read's apply and abort are decided a cycle ahead from the next
 // slot's channel.
 module csl_lifecycle
@@ -26,9 +27,9 @@ module csl_lifecycle
     output logic        track_acq_cmd_done,
     output csl_result_e track_acq_cmd_result,
 
-    // Last sweep started, for late starts
-    input logic                         sched_swept_valid,
-    input logic [CSL_BLOCK_INDEX_W-1:0] sched_swept_index,
+    // Last sweep started as of the next cycle, for late starts
+    input logic                         sched_swept_next_valid,
+    input logic [CSL_BLOCK_INDEX_W-1:0] sched_swept_next_index,
 
     // Start image to the banks
     output logic                           life_store_start,
@@ -109,10 +110,15 @@ module csl_lifecycle
   csl_result_e                          acq_result;
   logic                                 host_start;
   logic                                 acq_start;
+  logic                                 host_commit_write;
+  logic                                 acq_commit_write;
   csl_result_e                          cmd_result;
   logic                                 cmd_accepted;
   logic          [                 1:0] acq_presented_q;
   logic          [    CSL_CHANNELS-1:0] acq_channel_q;
+  logic                                 acq_check_wait;
+  logic                                 host_late_q;
+  logic                                 acq_late_q;
 
   // Read fields
   csl_ch_state_e                        read_state;
@@ -132,8 +138,10 @@ module csl_lifecycle
   // decided or a start image is held, and until the bank of its channel is
   // free, so its start never needs the hold buffer and answers at once. An
   // acquisition start also waits while every marker place is reserved.
+  // Every acquisition command also waits for two cycles after a command
+  // that changes its channel's check bits, because they are stored only then.
   assign acq_select = !host_track_cmd_valid && acq_track_cmd_valid && !store_start_pending &&
-      store_start_ready[acq_track_cmd.channel[0]] && acq_presented_q[1] &&
+      store_start_ready[acq_track_cmd.channel[0]] && acq_presented_q[1] && !acq_check_wait &&
       !((acq_track_cmd.op == CSL_OP_START) && queue_life_marker_full);
   assign cmd_valid = host_track_cmd_valid || acq_select;
   assign cmd = host_track_cmd_valid ? host_track_cmd : acq_track_cmd;
@@ -183,9 +191,7 @@ module csl_lifecycle
   // Result of a command against the flops of its channel
   function automatic csl_result_e decide(csl_cmd_t command, logic start_ok, logic commit_ok,
                                          csl_ch_state_e state_now, logic abort_now,
-                                         logic swept_valid,
-                                         logic [CSL_BLOCK_INDEX_W-1:0] swept_index,
-                                         logic rate_fit, logic marker_full);
+                                         logic late, logic rate_fit, logic marker_full);
     csl_result_e result;
 
     result = CSL_RESULT_ACCEPTED;
@@ -200,7 +206,7 @@ module csl_lifecycle
             result = CSL_RESULT_BAD_FIELD;
           end else if (!rate_fit) begin
             result = CSL_RESULT_TOO_FAST;
-          end else if (swept_valid && (command.image.start_block <= swept_index)) begin
+          end else if (late) begin
             result = CSL_RESULT_LATE;
           end
         end
@@ -249,7 +255,8 @@ module csl_lifecycle
       .check_host_rate_ok  (host_rate_ok),
       .check_acq_start_ok  (acq_start_ok),
       .check_acq_commit_ok (acq_commit_ok),
-      .check_acq_rate_ok   (acq_rate_ok)
+      .check_acq_rate_ok   (acq_rate_ok),
+      .check_acq_wait      (acq_check_wait)
   );
 
   // An acquisition command is decided once it has been presented for two
@@ -270,15 +277,31 @@ module csl_lifecycle
     end
   end
 
+  // The late-start compare is 60 bits wide, so it is registered a cycle ahead
+  // against the sweep of the next cycle. Both images are already held then: the
+  // host's for two cycles before its valid, and the acquisition's from its
+  // first cycle presented to its done.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_late_q <= 1'b0;
+      acq_late_q  <= 1'b0;
+    end else begin
+      host_late_q <= sched_swept_next_valid &&
+          (host_track_cmd.image.start_block <= sched_swept_next_index);
+      acq_late_q <= sched_swept_next_valid &&
+          (acq_track_cmd.image.start_block <= sched_swept_next_index);
+    end
+  end
+
   // Each source is decided on its own and the results are selected after,
   // to keep the host's valid off the decision's inputs
   assign host_result = decide(
-      host_track_cmd, host_start_ok, host_commit_ok, host_state, host_abort_pending, sched_swept_valid,
-      sched_swept_index, host_rate_ok, queue_life_marker_full
+      host_track_cmd, host_start_ok, host_commit_ok, host_state, host_abort_pending, host_late_q,
+      host_rate_ok, queue_life_marker_full
   );
   assign acq_result = decide(
-      acq_track_cmd, acq_start_ok, acq_commit_ok, acq_state, acq_abort_pending, sched_swept_valid,
-      sched_swept_index, acq_rate_ok, queue_life_marker_full
+      acq_track_cmd, acq_start_ok, acq_commit_ok, acq_state, acq_abort_pending, acq_late_q,
+      acq_rate_ok, queue_life_marker_full
   );
   assign host_start = (host_track_cmd.op == CSL_OP_START) && (host_result == CSL_RESULT_ACCEPTED);
   assign acq_start = (acq_track_cmd.op == CSL_OP_START) && (acq_result == CSL_RESULT_ACCEPTED);
@@ -308,8 +331,19 @@ module csl_lifecycle
   assign track_acq_cmd_done = acq_select;
   assign track_acq_cmd_result = acq_select ? acq_result : CSL_RESULT_ACCEPTED;
 
-  // Commit merge
-  assign life_commit_write = cmd_accepted && (cmd_op == CSL_OP_COMMIT);
+  // Commit merge. A commit is never refused as late, so its write is decided
+  // without the late flag, which keeps the start's checks off the commit
+  // file's enables.
+  assign host_commit_write = (host_track_cmd.op == CSL_OP_COMMIT) && (decide(
+      host_track_cmd, host_start_ok, host_commit_ok, host_state, host_abort_pending, 1'b0,
+      host_rate_ok, queue_life_marker_full
+  ) == CSL_RESULT_ACCEPTED);
+  assign acq_commit_write = (acq_track_cmd.op == CSL_OP_COMMIT) && (decide(
+      acq_track_cmd, acq_start_ok, acq_commit_ok, acq_state, acq_abort_pending, 1'b0,
+      acq_rate_ok, queue_life_marker_full
+  ) == CSL_RESULT_ACCEPTED);
+  assign life_commit_write = host_track_cmd_valid ? host_commit_write :
+      acq_select && acq_commit_write;
   assign life_commit_channel = cmd_channel;
   assign life_commit_mask = cmd.mask;
   assign life_commit_fields.carr_freq = cmd_image.carr_freq;

@@ -23,8 +23,8 @@ module csl_sched
     output logic        [ CSL_UPDATE_READS-1:0][CSL_CHANNEL_W-1:0] sched_update_read,
     output csl_block_t                                             sched_block,
     output csl_strobe_t                                            sched_strobe,
-    output logic                                                   sched_swept_valid,
-    output logic        [CSL_BLOCK_INDEX_W-1:0]                    sched_swept_index
+    output logic                                                   sched_swept_next_valid,
+    output logic        [CSL_BLOCK_INDEX_W-1:0]                    sched_swept_next_index
 );
 
   localparam logic [CSL_CHANNEL_W-1:0] LAST_CHANNEL = CSL_CHANNEL_W'(CSL_CHANNELS - 1);
@@ -38,15 +38,17 @@ module csl_sched
   localparam int unsigned COPY_UPDATE_READ = COPY_COMMIT_READ + CSL_COMMIT_READS;
   localparam int unsigned COPIES = COPY_UPDATE_READ + CSL_UPDATE_READS;
 
-  logic                     sweep_active;
-  logic [CSL_CHANNEL_W-1:0] sweep_following;
-  logic                     sweep_last;
+  logic                         sweep_active;
+  logic [    CSL_CHANNEL_W-1:0] sweep_following;
+  logic                         sweep_last;
+  logic                         swept_valid;
+  logic [CSL_BLOCK_INDEX_W-1:0] swept_index;
 
   // The sweep channel drives every slot read address, several hundred pins in
   // all. We keep one equal copy per group of readers so that no net carries
   // more than a few dozen, and the attribute stops synthesis from joining them.
   (* dont_touch = "true" *)
-  logic [CSL_CHANNEL_W-1:0] sweep_channel   [COPIES];
+  logic [    CSL_CHANNEL_W-1:0] sweep_channel   [COPIES];
 
   // Sweep counter, with the following channel kept in its own flops so the
   // decisions taken a cycle ahead start from a flop, not an incrementer
@@ -82,14 +84,14 @@ module csl_sched
     end
   end
 
-  // Block of the sweep and the last sweep started
+  // Last sweep started
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_swept_valid <= 1'b0;
-      sched_swept_index <= '0;
+      swept_valid <= 1'b0;
+      swept_index <= '0;
     end else if (front_track_block_valid) begin
-      sched_swept_valid <= 1'b1;
-      sched_swept_index <= front_track_block.index;
+      swept_valid <= 1'b1;
+      swept_index <= front_track_block.index;
     end
   end
 
@@ -104,6 +106,11 @@ module csl_sched
   // Slot of the next cycle, for decisions taken a cycle ahead
   assign sched_next_valid = front_track_block_valid || (sweep_active && !sweep_last);
   assign sched_next_channel = front_track_block_valid ? '0 : sweep_following;
+
+  // Last sweep started as of the next cycle, for the late-start checks that
+  // the command decision registers a cycle ahead
+  assign sched_swept_next_valid = front_track_block_valid || swept_valid;
+  assign sched_swept_next_index = front_track_block_valid ? front_track_block.index : swept_index;
 
   // Slot of this cycle
   assign sched_slot_valid = sweep_active;

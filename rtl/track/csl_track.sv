@@ -90,8 +90,8 @@ module csl_track
   logic [CSL_UPDATE_READS-1:0][CSL_CHANNEL_W-1:0] sched_update_read;
   csl_block_t                                 sched_block;
   csl_strobe_t                                sched_strobe;
-  logic                                       sched_swept_valid;
-  logic               [CSL_BLOCK_INDEX_W-1:0] sched_swept_index;
+  logic                                       sched_swept_next_valid;
+  logic               [CSL_BLOCK_INDEX_W-1:0] sched_swept_next_index;
 
   // Lifecycle
   logic                                       life_store_start;
@@ -183,8 +183,8 @@ module csl_track
       .sched_update_read      (sched_update_read),
       .sched_block            (sched_block),
       .sched_strobe           (sched_strobe),
-      .sched_swept_valid      (sched_swept_valid),
-      .sched_swept_index      (sched_swept_index)
+      .sched_swept_next_valid (sched_swept_next_valid),
+      .sched_swept_next_index (sched_swept_next_index)
   );
 
   csl_lifecycle u_lifecycle (
@@ -198,8 +198,8 @@ module csl_track
       .acq_track_cmd            (acq_track_cmd),
       .track_acq_cmd_done       (track_acq_cmd_done),
       .track_acq_cmd_result     (track_acq_cmd_result),
-      .sched_swept_valid        (sched_swept_valid),
-      .sched_swept_index        (sched_swept_index),
+      .sched_swept_next_valid   (sched_swept_next_valid),
+      .sched_swept_next_index   (sched_swept_next_index),
       .life_store_start         (life_store_start),
       .life_store_start_channel (life_store_start_channel),
       .life_store_start_image   (life_store_start_image),
