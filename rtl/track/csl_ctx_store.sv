@@ -256,15 +256,14 @@ module csl_ctx_store
   assign store_slot_ctx_s1   = csl_ctx_t'(bank_rdata[slot_bank_s1]);
   assign store_slot_setup_s1 = csl_slot_setup_t'(bank_setup_rdata[slot_bank_s1]);
 
-  // Loop and dump-side words
+  // Loop and dump-side words. The mask from the slot stage is all ones
+  // unless an apply writes, so a start writes whole words.
   csl_cfg_words_t start_words;
   csl_cfg_words_t cfg_wdata;
-  csl_cfg_words_t cfg_wmask;
 
   assign start_words.loop_cfg = start_want_image.setup.loop_cfg;
   assign start_words.sync_cfg = start_want_image.setup.sync_cfg;
   assign cfg_wdata = prep_cfg_write ? prep_cfg_words : start_words;
-  assign cfg_wmask = prep_cfg_write ? prep_cfg_mask : '1;
 
   csl_rf_1r1w_mask #(
       .WORDS(CSL_CHANNELS),
@@ -274,7 +273,7 @@ module csl_ctx_store
       .write     (prep_cfg_write || start_write),
       .write_addr(prep_cfg_write ? prep_cfg_channel : start_want_channel),
       .wdata     (cfg_wdata),
-      .wmask     (cfg_wmask),
+      .wmask     (prep_cfg_mask),
       .read      (integ_cfg_read),
       .read_addr (integ_cfg_channel),
       .rdata     (store_integ_cfg)

@@ -44,7 +44,7 @@ module csl_slot_prep
     output csl_loop_status_t                     prep_status,
     output logic         [CSL_STATUS_BLOCK_W-1:0] prep_status_block,
 
-    // Loop and dump-side words of an applied commit
+    // Loop and dump-side words of an applied commit, with the file's write mask
     output logic                               prep_cfg_write,
     output logic           [CSL_CHANNEL_W-1:0] prep_cfg_channel,
     output csl_cfg_words_t                     prep_cfg_words,
@@ -52,8 +52,6 @@ module csl_slot_prep
 
     output csl_slot_t prep_pad_slot_s5
 );
-
-  localparam int unsigned CYCLES_SPLIT = 20;
 
   // Alignment fields of the code generator state
   function automatic logic [CSL_CODEGEN_STATE_W-1:0] align_cleared(
@@ -78,6 +76,30 @@ module csl_slot_prep
     return CSL_CODEGEN_STATE_W'(state);
   endfunction
 
+  // Block index at or past a target, as a compare tree rather than a ripple
+  // chain. The update and alignment clears go through it to 96 valid flops
+  // each, and the 60-bit ripple compare that synthesis builds from >= missed
+  // the clock.
+  function automatic logic block_reached(input logic [CSL_BLOCK_INDEX_W-1:0] index,
+                                         input logic [CSL_BLOCK_INDEX_W-1:0] target);
+    localparam int unsigned LEVELS = $clog2(CSL_BLOCK_INDEX_W);
+    logic [(1 << LEVELS)-1:0] greater;
+    logic [(1 << LEVELS)-1:0] equal;
+    greater = '0;
+    equal   = '1;
+    for (int unsigned bit_index = 0; bit_index < CSL_BLOCK_INDEX_W; bit_index++) begin
+      greater[bit_index] = index[bit_index] && !target[bit_index];
+      equal[bit_index]   = index[bit_index] == target[bit_index];
+    end
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      for (int unsigned pair = 0; pair < ((1 << LEVELS) >> (level + 1)); pair++) begin
+        greater[pair] = greater[2*pair+1] || (equal[2*pair+1] && greater[2*pair]);
+        equal[pair]   = equal[2*pair+1] && equal[2*pair];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
+
   // Read cycle snapshot
   logic                                 read_valid_s1;
   logic          [   CSL_CHANNEL_W-1:0] read_channel_s1;
@@ -89,6 +111,18 @@ module csl_slot_prep
   logic          [      CSL_FIELDS-1:0] read_mask_s1;
   logic                                 read_update_s1;
   logic                                 read_align_s1;
+
+  // Word-file write mask copies, kept apart by the attribute
+  localparam int unsigned MASK_GROUP = 4;
+  localparam int unsigned MASK_COPIES = CSL_CFG_W / MASK_GROUP;
+  localparam int unsigned LOOP_W = $bits(csl_loop_cfg_t);
+  localparam int unsigned LOOP_WORD_W = LOOP_W / CSL_LOOP_WORDS;
+
+  logic        [CSL_LOOP_WORDS:0] words_masked_s1;
+  (* dont_touch = "true" *)
+  logic                           words_apply_s1;
+  (* dont_touch = "true" *)
+  logic                           write_mask           [MASK_COPIES];
 
   // Stage 1 result
   csl_slot_t                            slot_s1;
@@ -170,7 +204,6 @@ module csl_slot_prep
     end else begin
       slot_s1.state = read_state_s1;
     end
-    slot_s1.last_interval = slot_s1.state == CSL_CH_STOPPING;
 
     if (read_apply_s1) begin
       slot_s1.commit_apply = 1'b1;
@@ -210,19 +243,20 @@ module csl_slot_prep
   always_comb begin
     logic generation_match;
     logic version_match;
+    logic reached;
     generation_match = update_slot_entry_s1.generation == read_generation_s1;
     version_match = update_slot_entry_s1.setup_version == slot_s1.ctx.setup_version;
     update_use_s1 = read_valid_s1 && read_live_s1 && read_update_s1;
     update_due_s1 = sched_block.index == update_slot_entry_s1.target_block;
-    update_missed_s1 = update_use_s1 && generation_match &&
-        (sched_block.index > update_slot_entry_s1.target_block);
+    reached = block_reached(sched_block.index, update_slot_entry_s1.target_block);
+    update_missed_s1 = update_use_s1 && generation_match && reached && !update_due_s1;
     update_carr_s1   = update_slot_entry_s1.carr_freq_valid &&
         (version_match || !slot_s1.ctx.commit_wrote_carr);
     update_step_s1   = update_slot_entry_s1.cycle_step_valid &&
         (version_match || !slot_s1.ctx.commit_wrote_carr);
     update_rate_s1   = update_slot_entry_s1.code_rate_valid &&
         (version_match || !slot_s1.ctx.commit_wrote_rate);
-    prep_update_clear = update_use_s1 && (!generation_match || update_due_s1 || update_missed_s1);
+    prep_update_clear = update_use_s1 && (!generation_match || reached);
     update_use_s1 = update_use_s1 && generation_match && update_due_s1;
   end
 
@@ -237,27 +271,56 @@ module csl_slot_prep
     logic live;
     logic generation_match;
     logic due;
+    logic reached;
     live = read_valid_s1 && read_live_s1 && read_align_s1;
     generation_match = align_slot_entry_s1.generation == read_generation_s1;
     due = sched_block.index == align_slot_entry_s1.target_block;
-    align_missed_s1 = live && generation_match &&
-        (sched_block.index > align_slot_entry_s1.target_block);
+    reached = block_reached(sched_block.index, align_slot_entry_s1.target_block);
+    align_missed_s1 = live && generation_match && reached && !due;
     // Only a running channel has a generator state to take the entry
     align_use_s1 = live && generation_match && due && align_slot_entry_s1.align.valid &&
         ((slot_s1.state == CSL_CH_RUNNING) || (slot_s1.state == CSL_CH_STOPPING));
-    prep_align_clear = live && (!generation_match || due || align_missed_s1);
+    // Due or missed, the entry is used up once its block is reached
+    prep_align_clear = live && (!generation_match || reached);
   end
 
   // The words go straight to their register file, which the marker reads later
-  always_comb begin
-    prep_cfg_mask = '0;
-    for (int word = 0; word < CSL_LOOP_WORDS; word++) begin
-      prep_cfg_mask.loop_cfg[word] = {32{read_mask_s1[CSL_FIELD_LOOP+word]}};
+  assign words_masked_s1 = {
+    read_mask_s1[CSL_FIELD_SYNC], read_mask_s1[CSL_FIELD_LOOP+:CSL_LOOP_WORDS]
+  };
+  assign prep_cfg_write = read_valid_s1 && read_apply_s1 && (words_masked_s1 != '0);
+
+  // Word-file write mask: the written fields of an apply, and all ones in
+  // every other cycle so that a start writes whole words. Each mask bit
+  // reaches both macro rows of the file, so one gate per field would drive
+  // 64 macro pins. We register the field mask in the read cycle as one equal
+  // copy per MASK_GROUP bits, so each mask gate drives eight pins. The apply
+  // decision comes late from the command checks, so it goes to one flop of
+  // its own and joins the copies after their flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_apply_s1 <= 1'b0;
+    end else begin
+      words_apply_s1 <= sched_slot_valid && life_read_apply && ({
+        commit_read_mask[CSL_FIELD_SYNC], commit_read_mask[CSL_FIELD_LOOP+:CSL_LOOP_WORDS]
+      } != '0);
     end
-    prep_cfg_mask.sync_cfg = {CSL_SYNC_CFG_W{read_mask_s1[CSL_FIELD_SYNC]}};
   end
 
-  assign prep_cfg_write = read_valid_s1 && read_apply_s1 && (prep_cfg_mask != '0);
+  for (genvar copy = 0; copy < MASK_COPIES; copy++) begin : g_write_mask
+    localparam int unsigned FIELD = (copy * MASK_GROUP < LOOP_W) ?
+        CSL_FIELD_LOOP + copy * MASK_GROUP / LOOP_WORD_W : CSL_FIELD_SYNC;
+
+    // Loaded in every cycle to keep the slot valid off this path. The copies
+    // are read only with words_apply_s1, which a slot's own cycle sets.
+    always_ff @(posedge clk) begin
+      write_mask[copy] <= commit_read_mask[FIELD];
+    end
+
+    assign prep_cfg_mask[copy*MASK_GROUP+:MASK_GROUP] =
+        {MASK_GROUP{!words_apply_s1 || write_mask[copy]}};
+  end
+
   assign prep_cfg_channel = read_channel_s1;
   assign prep_cfg_words.loop_cfg = commit_slot_fields_s1.loop_cfg;
   assign prep_cfg_words.sync_cfg = commit_slot_fields_s1.sync_cfg;
@@ -284,7 +347,7 @@ module csl_slot_prep
     end
   end
 
-  // Frequency, rate, interval count and the low phase word
+  // Update and alignment entries into stage 2
   always_ff @(posedge clk) begin
     slot_s2              <= slot_s1;
     update_freq_s2       <= update_slot_entry_s1.carr_freq;
@@ -326,20 +389,20 @@ module csl_slot_prep
     step_sign_s4    <= cycle_step_s3[15];
     cycles_carry_s4 <= 1'b0;
     if (step_s3) begin
-      {cycles_carry_s4, slot_s4.ctx.carr_cycles[CYCLES_SPLIT-1:0]} <=
-          {1'b0, slot_s3.ctx.carr_cycles[CYCLES_SPLIT-1:0]} +
-          {1'b0, {(CYCLES_SPLIT - 16) {cycle_step_s3[15]}}, cycle_step_s3} +
-          (CYCLES_SPLIT + 1)'(phase_carry_s3);
+      {cycles_carry_s4, slot_s4.ctx.carr_cycles[CSL_CYCLES_SPLIT-1:0]} <=
+          {1'b0, slot_s3.ctx.carr_cycles[CSL_CYCLES_SPLIT-1:0]} +
+          {1'b0, {(CSL_CYCLES_SPLIT - 16) {cycle_step_s3[15]}}, cycle_step_s3} +
+          (CSL_CYCLES_SPLIT + 1)'(phase_carry_s3);
     end
   end
 
   always_ff @(posedge clk) begin
     slot_s5 <= slot_s4;
     if (step_s4) begin
-      slot_s5.ctx.carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT] <=
-          slot_s4.ctx.carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT] +
-          {(CSL_CYCLES_W - CYCLES_SPLIT) {step_sign_s4}} +
-          (CSL_CYCLES_W - CYCLES_SPLIT)'(cycles_carry_s4);
+      slot_s5.ctx.carr_cycles[CSL_CYCLES_W-1:CSL_CYCLES_SPLIT] <=
+          slot_s4.ctx.carr_cycles[CSL_CYCLES_W-1:CSL_CYCLES_SPLIT] +
+          {(CSL_CYCLES_W - CSL_CYCLES_SPLIT) {step_sign_s4}} +
+          (CSL_CYCLES_W - CSL_CYCLES_SPLIT)'(cycles_carry_s4);
     end
   end
 

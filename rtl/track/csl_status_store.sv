@@ -1,8 +1,8 @@
 // Loop status of every channel, in effect from its update's target block.
 // Stage 1 writes the status of a merged update and a start clears it. The
-// measurement copy keeps the residual and the low target block bits, the host
-// copy only C/N0 and flags, and a reset flop per channel makes a channel read
-// zero until its first status after a start.
+// measurement copy keeps the whole status and the low target block bits, the
+// host copy only C/N0 and flags, and a reset flop per channel makes a channel
+// read zero until its first status after a start.
 module csl_status_store
   import csl_pkg::*;
 (
