@@ -19,9 +19,14 @@ module csl_codegen_chk
     input csl_codegen_state_t state_s4,
     input csl_codegen_state_t state_next_s4,
     input csl_codegen_chip_t [CSL_CODEGEN_STEPS-1:0] chips_all_s3,
+    input csl_slot_setup_t step_setup[CSL_CODEGEN_STEPS],
+    input csl_codegen_gen_t gen_step_in[CSL_CODEGEN_STEPS],
+    input logic epoch_end_ahead[CSL_CODEGEN_STEPS],
+    input logic [1:0] reload_ahead[CSL_CODEGEN_STEPS],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic codegen_mem_read,
     input logic valid_s1,
+    input logic valid_s2,
     input logic valid_s3,
     input logic valid_s4,
     input logic active_in,
@@ -57,6 +62,32 @@ module csl_codegen_chk
   assign len_s4 = SPAN_W'(slot_s4.setup.code_len);
   assign window_gap_s4 = SPAN_W'(slot_s4.ctx.code_chip) + SPAN_W'(8) -
       SPAN_W'(state_next_s4.advance) - SPAN_W'(state_next_s4.gen.chip);
+
+  // Look-ahead of the second steps in stages 2 and 3 against their own
+  // compares
+  logic [1:0] ahead_ok;
+
+  always_comb begin
+    for (int unsigned pair = 0; pair < 2; pair++) begin
+      int unsigned step;
+      logic        agree;
+      step  = 2 * pair + 3;
+      agree = epoch_end_ahead[step-1] == (gen_step_in[step].chip == step_setup[step].code_len);
+      for (int unsigned g = 0; g < 2; g++) begin
+        if (reload_ahead[step-1][g] != ((step_setup[step].lfsr[g].short_len != '0) &&
+                                        (gen_step_in[step].left[g] == CSL_SHORT_W'(1)))) begin
+          agree = 1'b0;
+        end
+      end
+      ahead_ok[pair] = agree;
+    end
+  end
+
+  stage_2_ahead_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> ahead_ok[0]);
+
+  stage_3_ahead_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s2 |-> ahead_ok[1]);
 
   // Memory reads
   one_read_per_slot :
@@ -133,8 +164,13 @@ bind csl_codegen_stage csl_codegen_chk u_csl_codegen_chk (
     .state_s4        (state_s4),
     .state_next_s4   (state_next_s4),
     .chips_all_s3    (chips_all_s3),
+    .step_setup      (step_setup),
+    .gen_step_in     (gen_step_in),
+    .epoch_end_ahead (epoch_end_ahead),
+    .reload_ahead    (reload_ahead),
     .codegen_mem_read(codegen_mem_read),
     .valid_s1        (valid_s1),
+    .valid_s2        (valid_s2),
     .valid_s3        (valid_s3),
     .valid_s4        (valid_s4),
     .active_in       (active_in),

@@ -1,12 +1,12 @@
 // Code generator stage of the slot pipeline. We keep a window of nine finished
 // pilot and data chips (positions -1 to 7 around the block's first prompt
 // chip) in ctx.codegen, shift in the chips that the previous block advanced,
-// two generator steps per pipeline stage (the eighth beside the window
-// shift), and pick each correlator's replica
-// from the window. Memory codes keep the word of the next chip and the
-// epoch's first word, so one fetch per slot covers a word crossing. Before
-// the arm epoch an early correlator can reach chip 0, which we place into the
-// block's window without arming.
+// and pick each correlator's replica from the window. The generator steps run
+// two per stage in stages 1 to 3, the seventh in stage 4 and the eighth in
+// stage 5 beside the window shift. Memory codes keep the word of the next
+// chip and the epoch's first word, so one fetch per slot covers a word
+// crossing. Before the arm epoch an early correlator can reach chip 0, which
+// we place into the block's window without arming.
 module csl_codegen_stage
   import csl_pkg::*;
   import csl_codegen_pkg::*;
@@ -28,15 +28,22 @@ module csl_codegen_stage
 
   typedef logic [CSL_CODEGEN_STEPS_W-1:0] steps_t;
   typedef logic [CSL_CODEGEN_ADVANCE_W-1:0] advance_t;
+  // Stage 4 looks up the secondary bits of the first six chips and resolves
+  // the first seven, so only those are carried to it
+  localparam int unsigned LOOKED_UP = STEPS - 2;
+  localparam int unsigned RESOLVED = STEPS - 1;
+
   typedef csl_codegen_chip_t [STEPS-1:0] chips_t;
+  typedef csl_codegen_chip_t [LOOKED_UP-1:0] early_chips_t;
   typedef csl_chip_t [STEPS-1:0] values_t;
+  typedef csl_chip_t [RESOLVED-1:0] early_values_t;
 
   typedef struct packed {
     logic [CSL_SEC_INDEX_W-1:0] pilot;
     logic [CSL_SEC_INDEX_W-1:0] data;
   } sec_index_t;
 
-  typedef sec_index_t [STEPS-1:0] sec_indexes_t;
+  typedef sec_index_t [LOOKED_UP-1:0] sec_indexes_t;
 
   // Pipeline registers
   logic                                     valid_s1;
@@ -90,14 +97,14 @@ module csl_codegen_stage
   csl_word_sel_e                            word_sel_s2;
   csl_word_sel_e                            word_sel_s3;
   csl_word_sel_e                            word_sel_s4;
-  chips_t                                   chips_s1;
-  chips_t                                   chips_s2;
-  chips_t                                   chips_s3;
+  early_chips_t                             chips_s1;
+  early_chips_t                             chips_s2;
+  early_chips_t                             chips_s3;
   sec_indexes_t                             sec_index_s1;
   sec_indexes_t                             sec_index_s2;
   sec_indexes_t                             sec_index_s3;
-  values_t                                  pilot_s4;
-  values_t                                  data_s4;
+  early_values_t                            pilot_s4;
+  early_values_t                            data_s4;
   logic               [CSL_CODE_DATA_W-1:0] fetched_s4;
 
   // Stage 1 decode
@@ -116,9 +123,7 @@ module csl_codegen_stage
   logic                                     frac_carry_in;
 
   assign state_in = csl_codegen_state_t'(slot_in.ctx.codegen);
-  assign active_in = slot_in.valid && ((slot_in.state == CSL_CH_WAIT_EPOCH) ||
-                                       (slot_in.state == CSL_CH_RUNNING) ||
-                                       (slot_in.state == CSL_CH_STOPPING));
+  assign active_in = slot_in.valid && csl_ch_started(slot_in.state);
   assign arm_in = active_in && !state_in.armed && (slot_in.state == CSL_CH_WAIT_EPOCH) &&
       slot_in.nco.epoch_valid;
   assign rel_epoch_in = slot_in.nco.code_pos[slot_in.nco.epoch_sample].rel_chip;
@@ -218,7 +223,7 @@ module csl_codegen_stage
     end
   end
 
-  // Generator steps, two per stage
+  // Generator steps, two per stage up to stage 3, then one per stage
   csl_codegen_gen_t              gen_step_in      [STEPS];
   csl_codegen_gen_t              gen_step_out     [STEPS];
   csl_word_sel_e                 word_sel_step_in [STEPS];
@@ -281,17 +286,44 @@ module csl_codegen_stage
   assign step_count[6] = steps_s3;
   assign step_count[7] = steps_s4;
 
+  // The second steps of stages 2 and 3 take their epoch end and short
+  // reloads from the first, because the count decrement and chip increment
+  // ahead of their own compares missed the clock.
+  // Read only from the first steps of stages 2 and 3
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       epoch_end_ahead[STEPS];
+  logic [1:0] reload_ahead   [STEPS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar step = 0; step < STEPS; step++) begin : g_step
+    localparam bit GIVEN = (step == 3) || (step == 5);
+
+    logic       epoch_end_given;
+    logic [1:0] reload_given;
+
+    if (GIVEN) begin : g_given
+      assign epoch_end_given = epoch_end_ahead[step-1];
+      assign reload_given    = reload_ahead[step-1];
+    end else begin : g_alone
+      assign epoch_end_given = 1'b0;
+      assign reload_given    = '0;
+    end
+
     csl_codegen_step #(
-        .PREMASKED(step >= 2)
+        .PREMASKED(step >= 2),
+        .GIVEN    (GIVEN)
     ) u_step (
-        .setup       (step_setup[step]),
-        .enable      (steps_t'(step) < step_count[step]),
-        .gen_in      (gen_step_in[step]),
-        .word_sel_in (word_sel_step_in[step]),
-        .gen_out     (gen_step_out[step]),
-        .word_sel_out(word_sel_step_out[step]),
-        .chip_out    (chip_chain[step])
+        .setup          (step_setup[step]),
+        .enable         (steps_t'(step) < step_count[step]),
+        .gen_in         (gen_step_in[step]),
+        .word_sel_in    (word_sel_step_in[step]),
+        .epoch_end_in   (epoch_end_given),
+        .reload_in      (reload_given),
+        .gen_out        (gen_step_out[step]),
+        .word_sel_out   (word_sel_step_out[step]),
+        .chip_out       (chip_chain[step]),
+        .epoch_end_ahead(epoch_end_ahead[step]),
+        .reload_ahead   (reload_ahead[step])
     );
   end
 
@@ -421,9 +453,9 @@ module csl_codegen_stage
     data_primary = data_mem ? word[data_bit] : chip.data_lfsr;
 
     pilot = '0;
-    if (chip.pilot_own) pilot = (pilot_primary ^ chip.pilot_sec) ? CSL_CODEGEN_MINUS : CSL_CODEGEN_PLUS;
+    if (chip.pilot_own) pilot = (pilot_primary ^ chip.pilot_sec) ? CSL_CHIP_MINUS : CSL_CHIP_PLUS;
     data = '0;
-    if (chip.data_own) data = (data_primary ^ chip.data_sec) ? CSL_CODEGEN_MINUS : CSL_CODEGEN_PLUS;
+    if (chip.data_own) data = (data_primary ^ chip.data_sec) ? CSL_CHIP_MINUS : CSL_CHIP_PLUS;
     return {pilot, data};
   endfunction
 
@@ -437,8 +469,8 @@ module csl_codegen_stage
   csl_codegen_state_t                       state_s3;
   /* verilator lint_on UNUSEDSIGNAL */
   logic               [CSL_CODE_DATA_W-1:0] first_word_s3;
-  values_t                                  pilot_values_s3;
-  values_t                                  data_values_s3;
+  early_values_t                            pilot_values_s3;
+  early_values_t                            data_values_s3;
 
   assign state_s3 = csl_codegen_state_t'(slot_s3.ctx.codegen);
   assign first_word_s3 = (arm_s3 || preview_s3) ? mem_codegen_data : state_s3.first_word;
@@ -448,8 +480,9 @@ module csl_codegen_stage
   // registered indexes and not in their steps, because the 128-way select
   // loaded each index bit of the generator chain with some 70 gates.
   always_comb begin
-    chips_all_s3 = chips_s3;
-    for (int unsigned step = 0; step < STEPS - 2; step++) begin
+    chips_all_s3 = '0;
+    chips_all_s3[LOOKED_UP-1:0] = chips_s3;
+    for (int unsigned step = 0; step < LOOKED_UP; step++) begin
       chips_all_s3[step].pilot_sec = (slot_s3.setup.sec_pilot_len != '0) &&
           slot_s3.setup.sec_pilot[sec_index_s3[step].pilot];
       chips_all_s3[step].data_sec = (slot_s3.setup.sec_data_len != '0) &&
@@ -458,7 +491,7 @@ module csl_codegen_stage
     chips_all_s3[6] = chip_chain[6];
   end
 
-  for (genvar step = 0; step < STEPS - 1; step++) begin : g_resolve
+  for (genvar step = 0; step < RESOLVED; step++) begin : g_resolve
     assign {pilot_values_s3[step], data_values_s3[step]} = resolve(
         chips_all_s3[step],
         mem_codegen_data,
@@ -468,9 +501,6 @@ module csl_codegen_stage
         slot_s3.setup.data_mem
     );
   end
-
-  assign pilot_values_s3[STEPS-1] = '0;
-  assign data_values_s3[STEPS-1]  = '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -514,8 +544,8 @@ module csl_codegen_stage
   always_comb begin
     logic [CSL_CODE_DATA_W-1:0] first_word;
     first_word = (arm_s4 || preview_s4) ? fetched_s4 : state_s4.first_word;
-    pilot_all_s4 = pilot_s4;
-    data_all_s4 = data_s4;
+    pilot_all_s4[RESOLVED-1:0] = pilot_s4;
+    data_all_s4[RESOLVED-1:0] = data_s4;
     {pilot_all_s4[STEPS-1], data_all_s4[STEPS-1]} = resolve(
         chip_chain[STEPS-1], fetched_s4, first_word, state_s4.word, slot_s4.setup.pilot_mem,
         slot_s4.setup.data_mem

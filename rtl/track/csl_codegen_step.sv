@@ -1,24 +1,35 @@
 // One chip of the code generator: outputs of the current LFSR states, then
 // the step of both LFSRs, the epoch chip index and the secondary indices.
-// With enable low the position passes through and the chip is marked invalid.
+// With enable low the position passes through, and csl_codegen_stage drops
+// the chip by its step count. A premasked step also works out the epoch end
+// and short reloads of the step after it, which that step can take as given.
 module csl_codegen_step
   import csl_pkg::*;
   import csl_codegen_pkg::*;
 #(
     // Set when the LFSR words of the setup are already cut to their stages
     // and code_len holds the last chip index, code_len - 1
-    parameter bit PREMASKED = 1'b0
+    parameter bit PREMASKED = 1'b0,
+    // Set when epoch_end_in and reload_in come from the step before
+    parameter bit GIVEN = 1'b0
 ) (
     // The correlator and interval fields of the setup are not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  csl_slot_setup_t   setup,
+    input  csl_slot_setup_t         setup,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic              enable,
-    input  csl_codegen_gen_t  gen_in,
-    input  csl_word_sel_e     word_sel_in,
-    output csl_codegen_gen_t  gen_out,
-    output csl_word_sel_e     word_sel_out,
-    output csl_codegen_chip_t chip_out
+    input  logic                    enable,
+    input  csl_codegen_gen_t        gen_in,
+    input  csl_word_sel_e           word_sel_in,
+    // Read only by a step with GIVEN set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                    epoch_end_in,
+    input  logic              [1:0] reload_in,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output csl_codegen_gen_t        gen_out,
+    output csl_word_sel_e           word_sel_out,
+    output csl_codegen_chip_t       chip_out,
+    output logic                    epoch_end_ahead,
+    output logic              [1:0] reload_ahead
 );
 
   logic             [                1:0] own;
@@ -44,11 +55,17 @@ module csl_codegen_step
   assign word_end = dual ? (number[3:0] == 4'hF) : (number[4:0] == 5'h1F);
   assign chip_next = gen_in.chip + CSL_CHIP_W'(1);
 
-  // A premasked setup keeps the increment off the chain of steps
-  if (PREMASKED) begin : g_last_given
+  // A premasked setup keeps the increment off the chain of steps. Without
+  // it we test chip + 1 == code_len bit by bit, with the carry into each bit
+  // taken from the bit below, so neither an increment nor a decrement of
+  // code_len sits ahead of the compare.
+  if (GIVEN) begin : g_end_given
+    assign epoch_end = epoch_end_in;
+  end else if (PREMASKED) begin : g_last_given
     assign epoch_end = gen_in.chip == setup.code_len;
   end else begin : g_last_counted
-    assign epoch_end = chip_next == setup.code_len;
+    assign epoch_end = (gen_in.chip ^ setup.code_len) ==
+        {gen_in.chip[CSL_CHIP_W-2:0] & ~setup.code_len[CSL_CHIP_W-2:0], 1'b1};
   end
 
   // LFSR outputs and steps
@@ -77,7 +94,29 @@ module csl_codegen_step
       end
     end
 
-    assign short_reload = (setup.lfsr[g].short_len != '0) && (gen_in.left[g] == CSL_SHORT_W'(1));
+    if (GIVEN) begin : g_reload_given
+      assign short_reload = reload_in[g];
+    end else begin : g_reload_counted
+      assign short_reload = (setup.lfsr[g].short_len != '0) && (gen_in.left[g] == CSL_SHORT_W'(1));
+    end
+
+    // Reload of the next step, from compares on this step's count so that
+    // the decrement stays off the next step's select
+    logic left_one_next;
+
+    always_comb begin
+      if (!enable) begin
+        left_one_next = gen_in.left[g] == CSL_SHORT_W'(1);
+      end else if ((epoch_end && setup.lfsr[g].epoch_reset) || (own[g] && short_reload)) begin
+        left_one_next = setup.lfsr[g].short_len == CSL_SHORT_W'(1);
+      end else if (own[g]) begin
+        left_one_next = gen_in.left[g] == CSL_SHORT_W'(2);
+      end else begin
+        left_one_next = gen_in.left[g] == CSL_SHORT_W'(1);
+      end
+    end
+
+    assign reload_ahead[g] = (setup.lfsr[g].short_len != '0) && left_one_next;
 
     always_comb begin
       gen_stepped.lfsr[g] = state;
@@ -128,6 +167,17 @@ module csl_codegen_step
 
   // Outputs
   assign gen_out = enable ? gen_stepped : gen_in;
+
+  // Epoch end of the next step, valid for a premasked setup only
+  always_comb begin
+    if (!enable) begin
+      epoch_end_ahead = epoch_end;
+    end else if (epoch_end) begin
+      epoch_end_ahead = setup.code_len == '0;
+    end else begin
+      epoch_end_ahead = chip_next == setup.code_len;
+    end
+  end
 
   always_comb begin
     word_sel_out = word_sel_in;
