@@ -15,8 +15,7 @@ module csl_nco_chk
 );
 
   function automatic logic running_state(input logic valid, input csl_ch_state_e state);
-    return valid && ((state == CSL_CH_WAIT_EPOCH) || (state == CSL_CH_RUNNING) ||
-                     (state == CSL_CH_STOPPING));
+    return valid && csl_ch_started(state);
   endfunction
 
   logic [CSL_BLOCK_SAMPLES-1:0] rel_in_range;

@@ -14,8 +14,7 @@ module csl_nco_stage
 );
 
   localparam int unsigned POINTS = CSL_BLOCK_SAMPLES + 1;
-  localparam int unsigned CYCLES_SPLIT = 20;
-  localparam int unsigned CYCLES_HIGH_W = CSL_CYCLES_W - CYCLES_SPLIT;
+  localparam int unsigned CYCLES_HIGH_W = CSL_CYCLES_W - CSL_CYCLES_SPLIT;
 
   // k * F and k * R both fit 38-bit signed, with F sign-extended and R not
   localparam int unsigned WIDE_W = 38;
@@ -96,12 +95,10 @@ module csl_nco_stage
   wide_t                       rate_in;
   logic      [ CSL_CHIP_W-1:0] left_in;
 
-  assign active_in = slot_in.valid && ((slot_in.state == CSL_CH_WAIT_EPOCH) ||
-                                       (slot_in.state == CSL_CH_RUNNING) ||
-                                       (slot_in.state == CSL_CH_STOPPING));
-  assign freq_in = WIDE_W'(signed'(slot_in.ctx.carr_freq));
-  assign rate_in = WIDE_W'(slot_in.ctx.code_rate);
-  assign left_in = slot_in.setup.code_len - slot_in.ctx.code_chip;
+  assign active_in = slot_in.valid && csl_ch_started(slot_in.state);
+  assign freq_in   = WIDE_W'(signed'(slot_in.ctx.carr_freq));
+  assign rate_in   = WIDE_W'(slot_in.ctx.code_rate);
+  assign left_in   = slot_in.setup.code_len - slot_in.ctx.code_chip;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,8 +217,8 @@ module csl_nco_stage
   csl_nco_res_t                          nco_s3;
   csl_ctx_t                              ctx_next_s3;
   csl_slot_t                             slot_next_s3;
-  logic         [      CYCLES_SPLIT:0]   next_low_s3;
-  logic         [      CYCLES_SPLIT:0]   meas_low_s3;
+  logic         [    CSL_CYCLES_SPLIT:0] next_low_s3;
+  logic         [    CSL_CYCLES_SPLIT:0] meas_low_s3;
 
   // A crossing of the epoch shows as rel_k reaching the chips left in it
   always_comb begin
@@ -260,7 +257,7 @@ module csl_nco_stage
     if (slot_s3.strobe.valid) begin
       nco_s3.meas_carr_phase = phase_s3[strobe_sample_s3];
       nco_s3.meas_carr_cycles = slot_s3.ctx.carr_cycles;
-      nco_s3.meas_carr_cycles[CYCLES_SPLIT-1:0] = meas_low_s3[CYCLES_SPLIT-1:0];
+      nco_s3.meas_carr_cycles[CSL_CYCLES_SPLIT-1:0] = meas_low_s3[CSL_CYCLES_SPLIT-1:0];
       nco_s3.meas_code_frac = frac_s3[strobe_sample_s3];
       nco_s3.meas_code_chip = hit_s3[{1'b0, strobe_sample_s3}] ?
           CSL_CHIP_W'(strobe_rel_s3 - left_s3) :
@@ -272,21 +269,22 @@ module csl_nco_stage
   end
 
   // Low halves of the cycle counts, the carry out goes on to stage 5
-  function automatic logic [CYCLES_SPLIT:0] low_sum(logic [CYCLES_SPLIT-1:0] low, carry_t carry);
-    return {1'b0, low} + {1'b0, CYCLES_SPLIT'(signed'(carry))};
+  function automatic logic [CSL_CYCLES_SPLIT:0] low_sum(logic [CSL_CYCLES_SPLIT-1:0] low,
+                                                        carry_t carry);
+    return {1'b0, low} + {1'b0, CSL_CYCLES_SPLIT'(signed'(carry))};
   endfunction
 
   assign next_low_s3 = low_sum(
-      slot_s3.ctx.carr_cycles[CYCLES_SPLIT-1:0], carry_s3[CSL_BLOCK_SAMPLES]
+      slot_s3.ctx.carr_cycles[CSL_CYCLES_SPLIT-1:0], carry_s3[CSL_BLOCK_SAMPLES]
   );
   assign meas_low_s3 = low_sum(
-      slot_s3.ctx.carr_cycles[CYCLES_SPLIT-1:0], carry_s3[strobe_sample_s3]
+      slot_s3.ctx.carr_cycles[CSL_CYCLES_SPLIT-1:0], carry_s3[strobe_sample_s3]
   );
 
   always_comb begin
     ctx_next_s3 = slot_s3.ctx;
     ctx_next_s3.carr_phase = phase_s3[CSL_BLOCK_SAMPLES];
-    ctx_next_s3.carr_cycles[CYCLES_SPLIT-1:0] = next_low_s3[CYCLES_SPLIT-1:0];
+    ctx_next_s3.carr_cycles[CSL_CYCLES_SPLIT-1:0] = next_low_s3[CSL_CYCLES_SPLIT-1:0];
     ctx_next_s3.code_frac = frac_s3[CSL_BLOCK_SAMPLES];
     ctx_next_s3.code_chip      = hit_s3[CSL_BLOCK_SAMPLES] ?
         CSL_CHIP_W'(rel_s3[CSL_BLOCK_SAMPLES] - left_s3) :
@@ -331,10 +329,10 @@ module csl_nco_stage
       slot_s4        <= slot_next_s3;
       next_adjust_s4 <= active_s3;
       next_sign_s4   <= carry_s3[CSL_BLOCK_SAMPLES][CARRY_W-1];
-      next_carry_s4  <= next_low_s3[CYCLES_SPLIT];
+      next_carry_s4  <= next_low_s3[CSL_CYCLES_SPLIT];
       meas_adjust_s4 <= active_s3 && slot_s3.strobe.valid;
       meas_sign_s4   <= carry_s3[strobe_sample_s3][CARRY_W-1];
-      meas_carry_s4  <= meas_low_s3[CYCLES_SPLIT];
+      meas_carry_s4  <= meas_low_s3[CSL_CYCLES_SPLIT];
     end
   end
 
@@ -358,13 +356,13 @@ module csl_nco_stage
     if (valid_s4) begin
       slot_s5 <= slot_s4;
       if (next_adjust_s4) begin
-        slot_s5.ctx.carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT] <=
-            high_sum(slot_s4.ctx.carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT], next_sign_s4,
+        slot_s5.ctx.carr_cycles[CSL_CYCLES_W-1:CSL_CYCLES_SPLIT] <=
+            high_sum(slot_s4.ctx.carr_cycles[CSL_CYCLES_W-1:CSL_CYCLES_SPLIT], next_sign_s4,
                      next_carry_s4);
       end
       if (meas_adjust_s4) begin
-        slot_s5.nco.meas_carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT] <=
-            high_sum(slot_s4.nco.meas_carr_cycles[CSL_CYCLES_W-1:CYCLES_SPLIT], meas_sign_s4,
+        slot_s5.nco.meas_carr_cycles[CSL_CYCLES_W-1:CSL_CYCLES_SPLIT] <=
+            high_sum(slot_s4.nco.meas_carr_cycles[CSL_CYCLES_W-1:CSL_CYCLES_SPLIT], meas_sign_s4,
                      meas_carry_s4);
       end
     end
