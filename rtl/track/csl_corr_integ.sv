@@ -13,7 +13,10 @@ module csl_corr_integ
 (
     input logic clk,
     input logic rst_n,
+    // The strobe, code position and NCO measurement fields stop here
+    /* verilator lint_off UNUSEDSIGNAL */
     input csl_slot_t slot_in,
+    /* verilator lint_on UNUSEDSIGNAL */
     output csl_slot_t slot_out,
 
     // Loop and dump-side words, read a cycle ahead of the queue entry
@@ -76,10 +79,61 @@ module csl_corr_integ
     mask_new_s0 = (boundary && !plan_s0.last) ? (~before_epoch & ~slot_in.block.blank) : '0;
   end
 
+  // Slot fields that a later stage, the writeback or the queue entry reads
+  typedef struct packed {
+    logic                          active;
+    logic [CSL_CHANNEL_W-1:0]      channel;
+    csl_ch_state_e                 state;
+    logic [CSL_GENERATION_W-1:0]   generation;
+    logic                          start_apply;
+    logic                          commit_apply;
+    logic [CSL_FIELDS-1:0]         commit_mask;
+    logic [CSL_BLOCK_INDEX_W-1:0]  block_index;
+    logic                          epoch_valid;
+    logic [CSL_SAMPLE_INDEX_W-1:0] epoch_sample;
+    logic [CSL_PHASE_W-1:0]        epoch_phase;
+    csl_slot_setup_t               setup;
+    csl_ctx_t                      ctx;
+  } carry_t;
+
+  // Slot fields that leave the slice
+  typedef struct packed {
+    logic                        active;
+    logic [CSL_CHANNEL_W-1:0]    channel;
+    csl_ch_state_e               state;
+    logic [CSL_GENERATION_W-1:0] generation;
+    logic                        start_apply;
+    logic                        commit_apply;
+    logic                        epoch_valid;
+    logic                        interval_closed;
+    csl_slot_setup_t             setup;
+    csl_ctx_t                    ctx;
+  } writeback_t;
+
+  carry_t carry_s0;
+
+  always_comb begin
+    carry_s0.active       = slot_in.active;
+    carry_s0.channel      = slot_in.channel;
+    carry_s0.state        = slot_in.state;
+    carry_s0.generation   = slot_in.generation;
+    carry_s0.start_apply  = slot_in.start_apply;
+    carry_s0.commit_apply = slot_in.commit_apply;
+    carry_s0.commit_mask  = slot_in.commit_mask;
+    carry_s0.block_index  = slot_in.block.index;
+    carry_s0.epoch_valid  = slot_in.nco.epoch_valid;
+    carry_s0.epoch_sample = slot_in.nco.epoch_sample;
+    carry_s0.epoch_phase  = slot_in.nco.epoch_phase;
+    carry_s0.setup        = slot_in.setup;
+    carry_s0.ctx          = slot_in.ctx;
+  end
+
   // Slot pipeline
-  logic      [STAGES-1:0] valid_stage;
-  csl_slot_t              slot_stage  [STAGES-1];
-  plan_t                  plan_stage  [STAGES-1];
+  logic         [STAGES-1:0] valid_stage;
+  carry_t                    carry_stage [STAGES-1];
+  plan_t                     plan_stage  [STAGES-1];
+  csl_replica_t              replica_s1;
+  csl_replica_t              replica_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,16 +145,20 @@ module csl_corr_integ
 
   always_ff @(posedge clk) begin
     if (slot_in.valid) begin
-      slot_stage[0] <= slot_in;
-      plan_stage[0] <= plan_s0;
+      carry_stage[0] <= carry_s0;
+      plan_stage[0]  <= plan_s0;
+      replica_s1     <= slot_in.replica;
+    end
+    if (valid_stage[0]) begin
+      replica_s2 <= replica_s1;
     end
   end
 
   for (genvar s = 1; s < STAGES - 1; s++) begin : g_stage
     always_ff @(posedge clk) begin
       if (valid_stage[s-1]) begin
-        slot_stage[s] <= slot_stage[s-1];
-        plan_stage[s] <= plan_stage[s-1];
+        carry_stage[s] <= carry_stage[s-1];
+        plan_stage[s]  <= plan_stage[s-1];
       end
     end
   end
@@ -153,7 +211,7 @@ module csl_corr_integ
           .slot_valid_s4(valid_stage[3]),
           .slot_valid_s5(valid_stage[4]),
           .wipe_sum_s2(wipe_sum_i_s2),
-          .slot_replica_s2(slot_stage[1].replica[c]),
+          .slot_replica_s2(replica_s2[c]),
           .slot_mask_s2((g == 0) ? mask_old_s2 : mask_new_s2),
           .sum_segment_s6(sum_i_s6[g][c])
       );
@@ -165,7 +223,7 @@ module csl_corr_integ
           .slot_valid_s4(valid_stage[3]),
           .slot_valid_s5(valid_stage[4]),
           .wipe_sum_s2(wipe_sum_q_s2),
-          .slot_replica_s2(slot_stage[1].replica[c]),
+          .slot_replica_s2(replica_s2[c]),
           .slot_mask_s2((g == 0) ? mask_old_s2 : mask_new_s2),
           .sum_segment_s6(sum_q_s6[g][c])
       );
@@ -180,8 +238,8 @@ module csl_corr_integ
     if (valid_stage[5]) begin
       for (int g = 0; g < SEGMENTS; g++) begin
         for (int c = 0; c < CSL_CORRELATORS; c++) begin
-          round_i_s7[g][c] <= csl_corr_round(sum_i_s6[g][c], slot_stage[5].setup.sum_shift);
-          round_q_s7[g][c] <= csl_corr_round(sum_q_s6[g][c], slot_stage[5].setup.sum_shift);
+          round_i_s7[g][c] <= csl_corr_round(sum_i_s6[g][c], carry_stage[5].setup.sum_shift);
+          round_q_s7[g][c] <= csl_corr_round(sum_q_s6[g][c], carry_stage[5].setup.sum_shift);
         end
       end
     end
@@ -196,8 +254,8 @@ module csl_corr_integ
   always_ff @(posedge clk) begin
     if (valid_stage[6]) begin
       for (int c = 0; c < CSL_CORRELATORS; c++) begin
-        add_i_s8[c]  <= csl_corr_acc_add(slot_stage[6].ctx.acc[c].i, round_i_s7[0][c]);
-        add_q_s8[c]  <= csl_corr_acc_add(slot_stage[6].ctx.acc[c].q, round_q_s7[0][c]);
+        add_i_s8[c]  <= csl_corr_acc_add(carry_stage[6].ctx.acc[c].i, round_i_s7[0][c]);
+        add_q_s8[c]  <= csl_corr_acc_add(carry_stage[6].ctx.acc[c].q, round_q_s7[0][c]);
         open_i_s8[c] <= round_i_s7[1][c];
         open_q_s8[c] <= round_q_s7[1][c];
       end
@@ -205,10 +263,10 @@ module csl_corr_integ
   end
 
   // Context update and queue entry
-  csl_slot_t slot_held_s8;
-  csl_slot_t slot_update_s8;
+  carry_t carry_s8;
+  writeback_t writeback_s8;
   plan_t plan_s8;
-  csl_slot_t slot_s9;
+  writeback_t writeback_s9;
   csl_dump_t dump_s9;
   logic push_s9;
   csl_dump_t dump_s8;
@@ -222,13 +280,13 @@ module csl_corr_integ
   csl_sync_cfg_t sync_cfg_held_s8;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign slot_held_s8 = slot_stage[STAGES-2];
+  assign carry_s8 = carry_stage[STAGES-2];
   assign plan_s8 = plan_stage[STAGES-2];
-  assign codegen_held_s8 = csl_codegen_state_t'(slot_held_s8.ctx.codegen);
+  assign codegen_held_s8 = csl_codegen_state_t'(carry_s8.ctx.codegen);
   assign sync_cfg_held_s8 = csl_sync_cfg_t'(store_integ_cfg.sync_cfg);
 
   assign integ_cfg_read = valid_stage[STAGES-3];
-  assign integ_cfg_channel = slot_stage[STAGES-3].channel;
+  assign integ_cfg_channel = carry_stage[STAGES-3].channel;
 
   // An alignment waiting for this boundary takes effect in the interval it opens
   function automatic logic [CSL_CODEGEN_STATE_W-1:0] align_landed(
@@ -256,14 +314,21 @@ module csl_corr_integ
   always_comb begin
     csl_ctx_t ctx;
 
-    slot_update_s8 = slot_held_s8;
-    ctx = slot_update_s8.ctx;
-    slot_update_s8.interval_closed = plan_s8.close;
+    writeback_s8.active = carry_s8.active;
+    writeback_s8.channel = carry_s8.channel;
+    writeback_s8.state = carry_s8.state;
+    writeback_s8.generation = carry_s8.generation;
+    writeback_s8.start_apply = carry_s8.start_apply;
+    writeback_s8.commit_apply = carry_s8.commit_apply;
+    writeback_s8.epoch_valid = carry_s8.epoch_valid;
+    writeback_s8.interval_closed = plan_s8.close;
+    writeback_s8.setup = carry_s8.setup;
+    ctx = carry_s8.ctx;
 
     if (plan_s8.close || plan_s8.arm) begin
       ctx.acc = acc_open_s8;
       ctx.interval_count = '0;
-      ctx.start_phase = slot_update_s8.nco.epoch_phase;
+      ctx.start_phase = carry_s8.epoch_phase;
       ctx.boundary_seen = 1'b1;
     end else if (plan_s8.tracking) begin
       ctx.acc = acc_sum_s8;
@@ -272,7 +337,7 @@ module csl_corr_integ
       if (plan_s8.epoch) begin
         ctx.interval_count = plan_s8.count_next;
       end
-    end else if (slot_update_s8.state == CSL_CH_WAIT_EPOCH) begin
+    end else if (carry_s8.state == CSL_CH_WAIT_EPOCH) begin
       ctx.boundary_seen = 1'b0;
     end
 
@@ -282,56 +347,56 @@ module csl_corr_integ
       ctx.saturated = 1'b0;
       ctx.codegen = align_landed(ctx.codegen);
     end
-    slot_update_s8.ctx = ctx;
+    writeback_s8.ctx = ctx;
   end
 
   // A start names every field
   always_comb begin
     marker_s8 = '0;
-    marker_s8.mask = slot_held_s8.start_apply ? '1 : slot_held_s8.commit_mask;
+    marker_s8.mask = carry_s8.start_apply ? '1 : carry_s8.commit_mask;
     marker_s8.sync_cfg = store_integ_cfg.sync_cfg;
     marker_s8.loop_cfg = store_integ_cfg.loop_cfg;
   end
 
   always_comb begin
     dump_s8 = '0;
-    dump_s8.channel = slot_held_s8.channel;
-    dump_s8.generation = slot_held_s8.generation;
-    dump_s8.setup_version = slot_held_s8.ctx.setup_version;
-    dump_s8.carr_freq = slot_held_s8.ctx.carr_freq;
-    dump_s8.code_rate = slot_held_s8.ctx.code_rate;
-    dump_s8.interval_epochs = slot_held_s8.setup.interval_epochs;
-    dump_s8.one_bit = slot_held_s8.setup.one_bit;
-    dump_s8.align = slot_held_s8.setup.align;
+    dump_s8.channel = carry_s8.channel;
+    dump_s8.generation = carry_s8.generation;
+    dump_s8.setup_version = carry_s8.ctx.setup_version;
+    dump_s8.carr_freq = carry_s8.ctx.carr_freq;
+    dump_s8.code_rate = carry_s8.ctx.code_rate;
+    dump_s8.interval_epochs = carry_s8.setup.interval_epochs;
+    dump_s8.one_bit = carry_s8.setup.one_bit;
+    dump_s8.align = carry_s8.setup.align;
     dump_s8.aligned = codegen_held_s8.aligned;
     // The generator runs ahead of the prompt, so it has entered the epoch
     // that opens at the boundary and holds that epoch's secondary index
     if (sync_cfg_held_s8.use_data) begin
-      dump_s8.sec_code  = slot_held_s8.setup.sec_data;
-      dump_s8.sec_len   = slot_held_s8.setup.sec_data_len;
+      dump_s8.sec_code  = carry_s8.setup.sec_data;
+      dump_s8.sec_len   = carry_s8.setup.sec_data_len;
       dump_s8.sec_index = codegen_held_s8.gen.sec_data;
     end else begin
-      dump_s8.sec_code  = slot_held_s8.setup.sec_pilot;
-      dump_s8.sec_len   = slot_held_s8.setup.sec_pilot_len;
+      dump_s8.sec_code  = carry_s8.setup.sec_pilot;
+      dump_s8.sec_len   = carry_s8.setup.sec_pilot_len;
       dump_s8.sec_index = codegen_held_s8.gen.sec_pilot;
     end
 
     // The NCO stage has already moved the phase on to the next block
     if (plan_s8.marker) begin
-      dump_s8.start_marker = slot_held_s8.start_apply;
-      dump_s8.apply_marker = !slot_held_s8.start_apply;
-      dump_s8.boundary = {slot_held_s8.block.index, CSL_SAMPLE_INDEX_W'(0)};
-      dump_s8.start_phase = slot_held_s8.ctx.carr_phase -
-          (slot_held_s8.ctx.carr_freq << CSL_SAMPLE_INDEX_W);
+      dump_s8.start_marker = carry_s8.start_apply;
+      dump_s8.apply_marker = !carry_s8.start_apply;
+      dump_s8.boundary = {carry_s8.block_index, CSL_SAMPLE_INDEX_W'(0)};
+      dump_s8.start_phase = carry_s8.ctx.carr_phase -
+          (carry_s8.ctx.carr_freq << CSL_SAMPLE_INDEX_W);
       dump_s8.sums = marker_s8;
     end else begin
       dump_s8.last = plan_s8.last;
-      dump_s8.first = slot_held_s8.ctx.first_interval;
-      dump_s8.saturated = slot_held_s8.ctx.saturated || clipped_s8;
-      dump_s8.freq_committed = slot_held_s8.ctx.freq_committed;
-      dump_s8.boundary = {slot_held_s8.block.index, slot_held_s8.nco.epoch_sample};
+      dump_s8.first = carry_s8.ctx.first_interval;
+      dump_s8.saturated = carry_s8.ctx.saturated || clipped_s8;
+      dump_s8.freq_committed = carry_s8.ctx.freq_committed;
+      dump_s8.boundary = {carry_s8.block_index, carry_s8.epoch_sample};
       dump_s8.sums = acc_sum_s8;
-      dump_s8.start_phase = slot_held_s8.ctx.start_phase;
+      dump_s8.start_phase = carry_s8.ctx.start_phase;
     end
   end
 
@@ -345,15 +410,27 @@ module csl_corr_integ
 
   always_ff @(posedge clk) begin
     if (valid_stage[STAGES-2]) begin
-      slot_s9 <= slot_update_s8;
+      writeback_s9 <= writeback_s8;
       dump_s9 <= dump_s8;
     end
   end
 
-  // Slot valid comes from the reset chain, the payload flops are not reset
+  // Slot valid comes from the reset chain, the payload flops are not reset.
+  // Nothing past the slice reads the block, strobe, replica, commit mask or
+  // the NCO fields other than epoch_valid, so they are driven to zero.
   always_comb begin
-    slot_out = slot_s9;
-    slot_out.valid = valid_stage[STAGES-1];
+    slot_out                 = '0;
+    slot_out.valid           = valid_stage[STAGES-1];
+    slot_out.active          = writeback_s9.active;
+    slot_out.channel         = writeback_s9.channel;
+    slot_out.state           = writeback_s9.state;
+    slot_out.generation      = writeback_s9.generation;
+    slot_out.start_apply     = writeback_s9.start_apply;
+    slot_out.commit_apply    = writeback_s9.commit_apply;
+    slot_out.nco.epoch_valid = writeback_s9.epoch_valid;
+    slot_out.interval_closed = writeback_s9.interval_closed;
+    slot_out.setup           = writeback_s9.setup;
+    slot_out.ctx             = writeback_s9.ctx;
   end
 
   assign integ_queue_push = push_s9;

@@ -25,14 +25,14 @@ module csl_corr_sum
 
         term_even = '0;
         term_odd  = '0;
-        if (slot_mask_s2[2*p] && (slot_replica_s2[2*p] == CSL_CORR_CHIP_PLUS)) begin
+        if (slot_mask_s2[2*p] && (slot_replica_s2[2*p] == CSL_CHIP_PLUS)) begin
           term_even = CSL_CORR_PAIR_W'(wipe_sum_s2[2*p]);
-        end else if (slot_mask_s2[2*p] && (slot_replica_s2[2*p] == CSL_CORR_CHIP_MINUS)) begin
+        end else if (slot_mask_s2[2*p] && (slot_replica_s2[2*p] == CSL_CHIP_MINUS)) begin
           term_even = -CSL_CORR_PAIR_W'(wipe_sum_s2[2*p]);
         end
-        if (slot_mask_s2[2*p+1] && (slot_replica_s2[2*p+1] == CSL_CORR_CHIP_PLUS)) begin
+        if (slot_mask_s2[2*p+1] && (slot_replica_s2[2*p+1] == CSL_CHIP_PLUS)) begin
           term_odd = CSL_CORR_PAIR_W'(wipe_sum_s2[2*p+1]);
-        end else if (slot_mask_s2[2*p+1] && (slot_replica_s2[2*p+1] == CSL_CORR_CHIP_MINUS)) begin
+        end else if (slot_mask_s2[2*p+1] && (slot_replica_s2[2*p+1] == CSL_CHIP_MINUS)) begin
           term_odd = -CSL_CORR_PAIR_W'(wipe_sum_s2[2*p+1]);
         end
         pair_s3[p] <= term_even + term_odd;

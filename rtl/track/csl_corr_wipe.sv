@@ -18,38 +18,20 @@ module csl_corr_wipe
 
   localparam int unsigned STEP_W = CSL_CARR_TABLE_W - 2;
 
-  // Carrier table, first quadrant
-  function automatic csl_corr_carrier_t table_cos(input logic [STEP_W-1:0] step);
-    case (step)
-      3'd0: return 4'sd7;
-      3'd1: return 4'sd7;
-      3'd2: return 4'sd6;
-      3'd3: return 4'sd5;
-      3'd4: return 4'sd4;
-      3'd5: return 4'sd3;
-      3'd6: return 4'sd2;
-      default: return 4'sd1;
-    endcase
-  endfunction
-
-  function automatic csl_corr_carrier_t table_sin(input logic [STEP_W-1:0] step);
-    return table_cos(~step);
-  endfunction
-
   // Decode
-  csl_corr_sample_t  [CSL_BLOCK_SAMPLES-1:0] sample_i_s1;
-  csl_corr_sample_t  [CSL_BLOCK_SAMPLES-1:0] sample_q_s1;
-  csl_corr_carrier_t [CSL_BLOCK_SAMPLES-1:0] carrier_cos_s1;
-  csl_corr_carrier_t [CSL_BLOCK_SAMPLES-1:0] carrier_sin_s1;
+  csl_corr_sample_t [CSL_BLOCK_SAMPLES-1:0] sample_i_s1;
+  csl_corr_sample_t [CSL_BLOCK_SAMPLES-1:0] sample_q_s1;
+  csl_carrier_t [CSL_BLOCK_SAMPLES-1:0] carrier_cos_s1;
+  csl_carrier_t [CSL_BLOCK_SAMPLES-1:0] carrier_sin_s1;
 
   always_ff @(posedge clk) begin
     if (slot_valid_s0) begin
       for (int k = 0; k < CSL_BLOCK_SAMPLES; k++) begin
         logic [STEP_W-1:0] step;
-        csl_corr_carrier_t cos_value;
-        csl_corr_carrier_t sin_value;
-        csl_corr_carrier_t base_cos;
-        csl_corr_carrier_t base_sin;
+        csl_carrier_t cos_value;
+        csl_carrier_t sin_value;
+        csl_carrier_t base_cos;
+        csl_carrier_t base_sin;
         logic big_i;
         logic big_q;
 
@@ -59,8 +41,8 @@ module csl_corr_wipe
         sample_q_s1[k] <= slot_sign_q_s0[k] ? (big_q ? -3'sd3 : -3'sd1) : (big_q ? 3'sd3 : 3'sd1);
 
         step = slot_carr_index_s0[k][STEP_W-1:0];
-        base_cos = table_cos(step);
-        base_sin = table_sin(step);
+        base_cos = csl_carr_cos(step);
+        base_sin = csl_carr_sin(step);
         case (slot_carr_index_s0[k][CSL_CARR_TABLE_W-1-:2])
           2'd0: begin
             cos_value = base_cos;
@@ -82,8 +64,8 @@ module csl_corr_wipe
 
         // 1-bit mode keeps only the signs
         if (slot_one_bit_s0) begin
-          cos_value = cos_value[CSL_CORR_CARRIER_W-1] ? -4'sd1 : 4'sd1;
-          sin_value = sin_value[CSL_CORR_CARRIER_W-1] ? -4'sd1 : 4'sd1;
+          cos_value = cos_value[CSL_CARR_VALUE_W-1] ? -4'sd1 : 4'sd1;
+          sin_value = sin_value[CSL_CARR_VALUE_W-1] ? -4'sd1 : 4'sd1;
         end
         carrier_cos_s1[k] <= cos_value;
         carrier_sin_s1[k] <= sin_value;
@@ -91,7 +73,7 @@ module csl_corr_wipe
     end
   end
 
-  // Product with the conjugate replica
+  // Product with the conjugate carrier
   always_ff @(posedge clk) begin
     if (slot_valid_s1) begin
       for (int k = 0; k < CSL_BLOCK_SAMPLES; k++) begin
