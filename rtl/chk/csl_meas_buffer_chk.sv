@@ -59,7 +59,7 @@ bind csl_meas_buffer csl_meas_buffer_chk #(
     .clk                      (clk),
     .rst_n                    (rst_n),
     .write_entry              (write_s6),
-    .channel_entry            (channel_s6),
+    .channel_entry            (entry_s6.channel),
     .fill_count               (fill_count),
     .pop_count                (pop_count),
     .drained                  (drained),

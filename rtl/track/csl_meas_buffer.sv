@@ -31,38 +31,21 @@ module csl_meas_buffer
   localparam int unsigned COUNT_W = $clog2(CSL_CHANNELS + 1);
   localparam logic [COUNT_W-1:0] LAST_CHANNEL = COUNT_W'(CSL_CHANNELS - 1);
 
-  typedef struct packed {
-    logic [CSL_CHANNEL_W-1:0]    channel;
-    logic [CSL_GENERATION_W-1:0] generation;
-    csl_ch_state_e               state;
-    logic [CSL_FRAC_W-1:0]       code_frac;
-    logic [CSL_CHIP_W-1:0]       code_chip;
-    logic [CSL_EPOCH_W-1:0]      epoch_count;
-    logic [CSL_RATE_W-1:0]       code_rate;
-    logic [CSL_PHASE_W-1:0]      carr_phase;
-    logic [CSL_FREQ_W-1:0]       carr_freq;
-    logic [CSL_CYCLES_W-1:0]     carr_cycles;
-    logic [15:0]                 cn0;
-    logic [15:0]                 status;
-    logic [31:0]                 residual;
-  } entry_t;
-
   // Entry of the incoming slot
-  logic   slot_write_s0;
-  entry_t slot_entry_s0;
+  logic      slot_write_s0;
+  logic      measured_s0;
+  csl_meas_t slot_entry_s0;
+
+  assign measured_s0 = csl_ch_started(slot_in.state);
 
   always_comb begin
-    logic measured;
-
-    measured = (slot_in.state == CSL_CH_WAIT_EPOCH) || (slot_in.state == CSL_CH_RUNNING) ||
-        (slot_in.state == CSL_CH_STOPPING);
     slot_write_s0 = slot_in.valid && slot_in.strobe.valid;
 
     slot_entry_s0 = '0;
     slot_entry_s0.channel = slot_in.channel;
     slot_entry_s0.generation = slot_in.generation;
     slot_entry_s0.state = slot_in.state;
-    if (measured) begin
+    if (measured_s0) begin
       slot_entry_s0.code_frac   = slot_in.nco.meas_code_frac;
       slot_entry_s0.code_chip   = slot_in.nco.meas_code_chip;
       slot_entry_s0.epoch_count = slot_in.nco.meas_epoch_count;
@@ -77,15 +60,14 @@ module csl_meas_buffer
   assign meas_status_channel = slot_in.channel;
 
   // Status and residual stages, the write in s6
-  logic                       write_s1;
-  entry_t                     entry_s1;
-  logic                       measured_s1;
-  logic   [CSL_CHANNEL_W-1:0] channel_s1;
-  logic   [      COUNT_W-1:0] fill_count;
-  logic   [      COUNT_W-1:0] issue_count;
-  logic   [      COUNT_W-1:0] pop_count;
-  logic                       pop_fire;
-  logic                       drained;
+  logic                    write_s1;
+  csl_meas_t               entry_s1;
+  logic                    measured_s1;
+  logic      [COUNT_W-1:0] fill_count;
+  logic      [COUNT_W-1:0] issue_count;
+  logic      [COUNT_W-1:0] pop_count;
+  logic                    pop_fire;
+  logic                    drained;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,9 +80,7 @@ module csl_meas_buffer
   always_ff @(posedge clk) begin
     if (slot_write_s0) begin
       entry_s1    <= slot_entry_s0;
-      channel_s1  <= slot_in.channel;
-      measured_s1 <= (slot_in.state == CSL_CH_WAIT_EPOCH) || (slot_in.state == CSL_CH_RUNNING) ||
-          (slot_in.state == CSL_CH_STOPPING);
+      measured_s1 <= measured_s0;
     end
   end
 
@@ -116,40 +96,35 @@ module csl_meas_buffer
   end
 
   // Samples since the status block, modulo 2^32
-  logic   [                   5:1] write_stage;
-  entry_t                          entry_s2;
-  entry_t                          entry_s3;
-  entry_t                          entry_s4;
-  entry_t                          entry_s5;
-  entry_t                          entry_s6;
-  logic   [     CSL_CHANNEL_W-1:0] channel_s2;
-  logic   [     CSL_CHANNEL_W-1:0] channel_s3;
-  logic   [     CSL_CHANNEL_W-1:0] channel_s4;
-  logic   [     CSL_CHANNEL_W-1:0] channel_s5;
-  logic   [     CSL_CHANNEL_W-1:0] channel_s6;
-  logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s2;
-  logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s3;
-  logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s4;
-  logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s5;
-  logic   [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s6;
-  logic   [         CSL_SEQ_W-1:0] strobe_index_s2;
-  logic   [         CSL_SEQ_W-1:0] strobe_index_s3;
-  logic   [         CSL_SEQ_W-1:0] strobe_index_s4;
-  logic   [         CSL_SEQ_W-1:0] strobe_index_s5;
-  logic   [         CSL_SEQ_W-1:0] strobe_index_s6;
-  logic   [                  31:0] elapsed_s2;
-  logic   [                  31:0] phase_s2;
-  logic   [                  31:0] rate_s2;
-  logic   [                  15:0] product_s3        [4][4];
-  logic   [                  31:0] correction_s3;
-  logic   [                  31:0] phase_s3;
-  logic   [                  32:0] partial_s4;
-  logic   [                  32:0] cross_s4;
-  logic   [                  31:0] product_high_s4;
-  logic   [                  32:0] residual_sum_s4;
-  logic   [                  31:0] residual_s5;
-  logic                            residual_carry_s5;
-  logic                            write_s6;
+  logic      [                   5:1] write_stage;
+  csl_meas_t                          entry_s2;
+  csl_meas_t                          entry_s3;
+  csl_meas_t                          entry_s4;
+  csl_meas_t                          entry_s5;
+  csl_meas_t                          entry_s6;
+  logic      [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s2;
+  logic      [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s3;
+  logic      [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s4;
+  logic      [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s5;
+  logic      [CSL_SAMPLE_COUNT_W-1:0] strobe_sample_s6;
+  logic      [         CSL_SEQ_W-1:0] strobe_index_s2;
+  logic      [         CSL_SEQ_W-1:0] strobe_index_s3;
+  logic      [         CSL_SEQ_W-1:0] strobe_index_s4;
+  logic      [         CSL_SEQ_W-1:0] strobe_index_s5;
+  logic      [         CSL_SEQ_W-1:0] strobe_index_s6;
+  logic      [                  31:0] elapsed_s2;
+  logic      [                  31:0] phase_s2;
+  logic      [                  31:0] rate_s2;
+  logic      [                  15:0] product_s3        [4][4];
+  logic      [                  31:0] correction_s3;
+  logic      [                  31:0] phase_s3;
+  logic      [                  32:0] partial_s4;
+  logic      [                  32:0] cross_s4;
+  logic      [                  31:0] product_high_s4;
+  logic      [                  32:0] residual_sum_s4;
+  logic      [                  31:0] residual_s5;
+  logic                               residual_carry_s5;
+  logic                               write_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,7 +139,6 @@ module csl_meas_buffer
   always_ff @(posedge clk) begin
     if (write_s1) begin
       entry_s2         <= entry_s1;
-      channel_s2       <= channel_s1;
       strobe_sample_s2 <= strobe_sample_s1;
       strobe_index_s2  <= strobe_index_s1;
       if (measured_s1) begin
@@ -185,7 +159,6 @@ module csl_meas_buffer
   always_ff @(posedge clk) begin
     if (write_stage[1]) begin
       entry_s3         <= entry_s2;
-      channel_s3       <= channel_s2;
       strobe_sample_s3 <= strobe_sample_s2;
       strobe_index_s3  <= strobe_index_s2;
       for (int i = 0; i < 4; i++) begin
@@ -203,7 +176,6 @@ module csl_meas_buffer
     if (write_stage[2]) begin
       entry_s4 <= entry_s3;
       entry_s4.carr_cycles <= entry_s3.carr_cycles - CSL_CYCLES_W'(correction_s3);
-      channel_s4 <= channel_s3;
       strobe_sample_s4 <= strobe_sample_s3;
       strobe_index_s4 <= strobe_index_s3;
       partial_s4 <= 33'(phase_s3) + 33'(product_s3[0][0]) + 33'({product_s3[0][1], 8'd0}) +
@@ -226,7 +198,6 @@ module csl_meas_buffer
       entry_s5 <= entry_s4;
       entry_s5.carr_cycles <= entry_s4.carr_cycles + CSL_CYCLES_W'(product_high_s4) +
           CSL_CYCLES_W'(cross_s4[32:16]) + CSL_CYCLES_W'(partial_s4[32]);
-      channel_s5 <= channel_s4;
       strobe_sample_s5 <= strobe_sample_s4;
       strobe_index_s5 <= strobe_index_s4;
       residual_s5 <= residual_sum_s4[31:0];
@@ -239,7 +210,6 @@ module csl_meas_buffer
       entry_s6             <= entry_s5;
       entry_s6.residual    <= residual_s5;
       entry_s6.carr_cycles <= entry_s5.carr_cycles + CSL_CYCLES_W'(residual_carry_s5);
-      channel_s6           <= channel_s5;
       strobe_sample_s6     <= strobe_sample_s5;
       strobe_index_s6      <= strobe_index_s5;
     end
@@ -265,13 +235,13 @@ module csl_meas_buffer
   end
 
   // Read side
-  logic         ram_read;
-  logic         read_pending;
-  entry_t       read_entry;
-  logic   [1:0] head_count;
-  logic   [2:0] head_load;
-  logic   [1:0] head_slot;
-  entry_t       head_entry   [2];
+  logic            ram_read;
+  logic            read_pending;
+  csl_meas_t       read_entry;
+  logic      [1:0] head_count;
+  logic      [2:0] head_load;
+  logic      [1:0] head_slot;
+  csl_meas_t       head_entry   [2];
 
   assign pop_fire  = buffer_host_valid && host_buffer_ready;
   assign head_load = 3'(head_count) + 3'(read_pending);
@@ -279,11 +249,11 @@ module csl_meas_buffer
 
   csl_rf_1r1w #(
       .WORDS(CSL_CHANNELS),
-      .WIDTH($bits(entry_t))
+      .WIDTH($bits(csl_meas_t))
   ) u_storage (
       .clk       (clk),
       .write     (write_s6),
-      .write_addr(ADDR_W'(channel_s6)),
+      .write_addr(ADDR_W'(entry_s6.channel)),
       .wdata     (entry_s6),
       .read      (ram_read),
       .read_addr (ADDR_W'(issue_count)),
@@ -346,21 +316,6 @@ module csl_meas_buffer
   // Host side
   assign buffer_host_valid = head_count != 2'd0;
 
-  always_comb begin
-    buffer_host_meas = '0;
-    buffer_host_meas.channel = head_entry[0].channel;
-    buffer_host_meas.generation = head_entry[0].generation;
-    buffer_host_meas.state = head_entry[0].state;
-    buffer_host_meas.code_frac = head_entry[0].code_frac;
-    buffer_host_meas.code_chip = head_entry[0].code_chip;
-    buffer_host_meas.epoch_count = head_entry[0].epoch_count;
-    buffer_host_meas.code_rate = head_entry[0].code_rate;
-    buffer_host_meas.carr_phase = head_entry[0].carr_phase;
-    buffer_host_meas.carr_freq = head_entry[0].carr_freq;
-    buffer_host_meas.carr_cycles = head_entry[0].carr_cycles;
-    buffer_host_meas.cn0 = head_entry[0].cn0;
-    buffer_host_meas.status = head_entry[0].status;
-    buffer_host_meas.residual = head_entry[0].residual;
-  end
+  assign buffer_host_meas  = head_entry[0];
 
 endmodule
