@@ -19,7 +19,6 @@ module csl_loop
     // To the host's record builder (markers are passed on too)
     output logic                                   loop_host_valid,
     output csl_dump_t                              loop_host_dump,
-    output csl_sync_info_t                         loop_host_sync,
     output csl_loop_res_t                          loop_host_res,
     input  logic                                   host_loop_ready,
     // Updates into the pending update file
@@ -29,7 +28,7 @@ module csl_loop
     // Block handed to tracking
     input  logic                                   front_loop_block_valid,
     input  logic           [CSL_BLOCK_INDEX_W-1:0] front_loop_block_index,
-    // Loop global registers, 0x0340-0x037F
+    // Register window 0x0340-0x037F, which holds no registers
     input  logic                                   host_loop_win_valid,
     input  csl_win_req_t                           host_loop_win_req,
     output logic                                   loop_host_win_done,
@@ -64,11 +63,13 @@ module csl_loop
 
   // Dump in process
   csl_dump_t                                                            dump_q;
-  csl_sync_info_t                                                       info_q;
+  logic                                                                 bit_sync_q;
+  logic                                                                 sec_sync_q;
+  logic                                                                 sync_fail_q;
   csl_marker_t                                                          marker;
   csl_loop_state_t                                                      state_q;
   csl_loop_setup_t                                                      setup_q;
-  csl_disc_out_t                                                        disc_q;
+  csl_disc_err_t                                                        disc_q;
   logic                                                                 generation_match;
   logic            [              TARGET_LOW_W:0]                       target_low;
   logic            [       CSL_BLOCK_INDEX_W-1:0]                       target_block;
@@ -145,9 +146,9 @@ module csl_loop
   // Flag bits that the dump side owns
   always_comb begin
     sync_flags                     = '0;
-    sync_flags[CSL_FLAG_BIT_SYNC]  = info_q.bit_sync;
-    sync_flags[CSL_FLAG_SEC_SYNC]  = info_q.sec_sync;
-    sync_flags[CSL_FLAG_SYNC_FAIL] = info_q.sync_fail;
+    sync_flags[CSL_FLAG_BIT_SYNC]  = bit_sync_q;
+    sync_flags[CSL_FLAG_SEC_SYNC]  = sec_sync_q;
+    sync_flags[CSL_FLAG_SYNC_FAIL] = sync_fail_q;
   end
 
   assign marker = csl_marker_t'(dump_q.sums);
@@ -250,7 +251,9 @@ module csl_loop
   always_ff @(posedge clk) begin
     if (intake) begin
       dump_q <= sync_loop_dump;
-      info_q <= sync_loop_info;
+      bit_sync_q <= sync_loop_info.bit_sync;
+      sec_sync_q <= sync_loop_info.sec_sync;
+      sync_fail_q <= sync_loop_info.sync_fail;
       target_low <= {1'b0, sync_loop_dump.boundary[TARGET_LOW_W+CSL_SAMPLE_INDEX_W-1:CSL_SAMPLE_INDEX_W]} +
           (TARGET_LOW_W + 1)'(CSL_LOOP_TARGET_DELAY);
     end
@@ -297,7 +300,13 @@ module csl_loop
       end
     end
 
-    if (disc_core_valid) disc_q <= disc_core_out;
+    // Only the errors are held for the filters. The lock detector starts on the
+    // same valid and takes the prompt and BOC fields from disc_core_out itself.
+    if (disc_core_valid) begin
+      disc_q.phase_err <= disc_core_out.phase_err;
+      disc_q.freq_err  <= disc_core_out.freq_err;
+      disc_q.code_err  <= disc_core_out.code_err;
+    end
 
     // Lock fields come from the lock detector, the rest from the filters
     if (state == LOOP_CALC && calc_have && lock_have) begin
@@ -565,12 +574,10 @@ module csl_loop
   always_ff @(posedge clk) begin
     if (state == LOOP_READ || state == LOOP_START || state == LOOP_APPLY) begin
       loop_host_dump <= dump_q;
-      loop_host_sync <= info_q;
       loop_host_res  <= '0;
     end
     if (state == LOOP_POST) begin
       loop_host_dump          <= dump_q;
-      loop_host_sync          <= info_q;
       loop_host_res.phase_err <= disc_q.phase_err;
       loop_host_res.code_err  <= disc_q.code_err;
       loop_host_res.cn0       <= state_q.cn0;
@@ -588,8 +595,14 @@ module csl_loop
   end
 
   assign loop_host_win_rsp = '{error: 1'b1, rdata: '0};
-  assign unused_bits       = ^{host_loop_win_req, disc_core_tag, lock_state, marker.pad, marker.sync_cfg,
-                               disc_q.freq_err, disc_q.boc_false_lock, disc_q.prompt_i,
-                               disc_q.prompt_q, disc_q.prompt_power};
+  assign unused_bits = ^{
+    host_loop_win_req,
+    disc_core_tag,
+    lock_state,
+    marker.pad,
+    marker.sync_cfg,
+    sync_loop_info.sync_event,
+    sync_loop_info.align
+  };
 
 endmodule

@@ -14,7 +14,7 @@ module csl_loop_calc
     input logic                                           seq_calc_start,
     input csl_loop_state_t                                seq_calc_state,
     input csl_loop_setup_t                                seq_calc_setup,
-    input csl_disc_out_t                                  seq_calc_disc,
+    input csl_disc_err_t                                  seq_calc_disc,
     input logic            [              CSL_FREQ_W-1:0] seq_calc_carr_freq,
     input logic            [              CSL_RATE_W-1:0] seq_calc_code_rate,
     input logic                                           seq_calc_freq_committed,
@@ -611,8 +611,7 @@ module csl_loop_calc
 
   // Setup fields, results and bits that these steps do not read
   logic unused_setup;
-  assign unused_setup = ^{setup.fll_en, setup.pcpc, length[0], seq_calc_disc.boc_false_lock,
-                          seq_calc_disc.prompt_i, seq_calc_disc.prompt_q, seq_calc_disc.prompt_power, setup.carr_disc, setup.carr_data, setup.fll_data,
+  assign unused_setup = ^{setup.fll_en, setup.pcpc, length[0], setup.carr_disc, setup.carr_data, setup.fll_data,
                           setup.dll_wide, setup.cn0_log2, setup.pli_shift, setup.lock_thr,
                           setup.jump_thr, setup.cn0_offset, setup.reserved, rate_sum[63],
                           rate_sum[30:0], span_sum[63:32], cycles_sum[63:48], cycles_sum[31:0],

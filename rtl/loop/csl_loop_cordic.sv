@@ -3,7 +3,9 @@
 // fills 28 bits, set the start angle and turn the vector into the
 // convergence range. Twenty stages then run one iteration each, in vectoring
 // or rotation mode as each operation asks.
-module csl_loop_cordic #(
+module csl_loop_cordic
+  import csl_loop_disc_pkg::*;
+#(
     parameter int unsigned TAG_W = 2
 ) (
     input  logic                    clk,
@@ -79,13 +81,6 @@ module csl_loop_cordic #(
     return {low[HALF] ? high_carry : high_plain, low[HALF-1:0]};
   endfunction
 
-  function automatic logic [BITLEN_W-1:0] bitlen(input logic [WIDTH-1:0] value);
-    bitlen = '0;
-    for (int b = 0; b < WIDTH; b++) begin
-      if (value[b]) bitlen = BITLEN_W'(b + 1);
-    end
-  endfunction
-
   // Stage 1: magnitudes
   logic                    valid_s1;
   cordic_ctl_t             ctl_s1;
@@ -137,7 +132,7 @@ module csl_loop_cordic #(
       ctl_s2 <= ctl_s1;
       u_s2 <= u_s1;
       v_s2 <= v_s1;
-      length_s2 <= bitlen(magnitude_or_s1);
+      length_s2 <= csl_loop_bitlen(48'(magnitude_or_s1));
       angle_s2 <= angle_s1;
     end
   end

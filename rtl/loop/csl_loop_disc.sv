@@ -70,13 +70,6 @@ module csl_loop_disc
     logic                           dll_wide;
   } request_t;
 
-  function automatic logic [BITLEN_W-1:0] bitlen48(input logic [POWER_W-1:0] value);
-    bitlen48 = '0;
-    for (int b = 0; b < POWER_W; b++) begin
-      if (value[b]) bitlen48 = BITLEN_W'(b + 1);
-    end
-  endfunction
-
   // Angle bits 31:15 rounded half up to 2^-16 cycle
   function automatic logic signed [15:0] round16(input logic [16:0] angle_top);
     round16 = angle_top[16:1] + 16'(angle_top[0]);
@@ -95,7 +88,8 @@ module csl_loop_disc
   logic                  issue_last;
   request_t              request_q;
   logic                  pending_push_ready;
-  // The queue's fill level and head valid are read by the checker only
+  // The queue's fill level and head valid are read by the checker only, and
+  // its full flag by nothing
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [       2:0] pending_count;
   logic                  pending_full;
@@ -456,7 +450,7 @@ module csl_loop_disc
     if (dll_done) begin
       dll_early_l1  <= power_early_q;
       dll_late_l1   <= power_value;
-      dll_length_l1 <= bitlen48(power_early_q | power_value);
+      dll_length_l1 <= csl_loop_bitlen(power_early_q | power_value);
     end
   end
 

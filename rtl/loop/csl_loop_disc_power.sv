@@ -15,6 +15,7 @@ module csl_loop_disc_power
 );
 
   localparam int unsigned HIGH_W = CSL_ACC_W - 16;
+  localparam int unsigned CROSS_W = HIGH_W / 2 + 16;
 
   // Stage 1: magnitudes
   logic                 valid_s1;
@@ -40,12 +41,17 @@ module csl_loop_disc_power
   end
 
   // Stage 2: partial products
+  // The cross product takes the high byte a nibble at a time, because the
+  // whole 8x16 product missed the clock at the slow corner. The two halves
+  // meet again in stage 4.
   logic                valid_s2;
   logic [   TAG_W-1:0] tag_s2;
   logic [2*HIGH_W-1:0] high_i_s2;
   logic [2*HIGH_W-1:0] high_q_s2;
-  logic [ HIGH_W+15:0] cross_i_s2;
-  logic [ HIGH_W+15:0] cross_q_s2;
+  logic [ CROSS_W-1:0] cross_upper_i_s2;
+  logic [ CROSS_W-1:0] cross_upper_q_s2;
+  logic [ CROSS_W-1:0] cross_lower_i_s2;
+  logic [ CROSS_W-1:0] cross_lower_q_s2;
   logic [        31:0] low_i_s2;
   logic [        31:0] low_q_s2;
 
@@ -62,19 +68,22 @@ module csl_loop_disc_power
       tag_s2 <= tag_s1;
       high_i_s2 <= (2 * HIGH_W)'(magnitude_i_s1[CSL_ACC_W-1:16]) * (2 * HIGH_W)'(magnitude_i_s1[CSL_ACC_W-1:16]);
       high_q_s2 <= (2 * HIGH_W)'(magnitude_q_s1[CSL_ACC_W-1:16]) * (2 * HIGH_W)'(magnitude_q_s1[CSL_ACC_W-1:16]);
-      cross_i_s2 <= (HIGH_W + 16)'(magnitude_i_s1[CSL_ACC_W-1:16]) * (HIGH_W + 16)'(magnitude_i_s1[15:0]);
-      cross_q_s2 <= (HIGH_W + 16)'(magnitude_q_s1[CSL_ACC_W-1:16]) * (HIGH_W + 16)'(magnitude_q_s1[15:0]);
+      cross_upper_i_s2 <= CROSS_W'(magnitude_i_s1[CSL_ACC_W-1:CSL_ACC_W-HIGH_W/2]) * CROSS_W'(magnitude_i_s1[15:0]);
+      cross_upper_q_s2 <= CROSS_W'(magnitude_q_s1[CSL_ACC_W-1:CSL_ACC_W-HIGH_W/2]) * CROSS_W'(magnitude_q_s1[15:0]);
+      cross_lower_i_s2 <= CROSS_W'(magnitude_i_s1[CSL_ACC_W-HIGH_W/2-1:16]) * CROSS_W'(magnitude_i_s1[15:0]);
+      cross_lower_q_s2 <= CROSS_W'(magnitude_q_s1[CSL_ACC_W-HIGH_W/2-1:16]) * CROSS_W'(magnitude_q_s1[15:0]);
       low_i_s2 <= 32'(magnitude_i_s1[15:0]) * 32'(magnitude_i_s1[15:0]);
       low_q_s2 <= 32'(magnitude_q_s1[15:0]) * 32'(magnitude_q_s1[15:0]);
     end
   end
 
   // Stage 3: sums of I and Q terms
-  logic               valid_s3;
-  logic [  TAG_W-1:0] tag_s3;
-  logic [ 2*HIGH_W:0] high_s3;
-  logic [HIGH_W+16:0] cross_s3;
-  logic [       32:0] low_s3;
+  logic              valid_s3;
+  logic [ TAG_W-1:0] tag_s3;
+  logic [2*HIGH_W:0] high_s3;
+  logic [ CROSS_W:0] cross_upper_s3;
+  logic [ CROSS_W:0] cross_lower_s3;
+  logic [      32:0] low_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,10 +95,11 @@ module csl_loop_disc_power
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      tag_s3   <= tag_s2;
-      high_s3  <= (2 * HIGH_W + 1)'(high_i_s2) + (2 * HIGH_W + 1)'(high_q_s2);
-      cross_s3 <= (HIGH_W + 17)'(cross_i_s2) + (HIGH_W + 17)'(cross_q_s2);
-      low_s3   <= 33'(low_i_s2) + 33'(low_q_s2);
+      tag_s3 <= tag_s2;
+      high_s3 <= (2 * HIGH_W + 1)'(high_i_s2) + (2 * HIGH_W + 1)'(high_q_s2);
+      cross_upper_s3 <= (CROSS_W + 1)'(cross_upper_i_s2) + (CROSS_W + 1)'(cross_upper_q_s2);
+      cross_lower_s3 <= (CROSS_W + 1)'(cross_lower_i_s2) + (CROSS_W + 1)'(cross_lower_q_s2);
+      low_s3 <= 33'(low_i_s2) + 33'(low_q_s2);
     end
   end
 
@@ -110,7 +120,7 @@ module csl_loop_disc_power
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       tag_s4   <= tag_s3;
-      upper_s4 <= (31'(high_s3) << 15) + 31'(cross_s3);
+      upper_s4 <= (31'(high_s3) << 15) + (31'(cross_upper_s3) << HIGH_W / 2) + 31'(cross_lower_s3);
       low_s4   <= low_s3;
     end
   end

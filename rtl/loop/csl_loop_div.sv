@@ -2,7 +2,9 @@
 // per cycle. It returns floor(n * 2^16 / d) for n <= d, after both are shifted
 // right together until d fits 24 bits, and 0 for d = 0. Each of the 17
 // quotient stages holds one 26-bit subtract.
-module csl_loop_div #(
+module csl_loop_div
+  import csl_loop_disc_pkg::*;
+#(
     parameter int unsigned TAG_W = 2
 ) (
     input  logic             clk,
@@ -20,13 +22,6 @@ module csl_loop_div #(
   localparam int unsigned DEN_BITS = 24;
   localparam int unsigned QUOTIENT_BITS = 17;
   localparam int unsigned BITLEN_W = 6;
-
-  function automatic logic [BITLEN_W-1:0] bitlen(input logic [WIDTH-1:0] value);
-    bitlen = '0;
-    for (int b = 0; b < WIDTH; b++) begin
-      if (value[b]) bitlen = BITLEN_W'(b + 1);
-    end
-  endfunction
 
   // Stage 1: length of the divisor
   logic                valid_s1;
@@ -48,7 +43,7 @@ module csl_loop_div #(
       tag_s1 <= disc_div_tag;
       num_s1 <= disc_div_num;
       den_s1 <= disc_div_den;
-      length_s1 <= bitlen(disc_div_den);
+      length_s1 <= csl_loop_bitlen(48'(disc_div_den));
     end
   end
 

@@ -84,6 +84,7 @@ module csl_loop_lock
   logic signed     [     16:0]       pli_diff;
   logic            [     15:0]       error_delta;
   logic            [     15:0]       delta_abs;
+  logic signed     [     31:0]       cn0_value;
 
   // Multiplier
   logic                              mul_valid;
@@ -105,7 +106,6 @@ module csl_loop_lock
   // Values that the steps below register
   logic signed     [     32:0]       magnitude_i;
   logic signed     [     32:0]       wiped_q;
-  logic signed     [     31:0]       cn0_value;
   logic            [     16:0]       error_magnitude;
   logic            [     15:0]       error_clamped;
   logic signed     [     16:0]       pli_step;
@@ -117,7 +117,6 @@ module csl_loop_lock
   always_comb begin
     magnitude_i = (prompt_i[31] ? -33'(prompt_i) : 33'(prompt_i)) >>> CSL_LOOP_PROMPT_SHIFT;
     wiped_q = (prompt_i[31] ? -33'(prompt_q) : 33'(prompt_q)) >>> CSL_LOOP_PROMPT_SHIFT;
-    cn0_value = 32'($signed(term[0]) >>> CSL_LOOP_DB_SHIFT) + 32'($signed(setup.cn0_offset));
     error_magnitude = e_p[15] ? -17'(e_p) : 17'(e_p);
     error_clamped = (error_magnitude > 17'h7FFF) ? 16'h7FFF : error_magnitude[15:0];
     pli_step = pli_diff >>> setup.pli_shift;
@@ -186,7 +185,7 @@ module csl_loop_lock
 
   assign mul_valid = (state == LOCK_MUL_NARROW || state == LOCK_MUL_DB) && (mul_issue < mul_count);
 
-  // One 64-bit sum in two 32-bit halves
+  // Operands of the 64-bit sum
   always_comb begin
     add_a   = nb_sum;
     add_b   = '0;
@@ -373,6 +372,13 @@ module csl_loop_lock
       end
 
       LOCK_LOG_DIFF: log_diff <= $signed(log_x) - $signed(log_y);
+
+      // C/N0 before saturation, summed a state ahead of it. The dB product
+      // lands in term[0] at least one cycle before this state is left, so the
+      // last value taken here is the final one.
+      LOCK_MUL_DB: begin
+        cn0_value <= 32'($signed(term[0]) >>> CSL_LOOP_DB_SHIFT) + 32'($signed(setup.cn0_offset));
+      end
 
       LOCK_CN0: begin
         if ($signed(x) <= 0) begin

@@ -187,7 +187,7 @@ module csl_loop_step
   assign recip_start = (state == STEP_MUL) && (batch == BATCH_CARRY) && (mul_issue == '0) &&
       length_valid;
 
-  // Adder operands, one 64-bit sum in two 32-bit halves
+  // Adder operands
   always_comb begin
     add_a   = '0;
     add_b   = '0;
