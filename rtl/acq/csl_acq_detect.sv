@@ -15,7 +15,7 @@ module csl_acq_detect
 
     // Job setup, held for the job
     input logic                          ctrl_detect_clear,
-    input logic [     CSL_ACQ_LEN_W:0]   ctrl_detect_period,
+    input logic [       CSL_ACQ_LEN_W:0] ctrl_detect_period,
     input logic [CSL_ACQ_SEP_HYPS_W-1:0] ctrl_detect_sep_hyps,
     input logic [CSL_ACQ_SEP_BINS_W-1:0] ctrl_detect_sep_bins,
 
@@ -57,6 +57,11 @@ module csl_acq_detect
   logic placed;
   logic [PLACE_W-1:0] rank;
   logic [PLACE_W-1:0] kept_ahead[LIST];
+  logic [LIST-1:0] from_kept[LIST];
+  logic [LIST-1:0] from_place[LIST];
+  logic [LIST-1:0] from_pending;
+  logic [LIST-1:0] relation_place[LIST];
+  logic [LIST-1:0] relation_pending;
   logic [LIST-1:0] near_next;
   logic [LIST-1:0] weaker_next;
 
@@ -66,21 +71,46 @@ module csl_acq_detect
   logic floor_carry;
   logic last_seen;
 
+  // Sign of y + z - x - 1 + carry_in, two bits wider than the operands so it
+  // never wraps. A carry-save row in front leaves one carry chain per compare.
+  function automatic logic sum_negative(input logic [DISTANCE_W-1:0] x,
+                                        input logic [DISTANCE_W-1:0] y,
+                                        input logic [DISTANCE_W-1:0] z, input logic carry_in);
+    logic [DISTANCE_W+1:0] first;
+    logic [DISTANCE_W+1:0] second;
+    logic [DISTANCE_W+1:0] third;
+    logic [DISTANCE_W+1:0] sum_bits;
+    logic [  DISTANCE_W:0] carry_bits;
+    logic [DISTANCE_W+1:0] total;
+    first = (DISTANCE_W + 2)'(y);
+    second = (DISTANCE_W + 2)'(z);
+    third = ~(DISTANCE_W + 2)'(x);
+    sum_bits = first ^ second ^ third;
+    carry_bits = (DISTANCE_W + 1)'((first & second) | (first & third) | (second & third));
+    total = sum_bits + {carry_bits, carry_in};
+    return total[DISTANCE_W+1];
+  endfunction
+
+  // The hypothesis distance |a - b| is at most sep_hyps, or at least the wrap
+  // distance, written as four compares of a against b plus a bound
   function automatic logic neighbours(
       input logic [CSL_ACQ_HYP_W-1:0] first_hyp, input logic [CSL_ACQ_BIN_W-1:0] first_bin,
       input logic [CSL_ACQ_HYP_W-1:0] second_hyp, input logic [CSL_ACQ_BIN_W-1:0] second_bin,
       input logic [CSL_ACQ_SEP_HYPS_W-1:0] sep_hyps, input logic [CSL_ACQ_SEP_BINS_W-1:0] sep_bins,
       input logic [DISTANCE_W-1:0] wrap);
-    logic [DISTANCE_W-1:0] up;
-    logic [DISTANCE_W-1:0] down;
-    logic [DISTANCE_W-1:0] distance;
+    logic [DISTANCE_W-1:0] first;
+    logic [DISTANCE_W-1:0] second;
+    logic [DISTANCE_W-1:0] sep;
+    logic close;
+    logic wrapped;
     logic [CSL_ACQ_BIN_W-1:0] bin_distance;
-    up = DISTANCE_W'(first_hyp) - DISTANCE_W'(second_hyp);
-    down = DISTANCE_W'(second_hyp) - DISTANCE_W'(first_hyp);
-    distance = up[DISTANCE_W-1] ? down : up;
+    first = DISTANCE_W'(first_hyp);
+    second = DISTANCE_W'(second_hyp);
+    sep = DISTANCE_W'(sep_hyps);
+    close = !sum_negative(first, second, sep, 1'b1) && !sum_negative(second, first, sep, 1'b1);
+    wrapped = sum_negative(first, second, wrap, 1'b0) || sum_negative(second, first, wrap, 1'b0);
     bin_distance = first_bin >= second_bin ? first_bin - second_bin : second_bin - first_bin;
-    return (distance <= DISTANCE_W'(sep_hyps) || distance >= wrap) &&
-        bin_distance <= CSL_ACQ_BIN_W'(sep_bins);
+    return (close || wrapped) && bin_distance <= CSL_ACQ_BIN_W'(sep_bins);
   endfunction
 
   assign arriving_take = power_detect_cell.valid && power_detect_cell.counted;
@@ -112,8 +142,13 @@ module csl_acq_detect
   end
 
   assign arriving_near_pending = neighbours(
-      arriving.hyp, arriving.bin, pending.hyp, pending.bin, ctrl_detect_sep_hyps,
-      ctrl_detect_sep_bins, far
+      arriving.hyp,
+      arriving.bin,
+      pending.hyp,
+      pending.bin,
+      ctrl_detect_sep_hyps,
+      ctrl_detect_sep_bins,
+      far
   );
   assign arriving_weaker_pending = pending.power >= arriving.power;
 
@@ -135,32 +170,50 @@ module csl_acq_detect
     end
   end
 
+  // Each slot takes at most one source, chosen from flops alone, so the late
+  // compares pass through one AND-OR on their way to the relation flops
   always_comb begin
-    peaks_next  = '0;
-    filled_next = '0;
-    near_next   = '0;
-    weaker_next = '0;
-    for (int place = 0; place < LIST; place++) begin
-      if (PLACE_W'(place) < rank) begin
-        peaks_next[place]  = peaks[place];
-        filled_next[place] = 1'b1;
-        near_next[place]   = arriving_near[place];
-        weaker_next[place] = arriving_weaker[place];
-      end else if (PLACE_W'(place) == rank) begin
-        peaks_next[place]  = pending;
-        filled_next[place] = 1'b1;
-        near_next[place]   = arriving_near_pending;
-        weaker_next[place] = arriving_weaker_pending;
+    for (int slot = 0; slot < LIST; slot++) begin
+      from_pending[slot] = 1'b0;
+      for (int place = 0; place < LIST; place++) begin
+        from_kept[slot][place] = kept[place] &&
+            rank + PLACE_W'(1) + kept_ahead[place] == PLACE_W'(slot);
+      end
+      from_place[slot] = from_kept[slot];
+      if (!(|from_kept[slot])) begin
+        if (PLACE_W'(slot) < rank) from_place[slot][slot] = 1'b1;
+        else if (PLACE_W'(slot) == rank) from_pending[slot] = 1'b1;
       end
     end
-    for (int place = 0; place < LIST; place++) begin
-      for (int slot = 0; slot < LIST; slot++) begin
-        if (kept[place] && rank + PLACE_W'(1) + kept_ahead[place] == PLACE_W'(slot)) begin
-          peaks_next[slot]  = peaks[place];
-          filled_next[slot] = 1'b1;
-          near_next[slot]   = arriving_near[place];
-          weaker_next[slot] = arriving_weaker[place];
-        end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LIST; slot++) begin
+      peaks_next[slot]  = from_pending[slot] ? pending : '0;
+      filled_next[slot] = from_pending[slot] || |from_place[slot];
+      for (int place = 0; place < LIST; place++) begin
+        if (from_place[slot][place]) peaks_next[slot] = peaks[place];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LIST; slot++) begin
+      relation_pending[slot] = placed && from_pending[slot];
+      for (int place = 0; place < LIST; place++) begin
+        relation_place[slot][place] = placed ? from_place[slot][place] : place == slot;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LIST; slot++) begin
+      near_next[slot]   = relation_pending[slot] && arriving_near_pending;
+      weaker_next[slot] = relation_pending[slot] && arriving_weaker_pending;
+      for (int place = 0; place < LIST; place++) begin
+        near_next[slot] = near_next[slot] | (relation_place[slot][place] & arriving_near[place]);
+        weaker_next[slot] = weaker_next[slot] |
+            (relation_place[slot][place] & arriving_weaker[place]);
       end
     end
   end
@@ -174,20 +227,17 @@ module csl_acq_detect
       pending_near   <= '0;
       pending_weaker <= '0;
     end else if (ctrl_detect_clear) begin
-      peaks          <= '0;
-      filled         <= '0;
-      pending_take   <= 1'b0;
+      peaks        <= '0;
+      filled       <= '0;
+      pending_take <= 1'b0;
     end else begin
-      pending      <= arriving;
-      pending_take <= arriving_take;
+      pending        <= arriving;
+      pending_take   <= arriving_take;
+      pending_near   <= near_next;
+      pending_weaker <= weaker_next;
       if (placed) begin
-        peaks          <= peaks_next;
-        filled         <= filled_next;
-        pending_near   <= near_next;
-        pending_weaker <= weaker_next;
-      end else begin
-        pending_near   <= arriving_near;
-        pending_weaker <= arriving_weaker;
+        peaks  <= peaks_next;
+        filled <= filled_next;
       end
     end
   end

@@ -35,7 +35,6 @@ module csl_acq_feed
     output logic signed  [CSL_ACQ_WIPE_W-1:0] feed_corr_wipe_q
 );
 
-  typedef logic signed [CSL_CARR_VALUE_W-1:0] carrier_t;
   typedef logic signed [CSL_ACQ_MAG_W+1:0] value_t;
   typedef logic signed [CSL_ACQ_WIPE_W-1:0] wipe_t;
 
@@ -59,30 +58,12 @@ module csl_acq_feed
   csl_acq_tag_t                        tag_w;
   logic         [CSL_ACQ_SAMPLE_W-1:0] sample_w;
   logic         [CSL_CARR_TABLE_W-1:0] table_w;
-  carrier_t                            cos_w;
-  carrier_t                            sin_w;
+  csl_carrier_t                        cos_w;
+  csl_carrier_t                        sin_w;
   value_t                              value_i;
   value_t                              value_q;
   wipe_t                               wipe_i;
   wipe_t                               wipe_q;
-
-  // Carrier table, round(7 cos) and round(7 sin) at the centre of each phase
-  function automatic carrier_t table_cos(input logic [2:0] step);
-    case (step)
-      3'd0: return 4'sd7;
-      3'd1: return 4'sd7;
-      3'd2: return 4'sd6;
-      3'd3: return 4'sd5;
-      3'd4: return 4'sd4;
-      3'd5: return 4'sd3;
-      3'd6: return 4'sd2;
-      default: return 4'sd1;
-    endcase
-  endfunction
-
-  function automatic carrier_t table_sin(input logic [2:0] step);
-    return table_cos(3'd7 - step);
-  endfunction
 
   // Odd value 2 m + 1 with the sample's sign
   function automatic value_t sample_value(input logic sign, input logic [CSL_ACQ_MAG_W-1:0] level);
@@ -172,10 +153,10 @@ module csl_acq_feed
 
   // Wipe-off with the conjugate replica
   always_comb begin
-    carrier_t cos_first;
-    carrier_t sin_first;
-    cos_first = table_cos(table_w[2:0]);
-    sin_first = table_sin(table_w[2:0]);
+    csl_carrier_t cos_first;
+    csl_carrier_t sin_first;
+    cos_first = csl_carr_cos(table_w[2:0]);
+    sin_first = csl_carr_sin(table_w[2:0]);
     case (table_w[4:3])
       2'd0: begin
         cos_w = cos_first;

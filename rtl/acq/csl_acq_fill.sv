@@ -12,7 +12,8 @@ module csl_acq_fill
 
     input logic         ctrl_fill_start,
     input logic         ctrl_fill_stop,
-    // The search and handover fields of the job are not used here
+    // Of the job only the LFSRs, memory flags, pilot code base, code length
+    // and BOC flag are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input csl_acq_job_t ctrl_fill_job,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -46,7 +47,6 @@ module csl_acq_fill
   csl_codegen_gen_t                            gen_first;
   /* verilator lint_off UNUSEDSIGNAL */
   csl_codegen_chip_t                           step_chip;
-  csl_word_sel_e                               step_word_sel;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Memory source
@@ -86,13 +86,21 @@ module csl_acq_fill
   end
 
   csl_codegen_step u_step (
-      .setup       (setup),
-      .enable      (1'b1),
-      .gen_in      (gen),
-      .word_sel_in (CSL_WORD_HELD),
-      .gen_out     (gen_next),
-      .word_sel_out(step_word_sel),
-      .chip_out    (step_chip)
+      .setup          (setup),
+      .enable         (1'b1),
+      .gen_in         (gen),
+      .word_sel_in    (CSL_WORD_HELD),
+      .epoch_end_in   (1'b0),
+      .reload_in      (2'b00),
+      .gen_out        (gen_next),
+      // The fill fetches its own code words, so the word select is left open,
+      // and it runs one step a cycle, so the look-ahead is left open too
+      /* verilator lint_off PINCONNECTEMPTY */
+      .word_sel_out   (),
+      .epoch_end_ahead(),
+      .reload_ahead   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .chip_out       (step_chip)
   );
 
   // Run state

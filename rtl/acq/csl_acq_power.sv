@@ -32,30 +32,37 @@ module csl_acq_power
     logic [CSL_ACQ_BIN_W-1:0] bin;
   } meta_t;
 
+  // Metadata from stage 2 on, where the first-interval flag is spent
+  typedef struct packed {
+    logic                     valid;
+    logic                     last_interval;
+    logic                     job_last;
+    logic [CSL_ACQ_HYP_W-1:0] hyp;
+    logic [CSL_ACQ_BIN_W-1:0] bin;
+  } meta_late_t;
+
   typedef struct packed {
     logic   clipped;
     round_t value;
   } rounded_t;
 
-  meta_t                          meta_s1;
-  meta_t                          meta_s2;
-  /* verilator lint_off UNUSEDSIGNAL */
-  meta_t                          meta_s3;
-  /* verilator lint_on UNUSEDSIGNAL */
-  rounded_t                       round_i;
-  rounded_t                       round_q;
-  round_t                         value_i_s1;
-  round_t                         value_q_s1;
-  logic                           clipped_s1;
-  logic     [CSL_ACQ_POWER_W-1:0] square_i_s2;
-  logic     [CSL_ACQ_POWER_W-1:0] square_q_s2;
-  logic     [CSL_ACQ_POWER_W-1:0] old_s2;
-  logic     [CSL_ACQ_POWER_W-1:0] power_s3;
-  logic     [CSL_ACQ_POWER_W-1:0] old_s3;
-  logic     [  CSL_ACQ_POWER_W:0] total;
-  logic     [CSL_ACQ_POWER_W-1:0] total_clipped;
-  logic     [CSL_ACQ_POWER_W-1:0] rf_rdata;
-  logic                           rf_read;
+  meta_t                            meta_s1;
+  meta_late_t                       meta_s2;
+  meta_late_t                       meta_s3;
+  rounded_t                         round_i;
+  rounded_t                         round_q;
+  round_t                           value_i_s1;
+  round_t                           value_q_s1;
+  logic                             clipped_s1;
+  logic       [CSL_ACQ_POWER_W-1:0] square_i_s2;
+  logic       [CSL_ACQ_POWER_W-1:0] square_q_s2;
+  logic       [CSL_ACQ_POWER_W-1:0] old_s2;
+  logic       [CSL_ACQ_POWER_W-1:0] sum_bits;
+  logic       [CSL_ACQ_POWER_W-1:0] carry_bits;
+  logic       [  CSL_ACQ_POWER_W:0] total_s3;
+  logic       [CSL_ACQ_POWER_W-1:0] total_clipped;
+  logic       [CSL_ACQ_POWER_W-1:0] rf_rdata;
+  logic                             rf_read;
 
   // Round half up by the coherent shift, then clip to 16 bits
   function automatic rounded_t round_clip(input sum_t sum, input logic [CSL_ACQ_SHIFT_W-1:0] shift);
@@ -97,7 +104,13 @@ module csl_acq_power
           hyp: corr_power_drain.hyp,
           bin: corr_power_drain.bin
       };
-      meta_s2 <= meta_s1;
+      meta_s2 <= '{
+          valid: meta_s1.valid,
+          last_interval: meta_s1.last_interval,
+          job_last: meta_s1.job_last,
+          hyp: meta_s1.hyp,
+          bin: meta_s1.bin
+      };
       meta_s3 <= meta_s2;
     end
   end
@@ -119,15 +132,19 @@ module csl_acq_power
     old_s2      <= meta_s1.first_interval ? '0 : rf_rdata;
   end
 
-  // Stage 3: power
+  // Stage 3: power and noncoherent add
+  // The whole add is done here, so the stage that writes eight macros and the
+  // detection cell starts from a flop and only clips. Both squares are at most
+  // 2^30 and the running sum fits 32 bits, so 33 bits never wrap.
+  assign sum_bits = square_i_s2 ^ square_q_s2 ^ old_s2;
+  assign carry_bits = (square_i_s2 & square_q_s2) | (square_i_s2 & old_s2) | (square_q_s2 & old_s2);
+
   always_ff @(posedge clk) begin
-    power_s3 <= square_i_s2 + square_q_s2;
-    old_s3   <= old_s2;
+    total_s3 <= {1'b0, sum_bits} + {carry_bits, 1'b0};
   end
 
-  // Stage 4: saturating noncoherent add
-  assign total = {1'b0, old_s3} + {1'b0, power_s3};
-  assign total_clipped = total[CSL_ACQ_POWER_W] ? '1 : total[CSL_ACQ_POWER_W-1:0];
+  // Stage 4: clip
+  assign total_clipped = total_s3[CSL_ACQ_POWER_W] ? '1 : total_s3[CSL_ACQ_POWER_W-1:0];
 
   csl_rf_1r1w #(
       .WORDS(HYPS),
@@ -148,7 +165,7 @@ module csl_acq_power
       power_ctrl_saturated <= 1'b0;
     end else if (ctrl_power_clear) begin
       power_ctrl_saturated <= 1'b0;
-    end else if (clipped_s1 || (meta_s3.valid && total[CSL_ACQ_POWER_W])) begin
+    end else if (clipped_s1 || (meta_s3.valid && total_s3[CSL_ACQ_POWER_W])) begin
       power_ctrl_saturated <= 1'b1;
     end
   end
