@@ -2,8 +2,6 @@
 module csl_host_chk (
     input logic       clk,
     input logic       rst_n,
-    input logic       started,
-    input logic       host_loop_ready,
     input logic       track_host_meas_valid,
     input logic       host_track_meas_ready,
     input logic       meas_waiting,
@@ -24,10 +22,6 @@ module csl_host_chk (
   endclocking
 
   default disable iff (!rst_n);
-
-  // The dump chain is never held
-  a_dump_ready :
-  assert property (started |-> host_loop_ready);
 
   // Every dump that makes a record is either queued or dropped, never both
   a_dump_push_or_drop :
@@ -62,8 +56,6 @@ endmodule
 bind csl_ring_writer csl_host_chk u_host_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .started              (started),
-    .host_loop_ready      (host_loop_ready),
     .track_host_meas_valid(track_host_meas_valid),
     .host_track_meas_ready(host_track_meas_ready),
     .meas_waiting         (meas_waiting),

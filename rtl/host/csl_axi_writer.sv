@@ -39,7 +39,6 @@ module csl_axi_writer
   localparam int unsigned BufferDepth = 2;
   localparam int unsigned BeatW = 3;
   localparam logic [1:0] BurstIncr = 2'b01;
-  localparam logic [1:0] RespOkay = 2'b00;
 
   logic                                                 started;
   logic                                                 aw_fire;
@@ -96,7 +95,7 @@ module csl_axi_writer
     end else begin
       response_valid <= b_fire;
       if (b_fire) begin
-        response_okay <= m_axi_bresp == RespOkay;
+        response_okay <= m_axi_bresp == CSL_AXI_RESP_OKAY;
         head_ring     <= response_ring[response_head];
       end
     end

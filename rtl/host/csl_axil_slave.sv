@@ -34,9 +34,6 @@ module csl_axil_slave
     input  logic [CSL_AXIL_DATA_W-1:0] regs_slave_rdata
 );
 
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespSlverr = 2'b10;
-
   typedef enum logic [2:0] {
     StateIdle,
     StateRequest,
@@ -152,9 +149,9 @@ module csl_axil_slave
 
   // Responses
   assign s_axil_bvalid = (state == StateWriteResponse);
-  assign s_axil_bresp = response_error ? RespSlverr : RespOkay;
+  assign s_axil_bresp = response_error ? CSL_AXI_RESP_SLVERR : CSL_AXI_RESP_OKAY;
   assign s_axil_rvalid = (state == StateReadResponse);
-  assign s_axil_rresp = response_error ? RespSlverr : RespOkay;
+  assign s_axil_rresp = response_error ? CSL_AXI_RESP_SLVERR : CSL_AXI_RESP_OKAY;
   assign s_axil_rdata = response_rdata;
 
 endmodule

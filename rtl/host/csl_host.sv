@@ -103,7 +103,6 @@ module csl_host
     // Dumps from the loop unit
     input  logic                                    loop_host_valid,
     input  csl_dump_t                               loop_host_dump,
-    input  csl_sync_info_t                          loop_host_sync,
     input  csl_loop_res_t                           loop_host_res,
     output logic                                    host_loop_ready,
     // Events of the units
@@ -379,7 +378,6 @@ module csl_host
       .host_front_meas_done         (host_front_meas_done),
       .loop_host_valid              (loop_host_valid),
       .loop_host_dump               (loop_host_dump),
-      .loop_host_sync               (loop_host_sync),
       .loop_host_res                (loop_host_res),
       .host_loop_ready              (host_loop_ready),
       .track_host_meas_valid        (track_host_meas_valid),

@@ -1,7 +1,11 @@
 // Command register, channel status window and context read-back registers
 module csl_host_chan
   import csl_pkg::*;
-(
+#(
+    // Offsets that the register block decodes as well
+    parameter logic [15:0] ADDR_CMD,
+    parameter logic [15:0] ADDR_CTX_SEL
+) (
     input logic clk,
     input logic rst_n,
 
@@ -32,9 +36,7 @@ module csl_host_chan
 );
 
   // Register offsets
-  localparam logic [15:0] AddrCmd = 16'h02B0;
   localparam logic [15:0] AddrChStatus = 16'h0400;
-  localparam logic [15:0] AddrCtxSel = 16'h0600;
   localparam logic [15:0] AddrCtxCarrPhase = 16'h0604;
   localparam logic [15:0] AddrCtxCarrFreq = 16'h0608;
   localparam logic [15:0] AddrCtxCyclesLo = 16'h060C;
@@ -74,10 +76,10 @@ module csl_host_chan
       chan_regs_status = 1'b1;
     end else begin
       unique case (addr)
-        AddrCmd: begin
+        ADDR_CMD: begin
           chan_regs_rdata = {17'd0, cmd_result_channel, 5'd0, cmd_result};
         end
-        AddrCtxSel: begin
+        ADDR_CTX_SEL: begin
           chan_regs_ctx_bad = (wdata[CSL_CHANNEL_W-1:0] >= CSL_CHANNEL_W'(CSL_CHANNELS));
         end
         AddrCtxCarrPhase: begin
@@ -138,11 +140,13 @@ module csl_host_chan
     if (!rst_n) begin
       cmd_valid_s2 <= 1'b0;
     end else begin
-      cmd_valid_s2 <= write_commit && (addr == AddrCmd) && !chan_regs_local_refuse;
+      cmd_valid_s2 <= write_commit && (addr == ADDR_CMD) && !chan_regs_local_refuse;
     end
   end
 
-  // Command fields and results
+  // Command fields and results. The result channel is taken with the write,
+  // which keeps the answer off its enables. The register block takes no
+  // other request before the answer, so no read sees it early.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_op <= CSL_OP_COMMIT;
@@ -150,17 +154,16 @@ module csl_host_chan
       cmd_result <= CSL_RESULT_ACCEPTED;
       cmd_result_channel <= '0;
     end else begin
-      if (write_commit && addr == AddrCmd) begin
+      if (write_commit && addr == ADDR_CMD) begin
         cmd_op <= csl_op_e'(wdata[10:8]);
         cmd_channel <= wdata[CSL_CHANNEL_W-1:0];
+        cmd_result_channel <= wdata[CSL_CHANNEL_W-1:0];
         if (chan_regs_local_refuse) begin
           cmd_result <= local_result;
-          cmd_result_channel <= wdata[CSL_CHANNEL_W-1:0];
         end
       end
       if (regs_chan_cmd_answer) begin
         cmd_result <= track_host_cmd_result;
-        cmd_result_channel <= cmd_channel;
       end
     end
   end
@@ -175,7 +178,7 @@ module csl_host_chan
       regs_irq_cmd_late <= 1'b0;
       regs_irq_cmd_busy <= 1'b0;
       regs_irq_cmd_refused <= 1'b0;
-      if (write_commit && addr == AddrCmd && chan_regs_local_refuse) begin
+      if (write_commit && addr == ADDR_CMD && chan_regs_local_refuse) begin
         regs_irq_cmd_refused <= 1'b1;
       end
       if (regs_chan_cmd_answer) begin

@@ -242,7 +242,10 @@ module csl_host_regs
       .stage_mask      (stage_mask)
   );
 
-  csl_host_chan u_chan (
+  csl_host_chan #(
+      .ADDR_CMD    (AddrCmd),
+      .ADDR_CTX_SEL(AddrCtxSel)
+  ) u_chan (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .regs_chan_addr        (addr),

@@ -2,18 +2,13 @@
 module csl_record_build
   import csl_pkg::*;
 (
-    // Markers, NCO words, interval length and input mode make no record field
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  csl_dump_t                          ring_dump,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [         CSL_SEQ_W-1:0] ring_dump_seq,
-    input  csl_loop_res_t                      ring_dump_loop_res,
-    input  csl_meas_t                          track_host_meas,
-    input  logic      [         CSL_SEQ_W-1:0] ring_meas_seq,
-    input  logic      [CSL_SAMPLE_COUNT_W-1:0] track_host_meas_strobe_sample,
-    input  logic      [                  31:0] track_host_meas_strobe_index,
-    output logic      [      CSL_RECORD_W-1:0] build_dump_record,
-    output logic      [      CSL_RECORD_W-1:0] build_meas_record
+    input  csl_dump_record_t                          ring_dump,
+    input  csl_meas_t                                 track_host_meas,
+    input  logic             [         CSL_SEQ_W-1:0] ring_meas_seq,
+    input  logic             [CSL_SAMPLE_COUNT_W-1:0] track_host_meas_strobe_sample,
+    input  logic             [                  31:0] track_host_meas_strobe_index,
+    output logic             [      CSL_RECORD_W-1:0] build_dump_record,
+    output logic             [      CSL_RECORD_W-1:0] build_meas_record
 );
 
   localparam int unsigned SumsOffset = 16;
@@ -46,14 +41,14 @@ module csl_record_build
     build_dump_record[1*8+:8] = 8'(ring_dump.channel);
     build_dump_record[2*8+:8] = dump_flags;
     build_dump_record[3*8+:8] = {7'd0, ring_dump.aligned};
-    build_dump_record[4*8+:32] = ring_dump_seq;
+    build_dump_record[4*8+:32] = ring_dump.seq;
     build_dump_record[8*8+:64] = ring_dump.boundary;
     build_dump_record[SumsOffset*8+:2*CSL_CORRELATORS*CSL_ACC_W] = dump_sums;
     build_dump_record[52*8+:32] = ring_dump.start_phase;
-    build_dump_record[56*8+:16] = ring_dump_loop_res.phase_err;
-    build_dump_record[58*8+:16] = ring_dump_loop_res.code_err;
-    build_dump_record[60*8+:16] = ring_dump_loop_res.cn0;
-    build_dump_record[62*8+:16] = ring_dump_loop_res.flags;
+    build_dump_record[56*8+:16] = ring_dump.loop_res.phase_err;
+    build_dump_record[58*8+:16] = ring_dump.loop_res.code_err;
+    build_dump_record[60*8+:16] = ring_dump.loop_res.cn0;
+    build_dump_record[62*8+:16] = ring_dump.loop_res.flags;
   end
 
   // Measurement record, channel fields only for a channel that has started

@@ -38,12 +38,10 @@ module csl_ring_writer
     input  logic                                                    front_host_block_pulse,
     output logic                                                    host_front_meas_done,
     // Dumps from the loop unit. Their NCO words, interval length, input mode
-    // and sync state other than the aligned flag serve the units before the
-    // host and make no record field
+    // and sync fields other than the aligned flag make no record field
     input  logic                                                    loop_host_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  csl_dump_t                                               loop_host_dump,
-    input  csl_sync_info_t                                          loop_host_sync,
     /* verilator lint_on UNUSEDSIGNAL */
     input  csl_loop_res_t                                           loop_host_res,
     output logic                                                    host_loop_ready,
@@ -76,25 +74,7 @@ module csl_ring_writer
   localparam int unsigned MeasRing = 1;
   localparam int unsigned MeasCountW = 7;
 
-  // Dump fields kept in the FIFO
-  typedef struct packed {
-    logic [CSL_SEQ_W-1:0]           seq;
-    logic [CSL_CHANNEL_W-1:0]       channel;
-    logic [CSL_GENERATION_W-1:0]    generation;
-    logic                           setup_version;
-    logic                           gap;
-    logic                           aligned;
-    logic                           last;
-    logic                           first;
-    logic                           saturated;
-    logic                           freq_committed;
-    logic [CSL_SAMPLE_COUNT_W-1:0]  boundary;
-    csl_sum_t [CSL_CORRELATORS-1:0] sums;
-    logic [CSL_PHASE_W-1:0]         start_phase;
-    csl_loop_res_t                  loop_res;
-  } dump_entry_t;
-
-  localparam int unsigned DumpEntryW = $bits(dump_entry_t);
+  localparam int unsigned DumpEntryW = $bits(csl_dump_record_t);
   localparam int unsigned FifoCountW = $clog2(CSL_RECORD_FIFO_DEPTH + 1);
 
   logic                                               started;
@@ -120,10 +100,10 @@ module csl_ring_writer
   logic                                               dump_arrive;
   logic                                               dump_push_valid;
   logic                                               dump_push_ready;
-  dump_entry_t                                        dump_push_entry;
+  csl_dump_record_t                                   dump_push_entry;
   logic                                               dump_pop_valid;
   logic                                               dump_pop_ready;
-  dump_entry_t                                        dump_pop_entry;
+  csl_dump_record_t                                   dump_pop_entry;
   // The FIFO fill is not needed, push_ready tells a full FIFO
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [  FifoCountW-1:0]                     dump_fifo_count;
@@ -131,7 +111,6 @@ module csl_ring_writer
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                               dump_arrive_drop;
   logic                                               dump_flush_drop;
-  csl_dump_t                                          dump_record_fields;
   logic        [CSL_RECORD_W-1:0]                     dump_record;
   logic        [CSL_RECORD_W-1:0]                     meas_record;
   logic                                               meas_take;
@@ -191,29 +170,6 @@ module csl_ring_writer
   assign dump_flush_drop = dump_pop_valid && ring_flush[DumpRing];
   assign dump_pop_ready = writer_ring_issue[DumpRing] || dump_flush_drop;
 
-  assign dump_record_fields.gap = dump_pop_entry.gap;
-  assign dump_record_fields.start_marker = 1'b0;
-  assign dump_record_fields.apply_marker = 1'b0;
-  assign dump_record_fields.interval_epochs = '0;
-  assign dump_record_fields.one_bit = 1'b0;
-  assign dump_record_fields.align = CSL_ALIGN_CODE;
-  assign dump_record_fields.aligned = dump_pop_entry.aligned;
-  assign dump_record_fields.sec_code = '0;
-  assign dump_record_fields.sec_len = '0;
-  assign dump_record_fields.sec_index = '0;
-  assign dump_record_fields.channel = dump_pop_entry.channel;
-  assign dump_record_fields.generation = dump_pop_entry.generation;
-  assign dump_record_fields.setup_version = dump_pop_entry.setup_version;
-  assign dump_record_fields.last = dump_pop_entry.last;
-  assign dump_record_fields.first = dump_pop_entry.first;
-  assign dump_record_fields.saturated = dump_pop_entry.saturated;
-  assign dump_record_fields.freq_committed = dump_pop_entry.freq_committed;
-  assign dump_record_fields.boundary = dump_pop_entry.boundary;
-  assign dump_record_fields.sums = dump_pop_entry.sums;
-  assign dump_record_fields.start_phase = dump_pop_entry.start_phase;
-  assign dump_record_fields.carr_freq = '0;
-  assign dump_record_fields.code_rate = '0;
-
   // Measurements are taken when issued or dropped
   // A measurement is issued from the cycle after its valid is first seen, so
   // the port stays off the bus arbitration and the ring pointers. The tracking
@@ -231,9 +187,7 @@ module csl_ring_writer
   assign host_track_meas_ready = meas_take;
 
   csl_record_build u_record_build (
-      .ring_dump                    (dump_record_fields),
-      .ring_dump_seq                (dump_pop_entry.seq),
-      .ring_dump_loop_res           (dump_pop_entry.loop_res),
+      .ring_dump                    (dump_pop_entry),
       .track_host_meas              (track_host_meas),
       .ring_meas_seq                (ring_seq[MeasRing]),
       .track_host_meas_strobe_sample(track_host_meas_strobe_sample),
