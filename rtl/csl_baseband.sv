@@ -122,7 +122,6 @@ module csl_baseband
   logic                     loop_sync_ready;
   logic                     loop_host_valid;
   csl_dump_t                loop_host_dump;
-  csl_sync_info_t           loop_host_sync;
   csl_loop_res_t            loop_host_res;
   logic                     loop_track_update_valid;
   logic [CSL_CHANNEL_W-1:0] loop_track_update_channel;
@@ -303,7 +302,6 @@ module csl_baseband
       .loop_sync_ready          (loop_sync_ready),
       .loop_host_valid          (loop_host_valid),
       .loop_host_dump           (loop_host_dump),
-      .loop_host_sync           (loop_host_sync),
       .loop_host_res            (loop_host_res),
       .host_loop_ready          (host_loop_ready),
       .loop_track_update_valid  (loop_track_update_valid),
@@ -433,7 +431,6 @@ module csl_baseband
       .host_track_meas_ready         (host_track_meas_ready),
       .loop_host_valid               (loop_host_valid),
       .loop_host_dump                (loop_host_dump),
-      .loop_host_sync                (loop_host_sync),
       .loop_host_res                 (loop_host_res),
       .host_loop_ready               (host_loop_ready),
       .acq_host_done                 (acq_host_done),

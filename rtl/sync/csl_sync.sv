@@ -229,12 +229,12 @@ module csl_sync
     end
   end
 
+  // The flag of the queue head is taken every cycle, not on take_s0, to keep
+  // the ready decision off this path. Only stage 1 reads it.
   always_ff @(posedge clk) begin
-    if (take_s0) begin
-      trusted_s1 <= 1'b0;
-      for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
-        if (track_sync_dump.channel == CSL_CHANNEL_W'(channel)) trusted_s1 <= trusted[channel];
-      end
+    trusted_s1 <= 1'b0;
+    for (int channel = 0; channel < CSL_CHANNELS; channel++) begin
+      if (track_sync_dump.channel == CSL_CHANNEL_W'(channel)) trusted_s1 <= trusted[channel];
     end
   end
 
@@ -544,12 +544,12 @@ module csl_sync
   assign count_fail               = fail_event_s6;
 
   // Entries wait here for the loop unit, the dump from stage 0 and its info
-  // from stage 6. The levels and the other flags are read by the bound checker.
+  // from stage 6. The counts and the handshake outputs not used here are read
+  // by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BUFFER_COUNT_W-1:0] buffer_count;
   logic info_push_ready;
   logic [BUFFER_COUNT_W-1:0] info_count;
-  logic info_full;
   logic dump_push_ready;
   logic dump_pop_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -583,7 +583,11 @@ module csl_sync
       .pop_ready (loop_sync_ready),
       .pop_data  (sync_loop_info),
       .count     (info_count),
-      .full      (info_full)
+      // Info never outnumbers dumps, so the dump buffer's full flag holds
+      // off both and this one is left open
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full      ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
 endmodule
