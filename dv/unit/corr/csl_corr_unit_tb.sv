@@ -259,6 +259,15 @@ module csl_corr_unit_tb
     csl_codegen_state_t expected_codegen;
 
     expected = slot_delay[CSL_CORR_LATENCY-1];
+
+    // Fields the slice drives to zero
+    expected.commit_mask = '0;
+    expected.block = '0;
+    expected.strobe = '0;
+    expected.nco = '0;
+    expected.nco.epoch_valid = slot_delay[CSL_CORR_LATENCY-1].nco.epoch_valid;
+    expected.replica = '0;
+
     expected.interval_closed = slot_out.interval_closed;
     expected.ctx.acc = slot_out.ctx.acc;
     expected.ctx.interval_count = slot_out.ctx.interval_count;

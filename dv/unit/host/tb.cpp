@@ -623,7 +623,6 @@ void drive_models() {
     res |= uint64_t(dump.cn0) << kLoopRes.lsb("cn0");
     res |= uint64_t(dump.lock) << kLoopRes.lsb("flags");
     dut.loop_host_res = res;
-    dut.loop_host_sync = static_cast<uint32_t>(g_random());
     set_bits(dut.loop_host_dump, kDump.lsb("channel"), 7, dump.channel);
     set_bits(dut.loop_host_dump, kDump.lsb("generation"), 2, dump.generation);
     set_bits(dut.loop_host_dump, kDump.lsb("setup_version"), 1, dump.setup_version);

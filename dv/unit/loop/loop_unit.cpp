@@ -130,7 +130,6 @@ class ModelUnit : public LoopUnit {
       const csl::LoopResult r = model_.process(entry, syncs[n]);
       out.dumps.push_back(entries[n]);
       out.dump_words.push_back(pack_dump(entries[n], gaps[n] != 0).words);
-      out.syncs.push_back(pack_sync(syncs[n]));
       out.results.push_back(pack_result(r));
       if (r.has_update) {
         out.updates.push_back(Posted{entries[n].channel, r.update});
@@ -230,7 +229,6 @@ class RtlUnit : public LoopUnit {
         const Bits record = from_wide(d.loop_host_dump, kDumpBits);
         out.dumps.push_back(unpack_dump(record));
         out.dump_words.push_back(record.words);
-        out.syncs.push_back(d.loop_host_sync);
         out.results.push_back(d.loop_host_res);
       }
       if (d.loop_track_update_valid) {

@@ -51,7 +51,6 @@ struct Posted {
 struct Outcome {
   std::vector<csl::DumpEntry> dumps;      // passed on to the host, in order
   std::vector<std::vector<uint32_t>> dump_words;
-  std::vector<uint32_t> syncs;
   std::vector<uint64_t> results;
   std::vector<Posted> updates;            // posted, in order
   int late = 0;

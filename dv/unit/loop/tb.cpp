@@ -213,7 +213,7 @@ class Harness {
     cycles += out.cycles;
     max_cycles = std::max(max_cycles, out.cycles);
     late += out.late;
-    compare(entries, gaps, syncs, expected, out);
+    compare(entries, gaps, expected, out);
     for (size_t n = 0; n < std::min(entries.size(), out.results.size()); ++n) {
       const auto &e = entries[n];
       if (e.start_marker || e.apply_marker) continue;
@@ -293,7 +293,6 @@ class Harness {
   }
 
   void compare(const std::vector<csl::DumpEntry> &entries, const std::vector<uint8_t> &gaps,
-               const std::vector<csl::SyncInfo> &syncs,
                const std::vector<csl::LoopResult> &expected, const loopbench::Outcome &out) {
     if (out.timed_out) ++timeouts;
     entries_seen += entries.size();
@@ -306,7 +305,6 @@ class Harness {
       const auto &a = out.dump_words[n];
       const auto b = loopbench::pack_dump(entries[n], gaps[n] != 0).words;
       if (a != b) mismatch("record " + std::to_string(n) + " dump fields differ");
-      if (out.syncs[n] != loopbench::pack_sync(syncs[n])) mismatch("record sync info differs");
       const uint64_t want = loopbench::pack_result(expected[n]);
       if (out.results[n] != want) {
         std::snprintf(text, sizeof text,

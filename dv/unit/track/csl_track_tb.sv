@@ -132,7 +132,6 @@ module csl_track_tb
     output logic [ 1:0] probe_slot_generation,
     output logic        probe_slot_start_apply,
     output logic        probe_slot_commit_apply,
-    output logic        probe_slot_last_interval,
     output logic [59:0] probe_slot_block,
     output logic [31:0] probe_slot_carr_freq,
     output logic [31:0] probe_slot_code_rate,
@@ -356,7 +355,6 @@ module csl_track_tb
   assign probe_slot_generation        = slot.generation;
   assign probe_slot_start_apply       = slot.start_apply;
   assign probe_slot_commit_apply      = slot.commit_apply;
-  assign probe_slot_last_interval     = slot.last_interval;
   assign probe_slot_block             = slot.block.index;
   assign probe_slot_carr_freq         = slot.ctx.carr_freq;
   assign probe_slot_code_rate         = slot.ctx.code_rate;

@@ -151,7 +151,7 @@ struct Channel {
 struct SlotExpect {
   bool active = false;
   int channel = 0, state = 0, generation = 0;
-  bool start_apply = false, commit_apply = false, last_interval = false;
+  bool start_apply = false, commit_apply = false;
   uint64_t block = 0;
   Ctx ctx;
   Setup setup;
@@ -269,6 +269,7 @@ class Model {
   int reserved = 0;
   int reserved_peak = 0;
   int applies_held_reserved = 0, starts_busy_reserved = 0, acq_waits_reserved = 0;
+  int acq_waits_written = 0;
   int aborts_armed = 0, aborts_armed_at_start = 0, applies_at_95 = 0, applies_held_at_95 = 0;
   Channel ch[kChannels];
   std::vector<Dump> dumps;
@@ -310,6 +311,7 @@ class Model {
     words_apply_cycle = ~0ull;
     acq_seen_prev = false;
     acq_seen_twice = false;
+    check_write_prev[0] = check_write_prev[1] = false;
     reserved = 0;
   }
 
@@ -364,14 +366,20 @@ class Model {
     }
 
     // The acquisition's command is decided in a cycle without a host
-    // command or a held start, once the bank of its channel is free. A start
-    // waits while every marker place is reserved.
+    // command or a held start, once the bank of its channel is free, and not
+    // in the two cycles after a command that changed its channel's check
+    // values. A start waits while every marker place is reserved.
     Command eff = cmd;
     bool acq_now = false;
     const bool words_busy = words_apply_cycle == t;
     const bool acq_checked = acq_seen_twice;
-    const bool acq_ready = !cmd.valid && in.acq.valid && !start_pending &&
-                           !busy[in.acq.channel & 1] && !words_busy && acq_checked;
+    const bool acq_written =
+        (check_write_prev[0] && check_write_channel[0] == in.acq.channel) ||
+        (check_write_prev[1] && check_write_channel[1] == in.acq.channel);
+    const bool acq_free = !cmd.valid && in.acq.valid && !start_pending &&
+                          !busy[in.acq.channel & 1] && !words_busy && acq_checked;
+    if (acq_free && acq_written) acq_waits_written++;
+    const bool acq_ready = acq_free && !acq_written;
     if (acq_ready && in.acq.op == kStart && reserved >= kMarkerPlaces) acq_waits_reserved++;
     if (acq_ready && !(in.acq.op == kStart && reserved >= kMarkerPlaces)) {
       acq_now = true;
@@ -510,7 +518,6 @@ class Model {
         }
         slot.ctx = x;
         slot.setup = s;
-        slot.last_interval = slot.state == kStopping;
 
         // Markers carry the words in effect from this block
         if (slot.start_apply || read_apply) {
@@ -668,6 +675,11 @@ class Model {
     // The acquisition's checks need its command for two cycles
     acq_seen_twice = acq_seen_prev && in.acq.valid && !e.acq_done;
     acq_seen_prev = in.acq.valid && !e.acq_done;
+    check_write_prev[1] = check_write_prev[0];
+    check_write_channel[1] = check_write_channel[0];
+    check_write_prev[0] = accepted && (rate_checked(eff) ||
+                                       (eff.op == kCommit && (eff.mask & kFieldSync)));
+    check_write_channel[0] = eff.channel;
     if (accepted && rate_checked(eff)) {
       Channel& c = ch[eff.channel];
       if (eff.op == kStart || (eff.mask & kFieldInterval)) {
@@ -1025,6 +1037,8 @@ class Model {
   uint64_t words_apply_cycle = ~0ull;
   bool acq_seen_prev = false;
   bool acq_seen_twice = false;
+  bool check_write_prev[2] = {false, false};
+  int check_write_channel[2] = {0, 0};
 };
 
 // Harness
@@ -1225,7 +1239,6 @@ class Bench {
       if (s.active) {
         expect_eq(t, "slot.start_apply", dut->probe_slot_start_apply, s.start_apply);
         expect_eq(t, "slot.commit_apply", dut->probe_slot_commit_apply, s.commit_apply);
-        expect_eq(t, "slot.last_interval", dut->probe_slot_last_interval, s.last_interval);
         expect_eq(t, "slot.carr_freq", dut->probe_slot_carr_freq, s.ctx.freq);
         expect_eq(t, "slot.code_rate", dut->probe_slot_code_rate, s.ctx.rate);
         expect_eq(t, "slot.carr_phase", dut->probe_slot_carr_phase, s.ctx.phase);
@@ -2484,6 +2497,47 @@ void phase_acq(Bench& b) {
   for (int channel = 50; channel < 56; channel++) {
     if (b.model.ch[channel].state != kStopped) b.issue(b.simple(kAbort, channel));
   }
+  b.run(400);
+
+  // Acquisition commits loaded just ahead of a host commit on the same
+  // channel, timed against the slot of channel 48 on the same bank, so that
+  // some are held back into the host's cycle and then wait for its write
+  for (const int channel : {48, 50}) {
+    b.issue(b.legal_start(channel, b.next_block + 2));
+    int guard = 0;
+    while (b.model.start_pending && guard++ < 400) b.tick(b.next_inputs());
+  }
+  b.run(600);
+  const int waits_before = b.model.acq_waits_written;
+  for (int round = 0; round < 16; round++) {
+    const int lead = 42 + round % 8;
+    int guard = 0;
+    while (!(b.model.sweep_active && b.model.sweep_channel == lead) && guard++ < 4000) {
+      b.tick(b.next_inputs());
+    }
+    const Command acq = b.commit(50, kFieldInterval | kFieldRate);
+    const Command host = b.commit(50, kFieldRate);
+    // The image fields carry the acquisition's image in its load cycle
+    for (int cycle = 0; cycle <= kImageHold; cycle++) {
+      Inputs in = b.next_inputs();
+      in.cmd = host;
+      in.cmd.valid = cycle == kImageHold;
+      in.acq_load = cycle == 0;
+      in.acq_image = acq;
+      b.tick(in);
+      if (cycle == 0) b.acq_hold = acq;
+    }
+    guard = 0;
+    while (b.acq_hold.valid && guard++ < 400) b.tick(b.next_inputs());
+    if (b.acq_hold.valid) b.fail(b.model.cycle, "acquisition command never decided", 0, 1);
+  }
+  std::printf("acquisition waits after a host commit: %d\n",
+              b.model.acq_waits_written - waits_before);
+  if (b.model.acq_waits_written == waits_before) {
+    std::printf("FAIL: no acquisition command waited after a host commit\n");
+    b.errors++;
+  }
+  for (const int channel : {48, 50}) b.issue(b.simple(kAbort, channel));
   b.run(400);
 }
 
