@@ -10,7 +10,7 @@ module csl_loop_calc
     input logic                                           seq_calc_start,
     input csl_loop_state_t                                seq_calc_state,
     input csl_loop_setup_t                                seq_calc_setup,
-    input csl_disc_out_t                                  seq_calc_disc,
+    input csl_disc_err_t                                  seq_calc_disc,
     input logic            [              CSL_FREQ_W-1:0] seq_calc_carr_freq,
     input logic            [              CSL_RATE_W-1:0] seq_calc_code_rate,
     input logic                                           seq_calc_freq_committed,

@@ -3,20 +3,20 @@
 module csl_loop_fv
   import csl_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           sync_loop_valid,
-    input csl_dump_t      sync_loop_dump,
-    input csl_sync_info_t sync_loop_info,
-    input logic           loop_sync_ready,
-    input logic           loop_host_valid,
-    input csl_dump_t      loop_host_dump,
-    input csl_sync_info_t loop_host_sync,
-    input logic           host_loop_ready,
-    input logic     [3:0] state,
-    input csl_dump_t      dump_q,
-    input csl_sync_info_t info_q,
-    input logic           out_of_reset
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  sync_loop_valid,
+    input csl_dump_t             sync_loop_dump,
+    input csl_sync_info_t        sync_loop_info,
+    input logic                  loop_sync_ready,
+    input logic                  loop_host_valid,
+    input csl_dump_t             loop_host_dump,
+    input csl_loop_res_t         loop_host_res,
+    input logic                  host_loop_ready,
+    input logic           [ 3:0] state,
+    input csl_dump_t             dump_q,
+    input logic           [15:0] sync_flags,
+    input logic                  out_of_reset
 );
 
   // Values of the unit's loop_state_e
@@ -58,12 +58,12 @@ module csl_loop_fv
   end
 
   // The entry in the unit and its age
-  logic           intake;
-  logic           leave;
-  logic           held;
-  csl_dump_t      held_dump;
-  csl_sync_info_t held_info;
-  logic [4:0]     age;
+  logic             intake;
+  logic             leave;
+  logic             held;
+  csl_dump_t        held_dump;
+  logic      [15:0] held_flags;
+  logic      [ 4:0] age;
 
   assign intake = sync_loop_valid && loop_sync_ready;
   assign leave  = loop_host_valid && host_loop_ready;
@@ -85,7 +85,10 @@ module csl_loop_fv
   always_ff @(posedge clk) begin
     if (intake) begin
       held_dump <= sync_loop_dump;
-      held_info <= sync_loop_info;
+      held_flags <= '0;
+      held_flags[CSL_FLAG_BIT_SYNC] <= sync_loop_info.bit_sync;
+      held_flags[CSL_FLAG_SEC_SYNC] <= sync_loop_info.sec_sync;
+      held_flags[CSL_FLAG_SYNC_FAIL] <= sync_loop_info.sync_fail;
     end
   end
 
@@ -94,8 +97,12 @@ module csl_loop_fv
       a_one_at_a_time : assert (!intake || !held);
       a_leaves_held : assert (!loop_host_valid || held);
 `ifndef CONSUMER_READY
-      a_unchanged : assert (!loop_host_valid ||
-                             (loop_host_dump == held_dump && loop_host_sync == held_info));
+      a_unchanged : assert (!loop_host_valid || loop_host_dump == held_dump);
+      // The cut stand-ins give free flags, so a result may show more than
+      // the taken sync flags but never fewer
+      a_sync_flags :
+      assert (!loop_host_valid || loop_host_res == '0 ||
+                             (loop_host_res.flags & held_flags) == held_flags);
 `endif
       a_busy_until_left : assert (held == !idle);
       // Induction helpers
@@ -103,7 +110,7 @@ module csl_loop_fv
       assert (loop_host_valid == (state == StateOut));
       assert (out_of_reset || idle);
 `ifndef CONSUMER_READY
-      assert (idle || (dump_q == held_dump && info_q == held_info));
+      assert (idle || (dump_q == held_dump && sync_flags == held_flags));
 `endif
 `ifdef CONSUMER_READY
       a_leave_bound : assert (age <= 5'd15);
