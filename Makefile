@@ -81,9 +81,15 @@ mutants:
 
 # Long runs outside CI, up to ten hours each: 20 ms intervals and soaks, listed in dv/tests/tests_long.txt, and the
 # unit runs of dv/tests/units_long.txt
+# The top level is built in its own folder by Verilator with LONG_THREADS threads,
+# because the simulator of make test runs one thread whatever it is given
+LONG_THREADS ?= 4
+LONG_SIM = verilator -j $(JOBS) --assert -Wno-fatal --x-assign unique --x-initial unique \
+	-CFLAGS -std=c++17 -CFLAGS -O2 --output-split 20000
 test-long:
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --no-units --list dv/tests/tests_long.txt \
-	  --unit-list dv/tests/units_long.txt \
+	  --unit-list dv/tests/units_long.txt --top-folder tb_long --threads $(LONG_THREADS) \
+	  --top-sim "$(LONG_SIM)" --build-timeout 3600 \
 	  --tests "$(TESTS)" --run-timeout 36000 --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)"
 
 # Every step runs, in this order, and the target fails if any of them failed

@@ -239,21 +239,29 @@ def top_tests(args, results, known, pool):
         return []
     tests = read_lines(list_path)
     if args.tests:
+        listed = {line.split()[0] for line in tests}
+        for name in args.tests.split():
+            if name != "none" and name not in listed:
+                results.record("top/" + name, False, "not in " + args.list, list_path)
         tests = [line for line in tests if line.split()[0] in args.tests.split()]
     if not tests:
         print("SKIPPED top-level tests: dv/tests/tests.txt lists no test (this is not a pass)",
               flush=True)
         return []
 
-    out = os.path.join(args.build, "tb")
+    out = os.path.join(args.build, args.top_folder)
     os.makedirs(out, exist_ok=True)
     build_log = os.path.join(out, "build.log")
     sources = []
     for folder in ("dv/tb", "dv/model", "dv/siggen", "dv/tests"):
         sources += sorted(glob.glob(folder + "/*.cpp", root_dir=ROOT))
-    command = shlex.split(args.sim) + ["--top-module", "csl_baseband", "-Mdir", out, "-o", "csl_tb"]
+    command = shlex.split(args.top_sim or args.sim) + ["--top-module", "csl_baseband", "-Mdir", out, "-o", "csl_tb"]
     command += ["-f", "rtl/csl_baseband_sim.f"] + shlex.split(args.sim_cpp) + include_flags()
     command += [os.path.join(ROOT, source) for source in sources]
+    threads = []
+    if args.threads:
+        threads = ["--threads", str(args.threads)]
+        command += threads
     start = time.time()
     ok, reason = run(command, build_log, args.build_timeout)
     print("  top-level build took %.1f s" % (time.time() - start), flush=True)
@@ -268,7 +276,7 @@ def top_tests(args, results, known, pool):
     def run_one(index, line):
         words = line.split()
         log = os.path.join(out, "%03d_%s.log" % (index, words[0]))
-        ok, reason = run([binary, "--test", words[0]] + words[1:] + args.plusargs, log,
+        ok, reason = run([binary, "--test", words[0]] + words[1:] + threads + args.plusargs, log,
                          args.run_timeout, coverage=coverage_file(args, "%03d_%s" % (index, words[0])))
         results.record("top/" + line, ok, reason, log, known.get(line.split()[0]))
 
@@ -287,6 +295,10 @@ def main():
     parser.add_argument("--no-top", action="store_true", help="leave out the top-level tests")
     parser.add_argument("--tests", default="", help="top-level tests to run (default all)")
     parser.add_argument("--list", default="dv/tests/tests.txt", help="list of top-level tests")
+    parser.add_argument("--top-folder", default="tb", help="folder of the top-level build under --build")
+    parser.add_argument("--top-sim", default="", help="build command of the top level, if not --sim")
+    parser.add_argument("--threads", type=int, default=0,
+                        help="simulation threads of the top-level build and its runs (default: none given)")
     parser.add_argument("--no-units", action="store_true", help="leave out the unit tests")
     parser.add_argument("--unit-list", default="",
                         help="list of unit runs, a folder name and its arguments a line")
