@@ -643,9 +643,10 @@ Implementation
    * - Correlators, holding bank, tap register and its copies
      - Flops
 
-The correlator add is one 24-bit add per stage, and the power path takes the
-rounding, the two 16 x 16 squares, their sum and the saturating add in
-separate stages. The detection and handover products are formed one 16-bit
+The correlator add is one 24-bit add per stage. The power path takes the
+rounding and the two 16 x 16 squares in stages of their own, then adds both
+squares to the old sum in one stage through a carry-save row, and clips the
+result in the next stage. The detection and handover products are formed one 16-bit
 digit per cycle with two 16 x 8 multiplies and one add of at most 34 bits
 per stage, and the ``N`` search adds ``P`` once per cycle, so the handover takes
 about ``N`` cycles plus the command.

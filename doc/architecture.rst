@@ -145,7 +145,11 @@ at the channel's rate and which secondary codes can be followed). The host
 holds its staged image for four cycles before a command, so the image half of
 every check is worked out in three register stages ahead of the decision. The
 acquisition holds its command until it is answered and is decided from its
-third cycle, so its image half takes two stages.
+third cycle, so its image half takes two stages. The channel bits that a
+decided command changes are worked out in the next cycle and stored a cycle
+later, so a host command reads a pending write from its register (two host
+commands are never decided in adjacent cycles), and an acquisition command
+waits until the write to its channel is stored.
 
 Dumps and markers have 96 places each in the queue, counted apart, so a
 marker never takes a dump's place. A marker is never dropped. The tracking
@@ -254,7 +258,9 @@ Storage
        bank
    * - Loop and dump-side words (``csl_cfg_words_t``)
      - 96 words of 272 bits on ten 64x64 register files (two rows of five)
-       beside the banks, written word by word through ``csl_rf_1r1w_mask``
+       beside the banks, written word by word through ``csl_rf_1r1w_mask``.
+       The field mask of a write is registered in the slot read cycle as 68
+       equal flop copies, so each mask gate drives eight macro pins
    * - Pending commit and update files
      - Per channel, register files behind ``csl_rf_1r1w``. The loop and
        dump-side words of the commit file take ten 64x64 register files,

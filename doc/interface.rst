@@ -341,7 +341,10 @@ It is refused if the sweep of the block holding that sample has started in
 cycle ``a + 2``, or if ``PERIODIC`` is set with ``STB_PERIOD`` below 16.
 Compares are latched at the start of each sweep, so a strobe reaches every
 channel or none. A periodic strobe adds ``STB_PERIOD`` after each strobe. With
-``ON_PPS`` set (and ``ARM`` set), a strobe is taken at every PPS sample. A
+``ON_PPS`` set (and ``ARM`` set), a strobe is taken at every PPS sample, as
+long as ``PPS_PERIOD`` is 16 samples or more. Compares are latched once a
+block, so with a shorter period only the first PPS of a block gives a strobe,
+and firmware must not set ``ON_PPS`` with such a period. A
 refused arm leaves the compare disarmed, sets ``ERR_STATUS.COMPARE_REFUSED``
 and counts in ``REFUSE_COUNT``. Writing ``ARM`` as 0 disarms. The compare
 registers read back as written, and the advance of a periodic compare is kept
@@ -1648,8 +1651,10 @@ Meeting points
        bank of its channel is free, so a handover start answers in the cycle
        of its decision. It is decided no earlier than the third cycle in
        which it is presented, because its field and rate checks take two
-       cycles, and it waits a cycle in which an apply writes loop or
-       dump-side words. A refusal counts in ``REFUSE_COUNT``, sets the same
+       cycles. It waits a cycle in which an apply writes loop or
+       dump-side words, and the two cycles after an accepted start or an
+       accepted commit naming ``ST_INTERVAL``, ``ST_CODE_RATE`` or ``ST_SYNC``
+       on its channel. A refusal counts in ``REFUSE_COUNT``, sets the same
        ``ERR_STATUS`` bit as a host refusal, and shows in the channel's
        ``CH_STATUS`` result
    * - Context snapshot and slots

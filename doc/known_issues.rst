@@ -42,24 +42,23 @@ Features not built or not run
 * Gate-level simulation (``make gate``) covers the synthesized netlist, not
   the routed ones. Its two register tests run in two states. Only the reset
   check runs in four states, with idle inputs.
-* ``loop_jitter`` (the 50 ms top-level jitter target), ``loop_pcpc_ramp``
-  and ``sync_sec_l5`` passed in ``make test-long``, and so did
-  ``loop_lock_loss`` (a real loss of lock with narrow loops at 1 ms).
-  ``loop_jitter`` and ``loop_pcpc_ramp`` ran on the RTL before this
-  version's changes and were not run again after them. They take 58 and 40
-  million cycles, about four and three hours each in the simulator. The
-  50 ms window is short against the loop's correlation time of about 25 ms,
-  so its figure carries a large sampling error: the run gave an RMS of
-  0.499 degree, less than half the thermal sigma of 1.144 degree.
-* ``make ci`` with ``JOBS=2`` (``.ci/run`` held to two cores) took 81
-  minutes on 2026-12-20, before the marker overflow test, four proofs and
-  the four top-level tests of the field rules (about 1.4 million simulated
-  cycles) joined CI and three unit tests grew. The tree as it stands was not
-  timed on two cores, and the margin to the limit of 100 minutes is under a
-  fifth.
-* The block is not released as version 1.0, because ``csl_track`` and
-  ``csl_baseband`` are not laid out whole and static timing of the full
-  design misses 384 MHz.
+* ``loop_jitter`` (the 50 ms top-level jitter target, 58 million cycles)
+  and ``loop_pcpc_ramp`` (40 million cycles) were not run on the RTL as it
+  stands. Even built with four threads they take about two and one and a
+  half hours. Both passed on an earlier RTL, before the dump queue's marker
+  places. Every other top-level run of ``make test-long`` passed on the RTL
+  as it stands. The 50 ms window is short against the loop's correlation
+  time of about 25 ms, so the jitter figure carries a large sampling error:
+  that run gave an RMS of 0.499 degree, less than half the thermal sigma of
+  1.144 degree.
+* ``make ci`` with ``JOBS=2`` (``.ci/run`` in a fresh clone, held to two
+  cores) passed in 90 minutes (5,373 s) on the RTL as it stands, while the
+  other six cores ran layouts and long simulations, so the margin to the
+  limit of 100 minutes is a tenth. ``make test`` and ``make coverage`` take
+  most of it.
+* The block is not released as version 1.0, because static timing of the
+  full design misses 384 MHz (below) and ``loop_jitter`` and
+  ``loop_pcpc_ramp`` were not run on the RTL as it stands (above).
 
 Targets missed or not measured
 ------------------------------
@@ -70,42 +69,43 @@ Targets missed or not measured
   user's front end delivers the samples (mid-rise converter, DC removal on),
   the design located the signal within half a chip and one bin in 17 (target
   18) and detected it there in 15, every result bit for bit with the model.
-  ``pd.py`` expects 11.7 detections for those trials, so 17 is a lucky draw
-  rather than a gain. The earlier run with mid-tread input and DC removal off
-  located 13. The model alone, with mid-tread input,
+  ``pd.py`` expects 11.7 detections for those trials, so the 15 detections
+  are a lucky draw rather than a gain. The same trials with mid-tread input
+  and DC removal off located 13. The model alone, with mid-tread input,
   locates 159 of 200 trials (79.5%, ``unit/acqmodel +trials=200``, ``make
-  test-long``), which expects about 16 of 20, and an ideal floating-point
-  search of the same grid on the same signal generator locates 81.5%, so 18
-  of 20 is reached by a seeded run only about one time in five. The grid
-  itself (half-chip hypotheses, 500 Hz bins) is what limits it. The losses
+  test-long``), which expects about 16 of 20 located, and an ideal
+  floating-point search of the same grid on the same signal generator
+  locates 81.5%. A seeded run of 20 trials locates 18 or more with a
+  binomial chance of 0.19 at 79.5% and 0.26 at 81.5%, so about one time in
+  five or four. The grid itself (half-chip hypotheses, 500 Hz bins) is what
+  limits it. The losses
   left from the resampler to the noncoherent sum are 0.051 dB for the 4-bit
   requantizer (0.001 dB over its 0.05 dB aim) and 0.037 dB for the carrier
   table. Combining the two code cells around a peak gave no gain in the model
   study, so it was not built.
 * Static timing of the full design misses 384 MHz at the slow corner by
-  93.8 ps at 563 endpoints, after two attempts on this version's RTL (``make
-  synth``: 646,006 cells, 176,455 registers, estimate of the layout met by
-  1 ps). That is the best figure so far (-264.5 ps on the version before,
-  -128.4 ps before that). 560 of the misses lie in ``csl_lifecycle``, from
-  the registered value write of the command checks
-  (``u_cmd_check.write_before_q``) into the channel state flops of all 96
-  channels (-93.8 ps). The others are the loop lock detector's adder
-  (-15.3 ps, two endpoints) and the dump side's ``trusted_s1`` from the dump
-  queue's head (-20.3 ps). The measurement buffer's products, the rate
-  check's image stages, the NCO sums, the code generator's preview and
-  secondary bits, the acquisition sequencer, the update file's stale clear,
-  the notch multiply and the sweep channel's fan-out to the register files
-  now pass. ``csl_track`` alone shows -281.5 ps static with its estimate met
-  by 37 ps. Its misses are paths from its own command port under the full
-  port budget, which the full design does not see, and the context store's
-  word-file write mask, where one gate drives the mask pins of 64 macros.
-  Synthesis repeats byte for byte for the same RTL, but an edit anywhere
-  moves untouched paths by up to about 150 ps (see ``tools/README.rst``), so
-  paths that pass by less than that can fail after an unrelated change. A
-  look-ahead of the code generator's second step in stage 3 was built and
-  simulated against the old stage without a difference, but it gave no
-  gain in ``csl_track`` alone and was not taken. Hold is timed only in the
-  layouts.
+  53.7 ps at 19 endpoints (``make synth``: 641,224 cells, 169,632 registers,
+  estimate of the layout met by 5 ps). All 19 are pins of the context
+  store's macros (address, chip enable and write enables of both banks and of
+  the word file), reached from the host's command channel register through
+  the decision of a start and the bank address select, because an accepted
+  host start writes its image into the banks in the cycle of its decision.
+  Inside the full design every other unit passes, the thinnest being
+  acquisition at +96.0 ps and the host at +104.7 ps. Fixes of the command
+  checks' writes, the late-start compare, the update and alignment clears,
+  the code generator's stages 1 to 3, the loop adders, the discriminator
+  power stage, the acquisition detector and power stage, the dump side's
+  trusted flag and the word-file mask took the worst path from -93.8 ps at
+  563 endpoints to this figure. Runs on the intermediate RTL gave between
+  -175.4 ps and +5.6 ps (the best, met, with the update file's alignment
+  flags then the thinnest path), because an edit anywhere moves untouched
+  paths by up to about 150 ps (see ``tools/README.rst``), so a path that
+  passes by less than that can fail after an unrelated change. Writing a
+  host start through the hold buffer a cycle after its decision would take
+  the remaining path off the macros, at one more cycle for the start's
+  answer. ``csl_track`` alone shows -367.5 ps static, on paths from its own
+  command port under the full port budget, which the full design does not
+  see. Hold is timed only in the layouts.
 * The phase jitter and dynamics targets are met on the loop unit
   (``unit/loop``, ``make test-long``). The 50 ms top-level measurement is
   above.
@@ -113,8 +113,10 @@ Targets missed or not measured
 Failing tests
 -------------
 
-No test of ``make test`` or ``make test-long`` is known to fail on this
-version.
+No test of ``make test`` is known to fail. In ``make test-long``,
+``unit/acq +targets +trials=20`` fails on its missed target (above), and
+``loop_jitter`` and ``loop_pcpc_ramp`` have no result on the RTL as it
+stands.
 
 Weaknesses
 ----------
@@ -126,9 +128,11 @@ Tracking path and host
   in the queue but take the loop unit's time, so a commit round on many
   channels that close in one block at the shortest intervals can make the
   loop unit fall behind, and dumps are then dropped and reported (the limit
-  the interface specification states for firmware). A commit at every
-  interval on 96 channels is not enough to overflow the queue
-  (``queue_drop``).
+  the interface specification states for firmware). ``queue_drop`` (``make
+  test-long``) commits at every interval on 94 channels and dropped no dump,
+  but only at the loop unit's measured pace (see the ``queue_drop_markers``
+  line below). In the specification's own example, 96 channels committing at
+  2,176 samples leave 36 dumps without a place at the worst case.
 * Armed channels hold their marker reservations until the slot of their
   block ``B``, which has no bound. With 95 channels armed for far-off
   blocks, every apply of the one running channel waits while a single
@@ -139,17 +143,25 @@ Tracking path and host
   an acquisition start waiting), a dropped ``LAST`` dump and a drop in the
   cycle of a ``QUEUE_DROP`` clear are reached only by ``unit/track`` and
   ``unit/host``, by no top-level test.
-* The acquisition's command is decided from its third cycle presented, so
-  that its image checks have two stages, and a handover start answers a
-  cycle later than before. The new values of a channel are worked out in the
-  cycle after the decision, from a register of the decided command, and that
-  register now starts the full design's worst static paths (see the static
-  timing line above).
+* The acquisition's command is decided at the soonest in its third cycle
+  presented, so that its image checks have two stages. The command checks
+  write a command's new channel values two cycles after its decision, from
+  a register of the decided command, so an acquisition command waits while
+  a write to its channel is pending. That is the two cycles after an
+  accepted start, or after an accepted commit naming ``ST_INTERVAL``,
+  ``ST_CODE_RATE`` or ``ST_SYNC``, on its channel (interface specification,
+  Meeting points). Two host commands are never decided in adjacent cycles.
+  ``csl_lifecycle_chk`` asserts this (``host_commands_apart``) in simulation
+  only, and it rests on the AXI-Lite slave's own timing.
 * The apply hold at 95 reservations puts the same cycle's start decision in
   front of the slot read's apply.
 * The scheduler keeps 13 equal copies of the sweep channel register, one for
   each group of readers, with an attribute that keeps synthesis from merging
-  them. ``csl_track_chk`` asserts that the copies agree.
+  them. ``csl_track_chk`` asserts that the copies agree. The word file's
+  write mask is held the same way, as 68 register copies in
+  ``csl_slot_prep``, each driving eight macro pins and loaded in every cycle,
+  and ``csl_track_chk`` asserts that they agree
+  (``write_mask_copies_agree``).
 
 * A commit of ``ST_SYNC`` or ``ST_INTERVAL`` returns an aligned channel to
   1-epoch intervals, and the loop keeps the gains of its setup. Firmware must
@@ -176,14 +188,10 @@ Tracking path and host
   waits would disagree with it. ``queue_drop`` commits on 94 channels from
   100 blocks after their start, when the start markers have been taken, to
   stay clear of them.
-* Removing the loop and dump-side setup words from the slot pipeline saved
-  8,101 of 87,870 registers of ``csl_track`` and did not change the
-  simulation speed, which the simulated design's size sets (about 500,000
-  instructions a cycle, almost independent of activity).
-* Under multiplexing, an LFSR with ``epoch_reset`` is reloaded at the epoch
-  wrap rather than at its first own chip of the epoch. The two differ only
-  when that LFSR has a mask on the other stream, which no supported signal
-  uses and no test exercises.
+* The simulator's speed is set by the size of the simulated design, about
+  500,000 instructions a cycle almost independent of activity, so a test
+  with few channels running takes nearly as long a cycle as a busy one, and
+  fewer registers in ``csl_track`` do not speed it up.
 * L5 and L2C codes are checked by structure (period, balance, multiplexing,
   short cycles) and against textbook shift registers, not against published
   first chips. C/A is checked against the published first chips of all 32
@@ -195,8 +203,13 @@ Tracking path and host
 * Sample counts beyond 2^32 are covered by small proofs of the counter and
   compare arithmetic in the front end (``make formal``), not by simulation.
   ``TIME_HI`` is never non-zero in simulation.
-* With ``ON_PPS`` set and a PPS period below 16 samples, only the first PPS in
-  a block gives a strobe. This is not tested.
+* The PPS compare's ``on_pps`` field is tied to 0 in the host and never
+  read by the time base, because ``csl_compare_t`` is shared with the
+  strobe compare. A struct of its own would change the port widths of six
+  modules.
+* A PPS period below 16 samples with ``ON_PPS`` set is ruled out for firmware
+  by the interface specification but not refused by the design, which then
+  gives a strobe at the first PPS of a block only. This is not tested.
 * A dump ring left disabled while channels run drops every dump and keeps
   ``ERR_STATUS.DUMP_DROP``, and so ``IRQ_STATUS.ERROR``, set.
 * The context word is 869 bits, so each context bank takes four 64x256
@@ -210,14 +223,16 @@ Tracking path and host
 * ``ring_disable`` checks that a ring geometry write is refused only while
   ``BUSY`` reads 1, so a change of bus timing could skip that check without
   failing.
-* The margin of ``sum_rounding_bias`` is thin: the limit of 1 degree lies
-  about two standard errors of the mean from zero, so an unbiased design
-  still fails a small share of seeds by chance.
+* The margin of ``sum_rounding_bias`` is thin: its one seed gave a mean of
+  -0.082 degree with a standard error of 0.253 degree, so the limit of
+  1 degree lies 3.6 standard errors away and an unbiased design can still
+  fail a rare seed by chance.
 * The L5 and L2C channels of ``mixed_96`` correlate against noise only, so
   their sums are checked bit for bit but not for a correlation peak.
-* The GAP and ALIGNED record flags are checked against the model at the top
-  level only where a test drops dumps or aligns a channel, and in
-  ``unit/host`` with random bits.
+* The ``ALIGNED`` record flag is checked against the model at the top level
+  only where a test aligns a channel. No top-level test drops a dump, so a
+  set ``GAP`` flag is checked only in the unit tests (``unit/host`` with
+  random bits).
 * A measurement is issued in the cycle after its valid is seen, so the
   measurement ring takes at most one record every two cycles. A burst takes
   eight cycles, so this rate is never reached.
@@ -228,17 +243,18 @@ Dump side
 * The alignment timing and the one-bit alignment version assume that every
   epoch of an aligned channel lasts at least 2,064 samples, which the field
   rule of starts and commits keeps at the loop clamp's highest rate. The
-  rule is tested at its edges in ``unit/track`` only. ``sync_epoch_bound``
-  runs bit alignment on epochs of 2,176 to 2,219 samples with open loops,
-  but no test runs an aligned channel whose loop has raised its code rate to
-  the clamp.
+  rule is tested at its edges in ``unit/track`` and at the top level by
+  ``epoch_bound_refused``, and ``sync_clamp_bit`` runs bit alignment on a
+  774-chip code whose loop sits at the clamp, where an epoch lasts
+  2,064.0000013 samples.
 * At 30 dB-Hz and the reset settings, bit sync declares on a wrong edge in
   about 0.025% of searches (model study, ``unit/sync +study=20000``), so
   about one ``unit/sync`` seed in 100 sees one such channel.
 * A secondary search on a followed code whose length the other code's does
   not divide (the data code of L5, E5a or B2a) is refused with
-  ``BAD_FIELD``. The refusal is tested in ``unit/track``, and no top-level
-  test runs it.
+  ``BAD_FIELD``, so those data codes must be searched on the pilot. The
+  refusal is tested in ``unit/track`` and at the top level by
+  ``use_data_refused``.
 * Secondary sync needs one more hit in a row for each doubling of the code
   periods seen, so a weak signal takes longer the later in the search it
   appears. At 30 dB-Hz NH20 declares within 2,000 epochs in only 32% of
@@ -248,25 +264,28 @@ Dump side
   allowance would need a register change.
 * The noise figure of the secondary rule takes windows as independent, and
   no run resolves rates near 10^-7. ``unit/sync`` saw no declaration in 640
-  NH10 noise searches to a time-out of 65,535, where the earlier rule
-  declared in 29 of 64.
-* The document gives no largest ``SEC_ERRORS`` for each code length. With
-  ``K <= 2 SEC_ERRORS + 1`` every window is a hit, and a short code (two or
-  five chips) cannot reach the noise figure at any setting.
+  NH10 noise searches to a time-out of 65,535.
+* The rule that ``2 SEC_ERRORS + 1`` stays below every secondary code length
+  searched is left to firmware. With ``K <= 2 SEC_ERRORS + 1`` every window is
+  a hit, and a short code (two or five chips) cannot reach the noise figure at
+  any setting.
 * No test runs ``SEC_HITS`` 0, or a secondary code whose length changes
   within a search.
 * A sync dump after a gap restarts the search, so a channel that had
   declared sync but whose post was lost reads ``bit_sync`` and ``sec_sync``
-  clear until the new search ends. Since markers no longer take dump
-  places, no top-level test drops a dump, so this is checked only in
-  ``unit/sync``.
-  ``queue_drop_sync`` (``make test-long``) now expects no drop.
+  clear until the new search ends. Markers have places of their own in the
+  dump queue, so no top-level test drops a dump and this is checked only in
+  ``unit/sync``. ``queue_drop_sync`` (``make test-long``) allows drops but
+  does not require them.
 * Secondary sync assumes that data symbols start on code edges, and
   secondary alignment assumes that the pilot and data codes start at the
   same epoch.
 * Posts reach the tracking path before their target block only while the loop
   unit takes entries within its budget, because the dump side holds at most
   eight entries ahead of it.
+* The dump side's info FIFO carries ``sync_event`` and ``align``,
+  which only ``csl_sync_chk`` and the ``unit/sync`` bench read. They are
+  kept for those checks, at the cost of the FIFO's width.
 
 Loop unit
 ~~~~~~~~~
@@ -299,7 +318,11 @@ Loop unit
   difference (0.3% of the corrected term at 1 ms), and the H3/H4 residual loop
   sees each step as a disturbance.
 * The PCPC residual rate uses a 16-bit reciprocal of the interval length, so
-  at 20 ms intervals it is off by up to 2.4e-4 of itself.
+  the rate is low by the reciprocal's floor. At 20 ms (768,000 samples)
+  ``RECIP`` is 2,796 for 2,796.2, so the rate is low by 7.2e-5 of itself,
+  and over the valid range the floor costs less than ``1/RECIP``, at most
+  4.9e-4 near 2^20 samples (figures from the formula in the loop unit's
+  description, not from a run).
 * The C/N0 window wipes data with the sign of each prompt's own I, which
   biases the estimate upward on weak signals.
 * The tolerances of ``poles`` (5% of the step) and ``pcpc_fraction`` (1 Hz)
@@ -319,8 +342,12 @@ Loop unit
   correlation shapes into sines.
 * The discriminator datapath has no output backpressure, and a stalled host
   ready stalls the loop unit after its update is posted.
-* The state word gained the code rate reference ``R_REF``, which takes one
-  more 128x64 RAM macro.
+* The state word holds the code rate reference ``R_REF``, whose bits take
+  one 128x64 RAM macro more than the word would need without it.
+* The discriminator request tag travels through the loop's discriminator
+  pending FIFO to ``disc_core_tag`` and is read only by the ``unit/loopdisc``
+  bench, the formal cut and the ``request_held`` assertion. It is kept for
+  those checks, although the datapath does not need it.
 
 Acquisition
 ~~~~~~~~~~~
@@ -345,7 +372,7 @@ Acquisition
 * The top-level tests find the handover's block index by searching for the
   one that reproduces the design's start block, so a design that used a wrong
   but recent index would pass them.
-* The acquisition checker no longer asserts that window requests are a cycle
+* The acquisition checker does not assert that window requests are a cycle
   apart, because the unit takes a request in every cycle and ``unit/acq``
   sends two pushes in consecutive cycles. ``csl_host_win_chk`` still asserts
   that the host starts a window request only while none is outstanding, but
@@ -385,11 +412,16 @@ Verification
 
 * The formal proofs cut what they do not need. The loop unit's progress bound
   of 16 cycles is proved with its datapath replaced by stand-ins that answer
-  within 3 cycles, so its true bound adds the datapath's latency, which no
-  proof or checker bounds. No proof covers the RAM and register-file wrappers
-  or the macro models. ``csl_fifo`` is proved at depths 2, 4 and 5, and at
-  depth 96 only for the sequence-number bits of the ring writer's record
-  FIFO (``ring_seq``).
+  within 3 cycles, so its true bound adds the datapath's latency. That
+  latency is bounded only in simulation, by ``csl_loop_chk``, which asserts
+  that every record is ready within 207 cycles of its intake
+  (``within_budget``). The loop's order proof (``loop_order``) checks only
+  that a non-zero result holds at least the taken sync flags, because the
+  stand-ins give free flags, so a result with flags that were not taken, or
+  a result wrongly left at zero, is not caught there. No proof covers the
+  RAM and register-file wrappers or the macro models. ``csl_fifo`` is proved
+  at depths 2, 4 and 5, and at depth 96 only for the sequence-number bits of
+  the ring writer's record FIFO (``ring_seq``).
 * The AXI writer's progress bound is proved only for a slave that takes AW
   and W within 2 cycles and answers within 4 (bound 108 cycles). At the
   interface's own bounds the same formula gives 96,426 cycles, which
@@ -409,10 +441,10 @@ Verification
   ``m31`` cuts the multiplier's partial products, assuming that equal
   operands give equal products.
 * Gate-level simulation and layout are outside CI.
-* Fourteen of the longest top-level runs moved from CI to ``make test-long``
-  to keep ``make ci`` within its time on two cores. The secondary sync of
-  ``sync_sec_short`` and the 96 mixed signals of ``mixed_96`` are reached by
-  no CI test since.
+* Fourteen of the longest top-level runs are in ``make test-long`` rather
+  than in CI, to keep ``make ci`` within its time on two cores. The
+  secondary sync of ``sync_sec_short`` and the 96 mixed signals of
+  ``mixed_96`` are reached by no CI test.
 * The model does not predict queue drops or the holding of applies at the
   marker reservation limit, so ``QUEUE_DROP_COUNT``, ``QUEUE_DROP_CHAN`` and
   ``ERR_STATUS.QUEUE_DROP`` are left out of its read predictions and the
@@ -422,6 +454,15 @@ Verification
   same dumps in both runs, which the tests check by the drop count. The
   model's own self-tests of the NCO and epoch rules on short codes switch its
   dump rate check off.
-* The signal generator still quantizes mid-tread by default, with a level at
-  zero, so that older tests keep their stimulus. ``unit/acqmodel`` uses it,
-  so the model's 159 of 200 located trials are for mid-tread input.
+* The signal generator quantizes mid-tread by default, with a level at
+  zero, which keeps the stimulus of the tests written for it. ``unit/acqmodel``
+  uses it, so the model's 159 of 200 located trials are for mid-tread input.
+* Some code is repeated rather than shared, so a fix in one copy must be
+  made in the other: the saturation of ``csl_ic_notch`` at two widths, the
+  carrier quadrant rotation in ``csl_acq_feed`` and ``csl_corr_wipe``, the
+  two-entry head buffer in ``csl_fifo`` and ``csl_meas_buffer``, the macro
+  tiling in ``csl_sram_1p`` and ``csl_rf_1r1w_mask``, and
+  ``csl_corr_integ``'s own started-state test.
+* Generic outputs that an instance does not need (a FIFO's count and full)
+  are left open or unread where the FIFO is instantiated, because
+  ``csl_fifo`` keeps one port list for all its uses.

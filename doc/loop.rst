@@ -36,15 +36,17 @@ Ports
    * - ``sync_loop_dump``, ``sync_loop_info``
      - in
      - ``csl_dump_t``, ``csl_sync_info_t``
-     - The dump and the dump side's sync flags
+     - The dump and the dump side's sync state, of which only the three
+       sync flags are used here
    * - ``loop_host_valid``, ``host_loop_ready``
      - out, in
      - 1, 1
      - The dump or marker passed on, held until taken
-   * - ``loop_host_dump``, ``loop_host_sync``, ``loop_host_res``
+   * - ``loop_host_dump``, ``loop_host_res``
      - out
-     - ``csl_dump_t``, ``csl_sync_info_t``, ``csl_loop_res_t``
-     - The dump as taken in, its sync flags and the loop result
+     - ``csl_dump_t``, ``csl_loop_res_t``
+     - The dump as taken in and the loop result, whose flags carry the sync
+       flags
    * - ``loop_track_update_valid``
      - out
      - 1

@@ -250,7 +250,10 @@ declaration then comes in the first few code periods, and a longer
 run is alive, so that a stray hit cannot cut short the run of the true phase.
 
 ``SEC_ERRORS`` is shared by every channel and sets ``p``, so it must suit the
-shortest code in use. At 30 dB-Hz in the followed component we require that at least 99.9 % of NH10
+shortest code in use. Firmware must keep ``2 SEC_ERRORS + 1`` below the length
+of every secondary code searched, because at or above it every window is a
+hit and the search declares on whichever phase it tries first (a two-chip code
+at the reset value of 1, for example). At 30 dB-Hz in the followed component we require that at least 99.9 % of NH10
 searches at the reset values declare secondary sync within 2,000 epochs (the
 reset ``SYNC_TIMEOUT``) and that at most 0.1 % declare on a wrong phase. On
 noise, the estimated chance that an NH10 search declares at the reset values

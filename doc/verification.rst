@@ -619,8 +619,8 @@ Loop unit
 (``csl::Model``) correlates signal-generator samples for one or more
 channels, and each block's dump-queue entries (start markers, apply markers
 and dumps, in channel order) go both to the design and to
-``csl::LoopModel``. The dump and sync fields passed on to the host, the loop
-result and every posted update are compared bit for bit, and
+``csl::LoopModel``. The dump fields passed on to the host, the loop result
+and every posted update are compared bit for bit, and
 ``loop_host_event`` is counted against the model's flags. The design's own
 updates are then merged into the channel model at their target block with
 the rules of the pending update file, so the signal is tracked by the RTL.
@@ -903,8 +903,9 @@ issue in the same way, which covers every record.
      - ``sync/``
      - ``csl_sync_order_chk``
    * - ``loop_order``
-     - ``csl_loop``: one entry at a time, and every dump and marker taken
-       goes to the host once with its dump and sync info unchanged
+     - ``csl_loop``: one entry at a time, every dump and marker taken goes
+       to the host once with its dump unchanged, and a nonzero result
+       carries at least the taken sync flags
      - k-induction, depth 6
      - ``loop/``
      - ``csl_loop_order_chk``
@@ -1119,8 +1120,8 @@ Results
 ~~~~~~~
 
 The times below are wall-clock seconds of the ``make formal`` run inside
-``.ci/run`` with ``JOBS=8`` on 2026-12-21, with three long simulations on the
-same machine.
+``.ci/run`` on 2026-12-21, on the RTL as it stands, held to two cores
+(``JOBS=2``).
 
 .. list-table::
    :header-rows: 1
@@ -1131,66 +1132,64 @@ same machine.
      - Seconds
    * - ``fifo_2``
      - pass
-     - 3.9
+     - 2.5
    * - ``fifo_4``
      - pass
-     - 5.4
+     - 3.3
    * - ``fifo_5``
      - pass
-     - 9.7
+     - 5.3
    * - ``acq_queue``
      - pass
-     - 41.1
+     - 22.0
    * - ``acq_push``
      - pass
-     - 5.0
+     - 2.8
    * - ``sync_order``
      - pass
-     - 15.6
+     - 6.1
    * - ``sync_progress``
      - pass
-     - 29.7
+     - 8.9
    * - ``loop_order``
      - pass
-     - 23.8
+     - 9.1
    * - ``loop_progress``
      - pass
-     - 15.8
+     - 7.4
    * - ``commit_file``
      - pass
-     - 16.3
+     - 8.0
+   * - ``dump_queue``
+     - pass
+     - 10.9
    * - ``update_file``
      - pass
-     - 15.0
+     - 5.6
    * - ``slot_prep``
      - pass
-     - 5.5
+     - 3.7
    * - ``ring_writer``
      - pass
-     - 6.0
+     - 2.5
    * - ``ring_seq``
      - pass
-     - 20.1
+     - 11.2
    * - ``axi_writer_order``
      - pass
-     - 12.5
+     - 5.8
    * - ``axi_writer_progress``
      - pass
-     - 9.7
+     - 5.2
    * - ``axi_writer_bus``
      - pass
-     - 16.6
+     - 9.3
    * - ``front_timebase``
      - pass
-     - 4.7
+     - 2.3
    * - ``front_strobe_gen``
      - pass
-     - 4.3
-
-``dump_queue`` joined the list after that run. Run alone with
-``commit_file``, ``update_file`` and ``slot_prep`` through
-``scripts/formal.py`` (the script behind ``make formal``) on two cores, it
-passed by k-induction in 15.2 s.
+     - 2.2
 
 The front end copies the strobe compare and period a cycle before it uses
 them, so the strobe proof steps from those copies. ``csl_front_chk`` asserts
@@ -1219,8 +1218,9 @@ sit outside ``rtl/`` and are not counted.
 
 The cover points of the test plan are ``cover property`` statements in the
 bound checkers. Hit counts are the sum over all coverage runs of ``make
-coverage`` on 2026-12-21, which gave 97.2% of the RTL's lines (1,691 of
-1,739 points) and 97.3% of its branches (2,416 of 2,484). The frequency
+coverage`` inside ``.ci/run`` on 2026-12-21, on the RTL as it stands, which
+gave 98.1% of the RTL's lines (1,794 of 1,828 points) and 97.1% of its
+branches (2,558 of 2,634). The frequency
 commit at an apply is hit once, by ``commit_race``'s sweep of commit
 offsets, so its margin is thin.
 
@@ -1233,13 +1233,13 @@ offsets, so its margin is thin.
      - Hits
    * - ``cov_epoch_first_sample``
      - A code epoch on the first sample of a block (``csl_nco_chk``)
-     - 19,355
+     - 18,313
    * - ``cov_epoch_last_sample``
      - A code epoch on the last sample of a block (``csl_nco_chk``)
-     - 19,326
+     - 19,501
    * - ``cov_strobe_on_epoch``
      - The measurement strobe on an epoch sample (``csl_nco_chk``)
-     - 109
+     - 106
    * - ``cov_freq_commit_at_apply``
      - A carrier frequency commit decided in the cycle in which its channel's
        slot applies a commit (``csl_lifecycle_chk``)
@@ -1249,13 +1249,13 @@ offsets, so its margin is thin.
      - 2
    * - ``cov_queue_drop``
      - A dump dropped at the full dump queue (``csl_dump_queue_chk``)
-     - 1,176
+     - 618
    * - ``cov_gap_dump``
      - A dump carrying the gap flag leaves the queue (``csl_dump_queue_chk``)
-     - 198
+     - 40
    * - ``cov_eight_outstanding``
      - Eight AXI write bursts outstanding (``csl_axi_wr_chk``)
-     - 388,237
+     - 388,978
 
 Not run in CI
 -------------
