@@ -111,8 +111,10 @@ module csl_ctx_store
     end
   end
 
+  // Loaded in every cycle it is free, to keep the start decision off the
+  // enables of several hundred flops. It is read only while start_held is set.
   always_ff @(posedge clk) begin
-    if (life_store_start && !start_held) begin
+    if (!start_held) begin
       start_held_channel <= life_store_start_channel;
       start_held_image   <= life_store_start_image;
     end
