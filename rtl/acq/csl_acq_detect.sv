@@ -79,15 +79,14 @@ module csl_acq_detect
     logic [DISTANCE_W+1:0] first;
     logic [DISTANCE_W+1:0] second;
     logic [DISTANCE_W+1:0] third;
-    logic [DISTANCE_W+1:0] sum_bits;
-    logic [  DISTANCE_W:0] carry_bits;
+    csl_acq_carry_save_t row;
     logic [DISTANCE_W+1:0] total;
     first = (DISTANCE_W + 2)'(y);
     second = (DISTANCE_W + 2)'(z);
     third = ~(DISTANCE_W + 2)'(x);
-    sum_bits = first ^ second ^ third;
-    carry_bits = (DISTANCE_W + 1)'((first & second) | (first & third) | (second & third));
-    total = sum_bits + {carry_bits, carry_in};
+    row = csl_acq_carry_save(CSL_ACQ_CARRY_SAVE_W'(first), CSL_ACQ_CARRY_SAVE_W'(second),
+                             CSL_ACQ_CARRY_SAVE_W'(third));
+    total = (DISTANCE_W + 2)'(row.sum) + {(DISTANCE_W + 1)'(row.carry), carry_in};
     return total[DISTANCE_W+1];
   endfunction
 

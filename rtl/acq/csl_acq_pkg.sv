@@ -152,6 +152,24 @@ package csl_acq_pkg;
     logic [CSL_FRAC_W-1:0]             ho_frac;
   } csl_acq_result_t;
 
+  // Carry-save row of three operands, the carry not yet shifted up. Callers
+  // with narrower operands zero-extend them and keep the low bits.
+  localparam int unsigned CSL_ACQ_CARRY_SAVE_W = CSL_ACQ_POWER_W;
+
+  typedef struct packed {
+    logic [CSL_ACQ_CARRY_SAVE_W-1:0] sum;
+    logic [CSL_ACQ_CARRY_SAVE_W-1:0] carry;
+  } csl_acq_carry_save_t;
+
+  function automatic csl_acq_carry_save_t csl_acq_carry_save(
+      input logic [CSL_ACQ_CARRY_SAVE_W-1:0] first, input logic [CSL_ACQ_CARRY_SAVE_W-1:0] second,
+      input logic [CSL_ACQ_CARRY_SAVE_W-1:0] third);
+    csl_acq_carry_save_t row;
+    row.sum   = first ^ second ^ third;
+    row.carry = (first & second) | (first & third) | (second & third);
+    return row;
+  endfunction
+
   // Sample tag travelling with a snapshot sample to the correlators
   typedef struct packed {
     logic                     valid;

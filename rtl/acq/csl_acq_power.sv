@@ -46,23 +46,22 @@ module csl_acq_power
     round_t value;
   } rounded_t;
 
-  meta_t                            meta_s1;
-  meta_late_t                       meta_s2;
-  meta_late_t                       meta_s3;
-  rounded_t                         round_i;
-  rounded_t                         round_q;
-  round_t                           value_i_s1;
-  round_t                           value_q_s1;
-  logic                             clipped_s1;
-  logic       [CSL_ACQ_POWER_W-1:0] square_i_s2;
-  logic       [CSL_ACQ_POWER_W-1:0] square_q_s2;
-  logic       [CSL_ACQ_POWER_W-1:0] old_s2;
-  logic       [CSL_ACQ_POWER_W-1:0] sum_bits;
-  logic       [CSL_ACQ_POWER_W-1:0] carry_bits;
-  logic       [  CSL_ACQ_POWER_W:0] total_s3;
-  logic       [CSL_ACQ_POWER_W-1:0] total_clipped;
-  logic       [CSL_ACQ_POWER_W-1:0] rf_rdata;
-  logic                             rf_read;
+  meta_t                                     meta_s1;
+  meta_late_t                                meta_s2;
+  meta_late_t                                meta_s3;
+  rounded_t                                  round_i;
+  rounded_t                                  round_q;
+  round_t                                    value_i_s1;
+  round_t                                    value_q_s1;
+  logic                                      clipped_s1;
+  logic                [CSL_ACQ_POWER_W-1:0] square_i_s2;
+  logic                [CSL_ACQ_POWER_W-1:0] square_q_s2;
+  logic                [CSL_ACQ_POWER_W-1:0] old_s2;
+  csl_acq_carry_save_t                       row_s2;
+  logic                [  CSL_ACQ_POWER_W:0] total_s3;
+  logic                [CSL_ACQ_POWER_W-1:0] total_clipped;
+  logic                [CSL_ACQ_POWER_W-1:0] rf_rdata;
+  logic                                      rf_read;
 
   // Round half up by the coherent shift, then clip to 16 bits
   function automatic rounded_t round_clip(input sum_t sum, input logic [CSL_ACQ_SHIFT_W-1:0] shift);
@@ -136,11 +135,10 @@ module csl_acq_power
   // The whole add is done here, so the stage that writes eight macros and the
   // detection cell starts from a flop and only clips. Both squares are at most
   // 2^30 and the running sum fits 32 bits, so 33 bits never wrap.
-  assign sum_bits = square_i_s2 ^ square_q_s2 ^ old_s2;
-  assign carry_bits = (square_i_s2 & square_q_s2) | (square_i_s2 & old_s2) | (square_q_s2 & old_s2);
+  assign row_s2 = csl_acq_carry_save(square_i_s2, square_q_s2, old_s2);
 
   always_ff @(posedge clk) begin
-    total_s3 <= {1'b0, sum_bits} + {carry_bits, 1'b0};
+    total_s3 <= {1'b0, row_s2.sum} + {row_s2.carry, 1'b0};
   end
 
   // Stage 4: clip
