@@ -1,4 +1,4 @@
-// Generation check of pending updates and alignment entries at stage 1
+// Stage-1 checks of the slot prep, on entry generations and the word-file write
 module csl_generation_chk
   import csl_pkg::*;
 (
@@ -14,7 +14,9 @@ module csl_generation_chk
     input logic                        update_use_s1,
     input logic                        align_use_s1,
     input logic                        prep_update_clear,
-    input logic                        prep_align_clear
+    input logic                        prep_align_clear,
+    input logic                        words_apply_s1,
+    input logic                        prep_cfg_write
 );
 
   logic update_entry;
@@ -40,6 +42,10 @@ module csl_generation_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       align_entry && align_generation_s1 != read_generation_s1 |-> prep_align_clear);
 
+  // The apply flop kept apart for the mask copies follows the word-file write
+  words_apply_matches_write :
+  assert property (@(posedge clk) disable iff (!rst_n) words_apply_s1 == prep_cfg_write);
+
 endmodule
 
 bind csl_slot_prep csl_generation_chk u_csl_generation_chk (
@@ -55,5 +61,7 @@ bind csl_slot_prep csl_generation_chk u_csl_generation_chk (
     .update_use_s1       (update_use_s1),
     .align_use_s1        (align_use_s1),
     .prep_update_clear   (prep_update_clear),
-    .prep_align_clear    (prep_align_clear)
+    .prep_align_clear    (prep_align_clear),
+    .words_apply_s1      (words_apply_s1),
+    .prep_cfg_write      (prep_cfg_write)
 );
