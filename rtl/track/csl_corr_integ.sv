@@ -79,14 +79,19 @@ module csl_corr_integ
     mask_new_s0 = (boundary && !plan_s0.last) ? (~before_epoch & ~slot_in.block.blank) : '0;
   end
 
+  // Slot identity, state and apply flags
+  typedef struct packed {
+    logic                        active;
+    logic [CSL_CHANNEL_W-1:0]    channel;
+    csl_ch_state_e               state;
+    logic [CSL_GENERATION_W-1:0] generation;
+    logic                        start_apply;
+    logic                        commit_apply;
+  } slot_id_t;
+
   // Slot fields that a later stage, the writeback or the queue entry reads
   typedef struct packed {
-    logic                          active;
-    logic [CSL_CHANNEL_W-1:0]      channel;
-    csl_ch_state_e                 state;
-    logic [CSL_GENERATION_W-1:0]   generation;
-    logic                          start_apply;
-    logic                          commit_apply;
+    slot_id_t                      id;
     logic [CSL_FIELDS-1:0]         commit_mask;
     logic [CSL_BLOCK_INDEX_W-1:0]  block_index;
     logic                          epoch_valid;
@@ -98,34 +103,32 @@ module csl_corr_integ
 
   // Slot fields that leave the slice
   typedef struct packed {
-    logic                        active;
-    logic [CSL_CHANNEL_W-1:0]    channel;
-    csl_ch_state_e               state;
-    logic [CSL_GENERATION_W-1:0] generation;
-    logic                        start_apply;
-    logic                        commit_apply;
-    logic                        epoch_valid;
-    logic                        interval_closed;
-    csl_slot_setup_t             setup;
-    csl_ctx_t                    ctx;
+    slot_id_t        id;
+    logic            epoch_valid;
+    logic            interval_closed;
+    csl_slot_setup_t setup;
+    csl_ctx_t        ctx;
   } writeback_t;
 
   carry_t carry_s0;
 
   always_comb begin
-    carry_s0.active       = slot_in.active;
-    carry_s0.channel      = slot_in.channel;
-    carry_s0.state        = slot_in.state;
-    carry_s0.generation   = slot_in.generation;
-    carry_s0.start_apply  = slot_in.start_apply;
-    carry_s0.commit_apply = slot_in.commit_apply;
-    carry_s0.commit_mask  = slot_in.commit_mask;
-    carry_s0.block_index  = slot_in.block.index;
-    carry_s0.epoch_valid  = slot_in.nco.epoch_valid;
+    carry_s0.id = '{
+        active: slot_in.active,
+        channel: slot_in.channel,
+        state: slot_in.state,
+        generation: slot_in.generation,
+        start_apply: slot_in.start_apply,
+        commit_apply: slot_in.commit_apply
+    };
+
+    carry_s0.commit_mask = slot_in.commit_mask;
+    carry_s0.block_index = slot_in.block.index;
+    carry_s0.epoch_valid = slot_in.nco.epoch_valid;
     carry_s0.epoch_sample = slot_in.nco.epoch_sample;
-    carry_s0.epoch_phase  = slot_in.nco.epoch_phase;
-    carry_s0.setup        = slot_in.setup;
-    carry_s0.ctx          = slot_in.ctx;
+    carry_s0.epoch_phase = slot_in.nco.epoch_phase;
+    carry_s0.setup = slot_in.setup;
+    carry_s0.ctx = slot_in.ctx;
   end
 
   // Slot pipeline
@@ -286,7 +289,7 @@ module csl_corr_integ
   assign sync_cfg_held_s8 = csl_sync_cfg_t'(store_integ_cfg.sync_cfg);
 
   assign integ_cfg_read = valid_stage[STAGES-3];
-  assign integ_cfg_channel = carry_stage[STAGES-3].channel;
+  assign integ_cfg_channel = carry_stage[STAGES-3].id.channel;
 
   // An alignment waiting for this boundary takes effect in the interval it opens
   function automatic logic [CSL_CODEGEN_STATE_W-1:0] align_landed(
@@ -314,12 +317,7 @@ module csl_corr_integ
   always_comb begin
     csl_ctx_t ctx;
 
-    writeback_s8.active = carry_s8.active;
-    writeback_s8.channel = carry_s8.channel;
-    writeback_s8.state = carry_s8.state;
-    writeback_s8.generation = carry_s8.generation;
-    writeback_s8.start_apply = carry_s8.start_apply;
-    writeback_s8.commit_apply = carry_s8.commit_apply;
+    writeback_s8.id = carry_s8.id;
     writeback_s8.epoch_valid = carry_s8.epoch_valid;
     writeback_s8.interval_closed = plan_s8.close;
     writeback_s8.setup = carry_s8.setup;
@@ -337,7 +335,7 @@ module csl_corr_integ
       if (plan_s8.epoch) begin
         ctx.interval_count = plan_s8.count_next;
       end
-    end else if (carry_s8.state == CSL_CH_WAIT_EPOCH) begin
+    end else if (carry_s8.id.state == CSL_CH_WAIT_EPOCH) begin
       ctx.boundary_seen = 1'b0;
     end
 
@@ -353,15 +351,15 @@ module csl_corr_integ
   // A start names every field
   always_comb begin
     marker_s8 = '0;
-    marker_s8.mask = carry_s8.start_apply ? '1 : carry_s8.commit_mask;
+    marker_s8.mask = carry_s8.id.start_apply ? '1 : carry_s8.commit_mask;
     marker_s8.sync_cfg = store_integ_cfg.sync_cfg;
     marker_s8.loop_cfg = store_integ_cfg.loop_cfg;
   end
 
   always_comb begin
     dump_s8 = '0;
-    dump_s8.channel = carry_s8.channel;
-    dump_s8.generation = carry_s8.generation;
+    dump_s8.channel = carry_s8.id.channel;
+    dump_s8.generation = carry_s8.id.generation;
     dump_s8.setup_version = carry_s8.ctx.setup_version;
     dump_s8.carr_freq = carry_s8.ctx.carr_freq;
     dump_s8.code_rate = carry_s8.ctx.code_rate;
@@ -383,8 +381,8 @@ module csl_corr_integ
 
     // The NCO stage has already moved the phase on to the next block
     if (plan_s8.marker) begin
-      dump_s8.start_marker = carry_s8.start_apply;
-      dump_s8.apply_marker = !carry_s8.start_apply;
+      dump_s8.start_marker = carry_s8.id.start_apply;
+      dump_s8.apply_marker = !carry_s8.id.start_apply;
       dump_s8.boundary = {carry_s8.block_index, CSL_SAMPLE_INDEX_W'(0)};
       dump_s8.start_phase = carry_s8.ctx.carr_phase -
           (carry_s8.ctx.carr_freq << CSL_SAMPLE_INDEX_W);
@@ -421,12 +419,12 @@ module csl_corr_integ
   always_comb begin
     slot_out                 = '0;
     slot_out.valid           = valid_stage[STAGES-1];
-    slot_out.active          = writeback_s9.active;
-    slot_out.channel         = writeback_s9.channel;
-    slot_out.state           = writeback_s9.state;
-    slot_out.generation      = writeback_s9.generation;
-    slot_out.start_apply     = writeback_s9.start_apply;
-    slot_out.commit_apply    = writeback_s9.commit_apply;
+    slot_out.active          = writeback_s9.id.active;
+    slot_out.channel         = writeback_s9.id.channel;
+    slot_out.state           = writeback_s9.id.state;
+    slot_out.generation      = writeback_s9.id.generation;
+    slot_out.start_apply     = writeback_s9.id.start_apply;
+    slot_out.commit_apply    = writeback_s9.id.commit_apply;
     slot_out.nco.epoch_valid = writeback_s9.epoch_valid;
     slot_out.interval_closed = writeback_s9.interval_closed;
     slot_out.setup           = writeback_s9.setup;
