@@ -208,7 +208,8 @@ def coverage_file(args, name):
 
 
 def known_failures(results):
-    """Known failures with their reasons; each must be in doc/known_issues.rst."""
+    """Known failures with their reasons; each must be in doc/known_issues.rst.
+    A line is a name and its reason, or a whole run label, a tab and the reason."""
     path = os.path.join(ROOT, "dv/tests/known_failures.txt")
     known = {}
     if not os.path.isfile(path):
@@ -216,7 +217,10 @@ def known_failures(results):
     doc_path = os.path.join(ROOT, "doc/known_issues.rst")
     doc = open(doc_path).read() if os.path.isfile(doc_path) else ""
     for line in read_lines(path):
-        words = line.split(None, 1)
+        if "\t" in line:
+            words = [word.strip() for word in line.split("\t", 1)]
+        else:
+            words = line.split(None, 1)
         reason = words[1] if len(words) > 1 else ""
         if not reason:
             results.record("known_failures.txt " + words[0], False, "no reason given", path)
@@ -268,7 +272,8 @@ def top_tests(args, results, known, pool):
     if not ok:
         for line in tests:
             name = line.split()[0]
-            results.record("top/" + name, False, "build " + reason, build_log, known.get(name))
+            results.record("top/" + name, False, "build " + reason, build_log,
+                           known.get(line, known.get(name)))
         return []
 
     binary = os.path.abspath(os.path.join(out, "csl_tb"))
@@ -278,7 +283,7 @@ def top_tests(args, results, known, pool):
         log = os.path.join(out, "%03d_%s.log" % (index, words[0]))
         ok, reason = run([binary, "--test", words[0]] + words[1:] + threads + args.plusargs, log,
                          args.run_timeout, coverage=coverage_file(args, "%03d_%s" % (index, words[0])))
-        results.record("top/" + line, ok, reason, log, known.get(line.split()[0]))
+        results.record("top/" + line, ok, reason, log, known.get(line, known.get(words[0])))
 
     return [pool.submit(run_one, index, line) for index, line in enumerate(tests)]
 
