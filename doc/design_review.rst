@@ -106,7 +106,7 @@ First review
        unit
      - setup version in dump records by ``commit_race``; the loop side by
        ``loop_partial_commit``, ``loop_pcpc_short`` and ``unit/loop``
-       (``partial_commit``; ``mode_switch`` fails, see the known issues)
+       (``partial_commit``, ``mode_switch``)
    * - DR-12
      - An AXI error or reset with bursts outstanding corrupts the ring or
        leaves a transaction unanswered
@@ -313,8 +313,8 @@ reasoning found in the design before the review, with the fix that went in.
      - Starts and commits whose interval is under 2,176 samples are refused
        (``TOO_FAST``); a dump that finds 96 entries is dropped whole,
        counted and reported with its channel
-     - ``unit/track``, ``dump_rate``; ``queue_drop`` fails because no drop
-       is reached at the top level (known issue)
+     - ``unit/track``, ``dump_rate``; ``queue_drop`` allows drops but
+       reaches none at the top level (known issue)
    * - R3-14
      - A commit naming only ``ST_SYNC`` restarts the search but leaves the
        channel aligned, so the search never sees a sync dump

@@ -441,7 +441,7 @@ Verification
   ``m31`` cuts the multiplier's partial products, assuming that equal
   operands give equal products.
 * Gate-level simulation and layout are outside CI.
-* Fourteen of the longest top-level runs are in ``make test-long`` rather
+* Twenty of the longest top-level runs are in ``make test-long`` rather
   than in CI, to keep ``make ci`` within its time on two cores. The
   secondary sync of ``sync_sec_short`` and the 96 mixed signals of
   ``mixed_96`` are reached by no CI test.

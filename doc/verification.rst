@@ -207,7 +207,9 @@ generator's delay and Doppler, never from the design.
        the measured ones
    * - Search budget
      - All 21 bins of plus or minus 5 kHz on a stored 10 ms C/A snapshot.
-       ``RES_SEARCH_CYCLES`` must stay under 1.9 million
+       ``RES_SEARCH_CYCLES`` must stay under 1.9 million. The bench's own
+       count bounds that register only from above, as for every job: it must
+       lie between 1 and the cycles from the push to the result
 
 ``pd.py`` treats the true cell's noncoherent power, in units of the noise
 variance per component, as noncentral chi-square with 20 degrees of freedom
@@ -292,14 +294,17 @@ From then on the channel's records are compared like any other.
 Top-level tests
 ---------------
 
+Tests marked (long) are listed in ``dv/tests/tests_long.txt`` and run only
+in ``make test-long`` (see `Not run in CI`_).
+
 .. list-table::
    :header-rows: 1
 
    * - Test
      - What it shows
    * - ``reg_reset_values``, ``reg_access``, ``reg_handshakes``
-     - Reset values, every access type, every SLVERR case, handshakes,
-       an access in the first cycle after reset
+     - Reset values, every access type, every SLVERR case and the
+       handshakes, each from 4 cycles after the reset is released
    * - ``time_latch``, ``ic_stats``
      - Sample-count latch, conditioning statistics
    * - ``ca_dump``
@@ -308,20 +313,33 @@ Top-level tests
      - Start naming a past, the current and the next block, stop then start,
        abort of an armed and a waiting channel
    * - ``commit_race``
-     - Carrier frequency commit in every cycle from 4 before to 4 after the
-       channel's apply read
-   * - ``epoch_edges``, ``data_flip``
-     - Epochs on the first and last sample of a block, a data bit flip in
-       mid-interval
+     - A carrier frequency commit taking effect in every cycle from 4 before
+       to 4 after the channel's apply read, with the pending bit of
+       ``CH_STATUS`` checked after each apply (set only for a commit at or
+       after the read). Then two commits before one apply, which merge field
+       by field, and commits refused for a bad interval and a stopped channel
+   * - ``epoch_edges``
+     - Two channels with epochs on samples 0 and 15 of a block, whose dump
+       boundaries are checked against the test's own code NCO arithmetic.
+       Channels with an epoch on sample 8 and on the start block's sample 0,
+       a start just past an epoch and the 16-chip code at 20 epochs an
+       interval are compared with the model only. Strobes on epoch samples
+       at block indices 0 and 15 must give chip 0, the fraction and the epoch
+       count that the test works out itself. That check reads the
+       measurement records that arrive and does not itself require both
+   * - ``data_flip``
+     - A data bit flip 5/8 of the way through a 2-epoch interval, and the
+       prompt power of that interval below half the one before
    * - ``strobe_modes``, ``compare_sweep``, ``meas_ring``
-     - One-shot, periodic and PPS strobes, a strobe on an epoch sample,
-       compares written at every cycle offset of a block, measurement ring
-   * - ``mixed_96``
+     - One-shot, periodic (period 3,001, and 15 refused) and PPS strobes,
+       compares written at every cycle offset of a block, measurement ring.
+       No strobe here is placed on an epoch sample
+   * - ``mixed_96`` (long)
      - 96 channels: C/A, L5 with NH10 and NH20, L2C multiplexed, BOC(1,1)
        memory code, 1-bit and 2-bit channels
-   * - ``ring_full_wrap``, ``axi_lossless``, ``axi_long_stall``
-     - Ring full and wrap, backpressure below the lossless bound (no loss)
-       and above it (counted drops, no corruption)
+   * - ``ring_full_wrap``, ``axi_lossless`` (long), ``axi_long_stall``
+     - Ring full and wrap, backpressure below the lossless bound (no ring
+       drop on either ring) and above it (counted drops, no corruption)
    * - ``dump_rate``
      - Starts refused with ``TOO_FAST`` (a 16-chip code at 20 epochs, one chip
        short of the bound), bit alignment on 600 chips refused with
@@ -331,7 +349,7 @@ Top-level tests
        shortest legal interval: records lost at the ring only, as
        ``DROP_COUNT`` counts them, with ``QUEUE_DROP``, ``QUEUE_DROP_COUNT``,
        ``LOOP_LATE`` and ``UPDATE_MISSED`` clear
-   * - ``queue_drop``
+   * - ``queue_drop`` (long)
      - A loop word commit on 94 of 96 channels at every interval of the
        shortest legal length, every channel closing in the same block, so
        that each interval brings 96 dumps and 94 apply markers. The first
@@ -340,7 +358,7 @@ Top-level tests
        required. The stimulus runs twice from reset. The first run finds the
        dropped dumps by channel and boundary, and the second gives them to
        the model, so every dump is either in the ring bit for bit or counted
-       as dropped, with ``QUEUE_DROP_COUNT``,
+       as dropped at the queue, with no ring drop, ``QUEUE_DROP_COUNT``,
        ``QUEUE_DROP_CHAN``, ``QUEUE_DROP``, the error interrupt and ``GAP``
        on the channel's next record
    * - ``queue_drop_markers``
@@ -354,7 +372,7 @@ Top-level tests
        The test relies on the loop unit's measured pace. At its worst-case
        208 cycles an entry, rounds of 96 dumps and 48 markers would let it
        fall behind
-   * - ``queue_drop_sync``
+   * - ``queue_drop_sync`` (long)
      - The first group commits in the round after a bit sync declaration on
        a 96th channel. Drops are allowed, not required. A dropped sync dump
        must show ``bit_sync`` clear from the gap dump until the restarted
@@ -398,14 +416,20 @@ Top-level tests
        positive and the DLL's gain puts every posted rate on the clamp. Bit
        sync, then three aligned 2-epoch intervals, every dump from the first
        update's target block at the clamp, and every record bit for bit
-   * - ``sync_epoch_bound``
+   * - ``sync_epoch_bound`` (long)
      - Bit alignment on codes of 816, 817, 820 and 832 chips at the fastest
        code clock (epochs of 2,176 to 2,219 samples, at and just above the
        shortest admitted interval), with periodic strobes, dump and
        measurement records against the model
-   * - ``axi_errors``, ``ring_disable``, ``reset_traffic``
+   * - ``axi_errors``, ``ring_disable``
      - SLVERR and DECERR among eight outstanding bursts, disable and
-       re-enable under traffic, reset in mid-burst
+       re-enable under traffic
+   * - ``reset_traffic``
+     - Reset twice under record traffic, once between two W beats and once
+       with only responses owed. An ID read and a write presented in the
+       first cycle after the release must not be taken in that cycle, the
+       read must return the ID, every channel must be stopped, and nothing
+       from before the reset may reach the rings
    * - ``status_timing``
      - ``CH_STATUS`` read at every offset around the slot read and the
        writeback of a channel that starts running and one that stops
@@ -414,25 +438,26 @@ Top-level tests
    * - ``mux_foreign_mask``, ``commit_empty_mask``, ``ctx_unstarted``
      - A multiplexed start with a mask on the other stream (refused), a
        commit naming no field, a snapshot of a channel never started
-   * - ``random_soak``
+   * - ``random_soak`` (seeds 2 and 3 long)
      - Random starts, commits, stops, aborts and strobes on all channels
        with random legal and illegal fields
-   * - ``restart_other_prn``, ``abort_running_rate0``, ``random_ram_start``
+   * - ``restart_other_prn``, ``abort_running_rate0`` (long),
+       ``random_ram_start``
      - Restart on another signal within 128 blocks of the last dump, abort
        of a stuck running channel, records independent of the RAM contents
        at start
-   * - ``sync_bit_ca``, ``sync_bit_flip``
+   * - ``sync_bit_ca``, ``sync_bit_flip`` (long)
      - C/A with 4-epoch data bits at a random bit phase on the fast code
        clock: bit sync at the true edge, then 4-epoch intervals that open on
        bit edges; the same with a stray sign flip inside one search epoch
-   * - ``sync_sec_short``
+   * - ``sync_sec_short`` (long)
      - A C/A primary with NH10 on the pilot: secondary sync, then coherent
        10-epoch intervals that open on the code's first bit
-   * - ``sync_restart_prn``, ``sync_fail_noise``
+   * - ``sync_restart_prn`` (long), ``sync_fail_noise``
      - A restart on another PRN starts from an empty histogram; noise only
        times out on a bit and a secondary search, which keep 1-epoch
        intervals
-   * - ``sync_soak``
+   * - ``sync_soak`` (long)
      - Eight channels with random commits of ``ST_INTERVAL`` and
        ``ST_SYNC``, stops and restarts, and the model's check that every
        interval covers exactly the samples from the previous boundary. Each
@@ -456,10 +481,14 @@ Top-level tests
      - Pulses blanked with a hold-off, counted against the test's own
        reading of the input, and notch and blank settings changed while
        channels run
-   * - ``plumb_irq``, ``plumb_reset``
+   * - ``plumb_irq``
      - ``IRQ_STATUS`` bits 16 to 18 and their enables, ``SYNC_EVENT`` from a
-       sync failure, reset during a search and record traffic with accesses
-       to the new registers in the first cycle after reset
+       sync failure
+   * - ``plumb_reset`` (long)
+     - Reset during a search and record traffic. Reads of ``ST_SYNC`` and
+       ``CH_LOOP`` and a write of ``ST_MASK`` are presented in the first
+       cycle after the release and must not be taken in that cycle, and
+       ``ST_SYNC`` and ``ST_LOOP`` must read 0
    * - ``loop_track``
      - A C/A signal with 20-epoch data bits on the fast code clock (71 us
        epochs), tracked by a 500 Hz third-order Costas PLL with FLL assist
@@ -467,13 +496,16 @@ Top-level tests
        Records, measurement records and ``CH_LOOP`` are compared bit for
        bit, and the model's dumps, set against the signal, must show the
        carrier phase, carrier frequency and code errors shrinking
-   * - ``loop_data_flip``
+   * - ``loop_data_flip`` (long)
      - A sign flip inside a 2-epoch interval with the loops closed, and the
        carrier phase error still small after it
-   * - ``loop_commit_race``
-     - Carrier frequency commits aimed at the slot that closes an interval.
-       The dump after each ``FREQ_COMMIT`` dump runs on the committed word,
-       so no update from before the commit was applied
+   * - ``loop_commit_race`` (long)
+     - Three carrier frequency commits on a closed loop, aimed one cycle
+       before, at and one cycle after the dump slot of the block holding the
+       next boundary. Where each commit landed is printed, not checked. The
+       test then checks that the dump after each ``FREQ_COMMIT`` dump ran on
+       the committed word. It reads both from the model's dump chain, so the
+       design is tied in only through the bit-for-bit record comparison
    * - ``loop_burst_96``
      - 96 channels closing an interval in the same block, three times, with
        no ``LOOP_LATE`` and every record bit for bit
@@ -489,7 +521,7 @@ Top-level tests
    * - ``loop_pcpc_short``
      - PCPC entered and left by commits of word 0 while the loops are
        closed, with measurement records carrying the residual
-   * - ``loop_pcpc_continuity``
+   * - ``loop_pcpc_continuity`` (long)
      - A strobe in every interval across a PCPC entry and exit on a locked
        channel. The measured phase (``CARR_CYCLES``, ``CARR_PHASE`` and
        ``RESIDUAL``) less the signal's accumulated phase stays within
@@ -515,8 +547,11 @@ Top-level tests
      - An abort in mid-search posts nothing and raises no ``ACQ_DONE``,
        keeps the snapshot, and the next job runs normally
    * - ``acq_reset_midjob``
-     - The block reset during a capture, reads and a write taken from the
-       first cycle after it, no trace of the old job, and a new job after it
+     - The block reset during a capture. Five window reads and a write are
+       presented from the first cycle after the release. The test checks
+       only that the first read is taken, and the harness compares the read
+       data with the model as for every read. Then no trace of the old job,
+       and a new job after it
    * - ``acq_irq``
      - ``ACQ_DONE`` with its enable masked and unmasked, the ``irq`` line,
        and the bit cleared by a write of 1
@@ -567,9 +602,22 @@ in the simulator, and the longer closed-loop runs take more, so they run in
    * - ``loop_pcpc_ramp``
      - PCPC from the start on a 100 Hz/s Doppler ramp at the C/A code rate,
        20 ms intervals over 104 ms of signal (40 million cycles), with the
-       FLL rate term ``KFA`` at a sixteenth of the error per interval. The
-       carrier word must end within 15 Hz of the ramp and the phase error
-       after rotation within 0.1 cycle
+       FLL rate term ``KFA`` at a sixteenth of the error per interval. Only
+       the last dump is judged: its carrier word must be within 15 Hz of the
+       ramp and its phase error after rotation within 0.1 cycle. The dumps
+       before it are printed. Both values are read from the model's dump
+       chain, which the record comparison ties to the design
+   * - ``loop_jitter``
+     - A 45 dB-Hz C/A signal with 20-epoch data bits through the real input
+       path (mid-rise 4-bit input, DC removal and the requantizer servo on),
+       tracked at 1 ms by a 10 Hz third-order Costas PLL started on the true
+       code phase, Doppler and carrier phase. The first 100 dumps are
+       skipped, and over the next 50 the carrier phase error, averaged over
+       each interval, must have an RMS within 1.2 times the thermal sigma
+       from ``bounds.py`` (at C/N0 less the input chain's closed-form loss)
+       and a mean under 1 degree. The error is worked out from the model's
+       dump chain against the signal's phase, which the record comparison
+       ties to the design
    * - ``loop_realign``
      - Two bit-aligned channels with closed loops on one fast C/A signal
        whose 2-epoch bits change sign at every edge. Once aligned, both take
@@ -584,14 +632,16 @@ in the simulator, and the longer closed-loop runs take more, so they run in
        throughout (its lock windows do not restart), and the measured phase
        stays within 0.05 cycle of the signal
    * - ``loop_commit_at_apply``
-     - Carrier frequency commits on six channels with closed loops, each
-       landed exactly in the cycle of the channel's dump slot, of its apply
-       read, and of its apply read with another frequency commit pending. A
-       commit in the dump cycle is applied at the next apply. A commit in the
-       apply cycle stays pending (read from ``CH_STATUS``) and is applied one
-       boundary later, behind the pending one, so ``FREQ_COMMIT`` and the
-       committed word show on the dumps that the meeting-point rule of the
-       interface document predicts
+     - Carrier frequency commits on six channels with closed loops, aimed at
+       the cycle of the channel's dump slot, of its apply read, and of its
+       apply read with another frequency commit pending. Each aim gets up to
+       three tries to land exactly. Both apply aims must land exactly on
+       every channel, while where a dump-slot commit landed is not checked.
+       The pending bit of ``CH_STATUS`` after the apply must be set exactly
+       for an apply-aimed commit that landed at or after the read. Such a
+       commit is applied one boundary later, behind the pending one, and the
+       others at the next apply. ``FREQ_COMMIT`` is checked on the design's
+       dump records, and the committed word on the model's dump chain
    * - ``loop_pcpc_lengthen``, ``loop_pcpc_shorten``
      - An interval change in PCPC mode on a locked channel, from one epoch
        to five and from two to one, with the PCPC gains for the new length in
@@ -644,10 +694,12 @@ The test calls the script at run time and reads its printed values.
      - Limit
    * - ``jitter``
      - Static C/A signal at 45 dB-Hz with data bits, third-order Costas PLL at
-       10 Hz, 1 ms
+       10 Hz, 1 ms. The first 200 epochs are not judged
      - RMS within 1.2 times the thermal sigma, mean under 1 degree
    * - ``dynamics``
-     - 40 dB-Hz through a 100 Hz/s Doppler ramp, 15 Hz third-order PLL
+     - 40 dB-Hz through a 100 Hz/s Doppler ramp, 15 Hz third-order PLL. The
+       first 100 epochs settle and are not judged, so a slip there would
+       pass
      - No cycle slip (error below a quarter cycle)
    * - ``poles``
      - A 0.05-cycle phase step at 60 dB-Hz against the step response of the
@@ -672,7 +724,8 @@ The test calls the script at run time and reads its printed values.
        in about half the cycles
      - Bit for bit, locked within 0.5 Hz
    * - ``pcpc_ramp``
-     - PCPC at 20 ms through 100 Hz/s
+     - PCPC at 20 ms through 100 Hz/s. The first 20 intervals are not
+       judged
      - No slip (error below half a cycle)
    * - ``pcpc_wrap``
      - PCPC with the NCO held 2.3 Hz off, so the residual wraps through
@@ -686,6 +739,22 @@ The test calls the script at run time and reads its printed values.
      - PCPC on, PCPC off, then 2-bit to 1-bit input on a locked channel at
        1 ms, through apply markers (DR-11)
      - Bit for bit, measured phase within a quarter cycle
+   * - ``interval_change``, ``interval_change_pcpc``
+     - 1 ms to 2 ms intervals on a locked channel, with the normal PLL and in
+       PCPC, and gains for the new length in the same commit
+     - Measured phase within 45 degrees and no step of 30 degrees, no phase
+       jump or half cycle flagged after the change, lock flag set as often
+       after it (within 10%)
+   * - ``gap``, ``gap_pcpc``
+     - Two dumps of a locked channel dropped two dumps apart, with the
+       normal PLL and FLL assist and in PCPC
+     - As ``interval_change``, counted from the first drop
+   * - ``rate_clamp``
+     - A code loop with a large gain on noise alone, before and after a
+       commit of a code rate 10% lower
+     - No posted rate above ``R + (R >> 4)``, with ``R`` worked out in the
+       test from the start and commit markers, and the clamp reached both
+       before and after the commit
    * - ``burst96``
      - 96 channels closing in one block, four times, blocks pulsed every
        160 cycles
@@ -694,15 +763,22 @@ The test calls the script at run time and reads its printed values.
      - Reads and writes of the loop register range
      - Every access answered with an error
 
-``make test UNITS=loop`` runs short variants: 500 epochs for ``jitter``, 300
-for ``dynamics``, and shorter runs of the PCPC tests. ``make test-long`` runs
-the same binary with ``+long``, which gives the requirements' 2,000 epochs.
-A single test runs with ``+test=name``, another noise seed with ``+seed=n``.
+Every test also compares every record and update bit for bit with the model
+and fails on a late update, an assertion or the cycle watchdog.
 
-The figures below were measured on the loop unit's RTL before it was wired
-into the top level, with the default seeds. The jitter limit is 1.2 times
-the thermal sigma of 1.227 degrees (B_n 10.23 Hz, 43.58 dB-Hz after the
-quantization losses), that is 1.472 degrees.
+``make test UNITS=loop`` runs short variants: 500 epochs for ``jitter``, 300
+for ``dynamics``, 150 for ``pcpc_compare``, 900 for ``pcpc_wrap`` and 40
+intervals for ``pcpc_ramp``. ``make test-long`` runs the same binary with
+``+long``, which gives the requirements' 2,000 epochs (500 intervals for
+``pcpc_ramp``). A single test runs with ``+test=name``, another noise seed
+with ``+seed=n``.
+
+The jitter, poles, dynamics and ``pcpc_compare`` figures of the RTL as it
+stands are in the README's Results table. The figures below come from
+``make test UNITS=loop`` on 2026-12-21, on the same RTL and the default
+seeds, where every test passed. The ``make test-long`` figures of this
+table were measured on the loop unit's RTL before it was wired into the top
+level, and were not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -710,56 +786,56 @@ quantization losses), that is 1.472 degrees.
 
    * - Test
      - ``make test UNITS=loop``
-     - ``make test-long``
+     - ``make test-long``, earlier RTL
      - Result
-   * - ``jitter``
-     - 500 epochs: RMS 1.203, mean -0.384 degrees
-     - 2,000 epochs: RMS 1.152, mean -0.148 degrees
-     - met
    * - ``dynamics``
-     - 300 epochs: largest error 53.0 degrees
-     - 2,000 epochs: largest error 53.0, RMS 12.4 degrees
-     - met
-   * - ``poles``
-     - RMS difference 1.15% of the step
-     -
+     - 300 epochs: largest error 55.9, RMS 29.9 degrees
+     - 2,000 epochs: RMS 12.4 degrees
      - met
    * - ``burst96``
-     - Longest burst 10,528 cycles of 20,480, no late update
+     - Longest burst 11,968 cycles of 20,480, no late update
      -
      - met
    * - ``pcpc_compare``
-     - 150 epochs: normal PLL RMS 1.23, PCPC 3.78 degrees
-     - 2,000 epochs: normal PLL RMS 1.13, PCPC 4.19 degrees
+     - 150 epochs: normal PLL RMS 0.632, PCPC 3.618 degrees
+     -
      - bit for bit, no pass mark
    * - ``pcpc_fraction``
-     - NCO frequency error +0.041 Hz
+     - NCO frequency error +0.030 Hz
      -
-     - met (-0.383 Hz with ``+seed=5``)
+     - met
    * - ``pcpc_ramp``
-     - 40 intervals: largest error 41.0 degrees (unwrapped)
+     - 40 intervals: largest error 42.1, RMS 24.1 degrees, NCO lag 7.8 Hz
      - 500 intervals: largest error 41.0 degrees
-     - met, bit for bit
+     - met
    * - ``pcpc_wrap``
-     - Measured phase 315 degrees off in the interval closing at epoch 869
-     - The same
-     - fails (DR-2)
-   * - ``mode_switch``
-     - Measured phase 341 degrees off from the PCPC entry on
+     - 900 epochs over 2 cycle steps: largest error 8.0 degrees, largest
+       epoch-to-epoch step 0.74 degrees
      -
-     - fails (DR-11)
-   * - ``pcpc_ramp``
-     - Model only (``+model_only``), 40 intervals: largest error of the
-       measured phase 41.0, RMS 23.8 degrees
-     - Model only, 500 intervals: largest error 41.0, RMS 5.0 degrees, NCO
-       lag 8.0 Hz
-     - slip target met on the model, RTL not compared
-   * - ``pcpc_wrap``
-     - Model only (``+model_only``), 900 epochs over 4 cycle steps: largest
-       error 7.9, largest epoch-to-epoch step 0.78 degrees
-     - Model only, 2,000 epochs over 6 cycle steps: largest error 7.9,
-       largest step 1.08 degrees
-     - met on the model (DR-2), RTL not compared
+     - met
+   * - ``mode_switch``
+     - Largest error 4.9 degrees, largest step 0.54 degrees
+     -
+     - met
+   * - ``interval_change``
+     - Largest error 3.1 degrees, largest step 0.69 degrees, locked in
+       every one of the last 50 dumps
+     -
+     - met
+   * - ``interval_change_pcpc``
+     - Largest error 7.4 degrees, largest step 2.2 degrees, locked in 49 of
+       the last 50 dumps
+     -
+     - met
+   * - ``gap``, ``gap_pcpc``
+     - Largest error 6.1 and 16.6 degrees, largest step 0.77 and
+       3.0 degrees
+     -
+     - met
+   * - ``rate_clamp``
+     - 17 posts at the clamp before the commit and 21 after, none above it
+     -
+     - met
 
 Invariants and corner cases
 ---------------------------
@@ -777,14 +853,22 @@ Invariants and corner cases
    * - NCO phase after ``n`` samples is exact across updates
      - Start phases in dump records and measurement records compared with
        the model's 72-bit evaluation across frequency commits
-   * - Each dump reaches the ring exactly once, in channel order
-     - Ring sequence numbers without gaps below the lossless bound, the
-       record comparison by sequence number, and the dump queue order
-       assertion
+   * - Each dump reaches the loops and the ring exactly once, in channel
+       order
+     - The loops: ``unit/loop`` checks that every block's dump-queue entries
+       give one loop record each, in order, with every result and update
+       against ``csl::LoopModel``. The ring: the readers need strictly
+       rising sequence numbers and compare each record with the model's
+       record of the same number, and the dump queue order assertion holds
+       in every test. Because the readers accept a gap that ``DROP_COUNT``
+       counts, only the tests that assert no ring drop show "exactly once":
+       ``queue_drop_markers`` in CI, and ``axi_lossless``, ``mixed_96``,
+       ``queue_drop`` and ``queue_drop_sync`` in ``make test-long``. In the
+       last two, dumps dropped at the queue are given to the model
    * - Epoch on the first or last sample of a block
      - ``epoch_edges``, ``unit/nco``, ``unit/corr``
    * - Strobe on an epoch sample
-     - ``strobe_modes``, ``unit/nco``
+     - ``epoch_edges``, ``unit/nco``
    * - Host frequency write in the cycle of the channel's apply
      - ``commit_race``
    * - Data bit flip in mid-interval
@@ -803,6 +887,16 @@ Invariants and corner cases
        with the loop held on the clamp through bit alignment
    * - A secondary search follows a code that the other code's length divides
      - ``use_data_refused``, ``sync_sec_data``, ``unit/model``
+   * - Reset in mid-traffic
+     - At the top level ``reset_traffic`` and ``acq_reset_midjob`` in CI,
+       and ``plumb_reset`` in ``make test-long``. At unit level
+       ``unit/track``, ``unit/acq``, ``unit/host``, ``unit/front`` and
+       ``unit/loopdisc``. ``unit/loop``, ``unit/sync``, ``unit/corr``,
+       ``unit/nco`` and ``unit/codegen`` reset only at their start
+   * - Access in the first cycle after reset, at the top level
+     - ``reset_traffic`` and ``plumb_reset`` (not taken in that cycle), and
+       ``acq_reset_midjob`` (the first read must be taken, in any cycle). The
+       register tests start 4 cycles after the release
 
 Every test starts from random RAM contents (``+csl_ram_seed``).
 
@@ -1264,11 +1358,46 @@ The 20 ms integrations, the long loop runs and the full-size acquisition runs
 are in ``make test-long`` (``dv/tests/tests_long.txt`` and
 ``dv/tests/units_long.txt``), because each takes from ten minutes to over an
 hour in the simulator. To keep ``make ci`` within 100 minutes on two cores,
-the longest top-level runs moved there too, although some of them (the
-secondary sync of ``sync_sec_short``, the 96 mixed signals of ``mixed_96``)
-are reached by no CI test: ``sync_soak``, ``sync_sec_short``, ``sync_restart_prn``,
-``sync_bit_flip``, ``plumb_reset``, ``queue_drop``, ``mixed_96``,
-``loop_data_flip``, ``random_soak`` with seeds 2 and 3, ``axi_lossless``,
-``loop_commit_race``, ``abort_running_rate0`` and ``loop_pcpc_continuity``.
+20 of the longest top-level runs moved there too: ``sync_soak``,
+``sync_sec_short``, ``sync_restart_prn``, ``sync_bit_flip``,
+``plumb_reset``, ``queue_drop``, ``mixed_96``, ``loop_data_flip``,
+``random_soak`` with seeds 2 and 3, ``axi_lossless``,
+``loop_commit_race``, ``abort_running_rate0``, ``loop_pcpc_continuity``,
+``queue_drop_sync``, ``sync_epoch_bound``, ``loop_realign``,
+``loop_commit_at_apply``, ``loop_pcpc_lengthen`` and
+``loop_pcpc_shorten``. Some of what they reach is reached by no CI test,
+for example the secondary sync of ``sync_sec_short`` and the 96 mixed
+signals of ``mixed_96``.
+
+The long unit runs of ``dv/tests/units_long.txt`` are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Run
+     - What it does
+   * - ``unit/acq +targets +trials=20``
+     - The 20 detection trials of ``unit/acq``. It fails on its missed
+       target and is listed in ``dv/tests/known_failures.txt``
+   * - ``unit/acq +targets +trials=0 +budget_bins=21``
+     - The search budget run of ``unit/acq``
+   * - ``unit/acqmodel +trials=200``, ``unit/acqmodel +loss_study +trials=200``
+     - 200 detection trials of the model alone, and the loss study
+   * - ``unit/loop +long``
+     - The loop unit tests with 2,000 epochs for ``jitter``, ``dynamics``,
+       ``pcpc_compare`` and ``pcpc_wrap`` and 500 intervals for
+       ``pcpc_ramp``
+   * - ``unit/sync +noise +seed=n``, ``unit/sync +noise +secondary +seed=n``,
+       20 seeds each
+     - 32 channels of noise searched to the longest time-out (65,535
+       epochs), bit sync or NH10 secondary sync. No search may declare and
+       every one must fail at the time-out
+   * - ``unit/sync +study=20000``, ``unit/sync +secondary_study=20000``
+     - Studies of the bit-sync and secondary-sync rules on the test's own
+       reference, with no design: noise at the longest time-out on a tenth
+       of the searches, and weak signals with a 2,000-epoch time-out. They
+       print how often and how fast a search declares, with no pass mark
+
 Gate-level simulation (``make gate``) and layout (``make pnr``) need
 synthesis first and run outside CI as well.
