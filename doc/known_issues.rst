@@ -114,7 +114,8 @@ Failing tests
 -------------
 
 No test of ``make test`` is known to fail. In ``make test-long``,
-``unit/acq +targets +trials=20`` fails on its missed target (above), and
+``unit/acq +targets +trials=20`` fails on its missed target (above) and is
+listed in ``dv/tests/known_failures.txt``, and
 ``loop_jitter`` and ``loop_pcpc_ramp`` have no result on the RTL as it
 stands.
 

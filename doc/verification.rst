@@ -776,9 +776,9 @@ with ``+seed=n``.
 The jitter, poles, dynamics and ``pcpc_compare`` figures of the RTL as it
 stands are in the README's Results table. The figures below come from
 ``make test UNITS=loop`` on 2026-12-21, on the same RTL and the default
-seeds, where every test passed. The ``make test-long`` figures of this
-table were measured on the loop unit's RTL before it was wired into the top
-level, and were not measured again.
+seeds, where every test passed. Those of the ``make test-long`` column come
+from the same binary with the arguments of that target's ``unit/loop +long``
+line, run one test at a time (``+long +test=name``).
 
 .. list-table::
    :header-rows: 1
@@ -786,11 +786,11 @@ level, and were not measured again.
 
    * - Test
      - ``make test UNITS=loop``
-     - ``make test-long``, earlier RTL
+     - ``make test-long``
      - Result
    * - ``dynamics``
      - 300 epochs: largest error 55.9, RMS 29.9 degrees
-     - 2,000 epochs: RMS 12.4 degrees
+     - 2,000 epochs: RMS 12.7 degrees
      - met
    * - ``burst96``
      - Longest burst 11,968 cycles of 20,480, no late update
@@ -806,12 +806,12 @@ level, and were not measured again.
      - met
    * - ``pcpc_ramp``
      - 40 intervals: largest error 42.1, RMS 24.1 degrees, NCO lag 7.8 Hz
-     - 500 intervals: largest error 41.0 degrees
+     - 500 intervals: largest error 42.1, RMS 5.1 degrees, NCO lag 8.0 Hz
      - met
    * - ``pcpc_wrap``
      - 900 epochs over 2 cycle steps: largest error 8.0 degrees, largest
        epoch-to-epoch step 0.74 degrees
-     -
+     - 2,000 epochs over 4 cycle steps: the same largest error and step
      - met
    * - ``mode_switch``
      - Largest error 4.9 degrees, largest step 0.54 degrees
