@@ -1,4 +1,5 @@
 // Channel lifecycle: dumps, start timing, stop, abort, commits and epochs
+#include <map>
 #include <set>
 
 #include "csl_test_util.h"
@@ -281,6 +282,20 @@ CSL_TEST(commit_race, 1200000) {
   start_channel(h, channel, image);
   wait_state(h, channel, STATE_RUNNING, 200000);
 
+  // Where each accepted frequency commit lands, by the apply rule alone: at
+  // the first boundary whose apply read comes after the commit's effect
+  std::set<uint64_t> applied_at;
+  auto apply_read = [&](uint64_t e) {
+    return h.sweep_start(static_cast<int64_t>(epoch_sample(image, e) / 16 + 1)) + channel;
+  };
+  auto land = [&](int64_t effect) {
+    uint64_t e = 1;
+    while (epoch_sample(image, e) / 16 + 400 < h.current_block()) ++e;
+    while (apply_read(e) <= effect) ++e;
+    applied_at.insert(e);
+    return e;
+  };
+
   h.dump.quiet_for_timing();
   const int64_t latency = write_latency(h);
   std::set<int64_t> reached;
@@ -298,6 +313,7 @@ CSL_TEST(commit_race, 1200000) {
     h.write(reg::ST_MASK, 1u << 0);
     const int64_t offset = write_at(h, reg::CMD, cmd_word(channel, OP_COMMIT), apply + want, latency) + want;
     reached.insert(offset);
+    land(apply + offset);
 
     // Independent view: a commit decided at or after the apply read stays pending
     while (static_cast<int64_t>(h.cycle()) < apply + 40) h.step();
@@ -306,12 +322,50 @@ CSL_TEST(commit_race, 1200000) {
             static_cast<long long>(offset), pending);
   }
   h.check(reached.size() >= 9, "only %zu of the offsets -4 to +4 were reached", reached.size());
+
+  // Commits in the channel's slot read of the boundary block, the cycle in
+  // which its interval closes and the dump leaves the slot. A whole sweep
+  // remains before the apply read, so each is applied at this boundary.
+  std::set<int64_t> at_dump;
+  for (int attempt = 0; attempt < 8 && (at_dump.size() < 3 || !at_dump.count(0)); ++attempt, ++epoch) {
+    const uint64_t boundary = epoch_sample(image, epoch);
+    const int64_t slot = h.predict_sweep(static_cast<int64_t>(boundary / 16)) + channel;
+    int64_t want = -1;
+    while (at_dump.count(want) && want < 1) ++want;
+    const uint32_t freq = freq_word(1450.0 - 10.0 * attempt);
+    h.write(reg::ST_CARR_FREQ, freq);
+    h.write(reg::ST_MASK, 1u << 0);
+    const int64_t offset = write_at(h, reg::CMD, cmd_word(channel, OP_COMMIT), slot + want, latency) + want;
+    at_dump.insert(offset);
+    const uint64_t landed = land(slot + offset);
+    h.note("commit %lld cycles from the dump slot of boundary %llu, applied at epoch %llu of %llu",
+           static_cast<long long>(offset), static_cast<unsigned long long>(boundary),
+           static_cast<unsigned long long>(landed), static_cast<unsigned long long>(epoch));
+
+    const int64_t apply = h.predict_sweep(static_cast<int64_t>(boundary / 16 + 1)) + channel;
+    while (static_cast<int64_t>(h.cycle()) < apply + 40) h.step();
+    const bool pending = (channel_status(h, channel) >> 8) & 1;
+    h.check(!pending && landed == epoch, "commit %lld cycles from the dump slot: pending %d after the apply read",
+            static_cast<long long>(offset), pending);
+  }
+  h.check(at_dump.count(0) == 1, "no commit took effect in the cycle of the dump slot (offsets reached: %zu)",
+          at_dump.size());
   h.dump.paused = false;
 
   // Two commits before one apply merge field by field
+  auto commit_now = [&]() {
+    auto txn = std::make_shared<AxilTxn>();
+    txn->write = true;
+    txn->addr = reg::CMD;
+    txn->data = cmd_word(channel, OP_COMMIT);
+    h.access(txn);
+    return txn->accept_cycle + 2;
+  };
   h.write(reg::ST_CARR_FREQ, freq_word(1400.0));
   h.write(reg::ST_MASK, 1u << 0);
-  h.command(channel, OP_COMMIT);
+  const int64_t merged = commit_now();
+  h.check((h.read(reg::CMD) & 7) == RESULT_ACCEPTED, "commit of 1,400 Hz refused");
+  land(merged);
   h.write(reg::ST_CORR, 0x0C04);
   h.write(reg::ST_MASK, 1u << 2);
   h.command(channel, OP_COMMIT);
@@ -321,6 +375,33 @@ CSL_TEST(commit_race, 1200000) {
   h.check(h.command(channel + 1, OP_COMMIT) == RESULT_NOT_RUNNING, "commit to a stopped channel accepted");
   h.run(80000);
   finish(h);
+
+  // FREQ_COMMIT on the first dump after each apply, in the design's records
+  std::map<uint64_t, uint64_t> epoch_of;
+  for (uint64_t e = 1; epoch_sample(image, e) <= h.samples(); ++e) epoch_of[epoch_sample(image, e)] = e;
+  int dumps = 0;
+  for (const auto &record : h.dump.seen) {
+    if ((record.bytes[1] & 0x7F) != channel) continue;
+    const uint64_t boundary = le64(record.bytes + 8);
+    const auto found = epoch_of.find(boundary);
+    if (!h.check(found != epoch_of.end() && found->second >= 2, "dump boundary %llu is not a closing epoch",
+                 static_cast<unsigned long long>(boundary))) {
+      continue;
+    }
+    ++dumps;
+    const uint64_t e = found->second;
+    const bool flagged = (record.bytes[2] >> 5) & 1;
+    h.check(flagged == (applied_at.count(e - 1) == 1), "dump at %llu: FREQ_COMMIT %d, a frequency commit was%s applied "
+            "after the previous boundary", static_cast<unsigned long long>(boundary), flagged,
+            applied_at.count(e - 1) ? "" : " not");
+  }
+  int closed = 0;
+  for (uint64_t e = 2; 16 * (epoch_sample(image, e) / 16 + 1) <= h.samples(); ++e) ++closed;
+  h.check(dumps == closed && closed >= 12, "%d dumps of channel %d checked, %d boundary blocks were swept", dumps,
+          channel, closed);
+
+  h.note("%d dumps checked against %zu applies, %zu offsets from the dump slot reached", dumps, applied_at.size(),
+         at_dump.size());
 }
 
 CSL_TEST(epoch_edges, 900000) {

@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdio>
 #include <map>
+#include <set>
 #include <string>
 
 #include "csl_test_util.h"
@@ -476,10 +477,18 @@ CSL_TEST(loop_commit_race, 1600000) {
   h.run(60000);
 
   // Aim the commit at the slot of the block holding the next boundary, a
-  // cycle earlier, on it and a cycle later
+  // cycle earlier, on it and a cycle later. The ring readers pause around
+  // each commit so that their polls do not move its handshake.
+  h.dump.quiet_for_timing();
+  h.meas.quiet_for_timing();
   const int64_t latency = write_latency(h);
+  h.dump.paused = false;
+  h.meas.paused = false;
   std::vector<uint32_t> committed;
+  std::vector<uint64_t> dump_blocks;
   for (int attempt = 0; attempt < 3; ++attempt) {
+    h.dump.quiet_for_timing();
+    h.meas.quiet_for_timing();
     uint64_t boundary = 0;
     for (auto it = h.model.chain.rbegin(); it != h.model.chain.rend(); ++it) {
       if (it->entry.channel == channel && !it->entry.marker()) {
@@ -494,12 +503,34 @@ CSL_TEST(loop_commit_race, 1600000) {
     h.write(reg::ST_MASK, MASK_CARR_FREQ);
     const int64_t slot = h.predict_sweep(static_cast<int64_t>(next / 16)) + channel;
     const int64_t offset = write_at(h, reg::CMD, cmd_word(channel, OP_COMMIT), slot + attempt - 1, latency);
-    h.note("commit of %.0f Hz aimed %d cycles from the slot of block %llu, landed %lld off", 15.0 * (attempt + 1),
-           attempt - 1, static_cast<unsigned long long>(next / 16), static_cast<long long>(offset));
+    h.dump.paused = false;
+    h.meas.paused = false;
+    h.check(offset == 0, "commit of %.0f Hz aimed %d cycles from the slot of block %llu, landed %lld off", 15.0 * (attempt + 1),
+            attempt - 1, static_cast<unsigned long long>(next / 16), static_cast<long long>(offset));
     committed.push_back(word);
+    dump_blocks.push_back(next / 16);
     h.run(5 * kEpoch * kSampleCycles);
   }
   finish(h);
+
+  // In the design's records: the slot aimed at closed an interval, that dump
+  // ran under the old setup and the next one carries FREQ_COMMIT, because the
+  // apply read comes a sweep after the dump slot
+  const std::vector<DumpView> dumps = dumps_of(h, channel);
+  for (size_t n = 0; n < dump_blocks.size(); ++n) {
+    size_t at = dumps.size();
+    for (size_t k = 0; k < dumps.size(); ++k) {
+      if (dumps[k].boundary / 16 == dump_blocks[n]) at = k;
+    }
+    if (!h.check(at + 1 < dumps.size(), "commit %zu: no dump record closes in block %llu, or none follows it", n,
+                 static_cast<unsigned long long>(dump_blocks[n]))) {
+      continue;
+    }
+    h.check(!dumps[at].freq_commit && dumps[at + 1].freq_commit,
+            "commit %zu: FREQ_COMMIT %d on the dump at %llu and %d on the next one at %llu", n, dumps[at].freq_commit,
+            static_cast<unsigned long long>(dumps[at].boundary), dumps[at + 1].freq_commit,
+            static_cast<unsigned long long>(dumps[at + 1].boundary));
+  }
 
   // Each commit shows in one dump, and the dump after it runs on the committed word
   const std::vector<Truth> truth = truth_of(h, channel, sat);
@@ -971,7 +1002,7 @@ CSL_TEST(loop_commit_at_apply, 2400000) {
     uint32_t word;
   };
   std::vector<Attempt> attempts;
-  std::map<int, int> exact_applies;
+  std::map<int, std::set<int>> exact;
   std::map<int, uint64_t> free_from;
   uint32_t step = 0;
   for (Aim aim : {AT_DUMP, AT_APPLY, BEHIND_PENDING}) {
@@ -1012,7 +1043,7 @@ CSL_TEST(loop_commit_at_apply, 2400000) {
                aim == AT_DUMP ? "dump" : "apply", static_cast<unsigned long long>(block),
                aim == BEHIND_PENDING ? " behind a pending commit" : "", static_cast<long long>(attempt.offset));
         if (attempt.offset == 0) {
-          if (aim != AT_DUMP) ++exact_applies[channel];
+          exact[channel].insert(aim);
           break;
         }
       }
@@ -1023,8 +1054,9 @@ CSL_TEST(loop_commit_at_apply, 2400000) {
   run_reading(h, {channels[0]}, 3 * kEpoch * kSampleCycles);
   finish(h);
   for (int channel : channels) {
-    h.check(exact_applies[channel] == 2, "channel %d: %d of its two commits landed in the apply cycle", channel,
-            exact_applies[channel]);
+    h.check(exact[channel].size() == 3, "channel %d: %zu of its three commits landed in the cycle aimed at (dump %d, "
+            "apply %d, behind a pending commit %d)", channel, exact[channel].size(), exact[channel].count(AT_DUMP) ? 1 : 0,
+            exact[channel].count(AT_APPLY) ? 1 : 0, exact[channel].count(BEHIND_PENDING) ? 1 : 0);
   }
 
   // FREQ_COMMIT on the dump after each apply, which closes on the applied
