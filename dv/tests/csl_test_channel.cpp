@@ -473,10 +473,12 @@ CSL_TEST(epoch_edges, 900000) {
   }
 
   // Measurement on the epoch samples: chip 0, fraction past the crossing
+  int on_epoch = 0;
   for (const auto &record : h.meas.seen) {
     const int channel = record.bytes[1] & 0x7F;
     const uint64_t strobe = le64(record.bytes + 8);
     if (!((channel == 40 && strobe == strobe_first) || (channel == 41 && strobe == strobe_last))) continue;
+    ++on_epoch;
     const Image &image = images[channel - 40];
     const uint64_t e = channel == 40 ? 3 : 5;
     const unsigned __int128 a0 = (static_cast<unsigned __int128>(image.code_chip) << 32) | image.code_frac;
@@ -488,6 +490,7 @@ CSL_TEST(epoch_edges, 900000) {
     h.check(le32(record.bytes + 24) == e - 1, "channel %d strobe on epoch %llu: epoch count %u", channel,
             static_cast<unsigned long long>(e), le32(record.bytes + 24));
   }
+  h.check(on_epoch == 2, "%d of the two measurement records on epoch samples were found", on_epoch);
 }
 
 CSL_TEST(data_flip, 900000) {
