@@ -40,6 +40,43 @@ uint64_t le64(const uint8_t *p) {
 
 uint32_t le32(const uint8_t *p) { return static_cast<uint32_t>(le64(p) & 0xFFFFFFFF); }
 
+// Carrier NCO of a channel with its loops open: the start words and the
+// frequency words of the applied commits, each from the first sample of its
+// apply block
+struct CarrierPath {
+  uint64_t first = 0;
+  uint32_t phase = 0;
+  uint32_t freq = 0;
+  std::map<uint64_t, uint32_t> changes;
+
+  // C * 2^32 + P at sample n, 72 bits
+  unsigned __int128 at(uint64_t n) const {
+    unsigned __int128 phi = phase;
+    uint64_t from = first;
+    uint32_t word = freq;
+    auto advance = [&](uint64_t to) {
+      phi += static_cast<unsigned __int128>(static_cast<__int128>(static_cast<int32_t>(word)) *
+                                            static_cast<__int128>(to - from));
+      from = to;
+    };
+    for (const auto &[sample, next] : changes) {
+      if (sample > n) break;
+      advance(sample);
+      word = next;
+    }
+    advance(n);
+    return phi & ((static_cast<unsigned __int128>(1) << 72) - 1);
+  }
+
+  uint32_t freq_at(uint64_t n) const {
+    uint32_t word = freq;
+    for (const auto &[sample, next] : changes) {
+      if (sample <= n) word = next;
+    }
+    return word;
+  }
+};
+
 }  // namespace
 
 CSL_TEST(ca_dump, 2500000) {
@@ -284,14 +321,16 @@ CSL_TEST(commit_race, 1200000) {
 
   // Where each accepted frequency commit lands, by the apply rule alone: at
   // the first boundary whose apply read comes after the commit's effect
+  CarrierPath path{16 * image.start_block, image.carr_phase, image.carr_freq, {}};
   std::set<uint64_t> applied_at;
   auto apply_read = [&](uint64_t e) {
     return h.sweep_start(static_cast<int64_t>(epoch_sample(image, e) / 16 + 1)) + channel;
   };
-  auto land = [&](int64_t effect) {
+  auto land = [&](int64_t effect, uint32_t word) {
     uint64_t e = 1;
     while (epoch_sample(image, e) / 16 + 400 < h.current_block()) ++e;
     while (apply_read(e) <= effect) ++e;
+    path.changes[16 * (epoch_sample(image, e) / 16 + 1)] = word;
     applied_at.insert(e);
     return e;
   };
@@ -313,7 +352,7 @@ CSL_TEST(commit_race, 1200000) {
     h.write(reg::ST_MASK, 1u << 0);
     const int64_t offset = write_at(h, reg::CMD, cmd_word(channel, OP_COMMIT), apply + want, latency) + want;
     reached.insert(offset);
-    land(apply + offset);
+    land(apply + offset, freq);
 
     // Independent view: a commit decided at or after the apply read stays pending
     while (static_cast<int64_t>(h.cycle()) < apply + 40) h.step();
@@ -337,7 +376,7 @@ CSL_TEST(commit_race, 1200000) {
     h.write(reg::ST_MASK, 1u << 0);
     const int64_t offset = write_at(h, reg::CMD, cmd_word(channel, OP_COMMIT), slot + want, latency) + want;
     at_dump.insert(offset);
-    const uint64_t landed = land(slot + offset);
+    const uint64_t landed = land(slot + offset, freq);
     h.note("commit %lld cycles from the dump slot of boundary %llu, applied at epoch %llu of %llu",
            static_cast<long long>(offset), static_cast<unsigned long long>(boundary),
            static_cast<unsigned long long>(landed), static_cast<unsigned long long>(epoch));
@@ -365,7 +404,7 @@ CSL_TEST(commit_race, 1200000) {
   h.write(reg::ST_MASK, 1u << 0);
   const int64_t merged = commit_now();
   h.check((h.read(reg::CMD) & 7) == RESULT_ACCEPTED, "commit of 1,400 Hz refused");
-  land(merged);
+  land(merged, freq_word(1400.0));
   h.write(reg::ST_CORR, 0x0C04);
   h.write(reg::ST_MASK, 1u << 2);
   h.command(channel, OP_COMMIT);
@@ -373,10 +412,17 @@ CSL_TEST(commit_race, 1200000) {
   h.write(reg::ST_MASK, 1u << 3);
   h.check(h.command(channel, OP_COMMIT) == RESULT_BAD_FIELD, "commit of interval 21 accepted");
   h.check(h.command(channel + 1, OP_COMMIT) == RESULT_NOT_RUNNING, "commit to a stopped channel accepted");
+
+  // A strobe well after the last apply, for the 40-bit cycle count
+  const uint64_t strobe = h.samples() + 4000;
+  h.write(reg::STB_CMP_LO, static_cast<uint32_t>(strobe));
+  h.write(reg::STB_CMP_HI, static_cast<uint32_t>(strobe >> 32));
+  h.write(reg::STB_CTRL, CMP_ARM);
   h.run(80000);
   finish(h);
 
-  // FREQ_COMMIT on the first dump after each apply, in the design's records
+  // Start phase of every interval and the strobe's phase and cycle count
+  // against the closed form over the frequency segments
   std::map<uint64_t, uint64_t> epoch_of;
   for (uint64_t e = 1; epoch_sample(image, e) <= h.samples(); ++e) epoch_of[epoch_sample(image, e)] = e;
   int dumps = 0;
@@ -390,6 +436,11 @@ CSL_TEST(commit_race, 1200000) {
     }
     ++dumps;
     const uint64_t e = found->second;
+    const uint64_t opened = epoch_sample(image, e - 1);
+    const uint32_t phase = static_cast<uint32_t>(path.at(opened));
+    h.check(le32(record.bytes + 52) == phase, "dump at %llu: start phase 0x%08x at sample %llu, closed form 0x%08x",
+            static_cast<unsigned long long>(boundary), le32(record.bytes + 52), static_cast<unsigned long long>(opened),
+            phase);
     const bool flagged = (record.bytes[2] >> 5) & 1;
     h.check(flagged == (applied_at.count(e - 1) == 1), "dump at %llu: FREQ_COMMIT %d, a frequency commit was%s applied "
             "after the previous boundary", static_cast<unsigned long long>(boundary), flagged,
@@ -400,8 +451,25 @@ CSL_TEST(commit_race, 1200000) {
   h.check(dumps == closed && closed >= 12, "%d dumps of channel %d checked, %d boundary blocks were swept", dumps,
           channel, closed);
 
-  h.note("%d dumps checked against %zu applies, %zu offsets from the dump slot reached", dumps, applied_at.size(),
-         at_dump.size());
+  int strobes = 0;
+  for (const auto &record : h.meas.seen) {
+    if ((record.bytes[1] & 0x7F) != channel || le64(record.bytes + 8) != strobe) continue;
+    ++strobes;
+    const unsigned __int128 phi = path.at(strobe);
+    const uint32_t phase = static_cast<uint32_t>(phi);
+    const uint64_t cycles = static_cast<uint64_t>(phi >> 32);
+    const uint64_t seen_cycles = le64(record.bytes + 40) & ((1ull << 40) - 1);
+    h.check(le32(record.bytes + 32) == phase, "strobe at %llu: carrier phase 0x%08x, closed form 0x%08x",
+            static_cast<unsigned long long>(strobe), le32(record.bytes + 32), phase);
+    h.check(le32(record.bytes + 36) == path.freq_at(strobe), "strobe at %llu: carrier frequency 0x%08x, 0x%08x committed",
+            static_cast<unsigned long long>(strobe), le32(record.bytes + 36), path.freq_at(strobe));
+    h.check(seen_cycles == cycles, "strobe at %llu: cycle count 0x%010llx, closed form 0x%010llx",
+            static_cast<unsigned long long>(strobe), static_cast<unsigned long long>(seen_cycles),
+            static_cast<unsigned long long>(cycles));
+  }
+  h.check(strobes == 1, "%d measurement records of channel %d at the strobe", strobes, channel);
+  h.note("%d dumps and %d strobe checked against %zu frequency changes, %zu offsets from the dump slot reached",
+         dumps, strobes, path.changes.size(), at_dump.size());
 }
 
 CSL_TEST(epoch_edges, 900000) {
