@@ -32,6 +32,7 @@ namespace acqenv = csl::acqenv;
 constexpr int kSampleCycles = 10;
 constexpr int kCodeWords = 4096;
 constexpr uint64_t kSearchBudget = 1900000;
+constexpr uint64_t kSearchSampleCycles = uint64_t(21) * 4 * 20460;
 constexpr int kDcShift = 10;
 // Ten time constants of the DC estimate
 constexpr uint64_t kSettleCycles = uint64_t(10) * (1 << kDcShift) * kSampleCycles;
@@ -1593,10 +1594,23 @@ void budget(Bench &bench, const Options &options) {
   Outcome outcome = bench.run_job(job, "C/A search of " + std::to_string(options.budget_bins) +
                                            " bins on the stored snapshot");
   if (!outcome.done) return;
-  std::printf("search cycles of %d bins: %u (budget %llu for 21 bins)\n", options.budget_bins,
-              outcome.search_cycles, (unsigned long long)kSearchBudget);
+  // The bench's own push-to-done count holds the search and the code buffer
+  // fill, so it bounds the register from above and must meet the budget too
+  const uint64_t span = outcome.done_cycle - outcome.push_cycle;
+  std::printf("search cycles of %d bins: %u in the register, %llu from push to done (budget %llu for 21 bins)\n",
+              options.budget_bins, outcome.search_cycles, (unsigned long long)span,
+              (unsigned long long)kSearchBudget);
   if (options.budget_bins == 21 && outcome.search_cycles >= kSearchBudget) {
     bench.fail("search budget missed: " + std::to_string(outcome.search_cycles) + " cycles");
+  }
+  if (options.budget_bins == 21 && span >= kSearchBudget) {
+    bench.fail("search budget missed: " + std::to_string(span) + " cycles from push to done");
+  }
+
+  // One snapshot sample per cycle: 21 bins, 4 passes of 20,460 samples
+  if (options.budget_bins == 21 && outcome.search_cycles < kSearchSampleCycles) {
+    bench.fail("search cycles " + std::to_string(outcome.search_cycles) + " below the " +
+               std::to_string(kSearchSampleCycles) + " sample cycles of the search");
   }
 }
 
