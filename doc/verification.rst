@@ -207,9 +207,10 @@ generator's delay and Doppler, never from the design.
        the measured ones
    * - Search budget
      - All 21 bins of plus or minus 5 kHz on a stored 10 ms C/A snapshot.
-       ``RES_SEARCH_CYCLES`` must stay under 1.9 million. The bench's own
-       count bounds that register only from above, as for every job: it must
-       lie between 1 and the cycles from the push to the result
+       ``RES_SEARCH_CYCLES`` and the bench's own count from the job push to
+       its result, which also holds the code buffer fill, must both stay
+       under 1.9 million, and the register must be at least the search's
+       1,718,640 sample cycles (21 bins, 4 passes, 20,460 samples)
 
 ``pd.py`` treats the true cell's noncoherent power, in units of the noise
 variance per component, as noncentral chi-square with 20 degrees of freedom
@@ -316,8 +317,16 @@ in ``make test-long`` (see `Not run in CI`_).
      - A carrier frequency commit taking effect in every cycle from 4 before
        to 4 after the channel's apply read, with the pending bit of
        ``CH_STATUS`` checked after each apply (set only for a commit at or
-       after the read). Then two commits before one apply, which merge field
-       by field, and commits refused for a bad interval and a stopped channel
+       after the read). Then commits a cycle before, in and after the
+       channel's dump slot (its slot read in the block that holds the
+       boundary), and the test fails unless one takes effect exactly in the
+       dump slot. The apply of every commit is worked out from the rule of
+       ``doc/interface.rst``, and ``FREQ_COMMIT`` must be set on exactly the
+       first dump after each apply. With the loops open, every dump's
+       ``START_PHASE`` and one strobe's ``CARR_PHASE``, ``CARR_FREQ`` and
+       40-bit ``CARR_CYCLES`` must equal the closed form over the committed
+       frequencies. Then two commits before one apply, which merge field by
+       field, and commits refused for a bad interval and a stopped channel
    * - ``epoch_edges``
      - Two channels with epochs on samples 0 and 15 of a block, whose dump
        boundaries are checked against the test's own code NCO arithmetic.
@@ -325,8 +334,7 @@ in ``make test-long`` (see `Not run in CI`_).
        a start just past an epoch and the 16-chip code at 20 epochs an
        interval are compared with the model only. Strobes on epoch samples
        at block indices 0 and 15 must give chip 0, the fraction and the epoch
-       count that the test works out itself. That check reads the
-       measurement records that arrive and does not itself require both
+       count that the test works out itself, and both records must arrive
    * - ``data_flip``
      - A data bit flip 5/8 of the way through a 2-epoch interval, and the
        prompt power of that interval below half the one before
@@ -502,10 +510,10 @@ in ``make test-long`` (see `Not run in CI`_).
    * - ``loop_commit_race`` (long)
      - Three carrier frequency commits on a closed loop, aimed one cycle
        before, at and one cycle after the dump slot of the block holding the
-       next boundary. Where each commit landed is printed, not checked. The
-       test then checks that the dump after each ``FREQ_COMMIT`` dump ran on
-       the committed word. It reads both from the model's dump chain, so the
-       design is tied in only through the bit-for-bit record comparison
+       next boundary, each of which must take effect exactly on its aim. In
+       the design's records a dump closes in the aimed block without
+       ``FREQ_COMMIT`` and the next dump carries it. The dump after each
+       ``FREQ_COMMIT`` dump must run on the committed word
    * - ``loop_burst_96``
      - 96 channels closing an interval in the same block, three times, with
        no ``LOOP_LATE`` and every record bit for bit
@@ -635,8 +643,8 @@ in the simulator, and the longer closed-loop runs take more, so they run in
      - Carrier frequency commits on six channels with closed loops, aimed at
        the cycle of the channel's dump slot, of its apply read, and of its
        apply read with another frequency commit pending. Each aim gets up to
-       three tries to land exactly. Both apply aims must land exactly on
-       every channel, while where a dump-slot commit landed is not checked.
+       three tries to land exactly, and all three aims must land exactly on
+       every channel.
        The pending bit of ``CH_STATUS`` after the apply must be set exactly
        for an apply-aimed commit that landed at or after the read. Such a
        commit is applied one boundary later, behind the pending one, and the
@@ -852,7 +860,11 @@ Invariants and corner cases
        interval integrated exactly the samples since the previous boundary
    * - NCO phase after ``n`` samples is exact across updates
      - Start phases in dump records and measurement records compared with
-       the model's 72-bit evaluation across frequency commits
+       the model's 72-bit evaluation across frequency commits. ``commit_race``
+       also checks every dump's start phase and one strobe's phase and
+       40-bit cycle count against ``P0 + F_old n1 + F_new (n - n1)`` across
+       its host frequency commits. Updates posted by the loops rest on the
+       comparison with the model only
    * - Each dump reaches the loops and the ring exactly once, in channel
        order
      - The loops: ``unit/loop`` checks that every block's dump-queue entries
@@ -869,8 +881,9 @@ Invariants and corner cases
      - ``epoch_edges``, ``unit/nco``, ``unit/corr``
    * - Strobe on an epoch sample
      - ``epoch_edges``, ``unit/nco``
-   * - Host frequency write in the cycle of the channel's apply
-     - ``commit_race``
+   * - Host frequency write in the cycle of the channel's dump or apply
+     - ``commit_race``, and in ``make test-long`` ``loop_commit_at_apply`` and
+       ``loop_commit_race``
    * - Data bit flip in mid-interval
      - ``data_flip``
    * - NB-DPD at ``I = Q = 0``
