@@ -104,10 +104,9 @@ module csl_ring_writer
   logic                                               dump_pop_valid;
   logic                                               dump_pop_ready;
   csl_dump_record_t                                   dump_pop_entry;
-  // The FIFO fill is not needed, push_ready tells a full FIFO
+  // The FIFO fill is read only by the formal sequence proof
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [  FifoCountW-1:0]                     dump_fifo_count;
-  logic                                               dump_fifo_full;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                               dump_arrive_drop;
   logic                                               dump_flush_drop;
@@ -163,7 +162,10 @@ module csl_ring_writer
       .pop_ready (dump_pop_ready),
       .pop_data  (dump_pop_entry),
       .count     (dump_fifo_count),
-      .full      (dump_fifo_full)
+      // push_ready already tells a full FIFO
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full      ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // A closed ring empties its queue one record per cycle

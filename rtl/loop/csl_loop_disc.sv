@@ -88,11 +88,9 @@ module csl_loop_disc
   logic                  issue_last;
   request_t              request_q;
   logic                  pending_push_ready;
-  // The queue's fill level and head valid are read by the checker only, and
-  // its full flag by nothing
+  // The queue's fill level and head valid are read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [       2:0] pending_count;
-  logic                  pending_full;
   logic                  pending_head_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   pending_t              pending_push;
@@ -146,7 +144,10 @@ module csl_loop_disc
       .pop_ready (emit),
       .pop_data  (pending_head),
       .count     (pending_count),
-      .full      (pending_full)
+      // disc_core_ready holds requests off through push_ready
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full      ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // CORDIC issue and results

@@ -28,13 +28,14 @@ module csl_dump_queue
     output csl_queue_drop_t track_host_queue_drop
 );
 
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned DUMP_COUNT_W = $clog2(DUMPS + 1);
   localparam int unsigned RESERVED_W = $clog2(MARKERS + 3);
 
+  // The places are counted apart, so the FIFO's push_ready is read only by
+  // the checker and its fill and full flag are left open
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                         queue_push_ready;
-  logic      [     COUNT_W-1:0] queue_count;
-  logic                         queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         push_marker;
   logic                         push_room;
   logic                         push_accept;
@@ -128,13 +129,6 @@ module csl_dump_queue
     if (push_drop) track_host_queue_drop.channel <= integ_queue_dump.channel;
   end
 
-  // The places are counted apart, so the FIFO's own fill is read only by
-  // the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_fill;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_fill = queue_push_ready ^ queue_full ^ (^queue_count);
-
   csl_fifo #(
       .DEPTH(DEPTH),
       .WIDTH($bits(csl_dump_t))
@@ -147,8 +141,10 @@ module csl_dump_queue
       .pop_valid (queue_host_valid),
       .pop_ready (host_queue_ready),
       .pop_data  (queue_host_dump),
-      .count     (queue_count),
-      .full      (queue_full)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     (),
+      .full      ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
 endmodule
