@@ -2,9 +2,6 @@
 package csl_corr_pkg;
   import csl_pkg::*;
 
-  // Each module of the slice uses only part of the package
-  /* verilator lint_off UNUSEDPARAM */
-
   // Sample values are small signed integers
   localparam int unsigned CSL_CORR_SAMPLE_W = 3;
 
@@ -63,7 +60,5 @@ package csl_corr_pkg;
     end
     return result;
   endfunction
-
-  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
