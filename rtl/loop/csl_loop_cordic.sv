@@ -28,7 +28,6 @@ module csl_loop_cordic
   localparam int unsigned ITERATIONS = 20;
   localparam int unsigned WIDTH = 32;
   localparam int unsigned NORM_BITS = 28;
-  localparam int unsigned BITLEN_W = 6;
 
   // round(atan(2^-i) / (2 pi) * 2^32)
   localparam logic [WIDTH-1:0] ANGLE[ITERATIONS] = '{
@@ -112,12 +111,12 @@ module csl_loop_cordic
   end
 
   // Stage 2: leading one
-  logic                       valid_s2;
-  cordic_ctl_t                ctl_s2;
-  logic signed [   WIDTH-1:0] u_s2;
-  logic signed [   WIDTH-1:0] v_s2;
-  logic        [BITLEN_W-1:0] length_s2;
-  logic        [   WIDTH-1:0] angle_s2;
+  logic                                valid_s2;
+  cordic_ctl_t                         ctl_s2;
+  logic signed [            WIDTH-1:0] u_s2;
+  logic signed [            WIDTH-1:0] v_s2;
+  logic        [CSL_LOOP_BITLEN_W-1:0] length_s2;
+  logic        [            WIDTH-1:0] angle_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,9 +149,9 @@ module csl_loop_cordic
   logic        [      4:0] left_amount_s2;
   logic        [      2:0] right_amount_s2;
 
-  assign left_s2 = length_s2 <= BITLEN_W'(NORM_BITS);
-  assign left_amount_s2 = 5'(BITLEN_W'(NORM_BITS) - length_s2);
-  assign right_amount_s2 = 3'(length_s2 - BITLEN_W'(NORM_BITS));
+  assign left_s2 = length_s2 <= CSL_LOOP_BITLEN_W'(NORM_BITS);
+  assign left_amount_s2 = 5'(CSL_LOOP_BITLEN_W'(NORM_BITS) - length_s2);
+  assign right_amount_s2 = 3'(length_s2 - CSL_LOOP_BITLEN_W'(NORM_BITS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,7 +168,7 @@ module csl_loop_cordic
       ctl_s3 <= ctl_s2;
       u_s3 <= left_s2 ? u_s2 <<< left_amount_s2 : u_s2 >>> right_amount_s2;
       v_s3 <= left_s2 ? v_s2 <<< left_amount_s2 : v_s2 >>> right_amount_s2;
-      shift_s3 <= 6'(BITLEN_W'(NORM_BITS) - length_s2);
+      shift_s3 <= 6'(CSL_LOOP_BITLEN_W'(NORM_BITS) - length_s2);
       zero_s3 <= length_s2 == '0;
       quadrant_s3 <= angle_s2[31:30] + 2'(angle_s2[29]);
       angle_s3 <= ctl_s2.rotate ? {{2{angle_s2[29]}}, angle_s2[29:0]} : angle_s2;

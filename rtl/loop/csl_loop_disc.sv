@@ -52,7 +52,6 @@ module csl_loop_disc
 
   localparam int unsigned POWER_W = 48;
   localparam int unsigned DLL_W = 23;
-  localparam int unsigned BITLEN_W = 6;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -413,25 +412,26 @@ module csl_loop_disc
 
   // DLL normalised powers
 
-  logic                       dll_done;
-  logic                       dll_valid_l1;
-  logic        [ POWER_W-1:0] dll_early_l1;
-  logic        [ POWER_W-1:0] dll_late_l1;
-  logic        [BITLEN_W-1:0] dll_length_l1;
-  logic        [         4:0] dll_shift_l1;
-  logic                       dll_valid_l2;
-  logic        [   DLL_W-1:0] dll_early_l2;
-  logic        [   DLL_W-1:0] dll_late_l2;
-  logic                       dll_valid_l3;
-  logic signed [     DLL_W:0] dll_diff_l3;
-  logic        [     DLL_W:0] dll_sum_l3;
-  logic                       dll_valid_l4;
-  logic        [     DLL_W:0] dll_num_l4;
-  logic        [     DLL_W:0] dll_den_l4;
-  logic                       dll_neg_l4;
+  logic                                dll_done;
+  logic                                dll_valid_l1;
+  logic        [          POWER_W-1:0] dll_early_l1;
+  logic        [          POWER_W-1:0] dll_late_l1;
+  logic        [CSL_LOOP_BITLEN_W-1:0] dll_length_l1;
+  logic        [                  4:0] dll_shift_l1;
+  logic                                dll_valid_l2;
+  logic        [            DLL_W-1:0] dll_early_l2;
+  logic        [            DLL_W-1:0] dll_late_l2;
+  logic                                dll_valid_l3;
+  logic signed [              DLL_W:0] dll_diff_l3;
+  logic        [              DLL_W:0] dll_sum_l3;
+  logic                                dll_valid_l4;
+  logic        [              DLL_W:0] dll_num_l4;
+  logic        [              DLL_W:0] dll_den_l4;
+  logic                                dll_neg_l4;
 
   assign dll_done = power_valid && power_tag == POWER_LATE;
-  assign dll_shift_l1 = dll_length_l1 > BITLEN_W'(DLL_W) ? 5'(dll_length_l1 - BITLEN_W'(DLL_W)) : 5'd0;
+  assign dll_shift_l1 = dll_length_l1 > CSL_LOOP_BITLEN_W'(DLL_W) ?
+      5'(dll_length_l1 - CSL_LOOP_BITLEN_W'(DLL_W)) : 5'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

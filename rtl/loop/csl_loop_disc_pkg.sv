@@ -37,11 +37,14 @@ package csl_loop_disc_pkg;
     logic signed [15:0] code_err;
   } csl_disc_err_t;
 
+  // Leading-one length of a 48-bit value
+  localparam int unsigned CSL_LOOP_BITLEN_W = 6;
+
   // Position of the leading one plus one, 0 for a zero value
-  function automatic logic [5:0] csl_loop_bitlen(input logic [47:0] value);
+  function automatic logic [CSL_LOOP_BITLEN_W-1:0] csl_loop_bitlen(input logic [47:0] value);
     csl_loop_bitlen = '0;
     for (int b = 0; b < 48; b++) begin
-      if (value[b]) csl_loop_bitlen = 6'(b + 1);
+      if (value[b]) csl_loop_bitlen = CSL_LOOP_BITLEN_W'(b + 1);
     end
   endfunction
 

@@ -21,14 +21,13 @@ module csl_loop_div
   localparam int unsigned WIDTH = 32;
   localparam int unsigned DEN_BITS = 24;
   localparam int unsigned QUOTIENT_BITS = 17;
-  localparam int unsigned BITLEN_W = 6;
 
   // Stage 1: length of the divisor
-  logic                valid_s1;
-  logic [   TAG_W-1:0] tag_s1;
-  logic [   WIDTH-1:0] num_s1;
-  logic [   WIDTH-1:0] den_s1;
-  logic [BITLEN_W-1:0] length_s1;
+  logic                         valid_s1;
+  logic [            TAG_W-1:0] tag_s1;
+  logic [            WIDTH-1:0] num_s1;
+  logic [            WIDTH-1:0] den_s1;
+  logic [CSL_LOOP_BITLEN_W-1:0] length_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,7 +54,7 @@ module csl_loop_div
   logic                zero_s2;
   logic [         3:0] shift_s1;
 
-  assign shift_s1 = length_s1 > BITLEN_W'(DEN_BITS) ? 4'(length_s1 - BITLEN_W'(DEN_BITS)) : 4'd0;
+  assign shift_s1 = length_s1 > CSL_LOOP_BITLEN_W'(DEN_BITS) ? 4'(length_s1 - CSL_LOOP_BITLEN_W'(DEN_BITS)) : 4'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
