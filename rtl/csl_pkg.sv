@@ -483,7 +483,9 @@ package csl_pkg;
     csl_loop_cfg_t               loop_cfg;
   } csl_marker_t;
 
-  // Dump-side results that travel with a dump to the loops and the record
+  // Sync results that travel with each dump to the loop unit. The loop puts
+  // the three flags into its flags (dump record and loop status update),
+  // and only the sync checker reads sync_event and align.
   typedef struct packed {
     logic       bit_sync;
     logic       sec_sync;
