@@ -112,8 +112,8 @@ module csl_front
   notch_cfg_t                           sample_notch2_s1;
   blank_cfg_t                           sample_blank_s1;
 
-  logic signed [        CSL_COND_W-1:0] dc_requant_value_i_s2;
-  logic signed [        CSL_COND_W-1:0] dc_requant_value_q_s2;
+  logic signed [        CSL_COND_W-1:0] dc_notch_value_i_s2;
+  logic signed [        CSL_COND_W-1:0] dc_notch_value_q_s2;
   logic signed [                  15:0] dc_host_estimate_i;
   logic signed [                  15:0] dc_host_estimate_q;
   logic signed [        CSL_COND_W-1:0] notch1_value_i_s3;
@@ -219,25 +219,25 @@ module csl_front
 
   // DC removal
   csl_ic_dc u_dc_i (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .front_dc_valid_s1  (sample_valid_s1),
-      .front_dc_sample_s1 (sample_code_i_s1),
-      .front_dc_enable_s1 (sample_cfg_s1.dc_enable),
-      .front_dc_shift_s1  (sample_cfg_s1.dc_shift),
-      .dc_requant_value_s2(dc_requant_value_i_s2),
-      .dc_host_estimate   (dc_host_estimate_i)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .front_dc_valid_s1 (sample_valid_s1),
+      .front_dc_sample_s1(sample_code_i_s1),
+      .front_dc_enable_s1(sample_cfg_s1.dc_enable),
+      .front_dc_shift_s1 (sample_cfg_s1.dc_shift),
+      .dc_notch_value_s2 (dc_notch_value_i_s2),
+      .dc_host_estimate  (dc_host_estimate_i)
   );
 
   csl_ic_dc u_dc_q (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .front_dc_valid_s1  (sample_valid_s1),
-      .front_dc_sample_s1 (sample_code_q_s1),
-      .front_dc_enable_s1 (sample_cfg_s1.dc_enable),
-      .front_dc_shift_s1  (sample_cfg_s1.dc_shift),
-      .dc_requant_value_s2(dc_requant_value_q_s2),
-      .dc_host_estimate   (dc_host_estimate_q)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .front_dc_valid_s1 (sample_valid_s1),
+      .front_dc_sample_s1(sample_code_q_s1),
+      .front_dc_enable_s1(sample_cfg_s1.dc_enable),
+      .front_dc_shift_s1 (sample_cfg_s1.dc_shift),
+      .dc_notch_value_s2 (dc_notch_value_q_s2),
+      .dc_host_estimate  (dc_host_estimate_q)
   );
 
   // Notch filters
@@ -245,8 +245,8 @@ module csl_front
       .clk                (clk),
       .rst_n              (rst_n),
       .front_notch_valid  (sample_valid_s2),
-      .front_notch_x_i    (dc_requant_value_i_s2),
-      .front_notch_x_q    (dc_requant_value_q_s2),
+      .front_notch_x_i    (dc_notch_value_i_s2),
+      .front_notch_x_q    (dc_notch_value_q_s2),
       .front_notch_enable (sample_notch1_s1.enable),
       .front_notch_freeze (sample_notch1_s1.freeze),
       .front_notch_pole   (sample_notch1_s1.pole),
@@ -299,24 +299,24 @@ module csl_front
   // Requantization
   csl_ic_requant u_requant_i (
       .clk                     (clk),
-      .front_requant_valid_s2  (sample_valid_s5),
-      .front_requant_valid_s3  (sample_valid_s6),
-      .dc_requant_value_s2     (blank_requant_value_i_s5),
+      .front_requant_valid_s5  (sample_valid_s5),
+      .front_requant_valid_s6  (sample_valid_s6),
+      .blank_requant_value_s5  (blank_requant_value_i_s5),
       .front_requant_thresh_s1 (sample_thresh_s1),
       .front_requant_one_bit_s1(sample_cfg_s1.one_bit),
-      .requant_packer_sign_s4  (requant_packer_sign_i_s7),
-      .requant_packer_mag_s4   (requant_packer_mag_i_s7)
+      .requant_packer_sign_s7  (requant_packer_sign_i_s7),
+      .requant_packer_mag_s7   (requant_packer_mag_i_s7)
   );
 
   csl_ic_requant u_requant_q (
       .clk                     (clk),
-      .front_requant_valid_s2  (sample_valid_s5),
-      .front_requant_valid_s3  (sample_valid_s6),
-      .dc_requant_value_s2     (blank_requant_value_q_s5),
+      .front_requant_valid_s5  (sample_valid_s5),
+      .front_requant_valid_s6  (sample_valid_s6),
+      .blank_requant_value_s5  (blank_requant_value_q_s5),
       .front_requant_thresh_s1 (sample_thresh_s1),
       .front_requant_one_bit_s1(sample_cfg_s1.one_bit),
-      .requant_packer_sign_s4  (requant_packer_sign_q_s7),
-      .requant_packer_mag_s4   (requant_packer_mag_q_s7)
+      .requant_packer_sign_s7  (requant_packer_sign_q_s7),
+      .requant_packer_mag_s7   (requant_packer_mag_q_s7)
   );
 
   // Servo and statistics
@@ -324,10 +324,10 @@ module csl_front
       .clk                       (clk),
       .rst_n                     (rst_n),
       .front_servo_window_end    (window_end),
-      .front_servo_valid_s4      (sample_valid_s7),
+      .front_servo_valid_s7      (sample_valid_s7),
       .front_servo_window_last_s1(sample_window_last_s1),
-      .requant_servo_mag_i_s4    (requant_packer_mag_i_s7),
-      .requant_servo_mag_q_s4    (requant_packer_mag_q_s7),
+      .requant_servo_mag_i_s7    (requant_packer_mag_i_s7),
+      .requant_servo_mag_q_s7    (requant_packer_mag_q_s7),
       .front_servo_enable_s1     (sample_cfg_s1.servo_enable),
       .front_servo_one_bit_s1    (sample_cfg_s1.one_bit),
       .front_servo_target_s1     (sample_cfg_s1.target),
@@ -360,14 +360,14 @@ module csl_front
       .clk                     (clk),
       .rst_n                   (rst_n),
       .front_packer_block_end  (block_end),
-      .front_packer_valid_s4   (sample_valid_s7),
+      .front_packer_valid_s7   (sample_valid_s7),
       .front_packer_sample_s1  (sample_index_s1),
       .front_packer_block_s1   (sample_block_s1),
       .front_packer_pps_s1     (sample_pps_s1),
-      .requant_packer_sign_i_s4(requant_packer_sign_i_s7),
-      .requant_packer_mag_i_s4 (requant_packer_mag_i_s7),
-      .requant_packer_sign_q_s4(requant_packer_sign_q_s7),
-      .requant_packer_mag_q_s4 (requant_packer_mag_q_s7),
+      .requant_packer_sign_i_s7(requant_packer_sign_i_s7),
+      .requant_packer_mag_i_s7 (requant_packer_mag_i_s7),
+      .requant_packer_sign_q_s7(requant_packer_sign_q_s7),
+      .requant_packer_mag_q_s7 (requant_packer_mag_q_s7),
       .packer_track_block_valid(front_track_block_valid),
       .packer_track_block      (packer_block),
       .packer_strobe_pps_valid (packer_strobe_pps_valid),

@@ -11,7 +11,7 @@ module csl_ic_dc
     input  logic signed [  CSL_FE_W-1:0] front_dc_sample_s1,
     input  logic                         front_dc_enable_s1,
     input  logic        [           3:0] front_dc_shift_s1,
-    output logic signed [CSL_COND_W-1:0] dc_requant_value_s2,
+    output logic signed [CSL_COND_W-1:0] dc_notch_value_s2,
     output logic signed [          15:0] dc_host_estimate
 );
 
@@ -44,7 +44,7 @@ module csl_ic_dc
   // 8 x 256.
   always_ff @(posedge clk) begin
     if (front_dc_valid_s1) begin
-      dc_requant_value_s2 <= front_dc_enable_s1 ? sample_fine - estimate_grid : sample_fine;
+      dc_notch_value_s2 <= front_dc_enable_s1 ? sample_fine - estimate_grid : sample_fine;
       diff_s2 <= sample_scaled - DIFF_W'(acc);
     end
   end

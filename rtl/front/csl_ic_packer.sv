@@ -8,14 +8,14 @@ module csl_ic_packer
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic                                front_packer_block_end,
-    input  logic                                front_packer_valid_s4,
+    input  logic                                front_packer_valid_s7,
     input  logic       [CSL_SAMPLE_INDEX_W-1:0] front_packer_sample_s1,
     input  logic       [ CSL_BLOCK_INDEX_W-1:0] front_packer_block_s1,
     input  logic                                front_packer_pps_s1,
-    input  logic                                requant_packer_sign_i_s4,
-    input  logic                                requant_packer_mag_i_s4,
-    input  logic                                requant_packer_sign_q_s4,
-    input  logic                                requant_packer_mag_q_s4,
+    input  logic                                requant_packer_sign_i_s7,
+    input  logic                                requant_packer_mag_i_s7,
+    input  logic                                requant_packer_sign_q_s7,
+    input  logic                                requant_packer_mag_q_s7,
     output logic                                packer_track_block_valid,
     output csl_block_t                          packer_track_block,
     output logic                                packer_strobe_pps_valid,
@@ -44,13 +44,13 @@ module csl_ic_packer
   assign sample_bit  = CSL_BLOCK_SAMPLES'(1) << front_packer_sample_s1;
 
   // Fill buffer
-  assign sign_i_next = (fill_sign_i & ~sample_bit) | (requant_packer_sign_i_s4 ? sample_bit : '0);
-  assign mag_i_next  = (fill_mag_i & ~sample_bit) | (requant_packer_mag_i_s4 ? sample_bit : '0);
-  assign sign_q_next = (fill_sign_q & ~sample_bit) | (requant_packer_sign_q_s4 ? sample_bit : '0);
-  assign mag_q_next  = (fill_mag_q & ~sample_bit) | (requant_packer_mag_q_s4 ? sample_bit : '0);
+  assign sign_i_next = (fill_sign_i & ~sample_bit) | (requant_packer_sign_i_s7 ? sample_bit : '0);
+  assign mag_i_next  = (fill_mag_i & ~sample_bit) | (requant_packer_mag_i_s7 ? sample_bit : '0);
+  assign sign_q_next = (fill_sign_q & ~sample_bit) | (requant_packer_sign_q_s7 ? sample_bit : '0);
+  assign mag_q_next  = (fill_mag_q & ~sample_bit) | (requant_packer_mag_q_s7 ? sample_bit : '0);
 
   always_ff @(posedge clk) begin
-    if (front_packer_valid_s4) begin
+    if (front_packer_valid_s7) begin
       fill_sign_i <= sign_i_next;
       fill_mag_i  <= mag_i_next;
       fill_sign_q <= sign_q_next;
@@ -77,7 +77,7 @@ module csl_ic_packer
     if (!rst_n) begin
       fill_pps_valid  <= 1'b0;
       fill_pps_sample <= '0;
-    end else if (front_packer_valid_s4) begin
+    end else if (front_packer_valid_s7) begin
       fill_pps_valid  <= pps_valid_next;
       fill_pps_sample <= pps_sample_next;
     end
@@ -85,7 +85,7 @@ module csl_ic_packer
 
   // Output block
   always_ff @(posedge clk) begin
-    if (front_packer_valid_s4 && (front_packer_sample_s1 == LAST_SAMPLE)) begin
+    if (front_packer_valid_s7 && (front_packer_sample_s1 == LAST_SAMPLE)) begin
       packer_track_block.index  <= front_packer_block_s1;
       packer_track_block.sign_i <= sign_i_next;
       packer_track_block.mag_i  <= mag_i_next;
@@ -99,7 +99,7 @@ module csl_ic_packer
     if (!rst_n) begin
       packer_strobe_pps_valid  <= 1'b0;
       packer_strobe_pps_sample <= '0;
-    end else if (front_packer_valid_s4 && (front_packer_sample_s1 == LAST_SAMPLE)) begin
+    end else if (front_packer_valid_s7 && (front_packer_sample_s1 == LAST_SAMPLE)) begin
       packer_strobe_pps_valid  <= pps_valid_next;
       packer_strobe_pps_sample <= pps_sample_next;
     end

@@ -9,10 +9,10 @@ module csl_ic_servo
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    front_servo_window_end,
-    input  logic                    front_servo_valid_s4,
+    input  logic                    front_servo_valid_s7,
     input  logic                    front_servo_window_last_s1,
-    input  logic                    requant_servo_mag_i_s4,
-    input  logic                    requant_servo_mag_q_s4,
+    input  logic                    requant_servo_mag_i_s7,
+    input  logic                    requant_servo_mag_q_s7,
     input  logic                    front_servo_enable_s1,
     input  logic                    front_servo_one_bit_s1,
     input  logic [   CSL_OCC_W-1:0] front_servo_target_s1,
@@ -28,23 +28,23 @@ module csl_ic_servo
 
   logic [   CSL_OCC_W-1:0] occupancy;
   logic [   CSL_OCC_W-1:0] occupancy_next;
-  logic                    step_s5;
-  logic                    above_s5;
-  logic                    below_s5;
+  logic                    step_s8;
+  logic                    above_s8;
+  logic                    below_s8;
   logic                    host_wrote;
   logic [  CSL_THRESH_W:0] raised;
   logic [  CSL_THRESH_W:0] lowered;
   logic [CSL_THRESH_W-1:0] stepped;
 
   // Occupancy
-  assign occupancy_next = occupancy + CSL_OCC_W'(requant_servo_mag_i_s4)
-      + CSL_OCC_W'(requant_servo_mag_q_s4);
+  assign occupancy_next = occupancy + CSL_OCC_W'(requant_servo_mag_i_s7)
+      + CSL_OCC_W'(requant_servo_mag_q_s7);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupancy            <= '0;
       servo_host_occupancy <= '0;
-    end else if (front_servo_valid_s4) begin
+    end else if (front_servo_valid_s7) begin
       if (front_servo_window_last_s1) begin
         occupancy            <= '0;
         servo_host_occupancy <= occupancy_next;
@@ -57,15 +57,15 @@ module csl_ic_servo
   // Step decision
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_s5  <= 1'b0;
-      above_s5 <= 1'b0;
-      below_s5 <= 1'b0;
+      step_s8  <= 1'b0;
+      above_s8 <= 1'b0;
+      below_s8 <= 1'b0;
     end else begin
-      step_s5 <= front_servo_valid_s4 && front_servo_window_last_s1 && front_servo_enable_s1
+      step_s8 <= front_servo_valid_s7 && front_servo_window_last_s1 && front_servo_enable_s1
           && !front_servo_one_bit_s1;
-      if (front_servo_valid_s4) begin
-        above_s5 <= occupancy_next > front_servo_target_s1;
-        below_s5 <= occupancy_next < front_servo_target_s1;
+      if (front_servo_valid_s7) begin
+        above_s8 <= occupancy_next > front_servo_target_s1;
+        below_s8 <= occupancy_next < front_servo_target_s1;
       end
     end
   end
@@ -87,9 +87,9 @@ module csl_ic_servo
 
   always_comb begin
     stepped = servo_front_thresh;
-    if (above_s5) begin
+    if (above_s8) begin
       stepped = (raised > THRESH_MAX) ? CSL_THRESH_W'(THRESH_MAX) : raised[CSL_THRESH_W-1:0];
-    end else if (below_s5) begin
+    end else if (below_s8) begin
       stepped = lowered[CSL_THRESH_W] ? '0 : lowered[CSL_THRESH_W-1:0];
     end
   end
@@ -99,7 +99,7 @@ module csl_ic_servo
       servo_front_thresh <= THRESH_RESET;
     end else if (host_front_thresh_write) begin
       servo_front_thresh <= host_front_thresh_value;
-    end else if (step_s5 && !host_wrote) begin
+    end else if (step_s8 && !host_wrote) begin
       servo_front_thresh <= stepped;
     end
   end
