@@ -152,7 +152,7 @@ module csl_meas_buffer
   end
 
   // Products of every byte of the elapsed count with every byte of the
-  // rate, added up into the four 16 x 16 products in the next stage. Whole
+  // rate, added up into the low, cross and high sums in the next stage. Whole
   // 16 x 16 products here missed the clock, because every operand bit drives
   // some 32 gates. The rate is signed and the elapsed count is not, so a
   // negative rate also takes the elapsed count off the cycles.
