@@ -18,7 +18,7 @@ module csl_codegen_chk
     input csl_codegen_state_t state_in,
     input csl_codegen_state_t state_s4,
     input csl_codegen_state_t state_next_s4,
-    input csl_codegen_chip_t [CSL_CODEGEN_STEPS-1:0] chips_all_s3,
+    input csl_codegen_chip_t [CSL_CODEGEN_STEPS-2:0] chips_all_s3,
     input csl_slot_setup_t step_setup[CSL_CODEGEN_STEPS],
     input csl_codegen_gen_t gen_step_in[CSL_CODEGEN_STEPS],
     input logic epoch_end_ahead[CSL_CODEGEN_STEPS],
@@ -48,7 +48,7 @@ module csl_codegen_chk
 
   always_comb begin
     uses_next_s3 = 1'b0;
-    for (int unsigned step = 0; step < CSL_CODEGEN_STEPS; step++) begin
+    for (int unsigned step = 0; step < CSL_CODEGEN_STEPS - 1; step++) begin
       if ((CSL_CODEGEN_STEPS_W'(step) < steps_s3) && (chips_all_s3[step].word_sel == CSL_WORD_NEXT)) begin
         uses_next_s3 = 1'b1;
       end

@@ -33,7 +33,7 @@ module csl_codegen_stage
   localparam int unsigned LOOKED_UP = STEPS - 2;
   localparam int unsigned RESOLVED = STEPS - 1;
 
-  typedef csl_codegen_chip_t [STEPS-1:0] chips_t;
+  typedef csl_codegen_chip_t [RESOLVED-1:0] resolved_chips_t;
   typedef csl_codegen_chip_t [LOOKED_UP-1:0] early_chips_t;
   typedef csl_chip_t [STEPS-1:0] values_t;
   typedef csl_chip_t [RESOLVED-1:0] early_values_t;
@@ -460,10 +460,7 @@ module csl_codegen_stage
   endfunction
 
   // Stage 4: the fetched word is valid in this cycle
-  // The eighth chip comes a stage later
-  /* verilator lint_off UNUSEDSIGNAL */
-  chips_t                                   chips_all_s3;
-  /* verilator lint_on UNUSEDSIGNAL */
+  resolved_chips_t                          chips_all_s3;
   // A view of ctx.codegen, of which this stage reads only some fields
   /* verilator lint_off UNUSEDSIGNAL */
   csl_codegen_state_t                       state_s3;
@@ -480,7 +477,6 @@ module csl_codegen_stage
   // registered indexes and not in their steps, because the 128-way select
   // loaded each index bit of the generator chain with some 70 gates.
   always_comb begin
-    chips_all_s3 = '0;
     chips_all_s3[LOOKED_UP-1:0] = chips_s3;
     for (int unsigned step = 0; step < LOOKED_UP; step++) begin
       chips_all_s3[step].pilot_sec = (slot_s3.setup.sec_pilot_len != '0) &&
