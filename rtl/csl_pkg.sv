@@ -103,6 +103,7 @@ package csl_pkg;
   localparam int unsigned CSL_AXI_ADDR_W = 40;
   localparam int unsigned CSL_AXI_DATA_W = 64;
   localparam int unsigned CSL_AXI_MAX_OUTSTANDING = 8;
+  localparam int unsigned CSL_AXI_OUTSTANDING_W = $clog2(CSL_AXI_MAX_OUTSTANDING + 1);
   localparam logic [1:0] CSL_AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] CSL_AXI_RESP_SLVERR = 2'b10;
 

@@ -43,7 +43,7 @@ module csl_top_chk
     input logic [               1:0] m_axi_bresp
 );
 
-  localparam int unsigned OUTSTANDING_W = 4;
+  localparam int unsigned OUTSTANDING_W = CSL_AXI_OUTSTANDING_W;
   localparam int unsigned AXIL_OPEN_W = 2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;

@@ -35,7 +35,6 @@ module csl_axi_writer
     input  logic [               1:0]                     m_axi_bresp
 );
 
-  localparam int unsigned OutstandingW = 4;
   localparam int unsigned BufferDepth = 2;
   localparam int unsigned BeatW = 3;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -48,7 +47,7 @@ module csl_axi_writer
   logic                                                 load;
   logic                                                 load_ring;
   logic                                                 last_ring;
-  logic [           OutstandingW-1:0]                   outstanding;
+  logic [  CSL_AXI_OUTSTANDING_W-1:0]                   outstanding;
   logic                                                 aw_valid;
   logic [         CSL_AXI_ADDR_W-1:0]                   aw_addr;
   logic [                        1:0]                   buffer_count;
@@ -114,7 +113,8 @@ module csl_axi_writer
   // An AW or W handshake frees its entry for a load only from the next cycle.
   // A load still lands no later than the cycle of a failing response.
   assign load = started && (ring_writer_valid != '0) && !aw_valid &&
-      (outstanding < OutstandingW'(CSL_AXI_MAX_OUTSTANDING)) && (buffer_count < 2'(BufferDepth));
+      (outstanding < CSL_AXI_OUTSTANDING_W'(CSL_AXI_MAX_OUTSTANDING)) &&
+      (buffer_count < 2'(BufferDepth));
 
   assign writer_ring_issue[0] = load && !load_ring;
   assign writer_ring_issue[1] = load && load_ring;
@@ -145,7 +145,8 @@ module csl_axi_writer
     if (!rst_n) begin
       outstanding <= '0;
     end else if (load != response_valid) begin
-      outstanding <= load ? outstanding + OutstandingW'(1) : outstanding - OutstandingW'(1);
+      outstanding <= load ? outstanding + CSL_AXI_OUTSTANDING_W'(1) :
+          outstanding - CSL_AXI_OUTSTANDING_W'(1);
     end
   end
 

@@ -46,7 +46,6 @@ module csl_ring_ctrl
     output logic                       ring_irq_drop
 );
 
-  localparam int unsigned OutstandingW = 4;
   localparam int unsigned SlotShift = 6;
   localparam int unsigned TimeoutW = 24;
 
@@ -60,7 +59,7 @@ module csl_ring_ctrl
   logic [             CSL_SEQ_W-1:0] seq;
   logic [                      31:0] drop_count;
   logic [        CSL_AXI_ADDR_W-1:0] err_addr;
-  logic [          OutstandingW-1:0] outstanding;
+  logic [ CSL_AXI_OUTSTANDING_W-1:0] outstanding;
   logic [        CSL_RING_PTR_W-1:0] ptr_mask;
   logic [        CSL_RING_PTR_W-1:0] slot_mask;
   logic [        CSL_RING_PTR_W-1:0] ring_size;
@@ -205,8 +204,8 @@ module csl_ring_ctrl
     if (!rst_n) begin
       outstanding <= '0;
     end else if (writer_ring_issue != writer_ring_response) begin
-      outstanding <= writer_ring_issue ? outstanding + OutstandingW'(1) :
-          outstanding - OutstandingW'(1);
+      outstanding <= writer_ring_issue ? outstanding + CSL_AXI_OUTSTANDING_W'(1) :
+          outstanding - CSL_AXI_OUTSTANDING_W'(1);
     end
   end
 
