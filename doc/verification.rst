@@ -919,7 +919,10 @@ Mutants
 ``scripts/mutants.py`` draws one-line RTL faults with ``shuf`` from the
 units' source lines, half of them in control logic, and picks each fault from
 a fixed list of operators. The table ``dv/mutants/table.tsv`` holds the old
-text, the new text and the test meant to catch it. These faults are
+text, the new text and the test meant to catch it, with the line the fault is
+applied to. Where the old text stands on several lines, the runner takes the
+one nearest that line, so the line numbers are kept up to date as the files
+change. These faults are
 deliberate test bugs: each is applied to a copy of the tree and run against
 its test, never switched into the product. ``make mutants`` runs the rows of
 the units listed in ``dv/mutants/ci_units.txt``, which now name every unit,
