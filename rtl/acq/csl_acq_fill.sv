@@ -92,6 +92,7 @@ module csl_acq_fill
       .word_sel_in    (CSL_WORD_HELD),
       .epoch_end_in   (1'b0),
       .reload_in      (2'b00),
+      .feedback_in    (2'b00),
       .gen_out        (gen_next),
       // The fill fetches its own code words, so the word select is left open,
       // and it runs one step a cycle, so the look-ahead is left open too
@@ -99,6 +100,7 @@ module csl_acq_fill
       .word_sel_out   (),
       .epoch_end_ahead(),
       .reload_ahead   (),
+      .feedback_ahead (),
       /* verilator lint_on PINCONNECTEMPTY */
       .chip_out       (step_chip)
   );

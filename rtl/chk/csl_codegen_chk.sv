@@ -23,6 +23,7 @@ module csl_codegen_chk
     input csl_codegen_gen_t gen_step_in[CSL_CODEGEN_STEPS],
     input logic epoch_end_ahead[CSL_CODEGEN_STEPS],
     input logic [1:0] reload_ahead[CSL_CODEGEN_STEPS],
+    input logic [1:0] feedback_ahead[CSL_CODEGEN_STEPS],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic codegen_mem_read,
     input logic valid_s1,
@@ -64,7 +65,7 @@ module csl_codegen_chk
       SPAN_W'(state_next_s4.advance) - SPAN_W'(state_next_s4.gen.chip);
 
   // Look-ahead of the second steps in stages 2 and 3 against their own
-  // compares
+  // compares and, for a Fibonacci LFSR, their own feedback
   logic [1:0] ahead_ok;
 
   always_comb begin
@@ -76,6 +77,11 @@ module csl_codegen_chk
       for (int unsigned g = 0; g < 2; g++) begin
         if (reload_ahead[step-1][g] != ((step_setup[step].lfsr[g].short_len != '0) &&
                                         (gen_step_in[step].left[g] == CSL_SHORT_W'(1)))) begin
+          agree = 1'b0;
+        end
+        if (!step_setup[step].lfsr[g].galois &&
+            (feedback_ahead[step-1][g] !=
+             ^(gen_step_in[step].lfsr[g] & step_setup[step].lfsr[g].taps))) begin
           agree = 1'b0;
         end
       end
@@ -168,6 +174,7 @@ bind csl_codegen_stage csl_codegen_chk u_csl_codegen_chk (
     .gen_step_in     (gen_step_in),
     .epoch_end_ahead (epoch_end_ahead),
     .reload_ahead    (reload_ahead),
+    .feedback_ahead  (feedback_ahead),
     .codegen_mem_read(codegen_mem_read),
     .valid_s1        (valid_s1),
     .valid_s2        (valid_s2),

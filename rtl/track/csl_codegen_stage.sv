@@ -286,13 +286,15 @@ module csl_codegen_stage
   assign step_count[6] = steps_s3;
   assign step_count[7] = steps_s4;
 
-  // The second steps of stages 2 and 3 take their epoch end and short
-  // reloads from the first, because the count decrement and chip increment
-  // ahead of their own compares missed the clock.
+  // The second steps of stages 2 and 3 take their epoch end, short reloads
+  // and Fibonacci feedback from the first. The count decrement and chip
+  // increment ahead of their own compares missed the clock, and their own
+  // feedback parity would follow the first step's parity and muxes.
   // Read only from the first steps of stages 2 and 3
   /* verilator lint_off UNUSEDSIGNAL */
   logic       epoch_end_ahead[STEPS];
   logic [1:0] reload_ahead   [STEPS];
+  logic [1:0] feedback_ahead [STEPS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar step = 0; step < STEPS; step++) begin : g_step
@@ -300,13 +302,16 @@ module csl_codegen_stage
 
     logic       epoch_end_given;
     logic [1:0] reload_given;
+    logic [1:0] feedback_given;
 
     if (GIVEN) begin : g_given
       assign epoch_end_given = epoch_end_ahead[step-1];
       assign reload_given    = reload_ahead[step-1];
+      assign feedback_given  = feedback_ahead[step-1];
     end else begin : g_alone
       assign epoch_end_given = 1'b0;
       assign reload_given    = '0;
+      assign feedback_given  = '0;
     end
 
     csl_codegen_step #(
@@ -319,11 +324,13 @@ module csl_codegen_stage
         .word_sel_in    (word_sel_step_in[step]),
         .epoch_end_in   (epoch_end_given),
         .reload_in      (reload_given),
+        .feedback_in    (feedback_given),
         .gen_out        (gen_step_out[step]),
         .word_sel_out   (word_sel_step_out[step]),
         .chip_out       (chip_chain[step]),
         .epoch_end_ahead(epoch_end_ahead[step]),
-        .reload_ahead   (reload_ahead[step])
+        .reload_ahead   (reload_ahead[step]),
+        .feedback_ahead (feedback_ahead[step])
     );
   end
 

@@ -1,8 +1,9 @@
 // One chip of the code generator: outputs of the current LFSR states, then
 // the step of both LFSRs, the epoch chip index and the secondary indices.
 // With enable low the position passes through, and csl_codegen_stage drops
-// the chip by its step count. A premasked step also works out the epoch end
-// and short reloads of the step after it, which that step can take as given.
+// the chip by its step count. A premasked step also works out the epoch end,
+// short reloads and Fibonacci feedback of the step after it, which that step
+// can take as given.
 module csl_codegen_step
   import csl_pkg::*;
   import csl_codegen_pkg::*;
@@ -10,7 +11,8 @@ module csl_codegen_step
     // Set when the LFSR words of the setup are already cut to their stages
     // and code_len holds the last chip index, code_len - 1
     parameter bit PREMASKED = 1'b0,
-    // Set when epoch_end_in and reload_in come from the step before
+    // Set when epoch_end_in, reload_in and feedback_in come from the step
+    // before
     parameter bit GIVEN = 1'b0
 ) (
     // The correlator and interval fields of the setup are not used here
@@ -24,12 +26,14 @@ module csl_codegen_step
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                    epoch_end_in,
     input  logic              [1:0] reload_in,
+    input  logic              [1:0] feedback_in,
     /* verilator lint_on UNUSEDSIGNAL */
     output csl_codegen_gen_t        gen_out,
     output csl_word_sel_e           word_sel_out,
     output csl_codegen_chip_t       chip_out,
     output logic                    epoch_end_ahead,
-    output logic              [1:0] reload_ahead
+    output logic              [1:0] reload_ahead,
+    output logic              [1:0] feedback_ahead
 );
 
   logic             [                1:0] own;
@@ -73,24 +77,32 @@ module csl_codegen_step
     logic [CSL_LFSR_W-1:0] stage_mask;
     logic [CSL_LFSR_W-1:0] taps;
     logic [CSL_LFSR_W-1:0] init;
+    logic [CSL_LFSR_W-1:0] top;
     logic [CSL_LFSR_W-1:0] state;
     logic [CSL_LFSR_W-1:0] stepped;
+    logic                  feedback;
     logic                  short_reload;
 
     assign stage_mask = PREMASKED ? '1 : csl_codegen_stage_mask(setup.lfsr[g].stages);
     assign taps = setup.lfsr[g].taps & stage_mask;
     assign init = setup.lfsr[g].init & stage_mask;
+    assign top = csl_codegen_stage_top(setup.lfsr[g].stages);
     assign state = gen_in.lfsr[g];
 
     assign out_pilot[g] = ^(state & setup.lfsr[g].mask_pilot & stage_mask);
     assign out_data[g] = ^(state & setup.lfsr[g].mask_data & stage_mask);
 
+    if (GIVEN) begin : g_feedback_given
+      assign feedback = feedback_in[g];
+    end else begin : g_feedback_counted
+      assign feedback = ^(state & taps);
+    end
+
     always_comb begin
       if (setup.lfsr[g].galois) begin
         stepped = (state >> 1) ^ (state[0] ? taps : '0);
       end else begin
-        stepped = (state >> 1) |
-            ((^(state & taps)) ? csl_codegen_stage_top(setup.lfsr[g].stages) : '0);
+        stepped = (state >> 1) | (feedback ? top : '0);
       end
     end
 
@@ -117,6 +129,26 @@ module csl_codegen_step
     end
 
     assign reload_ahead[g] = (setup.lfsr[g].short_len != '0) && left_one_next;
+
+    // Fibonacci feedback of the next step, beside this step's own so that
+    // two parities do not run in a row. The top bit of a step is ORed in,
+    // so it only flips the parity where the shifted state leaves it clear.
+    logic feedback_stepped;
+
+    assign feedback_stepped = (^((state >> 1) & taps)) ^
+        (feedback && |(top & taps & ~(state >> 1)));
+
+    always_comb begin
+      if (!enable) begin
+        feedback_ahead[g] = feedback;
+      end else if ((epoch_end && setup.lfsr[g].epoch_reset) || (own[g] && short_reload)) begin
+        feedback_ahead[g] = ^(init & taps);
+      end else if (own[g]) begin
+        feedback_ahead[g] = feedback_stepped;
+      end else begin
+        feedback_ahead[g] = feedback;
+      end
+    end
 
     always_comb begin
       gen_stepped.lfsr[g] = state;
