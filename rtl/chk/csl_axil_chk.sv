@@ -19,6 +19,7 @@ module csl_axil_chk (
 
   logic started;
   logic write_open;
+  logic write_data_open;
   logic read_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -32,13 +33,19 @@ module csl_axil_chk (
   // Accepted transactions still waiting for their response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_open <= 1'b0;
-      read_open  <= 1'b0;
+      write_open      <= 1'b0;
+      write_data_open <= 1'b0;
+      read_open       <= 1'b0;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         write_open <= 1'b1;
       end else if (s_axil_bvalid && s_axil_bready) begin
         write_open <= 1'b0;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        write_data_open <= 1'b1;
+      end else if (s_axil_bvalid && s_axil_bready) begin
+        write_data_open <= 1'b0;
       end
       if (s_axil_arvalid && s_axil_arready) begin
         read_open <= 1'b1;
@@ -79,7 +86,7 @@ module csl_axil_chk (
   assert property (!(s_axil_awready && s_axil_arready) &&
                    !((write_open || read_open) && (s_axil_awready || s_axil_arready)));
   a_bvalid_after_write :
-  assert property (s_axil_bvalid |-> write_open);
+  assert property (s_axil_bvalid |-> write_open && write_data_open);
   a_rvalid_after_read :
   assert property (s_axil_rvalid |-> read_open);
   a_write_first :
