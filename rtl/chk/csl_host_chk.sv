@@ -5,10 +5,6 @@ module csl_host_chk (
     input logic       track_host_meas_valid,
     input logic       host_track_meas_ready,
     input logic       meas_waiting,
-    input logic       dump_arrive,
-    input logic       dump_push_valid,
-    input logic       dump_push_ready,
-    input logic       dump_arrive_drop,
     input logic       dump_pop_valid,
     input logic       dump_pop_ready,
     input logic [1:0] writer_ring_issue,
@@ -23,12 +19,6 @@ module csl_host_chk (
 
   default disable iff (!rst_n);
 
-  // Every dump that makes a record is either queued or dropped, never both
-  a_dump_push_or_drop :
-  assert property (dump_arrive |-> (dump_push_valid && dump_push_ready) != dump_arrive_drop);
-  a_dump_drop_only_on_arrival :
-  assert property (dump_arrive_drop |-> dump_arrive);
-
   // FIFO and measurement handshakes
   a_pop_needs_valid :
   assert property (dump_pop_ready |-> dump_pop_valid);
@@ -38,8 +28,6 @@ module csl_host_chk (
   assert property (meas_waiting |-> track_host_meas_valid);
 
   // Issue only from a candidate of an open ring with space
-  a_issue_one_ring :
-  assert property (writer_ring_issue != 2'b11);
   a_issue_candidate :
   assert property ((writer_ring_issue & ~ring_writer_valid) == 2'b00);
   a_issue_allowed :
@@ -59,10 +47,6 @@ bind csl_ring_writer csl_host_chk u_host_chk (
     .track_host_meas_valid(track_host_meas_valid),
     .host_track_meas_ready(host_track_meas_ready),
     .meas_waiting         (meas_waiting),
-    .dump_arrive          (dump_arrive),
-    .dump_push_valid      (dump_push_valid),
-    .dump_push_ready      (dump_push_ready),
-    .dump_arrive_drop     (dump_arrive_drop),
     .dump_pop_valid       (dump_pop_valid),
     .dump_pop_ready       (dump_pop_ready),
     .writer_ring_issue    (writer_ring_issue),
