@@ -1112,7 +1112,7 @@ issue in the same way, which covers every record.
        push in the cycle of a flush
      - k-induction, depth 6
      - ``acq_queue/``
-     - ``csl_acq_chk``
+     - ``csl_acq_queue_order_chk``, ``csl_acq_chk``
    * - ``front_timebase``, ``front_strobe_gen``
      - The front end's sample count and strobe timing
      - k-induction, depth 12 and 8

@@ -18,7 +18,6 @@ module csl_acq_chk
     input logic                           acq_host_done,
 
     // Queue
-    input logic                             queue_push,
     input logic                             queue_pop,
     input logic                             queue_flush,
     input logic [CSL_ACQ_QUEUE_COUNT_W-1:0] queue_count,
@@ -104,24 +103,8 @@ module csl_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_count <= CSL_ACQ_QUEUE_COUNT_W'(CSL_ACQ_QUEUE_DEPTH));
 
-  queue_push_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_push |-> queue_count < CSL_ACQ_QUEUE_COUNT_W'(CSL_ACQ_QUEUE_DEPTH));
-
-  queue_no_push_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) !(queue_push && queue_flush));
-
   queue_pop_has_job :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop && !queue_flush |-> queue_count != '0);
-
-  queue_count_tracks :
-  assert property (@(posedge clk) disable iff (!rst_n) !queue_flush |=> queue_count == $past(
-      queue_count
-  ) + CSL_ACQ_QUEUE_COUNT_W'($past(
-      queue_push
-  )) - CSL_ACQ_QUEUE_COUNT_W'($past(
-      queue_pop && queue_count != '0
-  )));
 
   // Result queue: a result is never posted without room, so none is lost
   result_count_in_range :
@@ -180,7 +163,6 @@ bind csl_acq csl_acq_chk u_acq_chk (
     .host_acq_win_valid (host_acq_win_valid),
     .acq_host_win_done  (acq_host_win_done),
     .acq_host_done      (acq_host_done),
-    .queue_push         (regs_queue_push),
     .queue_pop          (ctrl_queue_pop),
     .queue_flush        (ctrl_queue_flush),
     .queue_count        (queue_count),
