@@ -1,5 +1,7 @@
 // AXI4 write master protocol checks on csl_host
-module csl_axi_wr_chk (
+module csl_axi_wr_chk
+  import csl_pkg::*;
+(
     input logic        clk,
     input logic        rst_n,
     input logic        m_axi_awvalid,
@@ -18,8 +20,6 @@ module csl_axi_wr_chk (
     input logic        m_axi_bvalid,
     input logic        m_axi_bready
 );
-
-  localparam int unsigned MaxOutstanding = 8;
 
   logic        started;
   logic [ 2:0] beat;
@@ -110,14 +110,14 @@ module csl_axi_wr_chk (
   a_w_after_aw :
   assert property (m_axi_wvalid |-> w_bursts_owed != '0);
   a_outstanding_limit :
-  assert property (outstanding <= 5'(MaxOutstanding));
+  assert property (outstanding <= 5'(CSL_AXI_MAX_OUTSTANDING));
   a_no_stray_response :
   assert property (b_fire |-> outstanding != '0);
 
 
   // Test plan cover points
   cov_eight_outstanding :
-  cover property (@(posedge clk) disable iff (!rst_n) outstanding == 5'(MaxOutstanding));
+  cover property (@(posedge clk) disable iff (!rst_n) outstanding == 5'(CSL_AXI_MAX_OUTSTANDING));
 
 endmodule
 

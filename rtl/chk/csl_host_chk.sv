@@ -1,5 +1,7 @@
 // Ring writer invariants
-module csl_host_chk (
+module csl_host_chk
+  import csl_pkg::*;
+(
     input logic       clk,
     input logic       rst_n,
     input logic       track_host_meas_valid,
@@ -35,7 +37,7 @@ module csl_host_chk (
 
   // Measurement accounting stays within one strobe
   a_meas_count :
-  assert property (meas_resolved < 7'd96);
+  assert property (meas_resolved < 7'(CSL_CHANNELS));
   a_meas_done_pulse :
   assert property (host_front_meas_done |=> !host_front_meas_done);
 
