@@ -22,7 +22,10 @@ module csl_loop_chk
 
     input logic host_loop_win_valid,
     input logic loop_host_win_done,
-    input logic loop_host_late
+    input logic loop_host_late,
+
+    input logic                     disc_core_valid,
+    input logic [CSL_CHANNEL_W-1:0] disc_core_tag
 );
 
   logic                         intake;
@@ -93,6 +96,11 @@ module csl_loop_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       loop_host_valid |-> loop_host_dump.channel == intake_channel);
 
+  // Discriminator results come back under the channel of the dump in flight
+  disc_tag_matches_intake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disc_core_valid |-> in_flight && disc_core_tag == intake_channel);
+
   record_held_until_taken :
   assert property (@(posedge clk) disable iff (!rst_n) loop_host_valid && !host_loop_ready
       |=> loop_host_valid && loop_host_dump == $past(
@@ -136,5 +144,7 @@ bind csl_loop csl_loop_chk u_loop_chk (
     .front_loop_block_index        (front_loop_block_index),
     .host_loop_win_valid           (host_loop_win_valid),
     .loop_host_win_done            (loop_host_win_done),
-    .loop_host_late                (loop_host_late)
+    .loop_host_late                (loop_host_late),
+    .disc_core_valid               (disc_core_valid),
+    .disc_core_tag                 (disc_core_tag)
 );
