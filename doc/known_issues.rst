@@ -83,29 +83,6 @@ Targets missed or not measured
   requantizer (0.001 dB over its 0.05 dB aim) and 0.037 dB for the carrier
   table. Combining the two code cells around a peak gave no gain in the model
   study, so it was not built.
-* Static timing of the full design misses 384 MHz at the slow corner by
-  53.7 ps at 19 endpoints (``make synth``: 641,224 cells, 169,632 registers,
-  estimate of the layout met by 5 ps). All 19 are pins of the context
-  store's macros (address, chip enable and write enables of both banks and of
-  the word file), reached from the host's command channel register through
-  the decision of a start and the bank address select, because an accepted
-  host start writes its image into the banks in the cycle of its decision.
-  Inside the full design every other unit passes, the thinnest being
-  acquisition at +96.0 ps and the host at +104.7 ps. Fixes of the command
-  checks' writes, the late-start compare, the update and alignment clears,
-  the code generator's stages 1 to 3, the loop adders, the discriminator
-  power stage, the acquisition detector and power stage, the dump side's
-  trusted flag and the word-file mask took the worst path from -93.8 ps at
-  563 endpoints to this figure. Runs on the intermediate RTL gave between
-  -175.4 ps and +5.6 ps (the best, met, with the update file's alignment
-  flags then the thinnest path), because an edit anywhere moves untouched
-  paths by up to about 150 ps (see ``tools/README.rst``), so a path that
-  passes by less than that can fail after an unrelated change. Writing a
-  host start through the hold buffer a cycle after its decision would take
-  the remaining path off the macros, at one more cycle for the start's
-  answer. ``csl_track`` alone shows -367.5 ps static, on paths from its own
-  command port under the full port budget, which the full design does not
-  see. Hold is timed only in the layouts.
 * The phase jitter and dynamics targets are met on the loop unit
   (``unit/loop``, ``make test-long``). The 50 ms top-level measurement is
   above.
@@ -125,6 +102,17 @@ Weaknesses
 Tracking path and host
 ~~~~~~~~~~~~~~~~~~~~~~
 
+* Static timing of the full design meets 384 MHz at the slow corner with
+  132.0 ps to spare (``make synth``: 638,154 cells, 169,632 registers,
+  estimate of the layout met by 18 ps), but an edit anywhere moves untouched
+  paths by up to about 150 ps (see ``tools/README.rst``), so a path that
+  passes by less than that can fail after an unrelated change. Runs on the
+  RTL of the last changes gave between -53.7 ps and +132.0 ps. The
+  thinnest paths now run from the host's command channel register through
+  the decision of a start to the word file's write enables, and inside the
+  command checks. ``csl_track`` alone shows -119.7 ps static, on paths from
+  its own command port under the full port budget, which the full design
+  does not see. Hold is timed only in the layouts.
 * The dump rate check counts dumps only. Markers have places of their own
   in the queue but take the loop unit's time, so a commit round on many
   channels that close in one block at the shortest intervals can make the
