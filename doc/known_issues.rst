@@ -42,27 +42,25 @@ Features not built or not run
 * Gate-level simulation (``make gate``) covers the synthesized netlist, not
   the routed ones. Its two register tests run in two states. Only the reset
   check runs in four states, with idle inputs.
-* ``loop_jitter`` (the 50 ms top-level jitter target, 58 million cycles)
-  and ``loop_pcpc_ramp`` (40 million cycles) were not run on the RTL as it
-  stands. Even built with four threads they take about two and one and a
-  half hours. Both passed on an earlier RTL, before the dump queue's marker
-  places. Every other top-level run of ``make test-long`` passed on the RTL
-  as it stands. The 50 ms window is short against the loop's correlation
-  time of about 25 ms, so the jitter figure carries a large sampling error:
-  that run gave an RMS of 0.499 degree, less than half the thermal sigma of
-  1.144 degree.
-* ``make ci`` with ``JOBS=2`` (``.ci/run`` in a fresh clone, held to two
-  cores) passed in 90 minutes (5,373 s) on the RTL as it stands, while the
-  other six cores ran layouts and long simulations, so the margin to the
-  limit of 100 minutes is a tenth. ``make test`` and ``make coverage`` take
-  most of it.
-* The block is not released as version 1.0, because static timing of the
-  full design misses 384 MHz (below) and ``loop_jitter`` and
-  ``loop_pcpc_ramp`` were not run on the RTL as it stands (above).
+* The 50 ms window of ``loop_jitter`` (``make test-long``) is short against
+  the loop's correlation time of about 25 ms, so the top-level jitter figure
+  carries a large sampling error: the run gave an RMS of 0.499 degree, less
+  than half the thermal sigma of 1.144 degree. Built with two threads it
+  takes about an hour and a half.
+* The block is not released as version 1.0, because ``make ci`` with
+  ``JOBS=2`` is not shown to stay within 100 minutes (below).
 
 Targets missed or not measured
 ------------------------------
 
+* ``make ci`` with ``JOBS=2`` (``.ci/run`` in a fresh clone, held to two
+  cores) passed in 101.9 minutes (6,111 s) on the RTL as it stands, over the
+  limit of 100 minutes, while the other six cores ran long simulations and
+  layouts. On the RTL before the last changes the same check took
+  90 minutes under a similar load. ``make coverage`` and ``make test`` take
+  most of it (``unit/acq`` alone about 12 minutes under coverage). It has
+  not been timed on two cores of an otherwise idle machine, which is the
+  case the limit is set for.
 * Acquisition detection misses its target after three attempts. In 20 seeded
   trials at 35 dB-Hz, 1 ms coherent and 10 noncoherent over plus or minus
   1 kHz (``unit/acq +targets +trials=20``, ``make test-long``), fed as a
@@ -75,7 +73,7 @@ Targets missed or not measured
   locates 159 of 200 trials (79.5%, ``unit/acqmodel +trials=200``, ``make
   test-long``), which expects about 16 of 20 located, and an ideal
   floating-point search of the same grid on the same signal generator
-  locates 81.5%. A seeded run of 20 trials locates 18 or more with a
+  locates 81.5%, so the expected value for 20 trials is 16.3 located. A seeded run of 20 trials locates 18 or more with a
   binomial chance of 0.19 at 79.5% and 0.26 at 81.5%, so about one time in
   five or four. The grid itself (half-chip hypotheses, 500 Hz bins) is what
   limits it. The losses
@@ -92,9 +90,7 @@ Failing tests
 
 No test of ``make test`` is known to fail. In ``make test-long``,
 ``unit/acq +targets +trials=20`` fails on its missed target (above) and is
-listed in ``dv/tests/known_failures.txt``, and
-``loop_jitter`` and ``loop_pcpc_ramp`` have no result on the RTL as it
-stands.
+listed in ``dv/tests/known_failures.txt``.
 
 Weaknesses
 ----------
@@ -112,7 +108,9 @@ Tracking path and host
   the decision of a start to the word file's write enables, and inside the
   command checks. ``csl_track`` alone shows -119.7 ps static, on paths from
   its own command port under the full port budget, which the full design
-  does not see. Hold is timed only in the layouts.
+  does not see, and at one register inside the command checks (-38.7 ps)
+  that meets by +180.1 ps inside the full design. Hold is timed only in the
+  layouts.
 * The dump rate check counts dumps only. Markers have places of their own
   in the queue but take the loop unit's time, so a commit round on many
   channels that close in one block at the shortest intervals can make the
