@@ -1242,64 +1242,64 @@ The times below are wall-clock seconds of the ``make formal`` run inside
      - Seconds
    * - ``fifo_2``
      - pass
-     - 2.5
+     - 2.8
    * - ``fifo_4``
      - pass
-     - 3.3
+     - 4.2
    * - ``fifo_5``
      - pass
-     - 5.3
+     - 4.6
    * - ``acq_queue``
      - pass
-     - 22.0
+     - 28.8
    * - ``acq_push``
      - pass
-     - 2.8
+     - 2.1
    * - ``sync_order``
      - pass
-     - 6.1
+     - 7.8
    * - ``sync_progress``
      - pass
-     - 8.9
+     - 13.4
    * - ``loop_order``
      - pass
-     - 9.1
+     - 13.2
    * - ``loop_progress``
      - pass
-     - 7.4
+     - 11.2
    * - ``commit_file``
      - pass
-     - 8.0
+     - 11.0
    * - ``dump_queue``
      - pass
-     - 10.9
+     - 14.2
    * - ``update_file``
      - pass
-     - 5.6
+     - 7.5
    * - ``slot_prep``
      - pass
-     - 3.7
+     - 4.9
    * - ``ring_writer``
      - pass
-     - 2.5
+     - 2.8
    * - ``ring_seq``
      - pass
-     - 11.2
+     - 13.5
    * - ``axi_writer_order``
      - pass
-     - 5.8
+     - 9.2
    * - ``axi_writer_progress``
      - pass
-     - 5.2
+     - 7.4
    * - ``axi_writer_bus``
      - pass
-     - 9.3
+     - 16.1
    * - ``front_timebase``
      - pass
-     - 2.3
+     - 2.9
    * - ``front_strobe_gen``
      - pass
-     - 2.2
+     - 2.8
 
 The front end copies the strobe compare and period a cycle before it uses
 them, so the strobe proof steps from those copies. ``csl_front_chk`` asserts
@@ -1329,7 +1329,7 @@ sit outside ``rtl/`` and are not counted.
 The cover points of the test plan are ``cover property`` statements in the
 bound checkers. Hit counts are the sum over all coverage runs of ``make
 coverage`` inside ``.ci/run`` on 2026-12-21, on the RTL as it stands, which
-gave 98.1% of the RTL's lines (1,794 of 1,828 points) and 97.1% of its
+gave 98.2% of the RTL's lines (1,809 of 1,843 points) and 97.1% of its
 branches (2,558 of 2,634). The frequency
 commit at an apply is hit once, by ``commit_race``'s sweep of commit
 offsets, so its margin is thin.
