@@ -782,11 +782,11 @@ intervals for ``pcpc_ramp``. ``make test-long`` runs the same binary with
 with ``+seed=n``.
 
 The jitter, poles, dynamics and ``pcpc_compare`` figures of the RTL as it
-stands are in the README's Results table. The figures below come from
-``make test UNITS=loop`` on 2026-12-21, on the same RTL and the default
-seeds, where every test passed. Those of the ``make test-long`` column come
-from the same binary with the arguments of that target's ``unit/loop +long``
-line, run one test at a time (``+long +test=name``).
+stands are in the README's Results table. The figures below come from the
+``unit/loop`` run of ``make test`` inside ``.ci/run`` on 2026-12-21, on the
+RTL as it stands and the default seeds, where every test passed. Those of
+the ``make test-long`` column come from that target's ``unit/loop +long``
+run of the same day and RTL.
 
 .. list-table::
    :header-rows: 1
