@@ -104,8 +104,9 @@ test-long:
 ci:
 	@rm -f $(COV_DIR)/test_summary.txt; status=0; \
 	for target in lint elab coverage formal mutants; do \
-	  echo "=== make $$target"; \
+	  echo "=== make $$target"; start=$$(date +%s); \
 	  $(MAKE) --no-print-directory -k $$target || { echo "=== make $$target failed"; status=1; }; \
+	  echo "=== make $$target took $$(( $$(date +%s) - start )) s"; \
 	done; \
 	echo "=== test results"; \
 	cat $(COV_DIR)/test_summary.txt 2>/dev/null || echo "no test summary"; \
