@@ -783,10 +783,10 @@ with ``+seed=n``.
 
 The jitter, poles, dynamics and ``pcpc_compare`` figures of the RTL as it
 stands are in the README's Results table. The figures below come from the
-``unit/loop`` run of ``make test`` inside ``.ci/run`` on 2026-12-21, on the
-RTL as it stands and the default seeds, where every test passed. Those of
-the ``make test-long`` column come from that target's ``unit/loop +long``
-run of the same day and RTL.
+``unit/loop`` run of ``make coverage`` on 2026-12-21, on the RTL as it stands
+and the default seeds, where every test passed, and ``make test`` printed
+the same figures that day. Those of the ``make test-long`` column come from
+that target's ``unit/loop +long`` run of the same day and RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1231,7 +1231,7 @@ Results
 
 The times below are wall-clock seconds of the ``make formal`` run inside
 ``.ci/run`` on 2026-12-21, on the RTL as it stands, held to two cores
-(``JOBS=2``).
+(``JOBS=2``) of an otherwise idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -1242,64 +1242,64 @@ The times below are wall-clock seconds of the ``make formal`` run inside
      - Seconds
    * - ``fifo_2``
      - pass
-     - 2.8
+     - 2.2
    * - ``fifo_4``
      - pass
-     - 4.2
+     - 2.6
    * - ``fifo_5``
      - pass
-     - 4.6
+     - 4.0
    * - ``acq_queue``
      - pass
-     - 28.8
+     - 22.7
    * - ``acq_push``
      - pass
      - 2.1
    * - ``sync_order``
      - pass
-     - 7.8
+     - 6.5
    * - ``sync_progress``
      - pass
-     - 13.4
+     - 11.4
    * - ``loop_order``
      - pass
-     - 13.2
+     - 8.2
    * - ``loop_progress``
      - pass
-     - 11.2
+     - 7.3
    * - ``commit_file``
      - pass
-     - 11.0
+     - 6.8
    * - ``dump_queue``
      - pass
-     - 14.2
+     - 9.4
    * - ``update_file``
      - pass
-     - 7.5
+     - 5.6
    * - ``slot_prep``
      - pass
-     - 4.9
+     - 3.6
    * - ``ring_writer``
      - pass
      - 2.8
    * - ``ring_seq``
      - pass
-     - 13.5
+     - 12.7
    * - ``axi_writer_order``
      - pass
-     - 9.2
+     - 7.0
    * - ``axi_writer_progress``
      - pass
-     - 7.4
+     - 4.5
    * - ``axi_writer_bus``
      - pass
-     - 16.1
+     - 10.9
    * - ``front_timebase``
      - pass
-     - 2.9
+     - 1.9
    * - ``front_strobe_gen``
      - pass
-     - 2.8
+     - 1.9
 
 The front end copies the strobe compare and period a cycle before it uses
 them, so the strobe proof steps from those copies. ``csl_front_chk`` asserts
@@ -1309,17 +1309,21 @@ makes the copies equal to the port values then.
 Coverage
 --------
 
-``make coverage`` builds every unit test and the top-level harness a second
-time with Verilator's line and branch counters (``--coverage-line``) and the
-cover points of the bound checkers (``--coverage-user``), runs the same tests
-and seeds as ``make test``, and merges the counters of all runs by source
-position, so a line counts as hit when any instance in any test hits it. The
-simulator that runs ``make test`` counts no coverage, which is why the tests
-run twice. The target fails when line or branch coverage of the RTL falls
-below 90% or a cover point below is never hit, unless
-``dv/coverage/known_misses.txt`` names the miss and the known-issues list
-describes it. The report, with every missed point by file and line, is
-written to ``build/coverage/REPORT.txt``.
+``make coverage`` is where the tests of ``make ci`` run. It builds every unit
+test and the top-level harness with Verilator's line and branch counters
+(``--coverage-line``) and the cover points of the bound checkers
+(``--coverage-user``), runs the tests of ``make test`` once with their seeds,
+checks and assertions, and takes pass and fail from those runs, with the same
+known-failure list and closing line. It then merges the counters of all runs
+by source position, so a line counts as hit when any instance in any test
+hits it. The simulator that runs ``make test`` counts no coverage, and
+running every test in both builds took too much of CI's time on two cores,
+so ``make test`` is left to development. The target fails when a test fails,
+when line or branch coverage of the RTL falls below 90%, or when a cover
+point below is never hit, unless ``dv/coverage/known_misses.txt`` names the
+miss and the known-issues list describes it. The report, with every missed
+point by file and line, is written to ``build/coverage/REPORT.txt`` even when
+a test failed.
 
 The RTL is every file under ``rtl/``. The exclusions, each with its reason,
 are in ``dv/coverage/exclusions.txt``: the bound checkers, whose assertions
@@ -1373,8 +1377,8 @@ Not run in CI
 The 20 ms integrations, the long loop runs and the full-size acquisition runs
 are in ``make test-long`` (``dv/tests/tests_long.txt`` and
 ``dv/tests/units_long.txt``), because each takes from ten minutes to over an
-hour in the simulator. To keep ``make ci`` within 100 minutes on two cores,
-20 of the longest top-level runs moved there too: ``sync_soak``,
+hour in the simulator. To keep ``make ci`` within its time on two cores, 20
+of the longest top-level runs moved there too: ``sync_soak``,
 ``sync_sec_short``, ``sync_restart_prn``, ``sync_bit_flip``,
 ``plumb_reset``, ``queue_drop``, ``mixed_96``, ``loop_data_flip``,
 ``random_soak`` with seeds 2 and 3, ``axi_lossless``,
