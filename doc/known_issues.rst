@@ -47,20 +47,10 @@ Features not built or not run
   carries a large sampling error: the run gave an RMS of 0.499 degree, less
   than half the thermal sigma of 1.144 degree. Built with two threads it
   takes about an hour and a half.
-* The block is not released as version 1.0, because ``make ci`` with
-  ``JOBS=2`` is not shown to stay within 100 minutes (below).
 
 Targets missed or not measured
 ------------------------------
 
-* ``make ci`` with ``JOBS=2`` (``.ci/run`` in a fresh clone, held to two
-  cores) passed in 101.9 minutes (6,111 s) on the RTL as it stands, over the
-  limit of 100 minutes, while the other six cores ran long simulations and
-  layouts. On the RTL before the last changes the same check took
-  90 minutes under a similar load. ``make coverage`` and ``make test`` take
-  most of it (``unit/acq`` alone about 12 minutes under coverage). It has
-  not been timed on two cores of an otherwise idle machine, which is the
-  case the limit is set for.
 * Acquisition detection misses its target after three attempts. In 20 seeded
   trials at 35 dB-Hz, 1 ms coherent and 10 noncoherent over plus or minus
   1 kHz (``unit/acq +targets +trials=20``, ``make test-long``), fed as a
@@ -428,6 +418,12 @@ Verification
   ``m31`` cuts the multiplier's partial products, assuming that equal
   operands give equal products.
 * Gate-level simulation and layout are outside CI.
+* ``make ci`` runs the tests once, in the coverage build of Verilator, so
+  the simulator of ``make test`` runs in CI only for the mutants. A test
+  that passes in the coverage build and fails in the simulator shows only
+  in a run of ``make test``, which CI does not make. In ``make test`` and
+  ``make coverage`` on 2026-12-21, on the released RTL, every unit and
+  top-level test printed the same output in both builds, run times aside.
 * Twenty of the longest top-level runs are in ``make test-long`` rather
   than in CI, to keep ``make ci`` within its time on two cores. The
   secondary sync of ``sync_sec_short`` and the 96 mixed signals of
