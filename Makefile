@@ -54,10 +54,7 @@ test:
 	python3 scripts/run_tests.py --build $(BUILD) --jobs $(JOBS) --units "$(UNITS)" --tests "$(TESTS)" --ram-seed "$(RAM_SEED)" \
 	  --run-timeout $(RUN_TIMEOUT) --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)"
 
-# The tests of make ci: the unit and top-level tests of make test, built by Verilator with
-# line, branch and cover-point counters and run once. Pass and fail come from these runs, and
-# their counters are merged over source positions. The report is written whether or not a
-# test failed.
+# The tests of make ci, with line, branch and cover-point counters
 # Small output files at low optimization, because the full design's C++ took over 20 minutes
 # to compile at -O2 in large files
 COV_BUILD = verilator -j $(JOBS) --assert -Wno-fatal --x-assign unique --x-initial unique \
@@ -68,8 +65,8 @@ coverage:
 	rm -rf $(COV_DIR)/counts $(COV_DIR)/test_summary.txt
 	status=0; \
 	python3 scripts/run_tests.py --build $(COV_DIR) --jobs $(JOBS) --coverage $(COV_DIR)/counts \
-	  --run-timeout $(RUN_TIMEOUT) --build-timeout 2400 --sim "$(COV_BUILD)" --sim-cpp "--cc --exe --build" \
-	  --sim-sv "--binary --timing" || status=1; \
+	  --ram-seed "$(RAM_SEED)" --run-timeout $(RUN_TIMEOUT) --build-timeout 2400 --sim "$(COV_BUILD)" \
+	  --sim-cpp "--cc --exe --build" --sim-sv "--binary --timing" || status=1; \
 	python3 scripts/coverage.py --dir $(COV_DIR)/counts --exclusions dv/coverage/exclusions.txt \
 	  --known dv/coverage/known_misses.txt --plan doc/verification.rst --report $(COV_DIR)/REPORT.txt \
 	  || status=1; \
@@ -99,8 +96,8 @@ test-long:
 	  --top-sim "$(LONG_SIM)" --build-timeout 3600 \
 	  --tests "$(TESTS)" --run-timeout 36000 --sim "$(SIM_BUILD)" --sim-cpp "$(SIM_CPP)" --sim-sv "$(SIM_SV)"
 
-# Every step runs, in this order, and the target fails if any of them failed.
-# The tests run once, in the coverage build, so make test is left to development.
+# Every step runs, in this order, and the target fails if any of them failed
+# The tests run in make coverage alone, to hold CI to its time on two cores
 ci:
 	@rm -f $(COV_DIR)/test_summary.txt; status=0; \
 	for target in lint elab coverage formal mutants; do \
