@@ -78,7 +78,7 @@ Targets missed or not measured
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail. In ``make test-long``,
+No test of ``make coverage`` or ``make test`` is known to fail. In ``make test-long``,
 ``unit/acq +targets +trials=20`` fails on its missed target (above) and is
 listed in ``dv/tests/known_failures.txt``.
 
@@ -421,9 +421,12 @@ Verification
 * ``make ci`` runs the tests once, in the coverage build of Verilator, so
   the simulator of ``make test`` runs in CI only for the mutants. A test
   that passes in the coverage build and fails in the simulator shows only
-  in a run of ``make test``, which CI does not make. In ``make test`` and
-  ``make coverage`` on 2026-12-21, on the released RTL, every unit and
-  top-level test printed the same output in both builds, run times aside.
+  in a run of ``make test``, which CI does not make. The concurrent
+  assertions of the formal properties likewise run in CI in the coverage
+  build, and in the simulator only in ``make test`` and the mutants' tests.
+  In ``make test`` and ``make coverage`` on 2026-12-21, on the RTL of commit
+  ``b5fce97``, every unit and top-level test printed the same output in both
+  builds, run times aside.
 * Twenty of the longest top-level runs are in ``make test-long`` rather
   than in CI, to keep ``make ci`` within its time on two cores. The
   secondary sync of ``sync_sec_short`` and the 96 mixed signals of

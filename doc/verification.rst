@@ -12,7 +12,8 @@ Testbench
 ---------
 
 The top-level testbench is a C++ harness (``dv/tb``) around the Verilated
-``csl_baseband``, built with the simulator. It holds:
+``csl_baseband``, built with the simulator for ``make test`` and by Verilator
+with coverage counters for ``make coverage``, which CI runs. It holds:
 
 * a front-end driver that feeds 4-bit samples from the signal generator with
   a chosen valid spacing (ten cycles or more, or closer to provoke protocol
@@ -783,9 +784,9 @@ with ``+seed=n``.
 
 The jitter, poles, dynamics and ``pcpc_compare`` figures of the RTL as it
 stands are in the README's Results table. The figures below come from the
-``unit/loop`` run of ``make coverage`` on 2026-12-21, on the RTL as it stands
-and the default seeds, where every test passed, and ``make test`` printed
-the same figures that day. Those of the ``make test-long`` column come from
+``unit/loop`` run of ``make test`` on 2026-12-21, on the RTL of commit
+``b5fce97`` and the default seeds, where every test passed, and ``make
+coverage`` printed the same figures that day. Those of the ``make test-long`` column come from
 that target's ``unit/loop +long`` run of the same day and RTL.
 
 .. list-table::
@@ -1419,5 +1420,6 @@ The long unit runs of ``dv/tests/units_long.txt`` are these:
        of the searches, and weak signals with a 2,000-epoch time-out. They
        print how often and how fast a search declares, with no pass mark
 
-Gate-level simulation (``make gate``) and layout (``make pnr``) need
-synthesis first and run outside CI as well.
+``make test`` runs the tests of ``make coverage`` in the simulator and is
+not part of CI (see Coverage). Gate-level simulation (``make gate``) and
+layout (``make pnr``) need synthesis first and run outside CI as well.
