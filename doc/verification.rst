@@ -1231,7 +1231,7 @@ Results
 ~~~~~~~
 
 The times below are wall-clock seconds of the ``make formal`` run inside
-``.ci/run`` on 2026-12-21, on the RTL as it stands, held to two cores
+``.ci/run`` of commit ``0165184`` on 2026-12-21, held to two cores
 (``JOBS=2``) of an otherwise idle machine.
 
 .. list-table::
@@ -1249,58 +1249,58 @@ The times below are wall-clock seconds of the ``make formal`` run inside
      - 2.6
    * - ``fifo_5``
      - pass
-     - 4.0
+     - 3.2
    * - ``acq_queue``
      - pass
      - 22.7
    * - ``acq_push``
      - pass
-     - 2.1
+     - 1.9
    * - ``sync_order``
      - pass
-     - 6.5
+     - 6.0
    * - ``sync_progress``
      - pass
-     - 11.4
+     - 10.5
    * - ``loop_order``
      - pass
-     - 8.2
+     - 10.2
    * - ``loop_progress``
      - pass
-     - 7.3
+     - 9.0
    * - ``commit_file``
      - pass
-     - 6.8
+     - 7.8
    * - ``dump_queue``
      - pass
-     - 9.4
+     - 10.8
    * - ``update_file``
      - pass
-     - 5.6
+     - 6.1
    * - ``slot_prep``
      - pass
-     - 3.6
+     - 3.3
    * - ``ring_writer``
      - pass
-     - 2.8
+     - 2.9
    * - ``ring_seq``
      - pass
-     - 12.7
+     - 10.4
    * - ``axi_writer_order``
      - pass
-     - 7.0
+     - 8.1
    * - ``axi_writer_progress``
      - pass
-     - 4.5
+     - 7.5
    * - ``axi_writer_bus``
      - pass
-     - 10.9
+     - 11.6
    * - ``front_timebase``
      - pass
-     - 1.9
+     - 2.3
    * - ``front_strobe_gen``
      - pass
-     - 1.9
+     - 2.1
 
 The front end copies the strobe compare and period a cycle before it uses
 them, so the strobe proof steps from those copies. ``csl_front_chk`` asserts
