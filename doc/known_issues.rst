@@ -78,9 +78,9 @@ Targets missed or not measured
 Failing tests
 -------------
 
-No test of ``make coverage`` or ``make test`` is known to fail. In ``make test-long``,
-``unit/acq +targets +trials=20`` fails on its missed target (above) and is
-listed in ``dv/tests/known_failures.txt``.
+No test of ``make coverage`` or ``make test`` is known to fail. In ``make
+test-long``, ``unit/acq +targets +trials=20`` fails on its missed target
+(above) and is listed in ``dv/tests/known_failures.txt``.
 
 Weaknesses
 ----------
