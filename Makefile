@@ -99,7 +99,7 @@ test-long:
 # Every step runs, in this order, and the target fails if any of them failed
 # The tests run in make coverage alone, to hold CI to its time on two cores
 ci:
-	@rm -f $(COV_DIR)/test_summary.txt; status=0; \
+	@status=0; \
 	for target in lint elab coverage formal mutants; do \
 	  echo "=== make $$target"; start=$$(date +%s); \
 	  $(MAKE) --no-print-directory -k $$target || { echo "=== make $$target failed"; status=1; }; \
