@@ -786,8 +786,9 @@ The jitter, poles, dynamics and ``pcpc_compare`` figures of the RTL as it
 stands are in the README's Results table. The figures below come from the
 ``unit/loop`` run of ``make test`` on 2026-12-21, on the RTL of commit
 ``b5fce97`` and the default seeds, where every test passed, and ``make
-coverage`` printed the same figures that day. Those of the ``make test-long`` column come from
-that target's ``unit/loop +long`` run of the same day and RTL.
+coverage`` printed the same figures that day. Those of the ``make
+test-long`` column come from that target's ``unit/loop +long`` run of the
+same day and RTL.
 
 .. list-table::
    :header-rows: 1
