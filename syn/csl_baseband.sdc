@@ -24,10 +24,7 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 
 set non_clock_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $io_max -clock $clk_name $non_clock_inputs
-set_output_delay -max $io_max -clock $clk_name [all_outputs]
-
-# Synthesis times no hold and reads the min delays from the clock edge, as
+# Synthesis times no hold and reads the port delays from the clock edge, as
 # does a unit without flops
 set launch_reference {}
 if {[info exists ::env(CSL_LAYOUT)] && $::env(CSL_LAYOUT) == 1} {
@@ -41,6 +38,11 @@ if {[info exists ::env(CSL_LAYOUT)] && $::env(CSL_LAYOUT) == 1} {
     }
   }
 }
+# The max delays count from the same clock arrival, so that the launching or
+# capturing flop of a unit laid out alone sees the 30% port budget from its own
+# clock edge, not from an ideal clock at the port.
+set_input_delay -max $io_max -clock $clk_name {*}$launch_reference $non_clock_inputs
+set_output_delay -max $io_max -clock $clk_name {*}$launch_reference [all_outputs]
 set_input_delay -min $io_min -clock $clk_name {*}$launch_reference $non_clock_inputs
 set_output_delay -min [expr {-$io_min}] -clock $clk_name {*}$launch_reference [all_outputs]
 
