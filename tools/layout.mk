@@ -59,7 +59,7 @@ $(PNR_DIR)/$(UNIT)/synth.done:
 # Floorplan to GDS, then the report of both corners
 $(PNR_DIR)/$(UNIT)/flow.done: $(PNR_DIR)/$(UNIT)/synth.done
 	mkdir -p $(PNR_DIR)/$(UNIT)/flow
-	cd $(PNR_DIR)/$(UNIT)/flow && /usr/bin/time -f "flow seconds %e" -o ../flow_time.txt \
+	cd $(PNR_DIR)/$(UNIT)/flow && /usr/bin/time -f "flow seconds %e peak kbytes %M" -o ../flow_time.txt \
 	  $(FLOW_MAKE) DESIGN_NAME=$(UNIT) SYNTH_NETLIST_FILES=$(PNR_DIR)/$(UNIT)/synth/$(UNIT)/netlist.v \
 	  > ../flow.log 2>&1
 	cd $(PNR_DIR)/$(UNIT)/flow && $(FLOW_MAKE) DESIGN_NAME=$(UNIT) \
