@@ -43,7 +43,11 @@ bank ``c mod 2`` at address ``c / 2``. Each bank is a single-port SRAM, so
 bank 0 is read on even slot cycles and bank 1 on odd ones, and every slot is
 written back 31 cycles after its read, on the other parity. The same channel
 is read again at least 160 cycles later, after its writeback, so there is no
-read-after-write hazard and no bypass. The free bank cycles carry start images
+read-after-write hazard and no bypass. The latency must stay odd and under 64.
+With an even one, channel ``c`` would be written back in the cycle in which
+channel ``c + 32`` of the same bank is read, so a stage is only ever added
+together with a second one, or in place of one removed. The shape taps were
+added within the existing stages, and the latency is still 31. The free bank cycles carry start images
 and the host's context snapshots.
 
 Slot pipeline
@@ -60,12 +64,14 @@ cycle:
    positions exactly, finds the epoch sample, takes the measurement values at
    the strobe sample, and produces the next block's NCO words.
 #. The code generator steps the two LFSRs (or reads the code SRAM), keeps a
-   window of finished pilot and data chips with multiplexing and secondary
-   codes applied, and produces the replica chip of each correlator for each
-   sample, with the BOC subcarrier.
+   window of eleven finished pilot and data chips (from 2 before to 8 after
+   the block's first prompt chip) with multiplexing and secondary codes
+   applied, and produces the replica chip of each correlator and shape tap
+   for each sample, with the BOC subcarrier.
 #. The correlator wipes off the carrier with the 32-phase table, correlates
-   very early, early, prompt, late and very late on the pilot and a prompt on
-   the data code, and splits the sums at the epoch sample. Each segment sum is
+   very early, early, prompt, late and very late on the pilot, a prompt on
+   the data code and, when enabled, the eight shape taps on the pilot, and
+   splits the sums at the epoch sample. Each segment sum is
    shifted by 0 to 2 bits with round half to even and added to its 24-bit
    saturating accumulator. An interval that closes becomes a dump.
 #. The measurement buffer taps the slot after the NCO stage when the block
@@ -178,6 +184,35 @@ cycles go into the measured carrier cycle count and its fraction into
 ``RESIDUAL``. The host reads C/N0 and
 flags from a copy of its own, so the two readers never wait for each other.
 
+Shape taps
+----------
+
+A channel with its shape taps enabled runs eight more pilot correlators at
+offsets of its own choosing within 1.5 chips of the prompt, for firmware that
+fits a direct path and reflections to the correlation shape. The tap sums
+are accumulated exactly like the pilot sums and live in the context word,
+which grows by 392 bits (eight complex 24-bit accumulators, eight saturation
+flags and the ``PARTIAL`` flag) onto a fifth 64x256 macro in each bank, so
+they are read and written only in the channel's slot and the banks gain no
+port. The tap setup (``csl_shape_setup_t``) rides in the slot setup.
+
+A dump whose closing block runs with the taps enabled carries ``SHAPE``.
+Its tap sums (``csl_shape_t``) go into a shape FIFO beside the dump queue,
+pushed in the same cycle as the dump and under the same admission decision,
+so both enter or neither does, and markers push nothing. The dump side and
+the loop unit never see the tap sums. They pass every entry on, markers and
+dumps alike, and only the host's record builder pops the shape FIFO, because
+only the last reader of an in-order FIFO can pop it safely. If the dump side
+released a shape entry for a dump it had finished with while the loop unit
+still held an earlier flagged dump, the loop unit's dump would take the later
+entry's sums.
+
+The shape FIFO must hold every flagged dump between its push and the
+builder: the 96 dump places of the queue, the dump side's eight-entry buffer
+and the loop unit's one entry, 105 in all. The builder pops in the cycle that
+the dump arrives, so it holds none. The FIFO has 128 entries, two rows of
+64x64 register files, and an assertion checks that it never passes 105.
+
 Two kinds of marker travel with the dumps and make no record. A start marker
 is pushed in the slot of a start's block ``B``, and an apply marker in the
 slot where a commit is applied. A marker slot never also closes an interval,
@@ -211,10 +246,13 @@ turns an access there into one request to the unit and answers the bus when
 the unit does, so the other units need no AXI logic of their own.
 
 The AXI4 master writes 64-byte records as single bursts, with up to eight
-bursts outstanding and one ID, so responses return in order. A 96-record FIFO
-absorbs a whole block of dumps, so the tracking path never stalls. The write
-pointer moves only on OKAY responses, and a bus error freezes the ring at the
-failed record until firmware re-enables it.
+bursts outstanding and one ID, so responses return in order. A 192-record FIFO
+absorbs a whole block of dumps with their shape records, so the tracking path
+never stalls. The write pointer moves only on OKAY responses, and a bus error
+freezes the ring at the failed record until firmware re-enables it. A dump
+record and its shape record are one pair for the ring: the FIFO takes or
+drops both, the write pointer moves past them only when both are OKAY, and an
+error on either freezes the ring at the dump record.
 
 Time base and measurement
 -------------------------
@@ -252,7 +290,7 @@ Storage
    * - Store
      - Form
    * - Context (``csl_ctx_t``)
-     - Two banks of 48 words, single-port RAM macros
+     - Two banks of 48 words, five 64x256 single-port macros per bank
    * - Setup (``csl_slot_setup_t``)
      - Two banks of 48 words of 626 bits, three 64x256 single-port macros per
        bank
@@ -275,8 +313,11 @@ Storage
        before host
    * - Dump queue
      - 192 entries, 1R1W, 96 places for dumps and 96 for markers
+   * - Shape FIFO
+     - 128 entries of ``csl_shape_t`` beside the dump queue, on 64x64
+       register files
    * - Record FIFO
-     - 96 records
+     - 192 records
    * - Measurement buffer
      - 96 entries, one strobe
    * - Dump-side state

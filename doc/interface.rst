@@ -179,13 +179,13 @@ Global
    * - 0x0004
      - ``VERSION``
      - RO
-     - 0x00010000
-     - Interface version 1.0
+     - 0x00010100
+     - Interface version 1.1
    * - 0x0008
      - ``CONFIG``
      - RO
-     - 0x00000660
-     - [7:0] channels (96), [11:8] correlators (6)
+     - 0x00008660
+     - [7:0] channels (96), [11:8] correlators (6), [15:12] shape taps (8)
    * - 0x000C
      - ``CONTROL``
      - RW
@@ -223,7 +223,7 @@ Global
        [3] ``MEAS_DROP``, [4] ``INPUT_PROTOCOL``, [5] ``UPDATE_MISSED``,
        [6] ``START_LATE``, [7] ``START_BUSY``, [8] ``COMPARE_REFUSED``,
        [9] ``STROBE_REFUSED``, [10] ``CMD_REFUSED``, [11] ``LOOP_LATE``,
-       [12] ``QUEUE_DROP``
+       [12] ``QUEUE_DROP``, [13] ``SHAPE_PAIR``
    * - 0x002C
      - ``REFUSE_COUNT``
      - RO
@@ -246,6 +246,9 @@ Global
 ``SYNC_EVENT`` when the dump side declares bit or secondary-code sync or a
 sync failure. ``LOOP_LATE`` is an internal error: a loop update that could
 not be posted before its target block, which is then not posted at all.
+``SHAPE_PAIR`` is an internal error too: a flagged dump reached the record
+builder with no shape entry, or with one of another channel or generation
+(see Shape record).
 
 ``QUEUE_DROP`` is set when a dump finds the tracking path's dump queue full
 and is dropped whole (the queue and the gap flag of the channel's next dump
@@ -616,7 +619,8 @@ channels.
      - 0
      - Fields of a commit: [0] carrier frequency, [1] code rate,
        [2] ``ST_CORR``, [3] ``ST_INTERVAL`` bits 13:0, [4] ``one_bit``,
-       [12:5] ``ST_LOOP[0]`` to ``ST_LOOP[7]``, [13] ``ST_SYNC``
+       [12:5] ``ST_LOOP[0]`` to ``ST_LOOP[7]``, [13] ``ST_SYNC``,
+       [14] ``ST_SHAPE``
    * - 0x02B0
      - ``CMD``
      - RW
@@ -649,8 +653,20 @@ defined with the loop unit and the dump side below.
      - [4:0] ``BIT_LEN`` (bit length in epochs, 1 to 20, 0 for 20),
        [5] ``USE_DATA`` (sync on the data prompt DP instead of the pilot
        prompt P)
+   * - 0x02E4
+     - ``ST_SHAPE``
+     - RW
+     - 0
+     - Shape taps: [0] ``ENABLE``, [15:8] ``FIRST`` (offset of tap 0 in
+       1/32 chip, two's complement), [21:16] ``STEP`` (1/32 chip)
 
-Offsets 0x02E4 to 0x02FF are reserved.
+Offsets 0x02E8 to 0x02FF are reserved.
+
+With ``ENABLE`` set the channel runs eight shape taps beside its six
+correlators. Tap ``k`` (0 to 7) correlates the pilot code at offset ``FIRST +
+k x STEP`` (:doc:`numerics`, Shape taps). Their sums leave in a shape record
+after each dump (see Shape record). The three fields are one commit field
+group (``ST_MASK`` bit 14) and part of the start image.
 
 Loop setup words
 ^^^^^^^^^^^^^^^^
@@ -1292,8 +1308,18 @@ at most 2, ``align`` at most 2, both offsets 1 to 16, ``boc_log2`` at most 4,
 each secondary ``len`` at most 128 with ``init`` below it (or both 0),
 ``stages`` 1 to 27 for an LFSR with a non-zero mask, and, with ``mux`` set, a
 zero ``mask_data`` on LFSR 0 and a zero ``mask_pilot`` on LFSR 1 (each LFSR
-then feeds only its own stream). A start checks every field; a commit checks
-the fields it names.
+then feeds only its own stream). With ``ST_SHAPE.ENABLE`` set, ``STEP`` must
+be 1 to 32 and every tap must lie within 1.5 chips of the prompt, that is
+``FIRST >= -48`` and ``FIRST + 7 x STEP <= 48``. With ``ENABLE`` clear,
+``FIRST`` and ``STEP`` are not checked. A start checks every field; a commit
+checks the fields it names.
+
+Note that eight taps within 3 chips leave room for a ``STEP`` of at most 13,
+so a ``FIRST`` of +48 and every ``STEP`` from 14 to 32 are refused with the
+taps enabled. For example, ``FIRST = -21`` with ``STEP = 6`` puts the taps at
+-21 to +21, ``FIRST = -48`` with ``STEP = 1`` at -48 to -41, and ``FIRST =
+-43`` with ``STEP = 13`` at -43 to +48. ``FIRST = -42`` with ``STEP = 13``
+is refused, because tap 7 would sit at +49.
 
 Two more rules cover fields together, and a failure of either is refused with
 ``BAD_FIELD``:
@@ -1457,6 +1483,15 @@ setup version under which its interval closed, and the first dump after an
 applied commit that wrote the carrier frequency or the code rate carries the
 ``FREQ_COMMIT`` flag.
 
+A commit naming ``ST_SHAPE`` applies like any other, so the interval that
+opened at the boundary before the apply has run its first samples under the
+old tap setup. Its shape record carries ``PARTIAL``, and so does that of an
+interval that opened with the taps off and closes with them on. A dump whose
+closing block runs with the taps enabled carries ``SHAPE`` and is followed by
+its shape record. While the taps are off the tap accumulators hold 0, so a
+commit that disables the taps discards the open interval's tap sums, and its
+dump has no shape record.
+
 Every applied commit also pushes an apply marker into the dump queue in the
 slot of the apply, so it lies between the last dump under the old setup and
 the first dump under the new one. Both kinds of marker carry these fields:
@@ -1480,7 +1515,7 @@ the first dump under the new one. Both kinds of marker carry these fields:
      - The carrier phase at sample ``16B``
    * - ``sums`` as ``csl_marker_t``
      - ``loop_cfg`` and ``sync_cfg`` after the start or the commit, and
-       ``mask``: the commit's field mask, all ones for a start
+       ``mask``: the commit's 15-bit field mask, all ones for a start
 
 The other fields of a marker are 0.
 
@@ -1590,9 +1625,9 @@ applied at its next boundary. A start that meets a count of 96 is answered
 that the channel is not stopped, and firmware can start it again a few blocks
 later.
 
-A dump that finds 96 dumps waiting is dropped whole. The tracking path still
-closes the interval and restarts its accumulators as usual, so only the record
-is lost. Every drop sends one drop event with the channel number to the host
+A dump that finds 96 dumps waiting is dropped whole, with its tap sums. The
+tracking path still closes the interval and restarts its accumulators as
+usual, so only the records are lost. Every drop sends one drop event with the channel number to the host
 (``track_host_queue_drop``), which sets ``ERR_STATUS.QUEUE_DROP``, counts the
 drop and keeps the channel of the first drop since the error bit was cleared.
 The channel's next dump that enters the queue carries the ``GAP`` flag, so
@@ -1699,7 +1734,8 @@ Dump record
        was dropped)
    * - 3
      - ``SYNC_FLAGS``
-     - [0] ``ALIGNED`` (``align`` is 1 or 2 and the interval ran aligned)
+     - [0] ``ALIGNED`` (``align`` is 1 or 2 and the interval ran aligned),
+       [1] ``SHAPE`` (a shape record follows)
    * - 4 to 7
      - ``SEQ``
      - Dump ring sequence number
@@ -1731,6 +1767,61 @@ Dump record
        [15:12] slip count
 
 Start and apply markers travel with the dumps but make no record.
+
+Shape record
+~~~~~~~~~~~~
+
+A dump that carries ``SHAPE`` is followed in the dump ring by one shape
+record with the channel's eight tap sums. Its ``SEQ`` is the dump record's
+plus one, and the dump record just before it holds the interval's
+``BOUNDARY`` and the rest of its fields.
+
+The tap sums wait in a shape FIFO beside the dump queue, pushed together with
+the dump and only when the dump is admitted, so a dump dropped at the queue
+takes its tap sums with it. The record builder pops the FIFO for each dump
+with ``SHAPE`` and checks that the entry's channel and generation are the
+dump's. If the FIFO is empty or either differs, ``ERR_STATUS.SHAPE_PAIR`` is
+set and the pair is dropped as if the record FIFO were full. No sequence of
+commands can cause this, because no unit between the queue and the builder
+removes a dump.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - ``TYPE``
+     - 0x03
+   * - 1
+     - ``CHANNEL``
+     - [6:0] channel
+   * - 2
+     - ``FLAGS``
+     - [1:0] generation, [2] setup version, [3] ``PARTIAL`` (the tap setup
+       changed after the interval's first sample)
+   * - 3
+     - ``TAP_SAT``
+     - Bit ``k`` set when tap ``k``'s accumulator saturated in the interval
+   * - 4 to 7
+     - ``SEQ``
+     - Dump ring sequence number, one more than the dump record's
+   * - 8
+     - ``FIRST``
+     - ``ST_SHAPE.FIRST`` of the closing block, two's complement
+   * - 9
+     - ``STEP``
+     - [5:0] ``ST_SHAPE.STEP`` of the closing block
+   * - 10 to 15
+     - 
+     - reserved
+   * - 16 to 63
+     - ``TAP_SUMS``
+     - Sixteen 24-bit two's complement sums, three bytes each,
+       little-endian, in the order T0 I, T0 Q, T1 I, T1 Q, and so on to
+       T7 Q
 
 Measurement record
 ~~~~~~~~~~~~~~~~~~
@@ -1825,12 +1916,39 @@ dropped, so gaps in ``SEQ`` show drops. The master has at most eight bursts
 outstanding across both rings. W beats follow AW order, and a burst's first
 W beat is never presented before its AW.
 
-Dump records wait in a 96-record FIFO while the ring is full or the bus is
+Dump records wait in a 192-record FIFO while the ring is full or the bus is
 slow. A dump that finds the FIFO full is dropped, counted in ``DROP_COUNT``
-and flagged in ``ERR_STATUS.DUMP_DROP``. No dump is lost while the ring has
-space, every write response returns within 12,000 cycles of its burst's last
-W beat, AW and W handshakes complete within 16 cycles, and at most 96 dump
-records and one strobe arrive in any 384,000 cycles.
+and flagged in ``ERR_STATUS.DUMP_DROP``.
+
+A dump with ``SHAPE`` and its shape record form a pair, which the ring takes
+or drops whole:
+
+* The pair enters the FIFO only when two places are free. Otherwise both
+  records are dropped, take their two sequence numbers and count 2 in
+  ``DROP_COUNT``. The same holds while the ring is disabled, quiescing or in
+  error.
+* The dump burst of a pair is issued only when the ring has room for both
+  records.
+* ``WR_PTR`` moves past a pair, by 2, when both of its bursts have returned
+  OKAY. It never points between the two records of a pair.
+* ``DUMP_WATERMARK`` is checked when ``WR_PTR`` moves, so it counts whole
+  pairs.
+
+No dump record or shape record is lost while the ring has space, AW and W
+handshakes complete within 16 cycles, every write response returns within
+10,400 cycles of its burst's last W beat, and at most 192 dump ring records
+(96 dumps with ``SHAPE``, for example) and one strobe arrive in any 384,000
+cycles. Each burst then holds one of the eight outstanding places for at most
+16 + 8 x 16 + 10,400 plus a few register cycles, about 10,550 cycles, and
+the 288 bursts of 384,000 cycles need 288 x 10,550 / 8 = 379,800 cycles.
+
+The bound covers a burst as well. When all 96 channels close intervals with
+``SHAPE`` in one block, the 192 records reach the ring at the loop unit's pace
+(at least 110 cycles a dump in the tests) and the FIFO holds all of them,
+whatever the bus latency, when it was empty before. Repeated every 384,000
+cycles with the strobe in the same block, this is the case above, so the same
+10,400 cycles hold. With the 96-record FIFO of version 1.0 such a burst would
+have lost records unless responses came within about 1,800 cycles.
 
 Dumps reach the ring writer at the loop unit's pace, and the dump rate check
 of the commands keeps the channels' combined rate within it. A dump that
@@ -1857,6 +1975,11 @@ Bus errors
 On the first SLVERR or DECERR response of a ring, the ring's write pointer
 stays at the failed record, ``ERROR`` is set, the failing burst's address is
 latched in ``ERR_ADDR``, and ``ERR_STATUS.DUMP_AXI`` or ``MEAS_AXI`` is set.
+When the failed burst belongs to a pair, the pointer stays at the pair's dump
+record and both records count as dropped, whichever of the two failed. A dump
+record written before its shape burst failed is therefore overwritten by the
+next record after the ring is enabled again, and firmware never sees a dump
+with ``SHAPE`` without its shape record.
 Write responses are registered before the rings see them, so the ring issues
 no AW presented later than the cycle after the failing response, and a burst
 loaded in the response's own cycle still goes out as an outstanding burst.

@@ -438,6 +438,30 @@ new interval starts from its first segment's shifted sums.
 The segment of a block after the boundary uses the setup and NCO words of that
 block, even where a commit applied at the next block changes them.
 
+Shape taps
+~~~~~~~~~~
+
+With ``ST_SHAPE.ENABLE`` set a channel runs eight more pilot correlators, the
+shape taps. Tap ``k`` (0 to 7) has the offset ``o_k = FIRST + k x STEP`` in
+1/32 chip, positive leading the prompt as for E and VE, and the command
+checks keep every ``o_k`` within -48 to +48. Everything else is the pilot
+correlators' arithmetic above with ``o_k`` in place of ``d1``: the chip at
+``floor((a_k + o_k * 2^27) / 2^32)`` counted from the block's epoch, the BOC
+sign at that position, the same wiped samples, zero for a blanked sample,
+the split at the prompt's epoch sample, ``sum_shift`` with rounding half to
+even, and a 24-bit saturating accumulator per I and Q sum. Each tap keeps its
+own saturation flag for the interval, and the dump's ``SAT`` flag covers the
+six correlators only. A tap at ``+d1`` therefore sums exactly as E does, and
+one at 0 as P does.
+
+The tap setup of a block is the one in effect at its first sample, like every
+other setup field. A block that runs with the taps disabled adds nothing, and
+its tap accumulators and flags are 0 at the end of the block whatever they
+held before. A tap reaches at most 1.5 chips beyond the prompt positions of
+the block, which span up to 6 chips at the highest code rate, so the code
+generator keeps the chips from 2 before to 8 after the block's first prompt
+chip.
+
 Intervals
 ---------
 

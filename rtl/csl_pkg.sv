@@ -82,6 +82,13 @@ package csl_pkg;
   localparam int unsigned CSL_SHIFT_W = 2;
   localparam int unsigned CSL_GENERATION_W = 2;
 
+  // Shape taps: offsets in 1/32 chip within +/-48 of the prompt
+  localparam int unsigned CSL_SHAPE_TAPS = 8;
+  localparam int unsigned CSL_SHAPE_OFFSET_W = 7;
+  localparam int unsigned CSL_SHAPE_STEP_W = 6;
+  localparam int unsigned CSL_SHAPE_SPAN = 48;
+  localparam int unsigned CSL_SHAPE_STEP_MAX = 32;
+
   // Dump rate: the shortest interval must reach this many samples at the
   // checked code rate, 2,048 plus the loop's 6.25% of rate
   localparam int unsigned CSL_MIN_INTERVAL_SAMPLES = 2176;
@@ -89,7 +96,11 @@ package csl_pkg;
   // Queues and records
   localparam int unsigned CSL_DUMP_QUEUE_DUMPS = 96;
   localparam int unsigned CSL_DUMP_QUEUE_MARKERS = 96;
-  localparam int unsigned CSL_RECORD_FIFO_DEPTH = 96;
+  localparam int unsigned CSL_RECORD_FIFO_DEPTH = 192;
+  // Flagged dumps between the shape FIFO's push and the record builder: the
+  // queue's dump places, the dump side's buffer and the loop unit's entry
+  localparam int unsigned CSL_SHAPE_FIFO_NEED = 105;
+  localparam int unsigned CSL_SHAPE_FIFO_DEPTH = 128;
   localparam int unsigned CSL_RECORD_W = 512;
   localparam int unsigned CSL_RECORD_BEATS = 8;
   localparam int unsigned CSL_RING_PTR_W = 17;
@@ -156,8 +167,9 @@ package csl_pkg;
   } csl_align_e;
 
   typedef enum logic [7:0] {
-    CSL_RECORD_DUMP = 8'h01,
-    CSL_RECORD_MEAS = 8'h02
+    CSL_RECORD_DUMP  = 8'h01,
+    CSL_RECORD_MEAS  = 8'h02,
+    CSL_RECORD_SHAPE = 8'h03
   } csl_record_type_e;
 
   // Commit field mask bits
@@ -168,7 +180,8 @@ package csl_pkg;
   localparam int unsigned CSL_FIELD_INPUT_MODE = 4;
   localparam int unsigned CSL_FIELD_LOOP = 5;
   localparam int unsigned CSL_FIELD_SYNC = 13;
-  localparam int unsigned CSL_FIELDS = 14;
+  localparam int unsigned CSL_FIELD_SHAPE = 14;
+  localparam int unsigned CSL_FIELDS = 15;
 
   // Loop and dump-side setup words, staged in ST_LOOP[w] and ST_SYNC
   localparam int unsigned CSL_LOOP_WORDS = 8;
@@ -204,8 +217,16 @@ package csl_pkg;
     logic                         epoch_reset;
   } csl_lfsr_setup_t;
 
+  // Shape tap setup, staged in ST_SHAPE. Tap k sits at first + k x step
+  typedef struct packed {
+    logic                                 enable;
+    logic signed [CSL_SHAPE_OFFSET_W-1:0] first;
+    logic [CSL_SHAPE_STEP_W-1:0]          step;
+  } csl_shape_setup_t;
+
   // The setup as the slots and the setup banks carry it
   typedef struct packed {
+    csl_shape_setup_t           shape;
     csl_lfsr_setup_t [1:0]      lfsr;
     logic                       pilot_mem;
     logic                       data_mem;
@@ -274,6 +295,9 @@ package csl_pkg;
     logic                           commit_wrote_rate;
     logic [CSL_CODEGEN_STATE_W-1:0] codegen;
     csl_sum_t [CSL_CORRELATORS-1:0] acc;
+    logic                           tap_partial;
+    logic [CSL_SHAPE_TAPS-1:0]      tap_saturated;
+    csl_sum_t [CSL_SHAPE_TAPS-1:0]  tap_acc;
   } csl_ctx_t;
 
   // Commit fields and start image
@@ -288,6 +312,7 @@ package csl_pkg;
     logic                      one_bit;
     csl_loop_cfg_t             loop_cfg;
     logic [CSL_SYNC_CFG_W-1:0] sync_cfg;
+    csl_shape_setup_t          shape;
   } csl_commit_fields_t;
 
   typedef struct packed {
@@ -421,6 +446,7 @@ package csl_pkg;
   localparam csl_chip_t CSL_CHIP_PLUS = 2'sb01;
   localparam csl_chip_t CSL_CHIP_MINUS = 2'sb11;
   typedef csl_chip_t [CSL_CORRELATORS-1:0][CSL_BLOCK_SAMPLES-1:0] csl_replica_t;
+  typedef csl_chip_t [CSL_SHAPE_TAPS-1:0][CSL_BLOCK_SAMPLES-1:0] csl_tap_replica_t;
 
   // One slot travelling down the pipeline
   typedef struct packed {
@@ -438,6 +464,7 @@ package csl_pkg;
     csl_ctx_t                     ctx;
     csl_nco_res_t                 nco;
     csl_replica_t                 replica;
+    csl_tap_replica_t             tap_replica;
     logic                         interval_closed;
   } csl_slot_t;
 
@@ -453,6 +480,7 @@ package csl_pkg;
     logic                           saturated;
     logic                           freq_committed;
     logic                           gap;
+    logic                           shape;
     logic [CSL_SAMPLE_COUNT_W-1:0]  boundary;
     csl_sum_t [CSL_CORRELATORS-1:0] sums;
     logic [CSL_PHASE_W-1:0]         start_phase;
@@ -466,6 +494,18 @@ package csl_pkg;
     logic [CSL_SEC_LEN_W-1:0]       sec_len;
     logic [CSL_SEC_INDEX_W-1:0]     sec_index;
   } csl_dump_t;
+
+  // Tap sums of a dump with SHAPE, in the shape FIFO beside the dump queue
+  typedef struct packed {
+    logic [CSL_CHANNEL_W-1:0]             channel;
+    logic [CSL_GENERATION_W-1:0]          generation;
+    logic                                 setup_version;
+    logic                                 partial;
+    logic [CSL_SHAPE_TAPS-1:0]            saturated;
+    logic signed [CSL_SHAPE_OFFSET_W-1:0] first;
+    logic [CSL_SHAPE_STEP_W-1:0]          step;
+    csl_sum_t [CSL_SHAPE_TAPS-1:0]        sums;
+  } csl_shape_t;
 
   // Dump or marker that found the dump queue full
   typedef struct packed {
@@ -511,6 +551,7 @@ package csl_pkg;
     logic [CSL_GENERATION_W-1:0]    generation;
     logic                           setup_version;
     logic                           gap;
+    logic                           shape;
     logic                           aligned;
     logic                           last;
     logic                           first;

@@ -24,7 +24,7 @@ OTHER_TABLES = [
     ["Range", "Unit"],
 ]
 
-RECORD_PREFIXES = {"Dump record": "CSL_DUMP", "Measurement record": "CSL_MEAS"}
+RECORD_PREFIXES = {"Dump record": "CSL_DUMP", "Shape record": "CSL_SHAPE", "Measurement record": "CSL_MEAS"}
 
 # Words that end a field description, and words left out of a field name
 ENDING_WORDS = {"of", "to", "as", "in", "at", "per", "bits", "over", "when", "below", "for"}
