@@ -51,6 +51,8 @@ DumpFields Record::dump() const { return decode_dump(*this); }
 
 MeasFields Record::meas() const { return decode_meas(*this); }
 
+ShapeFields Record::shape() const { return decode_shape(*this); }
+
 DumpFields decode_dump(const Record &record) {
   const uint8_t *b = record.bytes;
   DumpFields f{};
@@ -76,6 +78,44 @@ DumpFields decode_dump(const Record &record) {
   f.cn0 = uint16_t(get(b, 60, 2));
   f.lock = uint16_t(get(b, 62, 2));
   return f;
+}
+
+ShapeFields decode_shape(const Record &record) {
+  const uint8_t *b = record.bytes;
+  ShapeFields f{};
+  f.type = b[0];
+  f.channel = b[1] & 0x7F;
+  f.generation = b[2] & 3;
+  f.setup_version = (b[2] >> 2) & 1;
+  f.partial = (b[2] >> 3) & 1;
+  f.tap_saturated = b[3];
+  f.seq = uint32_t(get(b, 4, 4));
+  f.first = int8_t(b[8]);
+  f.step = b[9] & 0x3F;
+  for (int t = 0; t < kShapeTaps; ++t) {
+    for (int part = 0; part < 2; ++part) {
+      uint32_t raw = uint32_t(get(b, 16 + 6 * t + 3 * part, 3));
+      f.sums[t][part] = int32_t(raw << 8) >> 8;
+    }
+  }
+  return f;
+}
+
+ShapeSetup ShapeSetup::decode(uint32_t word) {
+  ShapeSetup setup;
+  setup.enable = word & 1;
+  setup.first = int8_t(uint8_t(word >> 8));
+  setup.step = uint8_t((word >> 16) & 0x3F);
+  return setup;
+}
+
+uint32_t ShapeSetup::encode() const {
+  return uint32_t(enable) | (uint32_t(uint8_t(first)) << 8) | (uint32_t(step & 0x3F) << 16);
+}
+
+bool ShapeSetup::legal() const {
+  if (!enable) return true;
+  return step >= 1 && step <= 32 && first >= -48 && first + 7 * int(step) <= 48;
 }
 
 MeasFields decode_meas(const Record &record) {
@@ -497,7 +537,7 @@ void Model::process_slot(int64_t block, int slot) {
     marker.start_marker = true;
     marker.block = uint64_t(block);
     marker.start_phase = ch.carr_phase;
-    marker.mask = field::kAll;
+    marker.mask = mask_bits();
     push_entry(ch, marker, nullptr);
   }
 
@@ -524,6 +564,11 @@ void Model::process_slot(int64_t block, int slot) {
         if (entry.mask & (1u << (field::kLoopShift + w))) ch.setup.loop_cfg[w] = entry.loop_cfg[w];
       }
       if (entry.mask & field::kSync) ch.setup.sync_cfg = entry.sync_cfg;
+      // The open interval ran its first samples under the old tap setup
+      if (entry.mask & field::kShape) {
+        ch.setup.shape = entry.shape;
+        ch.tap_partial = true;
+      }
       if (entry.mask & 0x03) ch.freq_committed = true;
       if (entry.mask & (field::kInterval | field::kSync)) {
         ch.aligned = false;
@@ -590,6 +635,7 @@ void Model::run_channel(Channel &ch, int index, const ConditionedBlock &block,
   const uint32_t old_epoch_count = ch.epoch_count;
   uint32_t new_epoch_count = old_epoch_count;
   std::array<std::array<int64_t, 2>, kCorrelators> sums{};
+  std::array<std::array<int64_t, 2>, kShapeTaps> tap_sums{};
   const uint64_t first_sample = block.index * kBlockSamples;
 
   if (ch.state == ChannelState::WaitEpoch) {
@@ -609,15 +655,8 @@ void Model::run_channel(Channel &ch, int index, const ConditionedBlock &block,
       ch.interval_start = first_sample + uint64_t(epoch);
       ch.interval_samples = uint64_t(kBlockSamples - epoch);
       int64_t epoch_chip = epoch == 0 ? 0 : -int64_t(length);
-      correlate(ch, block, position, phase, epoch, kBlockSamples, epoch_chip, sums);
-      for (int c = 0; c < kCorrelators; ++c) {
-        for (int part = 0; part < 2; ++part) {
-          bool clipped = false;
-          ch.acc[c][part] =
-              saturate(round_shift(sums[c][part], ch.setup.sum_shift), clipped);
-          ch.saturated |= clipped;
-        }
-      }
+      correlate(ch, block, position, phase, epoch, kBlockSamples, epoch_chip, sums, tap_sums);
+      accumulate(ch, sums, tap_sums, true);
     }
   } else if (running) {
     const int64_t first_epoch = ch.epoch_index + (epoch == 0 ? 1 : 0);
@@ -637,17 +676,9 @@ void Model::run_channel(Channel &ch, int index, const ConditionedBlock &block,
     const int split = closes ? epoch : kBlockSamples;
 
     // Closing or only segment
-    correlate(ch, block, position, phase, 0, split, epoch_chip, sums);
+    correlate(ch, block, position, phase, 0, split, epoch_chip, sums, tap_sums);
     ch.interval_samples += uint64_t(split);
-    for (int c = 0; c < kCorrelators; ++c) {
-      for (int part = 0; part < 2; ++part) {
-        bool clipped = false;
-        ch.acc[c][part] = saturate(
-            int64_t(ch.acc[c][part]) + round_shift(sums[c][part], ch.setup.sum_shift),
-            clipped);
-        ch.saturated |= clipped;
-      }
-    }
+    accumulate(ch, sums, tap_sums, false);
     ch.epoch_count = new_epoch_count;
 
     if (closes) {
@@ -671,15 +702,9 @@ void Model::run_channel(Channel &ch, int index, const ConditionedBlock &block,
         ch.interval_start = first_sample + uint64_t(epoch);
         ch.interval_samples = uint64_t(kBlockSamples - epoch);
         sums = {};
-        correlate(ch, block, position, phase, epoch, kBlockSamples, epoch_chip, sums);
-        for (int c = 0; c < kCorrelators; ++c) {
-          for (int part = 0; part < 2; ++part) {
-            bool clipped = false;
-            ch.acc[c][part] =
-                saturate(round_shift(sums[c][part], ch.setup.sum_shift), clipped);
-            ch.saturated |= clipped;
-          }
-        }
+        tap_sums = {};
+        correlate(ch, block, position, phase, epoch, kBlockSamples, epoch_chip, sums, tap_sums);
+        accumulate(ch, sums, tap_sums, true);
       }
     }
     ch.epoch_index = first_epoch + ((epoch > 0) ? 1 : 0);
@@ -711,12 +736,14 @@ void Model::run_channel(Channel &ch, int index, const ConditionedBlock &block,
 void Model::correlate(Channel &ch, const ConditionedBlock &block,
                       const uint64_t *position, const uint32_t *phase, int first,
                       int end, int64_t epoch_chip,
-                      std::array<std::array<int64_t, 2>, kCorrelators> &sums) {
+                      std::array<std::array<int64_t, 2>, kCorrelators> &sums,
+                      std::array<std::array<int64_t, 2>, kShapeTaps> &tap_sums) {
   const Setup &setup = ch.setup;
   const int64_t offsets[kCorrelators] = {
       int64_t(setup.offset_very_early), int64_t(setup.offset_early), 0,
       -int64_t(setup.offset_early), -int64_t(setup.offset_very_early), 0};
   const int boc = setup.boc_log2;
+  const bool taps = setup.shape.enable;
 
   for (int k = first; k < end; ++k) {
     if (block.blank[k]) continue;
@@ -734,6 +761,50 @@ void Model::correlate(Channel &ch, const ConditionedBlock &block,
       if (boc > 0 && ((uint64_t(x) >> (32 - boc)) & 1)) r = -r;
       sums[o][0] += int64_t(w_i) * r;
       sums[o][1] += int64_t(w_q) * r;
+    }
+
+    // Shape taps on the pilot
+    if (!taps) continue;
+    for (int t = 0; t < kShapeTaps; ++t) {
+      int64_t x = int64_t(position[k]) + int64_t(setup.shape.offset(t)) * (int64_t(1) << 27);
+      int64_t chip = epoch_chip + (x >> 32);
+      int r = chip_value(ch, chip, false);
+      if (boc > 0 && ((uint64_t(x) >> (32 - boc)) & 1)) r = -r;
+      tap_sums[t][0] += int64_t(w_i) * r;
+      tap_sums[t][1] += int64_t(w_q) * r;
+    }
+  }
+}
+
+// Shifted segment sums into the accumulators. A block with the taps off leaves
+// the tap accumulators and flags at 0.
+void Model::accumulate(Channel &ch, const std::array<std::array<int64_t, 2>, kCorrelators> &sums,
+                       const std::array<std::array<int64_t, 2>, kShapeTaps> &tap_sums, bool opens) {
+  const int shift = ch.setup.sum_shift;
+  for (int c = 0; c < kCorrelators; ++c) {
+    for (int part = 0; part < 2; ++part) {
+      bool clipped = false;
+      const int64_t base = opens ? 0 : ch.acc[c][part];
+      ch.acc[c][part] = saturate(base + round_shift(sums[c][part], shift), clipped);
+      ch.saturated |= clipped;
+    }
+  }
+
+  if (opens) {
+    ch.tap_saturated = 0;
+    ch.tap_partial = false;
+  }
+  if (!ch.setup.shape.enable) {
+    ch.tap_acc = {};
+    ch.tap_saturated = 0;
+    return;
+  }
+  for (int t = 0; t < kShapeTaps; ++t) {
+    for (int part = 0; part < 2; ++part) {
+      bool clipped = false;
+      const int64_t base = opens ? 0 : ch.tap_acc[t][part];
+      ch.tap_acc[t][part] = saturate(base + round_shift(tap_sums[t][part], shift), clipped);
+      if (clipped) ch.tap_saturated |= uint8_t(1u << t);
     }
   }
 }
@@ -987,7 +1058,8 @@ void Model::emit_dump(Channel &ch, int index, uint64_t boundary, bool last, int6
   b[2] = uint8_t((ch.generation & 3) | (ch.setup_version << 2) | (last << 3) |
                  (ch.saturated << 4) | (ch.freq_committed << 5) |
                  (ch.first_interval << 6) | (ch.queue_gap << 7));
-  b[3] = uint8_t(ch.setup.align != 0 && ch.aligned);
+  const bool shape = ch.setup.shape.enable;
+  b[3] = uint8_t((ch.setup.align != 0 && ch.aligned) | (shape << 1));
   put(b, 8, boundary, 8);
   for (int c = 0; c < kCorrelators; ++c) {
     put(b, 16 + 6 * c, uint32_t(ch.acc[c][0]) & 0xFFFFFF, 3);
@@ -1020,9 +1092,26 @@ void Model::emit_dump(Channel &ch, int index, uint64_t boundary, bool last, int6
   entry.sec_len = use_data ? ch.setup.sec_data_len : ch.setup.sec_pilot_len;
   entry.sec_index = uint8_t(secondary_index(ch, next_epoch, use_data));
   entry.gap = ch.queue_gap;
+  entry.shape = shape;
   ch.queue_gap = false;
   push_entry(ch, entry, &record);
   dump_records.push_back(record);
+  if (!shape) return;
+
+  // Shape record, the second of the pair
+  Record taps = ring_record(dump_ring_);
+  uint8_t *t = taps.bytes;
+  t[0] = 0x03;
+  t[1] = uint8_t(index);
+  t[2] = uint8_t((ch.generation & 3) | (ch.setup_version << 2) | (ch.tap_partial << 3));
+  t[3] = ch.tap_saturated;
+  t[8] = uint8_t(ch.setup.shape.first);
+  t[9] = uint8_t(ch.setup.shape.step & 0x3F);
+  for (int k = 0; k < kShapeTaps; ++k) {
+    put(t, 16 + 6 * k, uint32_t(ch.tap_acc[k][0]) & 0xFFFFFF, 3);
+    put(t, 19 + 6 * k, uint32_t(ch.tap_acc[k][1]) & 0xFFFFFF, 3);
+  }
+  dump_records.push_back(taps);
 }
 
 MeasuredCarrier measured_carrier(uint32_t residual_phase, uint32_t residual_rate, uint64_t since,
@@ -1111,6 +1200,7 @@ Setup Model::staged_setup() const {
   setup.one_bit = (s.interval >> 16) & 1;
   setup.loop_cfg = s.loop;
   setup.sync_cfg = uint16_t(s.sync);
+  if (units.shape) setup.shape = ShapeSetup::decode(s.shape);
   return setup;
 }
 
@@ -1136,6 +1226,7 @@ bool Model::start_fields_legal(const Setup &setup) const {
   }
   // Under multiplexing each LFSR feeds only its own stream
   if (setup.mux && (setup.lfsr[0].mask_data != 0 || setup.lfsr[1].mask_pilot != 0)) return false;
+  if (!setup.shape.legal()) return false;
   return true;
 }
 
@@ -1173,6 +1264,7 @@ bool Model::commit_fields_legal(uint16_t mask) const {
     uint32_t shift = (s.interval >> 12) & 3;
     if (epochs < 1 || epochs > 20 || align > 2 || shift > 2) return false;
   }
+  if ((mask & field::kShape) && !ShapeSetup::decode(s.shape).legal()) return false;
   return true;
 }
 
@@ -1223,6 +1315,7 @@ Result Model::acq_start(int channel, const Setup &setup, uint64_t start_block, u
                (uint32_t(setup.sum_shift) << 12) | (setup.one_bit ? 1u << 16 : 0);
   s.loop = setup.loop_cfg;
   s.sync = setup.sync_cfg;
+  s.shape = setup.shape.encode();
 
   command(uint32_t(channel & 0x7F) | (uint32_t(Op::Start) << 8), when);
   const Result result = channels_[channel].last_result;
@@ -1281,6 +1374,9 @@ void Model::command(uint32_t data, Position when) {
           ch.saturated = false;
           ch.start_phase = 0;
           ch.acc = {};
+          ch.tap_acc = {};
+          ch.tap_saturated = 0;
+          ch.tap_partial = false;
           ch.generation = uint8_t((ch.generation + 1) & 3);
           ch.setup_version = false;
           ch.commit = CommitEntry{};
@@ -1303,7 +1399,7 @@ void Model::command(uint32_t data, Position when) {
         break;
       }
       case uint32_t(Op::Commit): {
-        const uint16_t mask = uint16_t(staging_.mask & field::kAll);
+        const uint16_t mask = uint16_t(staging_.mask & mask_bits());
         const bool names_rate = mask & field::kCodeRate;
         const bool names_interval = mask & field::kInterval;
         const uint32_t rate = names_rate ? staging_.code_rate : ch.checked_rate;
@@ -1350,6 +1446,7 @@ void Model::command(uint32_t data, Position when) {
             if (mask & (1u << (field::kLoopShift + w))) entry.loop_cfg[w] = staging_.loop[w];
           }
           if (mask & field::kSync) entry.sync_cfg = uint16_t(staging_.sync);
+          if (mask & field::kShape) entry.shape = ShapeSetup::decode(staging_.shape);
         }
         break;
       }
@@ -1453,11 +1550,12 @@ uint32_t Model::irq_write_mask() const {
 }
 
 uint32_t Model::err_write_mask() const {
-  return (units.plumbing ? 0xFFFu : 0x7FFu) | err::kQueueDrop;
+  return (units.plumbing ? 0xFFFu : 0x7FFu) | err::kQueueDrop | (units.shape ? err::kShapePair : 0u);
 }
 
 bool Model::listed(uint16_t addr) const {
   if (addr & 3) return false;
+  if (units.shape && addr == reg::kStShape) return true;
   if (units.plumbing) {
     if (addr >= reg::kStLoop && addr <= reg::kStSync) return true;
     if (addr >= reg::kChLoop && addr < reg::kChLoop + 4 * kChannels) return true;
@@ -1528,6 +1626,10 @@ Resp Model::write(uint16_t addr, uint32_t data, Position when, uint8_t wstrb) {
   }
   if (addr == reg::kStSync) {
     staging_.sync = data & 0xFFFF;
+    return Resp::Okay;
+  }
+  if (addr == reg::kStShape) {
+    staging_.shape = data & 0x003FFF01;
     return Resp::Okay;
   }
   if (addr >= 0x0230 && addr <= 0x0264) {
@@ -1606,7 +1708,7 @@ Resp Model::write(uint16_t addr, uint32_t data, Position when, uint8_t wstrb) {
     case reg::kStSecCtrl: staging_.sec_ctrl = data & 0x7FFF7FFF; return Resp::Okay;
     case reg::kStCorr: staging_.corr = data & 0x1F1F; return Resp::Okay;
     case reg::kStInterval: staging_.interval = data & 0x1331F; return Resp::Okay;
-    case reg::kStMask: staging_.mask = data & field::kAll; return Resp::Okay;
+    case reg::kStMask: staging_.mask = data & mask_bits(); return Resp::Okay;
     case reg::kCmd: command(data, when); return Resp::Okay;
     case reg::kCtxSel:
       if ((data & 0x7F) >= uint32_t(kChannels)) return Resp::SlvErr;
@@ -1729,6 +1831,10 @@ Resp Model::read(uint16_t addr, uint32_t &data, Position when) {
     last_read_mask = 0x3F;
     return Resp::Okay;
   }
+  if (addr == reg::kStShape) {
+    data = staging_.shape;
+    return Resp::Okay;
+  }
   if (addr >= reg::kChLoop && addr < reg::kChLoop + 4 * kChannels) {
     const Channel &ch = channels_[(addr - reg::kChLoop) / 4];
     // A merged status shows three cycles after the slot read
@@ -1805,8 +1911,8 @@ Resp Model::read(uint16_t addr, uint32_t &data, Position when) {
 
   switch (addr) {
     case reg::kId: data = 0x43534C42; break;
-    case reg::kVersion: data = 0x00010000; break;
-    case reg::kConfig: data = 0x00000660; break;
+    case reg::kVersion: data = units.shape ? 0x00010100 : 0x00010000; break;
+    case reg::kConfig: data = units.shape ? 0x00008660 : 0x00000660; break;
     case reg::kControl: data = control_; break;
     case reg::kTimeLo:
       data = uint32_t(when.samples);

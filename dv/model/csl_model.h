@@ -14,6 +14,7 @@ namespace csl {
 
 constexpr int kChannels = 96;
 constexpr int kCorrelators = 6;
+constexpr int kShapeTaps = 8;
 constexpr int kBlockSamples = 16;
 constexpr uint32_t kCodeMemWords = 4096;
 constexpr uint32_t kRateMax = 0x60000000u;
@@ -125,6 +126,7 @@ constexpr uint16_t kStMask = 0x02A8;
 constexpr uint16_t kCmd = 0x02B0;
 constexpr uint16_t kStLoop = 0x02C0;  // + 4 w
 constexpr uint16_t kStSync = 0x02E0;
+constexpr uint16_t kStShape = 0x02E4;
 constexpr uint16_t kCondWindow = 0x0120;
 constexpr uint16_t kSyncWindow = 0x0300;
 constexpr uint16_t kLoopWindow = 0x0340;
@@ -184,6 +186,7 @@ constexpr uint32_t kStrobeRefused = 1u << 9;
 constexpr uint32_t kCmdRefused = 1u << 10;
 constexpr uint32_t kLoopLate = 1u << 11;
 constexpr uint32_t kQueueDrop = 1u << 12;
+constexpr uint32_t kShapePair = 1u << 13;
 }  // namespace err
 
 // Commit field mask bits
@@ -196,7 +199,8 @@ constexpr uint16_t kInputMode = 1u << 4;
 constexpr int kLoopShift = 5;
 constexpr uint16_t kLoop = 0xFFu << kLoopShift;
 constexpr uint16_t kSync = 1u << 13;
-constexpr uint16_t kAll = 0x3FFF;
+constexpr uint16_t kShape = 1u << 14;
+constexpr uint16_t kAll = 0x7FFF;
 }  // namespace field
 
 // ST_SYNC.USE_DATA
@@ -213,6 +217,7 @@ struct Units {
   bool loop = false;
   bool acquisition = false;
   bool conditioning = false;
+  bool shape = false;  // ST_SHAPE, the tap sums and the shape record
 };
 
 struct DumpFields {
@@ -254,6 +259,19 @@ struct MeasFields {
   uint32_t strobe_index;
 };
 
+struct ShapeFields {
+  uint8_t type;
+  uint8_t channel;
+  uint8_t generation;
+  bool setup_version;
+  bool partial;
+  uint8_t tap_saturated;
+  uint32_t seq;
+  int8_t first;
+  uint8_t step;
+  int32_t sums[kShapeTaps][2];  // T0 to T7; I then Q
+};
+
 struct Record {
   uint8_t bytes[64];
 
@@ -264,11 +282,26 @@ struct Record {
 
   DumpFields dump() const;
   MeasFields meas() const;
+  ShapeFields shape() const;
   uint64_t word(int index) const;
 };
 
 DumpFields decode_dump(const Record &record);
 MeasFields decode_meas(const Record &record);
+ShapeFields decode_shape(const Record &record);
+
+// ST_SHAPE: tap k at first + k x step, in 1/32 chip
+struct ShapeSetup {
+  bool enable = false;
+  int8_t first = 0;
+  uint8_t step = 0;
+
+  static ShapeSetup decode(uint32_t word);
+  uint32_t encode() const;
+  int offset(int tap) const { return first + tap * int(step); }
+  // Field rules of a start or of a commit naming ST_SHAPE
+  bool legal() const;
+};
 
 struct LfsrSetup {
   uint32_t taps = 0;
@@ -304,6 +337,7 @@ struct Setup {
   bool one_bit = false;
   std::array<uint32_t, kLoopSetupWords> loop_cfg{};
   uint16_t sync_cfg = 0;
+  ShapeSetup shape;
 };
 
 struct CommitEntry {
@@ -319,6 +353,7 @@ struct CommitEntry {
   bool one_bit = false;
   std::array<uint32_t, kLoopSetupWords> loop_cfg{};
   uint16_t sync_cfg = 0;
+  ShapeSetup shape;
 };
 
 // Dump queue entry (csl_dump_t). A marker carries the setup words and the
@@ -334,6 +369,7 @@ struct QueueEntry {
   bool saturated = false;
   bool freq_committed = false;
   bool gap = false;  // the channel's previous dump was dropped at the queue
+  bool shape = false;  // a shape record follows the dump record
   uint64_t block = 0;  // block whose slot produced the entry
   uint64_t boundary = 0;
   // Samples the interval integrated and its first sample, for the tiling check
@@ -495,6 +531,10 @@ struct Channel {
   bool saturated = false;
   uint32_t start_phase = 0;
   std::array<std::array<int32_t, 2>, kCorrelators> acc{};
+  // Shape taps of the open interval; all 0 after a block with the taps off
+  std::array<std::array<int32_t, 2>, kShapeTaps> tap_acc{};
+  uint8_t tap_saturated = 0;
+  bool tap_partial = false;
   ChipStream chips;
 
   // No start since reset leaves the context RAM unknown
@@ -733,6 +773,7 @@ class Model {
     uint32_t corr = 0x808, interval = 1, mask = 0;
     std::array<uint32_t, kLoopSetupWords> loop{};
     uint32_t sync = 0;
+    uint32_t shape = 0;
   };
 
   void condition(int i4, int q4);
@@ -745,7 +786,10 @@ class Model {
   void correlate(Channel &ch, const ConditionedBlock &block,
                  const uint64_t *position, const uint32_t *phase, int first,
                  int end, int64_t epoch_chip,
-                 std::array<std::array<int64_t, 2>, kCorrelators> &sums);
+                 std::array<std::array<int64_t, 2>, kCorrelators> &sums,
+                 std::array<std::array<int64_t, 2>, kShapeTaps> &tap_sums);
+  void accumulate(Channel &ch, const std::array<std::array<int64_t, 2>, kCorrelators> &sums,
+                  const std::array<std::array<int64_t, 2>, kShapeTaps> &tap_sums, bool opens);
   int chip_value(Channel &ch, int64_t chip, bool data);
   void produce_chip(Channel &ch);
   void emit_dump(Channel &ch, int index, uint64_t boundary, bool last, int64_t next_epoch);
@@ -762,6 +806,7 @@ class Model {
   ChannelState host_state(const Channel &ch, Position when) const;
   void refuse(uint32_t err_bit);
   bool commit_fields_legal(uint16_t mask) const;
+  uint16_t mask_bits() const { return units.shape ? field::kAll : field::kAll & ~field::kShape; }
   void arm_pps(uint32_t data, Position when);
   void arm_strobe(uint32_t data, Position when);
   void snapshot(int index);

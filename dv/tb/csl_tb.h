@@ -29,8 +29,8 @@ constexpr int kBlockSamples = 16;
 constexpr int kMaxOutstanding = 8;
 
 // Units of the design that the model and the tests expect, unless the run
-// names them with +csl_units=plumbing,sync,loop,acquisition,conditioning
-constexpr const char *kBuiltUnits = "plumbing,sync,loop,acquisition,conditioning";
+// names them with +csl_units=plumbing,sync,loop,acquisition,conditioning,shape
+constexpr const char *kBuiltUnits = "plumbing,sync,loop,acquisition,conditioning,shape";
 
 struct Options {
   std::string test;

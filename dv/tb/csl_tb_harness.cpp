@@ -66,6 +66,7 @@ Harness::Harness(const Options &opts)
     else if (name == "loop") model.units.loop = true;
     else if (name == "acquisition") model.units.acquisition = true;
     else if (name == "conditioning") model.units.conditioning = true;
+    else if (name == "shape") model.units.shape = true;
     else if (!name.empty()) throw TestAbort{"unknown unit " + name + " in +csl_units"};
     begin = end + 1;
   }
