@@ -64,6 +64,9 @@ DumpFields decode_dump(const Record &record) {
   f.saturated = (b[2] >> 4) & 1;
   f.freq_commit = (b[2] >> 5) & 1;
   f.first = (b[2] >> 6) & 1;
+  f.gap = (b[2] >> 7) & 1;
+  f.aligned = b[3] & 1;
+  f.shape = (b[3] >> 1) & 1;
   f.seq = uint32_t(get(b, 4, 4));
   f.boundary = get(b, 8, 8);
   for (int c = 0; c < kCorrelators; ++c) {

@@ -15,6 +15,7 @@ namespace csl {
 constexpr int kChannels = 96;
 constexpr int kCorrelators = 6;
 constexpr int kShapeTaps = 8;
+constexpr uint8_t kShapeRecordType = 0x03;
 constexpr int kBlockSamples = 16;
 constexpr uint32_t kCodeMemWords = 4096;
 constexpr uint32_t kRateMax = 0x60000000u;
@@ -229,6 +230,9 @@ struct DumpFields {
   bool saturated;
   bool freq_commit;
   bool first;
+  bool gap;
+  bool aligned;
+  bool shape;  // SYNC_FLAGS.SHAPE
   uint32_t seq;
   uint64_t boundary;
   int32_t sums[kCorrelators][2];  // VE, E, P, L, VL, DP; I then Q

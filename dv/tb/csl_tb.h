@@ -261,9 +261,15 @@ class RingReader {
   // channel that the model does not have, because a sync dump after a gap
   // restarts the search and the channel then closes other intervals.
   bool skip_unmatched = false;
+  // Shape records read from the dump ring
+  uint64_t shape_records = 0;
 
  private:
   void poll();
+  void check_pair(const csl::Record &got);
+  bool pair_open_ = false;
+  uint32_t pair_seq_ = 0;
+  uint8_t pair_head_[4]{};
   void consume(uint32_t new_wr);
   void sweep_written();
   bool match(const csl::Record &got);
@@ -320,6 +326,7 @@ struct Image {
   uint32_t mask = 0;
   uint32_t loop[8]{};
   uint32_t sync = 0;
+  uint32_t shape = 0;
 };
 
 class Harness {

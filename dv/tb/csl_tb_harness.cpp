@@ -388,6 +388,7 @@ void Harness::stage(const Image &image, bool force) {
     for (int w = 0; w < 8; ++w) put(static_cast<uint16_t>(reg::ST_LOOP + 4 * w), image.loop[w], old.loop[w]);
     put(reg::ST_SYNC, image.sync, old.sync);
   }
+  if (model.units.shape) put(reg::ST_SHAPE, image.shape, old.shape);
   staged_ = image;
   staged_valid_ = true;
 }

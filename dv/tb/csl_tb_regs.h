@@ -79,6 +79,7 @@ constexpr uint16_t ST_MASK = 0x02A8;
 constexpr uint16_t CMD = 0x02B0;
 constexpr uint16_t ST_LOOP = 0x02C0;
 constexpr uint16_t ST_SYNC = 0x02E0;
+constexpr uint16_t ST_SHAPE = 0x02E4;
 
 // Unit windows
 constexpr uint16_t COND_WINDOW = 0x0120;
@@ -161,6 +162,7 @@ constexpr uint32_t ERR_STROBE_REFUSED = 1u << 9;
 constexpr uint32_t ERR_CMD_REFUSED = 1u << 10;
 constexpr uint32_t ERR_LOOP_LATE = 1u << 11;
 constexpr uint32_t ERR_QUEUE_DROP = 1u << 12;
+constexpr uint32_t ERR_SHAPE_PAIR = 1u << 13;
 
 constexpr uint32_t IRQ_DUMP_WATERMARK = 1u << 0;
 constexpr uint32_t IRQ_DUMP_TIMEOUT = 1u << 1;
@@ -180,6 +182,7 @@ constexpr uint32_t MASK_INTERVAL = 1u << 3;
 constexpr uint32_t MASK_INPUT_MODE = 1u << 4;
 constexpr uint32_t MASK_LOOP_WORD0 = 1u << 5;
 constexpr uint32_t MASK_SYNC = 1u << 13;
+constexpr uint32_t MASK_SHAPE = 1u << 14;
 
 // ST_INTERVAL and ST_SYNC fields
 constexpr uint32_t ALIGN_CODE = 0;

@@ -26,6 +26,24 @@ const char *dump_field(int byte) {
   return "loop fields";
 }
 
+const char *shape_field(int byte) {
+  if (byte == 0) return "TYPE";
+  if (byte == 1) return "CHANNEL";
+  if (byte == 2) return "FLAGS";
+  if (byte == 3) return "TAP_SAT";
+  if (byte < 8) return "SEQ";
+  if (byte == 8) return "FIRST";
+  if (byte == 9) return "STEP";
+  if (byte < 16) return "reserved";
+  return "TAP_SUMS";
+}
+
+const char *dump_ring_field(const uint8_t *bytes, int byte) {
+  return bytes[0] == csl::kShapeRecordType ? shape_field(byte) : dump_field(byte);
+}
+
+bool has_shape(const uint8_t *bytes) { return bytes[0] == 0x01 && (bytes[3] & 0x02) != 0; }
+
 const char *meas_field(int byte) {
   static const struct {
     int end;
@@ -76,6 +94,7 @@ void RingReader::mark_epoch() {
   rd_ptr = 0;
   wr_ptr = 0;
   last_seq_ = -1;
+  pair_open_ = false;
   epoch_stamp_ = h_.cycle();
   last_stamp_ = 0;
   next_poll_ = h_.cycle() + poll_interval;
@@ -92,6 +111,7 @@ void RingReader::after_reset() {
   rd_ptr = 0;
   wr_ptr = 0;
   last_seq_ = -1;
+  pair_open_ = false;
   gaps = 0;
   drop_count = 0;
 }
@@ -162,6 +182,33 @@ void RingReader::consume(uint32_t new_wr) {
     if ((rd_ptr & (size - 1)) == 0) ++wraps;
   }
   wr_ptr = new_wr;
+  if (ring_ == 0 && pair_open_) {
+    h_.fail("ring 0: WR_PTR %u stops between the dump of seq %lld and its shape record", new_wr,
+            static_cast<long long>(last_seq_));
+    pair_open_ = false;
+  }
+}
+
+// A dump with SHAPE and its shape record are adjacent in the ring, with
+// consecutive sequence numbers
+void RingReader::check_pair(const csl::Record &got) {
+  const uint32_t seq = le32(got.bytes + 4);
+  const bool shape_record = got.bytes[0] == csl::kShapeRecordType;
+  if (pair_open_) {
+    h_.check(shape_record && seq == pair_seq_ + 1 && got.bytes[1] == pair_head_[1] &&
+                 (got.bytes[2] & 0x07) == (pair_head_[2] & 0x07),
+             "ring 0: the dump of channel %u seq %u with SHAPE is followed by type 0x%02x channel %u seq %u",
+             pair_head_[1] & 0x7F, pair_seq_, got.bytes[0], got.bytes[1] & 0x7F, seq);
+  } else {
+    h_.check(!shape_record, "ring 0: shape record of channel %u seq %u follows no dump with SHAPE",
+             got.bytes[1] & 0x7F, seq);
+  }
+  pair_open_ = has_shape(got.bytes);
+  if (pair_open_) {
+    pair_seq_ = seq;
+    std::copy(got.bytes, got.bytes + 4, pair_head_);
+  }
+  if (shape_record) ++shape_records;
 }
 
 void RingReader::sweep_written() {
@@ -190,11 +237,14 @@ bool RingReader::match(const csl::Record &got) {
 
   const uint8_t type = ring_ == 0 ? 0x01 : 0x02;
   const uint32_t seq = le32(got.bytes + 4);
-  h_.check(got.bytes[0] == type, "ring %d: record type 0x%02x at seq %u", ring_, got.bytes[0], seq);
+  const bool shape_record = ring_ == 0 && got.bytes[0] == csl::kShapeRecordType;
+  h_.check(got.bytes[0] == type || shape_record, "ring %d: record type 0x%02x at seq %u", ring_, got.bytes[0],
+           seq);
   if (!h_.check(static_cast<int64_t>(seq) > last_seq_, "ring %d: seq %u after seq %lld", ring_, seq,
                 static_cast<long long>(last_seq_))) {
     return false;
   }
+  if (ring_ == 0) check_pair(got);
 
   if (queue_lossy && ring_ == 0) {
     h_.check(last_seq_ < 0 || static_cast<int64_t>(seq) == last_seq_ + 1,
@@ -230,7 +280,7 @@ bool RingReader::match(const csl::Record &got) {
   }
   if (first >= 0) {
     h_.fail("ring %d: record seq %u channel %u differs from the model first at byte %d (%s)", ring_, seq,
-            got.bytes[1] & 0x7F, first, ring_ == 0 ? dump_field(first) : meas_field(first));
+            got.bytes[1] & 0x7F, first, ring_ == 0 ? dump_ring_field(want.bytes, first) : meas_field(first));
     if (++mismatches_ <= 3) {
       std::printf("  got   %s\n", hex(got.bytes).c_str());
       std::printf("  model %s\n", hex(want.bytes).c_str());
@@ -243,10 +293,40 @@ bool RingReader::match(const csl::Record &got) {
 bool RingReader::match_lossy(const csl::Record &got) {
   auto &queue = model_records();
   const int channel = got.bytes[1] & 0x7F;
+
+  // A shape record goes with the dump matched just before it
+  if (got.bytes[0] == csl::kShapeRecordType) {
+    if (queue.empty() || queue.front().bytes[0] != csl::kShapeRecordType ||
+        (queue.front().bytes[1] & 0x7F) != channel) {
+      if (skip_unmatched && diverged_[channel]) return true;
+      h_.fail("ring %d: shape record of channel %d has no model shape record after its dump", ring_, channel);
+      return false;
+    }
+    const csl::Record &want = queue.front();
+    int first = -1;
+    for (int n = 0; n < 64 && first < 0; ++n) {
+      if (n >= 4 && n < 8) continue;
+      if (diverged_[channel] && n >= diverge_from) continue;
+      const uint8_t mask = n == 2 ? 0x7B : 0xFF;
+      if ((got.bytes[n] ^ want.bytes[n]) & mask) first = n;
+    }
+    if (first >= 0) {
+      h_.fail("ring %d: shape record of channel %d differs from the model first at byte %d (%s)", ring_, channel,
+              first, shape_field(first));
+      if (++mismatches_ <= 3) {
+        std::printf("  got   %s\n", hex(got.bytes).c_str());
+        std::printf("  model %s\n", hex(want.bytes).c_str());
+      }
+    }
+    queue.pop_front();
+    return first < 0;
+  }
+
   const uint64_t boundary = le64(got.bytes + 8);
   size_t at = 0;
   while (at < queue.size() &&
-         !((queue[at].bytes[1] & 0x7F) == channel && le64(queue[at].bytes + 8) == boundary)) {
+         !(queue[at].bytes[0] != csl::kShapeRecordType && (queue[at].bytes[1] & 0x7F) == channel &&
+           le64(queue[at].bytes + 8) == boundary)) {
     ++at;
   }
   if (at == queue.size()) {
@@ -256,8 +336,13 @@ bool RingReader::match_lossy(const csl::Record &got) {
     return false;
   }
 
-  // The model's records before it were dropped at the queue
+  // The model's records before it were dropped at the queue, shape records
+  // with their dumps
   for (size_t n = 0; n < at; ++n) {
+    if (queue.front().bytes[0] == csl::kShapeRecordType) {
+      queue.pop_front();
+      continue;
+    }
     const int lost = queue.front().bytes[1] & 0x7F;
     if (first_drop_channel < 0) first_drop_channel = lost;
     lost_dumps.emplace_back(lost, le64(queue.front().bytes + 8));
@@ -336,10 +421,11 @@ void RingReader::drain(uint64_t quiet_cycles) {
   // dropped nothing were dropped at the queue
   if (queue_lossy && ring_ == 0 && gaps == drop_count) {
     for (const auto &record : queue) {
+      if (record.bytes[0] == csl::kShapeRecordType) continue;
       if (first_drop_channel < 0) first_drop_channel = record.bytes[1] & 0x7F;
       lost_dumps.emplace_back(record.bytes[1] & 0x7F, le64(record.bytes + 8));
+      ++queue_drops;
     }
-    queue_drops += trailing;
     trailing = 0;
   }
   h_.check(gaps + trailing == drop_count,

@@ -16,6 +16,7 @@
 void test_sync_model(int &checks, int &failures);
 void test_conditioning_model(int &checks, int &failures);
 void test_input_chain(int &checks, int &failures);
+void test_shape_model(int &checks, int &failures);
 
 using csl::ChannelState;
 using csl::Model;
@@ -1852,6 +1853,7 @@ int main(int argc, char **argv) {
   test_sync_model(checks, failures);
   test_conditioning_model(checks, failures);
   test_input_chain(checks, failures);
+  test_shape_model(checks, failures);
   std::printf("%d checks, %d failures\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
