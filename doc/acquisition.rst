@@ -419,7 +419,7 @@ with ``Y = X >> u``, the start image is:
    * - ``boc_log2``
      - 1 for a BOC job, else 0
    * - secondary codes, offsets, interval, alignment, shift, input mode,
-       loop words, dump-side setup
+       loop words, dump-side setup, shape taps
      - the handover template (``HO_*`` registers)
 
 The carrier frequency comes from its own pair of job fields in tracking units

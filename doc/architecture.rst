@@ -44,9 +44,9 @@ bank 0 is read on even slot cycles and bank 1 on odd ones, and every slot is
 written back 31 cycles after its read, on the other parity. The same channel
 is read again at least 160 cycles later, after its writeback, so there is no
 read-after-write hazard and no bypass. The latency must stay odd and under 64.
-With an even one, channel ``c`` would be written back in the cycle in which
-channel ``c + 32`` of the same bank is read, so a stage is only ever added
-together with a second one, or in place of one removed. The shape taps were
+With an even latency ``L``, channel ``c`` would be written back in the cycle
+in which channel ``c + L`` of the same bank is read, so a stage is only ever
+added together with a second one, or in place of one removed. The shape taps were
 added within the existing stages, and the latency is still 31. The free bank cycles carry start images
 and the host's context snapshots.
 
@@ -191,8 +191,9 @@ A channel with its shape taps enabled runs eight more pilot correlators at
 offsets of its own choosing within 1.5 chips of the prompt, for firmware that
 fits a direct path and reflections to the correlation shape. The tap sums
 are accumulated exactly like the pilot sums and live in the context word,
-which grows by 392 bits (eight complex 24-bit accumulators, eight saturation
-flags and the ``PARTIAL`` flag) onto a fifth 64x256 macro in each bank, so
+which grows by 393 bits (eight complex 24-bit accumulators, eight saturation
+flags and the ``PARTIAL`` flag) to 1,262 bits on five 64x256 macros in each
+bank, so
 they are read and written only in the channel's slot and the banks gain no
 port. The tap setup (``csl_shape_setup_t``) rides in the slot setup.
 
@@ -292,7 +293,7 @@ Storage
    * - Context (``csl_ctx_t``)
      - Two banks of 48 words, five 64x256 single-port macros per bank
    * - Setup (``csl_slot_setup_t``)
-     - Two banks of 48 words of 626 bits, three 64x256 single-port macros per
+     - Two banks of 48 words of 641 bits, three 64x256 single-port macros per
        bank
    * - Loop and dump-side words (``csl_cfg_words_t``)
      - 96 words of 272 bits on ten 64x64 register files (two rows of five)

@@ -1199,6 +1199,12 @@ error.
      - RO
      - 0
      - Search cycles, saturating
+   * - 0x08CC
+     - ``HO_SHAPE``
+     - RW
+     - 0
+     - Shape taps of a handover start: [0] ``ENABLE``, [15:8] ``FIRST``,
+       [21:16] ``STEP``, as in ``ST_SHAPE``
    * - 0x08D0 + 8k
      - ``RES_PEAK_CELL[k]``
      - RO
@@ -1310,8 +1316,9 @@ each secondary ``len`` at most 128 with ``init`` below it (or both 0),
 zero ``mask_data`` on LFSR 0 and a zero ``mask_pilot`` on LFSR 1 (each LFSR
 then feeds only its own stream). With ``ST_SHAPE.ENABLE`` set, ``STEP`` must
 be 1 to 32 and every tap must lie within 1.5 chips of the prompt, that is
-``FIRST >= -48`` and ``FIRST + 7 x STEP <= 48``. With ``ENABLE`` clear,
-``FIRST`` and ``STEP`` are not checked. A start checks every field; a commit
+``FIRST >= -48`` and ``FIRST + 7 x STEP <= 48`` with ``FIRST`` taken as the
+whole 8-bit field. With ``ENABLE`` clear, ``FIRST`` and ``STEP`` are not
+checked, and they are stored as written. A start checks every field; a commit
 checks the fields it names.
 
 Note that eight taps within 3 chips leave room for a ``STEP`` of at most 13,
@@ -1485,12 +1492,14 @@ applied commit that wrote the carrier frequency or the code rate carries the
 
 A commit naming ``ST_SHAPE`` applies like any other, so the interval that
 opened at the boundary before the apply has run its first samples under the
-old tap setup. Its shape record carries ``PARTIAL``, and so does that of an
-interval that opened with the taps off and closes with them on. A dump whose
-closing block runs with the taps enabled carries ``SHAPE`` and is followed by
-its shape record. While the taps are off the tap accumulators hold 0, so a
-commit that disables the taps discards the open interval's tap sums, and its
-dump has no shape record.
+old tap setup. An interval in which such a commit is applied carries
+``PARTIAL`` in its shape record, whatever values the commit wrote. A dump
+whose closing block runs with the taps enabled carries ``SHAPE`` and is
+followed by its shape record. While the taps are off the tap accumulators
+hold 0, so a commit that disables the taps discards the open interval's tap
+sums, and its dump has no shape record. An interval that opened with the
+taps off and closes with them on has had such a commit applied, so its tap
+sums cover only the blocks from the apply on and carry ``PARTIAL``.
 
 Every applied commit also pushes an apply marker into the dump queue in the
 slot of the apply, so it lies between the last dump under the old setup and
@@ -1778,12 +1787,18 @@ plus one, and the dump record just before it holds the interval's
 
 The tap sums wait in a shape FIFO beside the dump queue, pushed together with
 the dump and only when the dump is admitted, so a dump dropped at the queue
-takes its tap sums with it. The record builder pops the FIFO for each dump
-with ``SHAPE`` and checks that the entry's channel and generation are the
-dump's. If the FIFO is empty or either differs, ``ERR_STATUS.SHAPE_PAIR`` is
-set and the pair is dropped as if the record FIFO were full. No sequence of
-commands can cause this, because no unit between the queue and the builder
-removes a dump.
+takes its tap sums with it. The record builder pops the FIFO's head for each
+dump with ``SHAPE`` and checks that the entry's channel, generation and the
+low 16 bits of its boundary are the dump's. If the FIFO is empty or any of
+them differs, ``ERR_STATUS.SHAPE_PAIR`` is set and the pair is dropped as if
+the record FIFO were full: both records take their sequence numbers, count 2
+in ``DROP_COUNT`` and set ``ERR_STATUS.DUMP_DROP``. No sequence of commands
+can cause this, because no unit between the queue and the builder removes a
+dump.
+
+The pair is decided once, when its dump reaches the ring: both records are
+numbered in the same enable of the ring and are admitted or dropped
+together.
 
 .. list-table::
    :header-rows: 1
@@ -1800,8 +1815,8 @@ removes a dump.
      - [6:0] channel
    * - 2
      - ``FLAGS``
-     - [1:0] generation, [2] setup version, [3] ``PARTIAL`` (the tap setup
-       changed after the interval's first sample)
+     - [1:0] generation, [2] setup version, [3] ``PARTIAL`` (a commit
+       naming ``ST_SHAPE`` was applied during the interval)
    * - 3
      - ``TAP_SAT``
      - Bit ``k`` set when tap ``k``'s accumulator saturated in the interval
@@ -1810,7 +1825,8 @@ removes a dump.
      - Dump ring sequence number, one more than the dump record's
    * - 8
      - ``FIRST``
-     - ``ST_SHAPE.FIRST`` of the closing block, two's complement
+     - ``ST_SHAPE.FIRST`` of the closing block, as written (two's
+       complement)
    * - 9
      - ``STEP``
      - [5:0] ``ST_SHAPE.STEP`` of the closing block
@@ -1939,16 +1955,17 @@ handshakes complete within 16 cycles, every write response returns within
 10,400 cycles of its burst's last W beat, and at most 192 dump ring records
 (96 dumps with ``SHAPE``, for example) and one strobe arrive in any 384,000
 cycles. Each burst then holds one of the eight outstanding places for at most
-16 + 8 x 16 + 10,400 plus a few register cycles, about 10,550 cycles, and
-the 288 bursts of 384,000 cycles need 288 x 10,550 / 8 = 379,800 cycles.
+16 + 8 x 16 + 10,400 plus a few register cycles, about 10,550 cycles. W
+beats follow AW order, so a burst can also wait for the beats of up to seven
+bursts ahead of it, a skew of at most 7 x 128 = 896 cycles that is paid once
+in a busy period. The 288 bursts of 384,000 cycles therefore need at most
+36 x 10,550 + 896 = 380,696 cycles.
 
 The bound covers a burst as well. When all 96 channels close intervals with
 ``SHAPE`` in one block, the 192 records reach the ring at the loop unit's pace
-(at least 110 cycles a dump in the tests) and the FIFO holds all of them,
-whatever the bus latency, when it was empty before. Repeated every 384,000
-cycles with the strobe in the same block, this is the case above, so the same
-10,400 cycles hold. With the 96-record FIFO of version 1.0 such a burst would
-have lost records unless responses came within about 1,800 cycles.
+and the FIFO holds all of them, whatever the bus latency, when it was empty
+before. Repeated every 384,000 cycles with the strobe in the same block, this
+is the case above, so the same 10,400 cycles hold.
 
 Dumps reach the ring writer at the loop unit's pace, and the dump rate check
 of the commands keeps the channels' combined rate within it. A dump that

@@ -84,7 +84,9 @@ package csl_pkg;
 
   // Shape taps: offsets in 1/32 chip within +/-48 of the prompt
   localparam int unsigned CSL_SHAPE_TAPS = 8;
-  localparam int unsigned CSL_SHAPE_OFFSET_W = 7;
+  localparam int unsigned CSL_SHAPE_OFFSET_W = 8;
+  // Low boundary bits that pair a shape entry with its dump
+  localparam int unsigned CSL_SHAPE_TAG_W = 16;
   localparam int unsigned CSL_SHAPE_STEP_W = 6;
   localparam int unsigned CSL_SHAPE_SPAN = 48;
   localparam int unsigned CSL_SHAPE_STEP_MAX = 32;
@@ -499,6 +501,7 @@ package csl_pkg;
   typedef struct packed {
     logic [CSL_CHANNEL_W-1:0]             channel;
     logic [CSL_GENERATION_W-1:0]          generation;
+    logic [CSL_SHAPE_TAG_W-1:0]           boundary_tag;
     logic                                 setup_version;
     logic                                 partial;
     logic [CSL_SHAPE_TAPS-1:0]            saturated;

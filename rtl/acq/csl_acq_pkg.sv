@@ -127,6 +127,7 @@ package csl_acq_pkg;
     logic                       one_bit;
     csl_loop_cfg_t              loop_cfg;
     logic [CSL_SYNC_CFG_W-1:0]  sync_cfg;
+    csl_shape_setup_t           shape;
   } csl_acq_template_t;
 
   typedef struct packed {

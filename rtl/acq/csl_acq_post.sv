@@ -490,6 +490,7 @@ module csl_acq_post
     command.image.setup.slot.one_bit           = regs_post_template.one_bit;
     command.image.setup.loop_cfg               = regs_post_template.loop_cfg;
     command.image.setup.sync_cfg               = regs_post_template.sync_cfg;
+    command.image.setup.slot.shape             = regs_post_template.shape;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

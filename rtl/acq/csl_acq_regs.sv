@@ -65,6 +65,7 @@ module csl_acq_regs
   localparam logic [5:0] ADDR_RES_FLOOR_HI = 6'h30;
   localparam logic [5:0] ADDR_RES_CAPTURE = 6'h31;
   localparam logic [5:0] ADDR_RES_SEARCH = 6'h32;
+  localparam logic [5:0] ADDR_HO_SHAPE = 6'h33;
   localparam logic [5:0] ADDR_RES_PEAK = 6'h34;
   localparam logic [5:0] ADDR_RES_HO_BLOCK_LO = 6'h3C;
   localparam logic [5:0] ADDR_RES_HO_BLOCK_HI = 6'h3D;
@@ -205,7 +206,6 @@ module csl_acq_regs
             ADDR_RES_FLOOR_HI, ADDR_RES_CAPTURE, ADDR_RES_SEARCH, ADDR_RES_HO_BLOCK_LO,
             ADDR_RES_HO_BLOCK_HI, ADDR_RES_HO_CHIP, ADDR_RES_HO_FRAC:
         read_only = 1'b1;
-        6'h33: known = 1'b0;
         default: begin
           if (word >= ADDR_RES_PEAK && word < ADDR_RES_HO_BLOCK_LO) read_only = 1'b1;
         end
@@ -305,6 +305,11 @@ module csl_acq_regs
             template.one_bit         <= wdata[16];
           end
           ADDR_SYNC:         template.sync_cfg <= wdata[CSL_SYNC_CFG_W-1:0];
+          ADDR_HO_SHAPE: begin
+            template.shape.enable <= wdata[0];
+            template.shape.first  <= wdata[8+:CSL_SHAPE_OFFSET_W];
+            template.shape.step   <= wdata[16+:CSL_SHAPE_STEP_W];
+          end
           default:           ;
         endcase
       end
@@ -431,6 +436,11 @@ module csl_acq_regs
           rdata[16]    = template.one_bit;
         end
         ADDR_SYNC:            rdata = 32'(template.sync_cfg);
+        ADDR_HO_SHAPE: begin
+          rdata[0]                      = template.shape.enable;
+          rdata[8+:CSL_SHAPE_OFFSET_W]  = template.shape.first;
+          rdata[16+:CSL_SHAPE_STEP_W]   = template.shape.step;
+        end
         ADDR_RES_STATUS: begin
           rdata[0]     = result.detected;
           rdata[1]     = result.saturated;
