@@ -662,6 +662,60 @@ in the simulator, and the longer closed-loop runs take more, so they run in
        10 ms capture searched in five 500 Hz bins with every result register
        against the model, and a handover with a 2,400-block period tracked
        for two code periods
+   * - ``shape_corners``
+     - ``ST_SHAPE`` refused with ``BAD_FIELD`` at a start for ``FIRST`` +48,
+       -49 and -100 (which reads +28 in seven bits), ``STEP`` 0, 14, 32 and
+       33, and ``FIRST`` -42 with ``STEP`` 13. Taps at -48 to -41, -43 to +48,
+       +41 to +48 and -48 to +43 accepted and run, ``STEP`` 0 and ``FIRST``
+       +127 accepted with the taps off. Commits refused for an illegal
+       ``ST_SHAPE`` they name and accepted when they do not name it, and a
+       commit of ``STEP`` 0 with the taps off. ``VERSION``, ``CONFIG``, the
+       ``ST_SHAPE`` and ``ST_MASK`` read-back
+   * - ``shape_tap_match``
+     - Taps on the offsets of VL, L, P, E and VE (spacings 1/32 to 1/2 chip,
+       2-bit and 1-bit, ``sum_shift`` 0 to 2) equal to those correlators'
+       sums in every record, with no ``TAP_SAT`` and no ``PARTIAL``
+   * - ``shape_codes``
+     - Taps on a BOC(1,1) memory code with a pilot and a data code, on the
+       L2C multiplexed pilot (CL chips only, with the epoch cut to 2,046
+       chips so that it closes within the test) and on the L5 Q5 pilot with
+       NH20, at the fast code clock
+   * - ``shape_epoch_split``
+     - Epochs on samples 0, 5, 15 and 1 of a block, alternating with 8, 13, 7
+       and 9, so every interval with taps is split inside a block or closes
+       with an empty segment
+   * - ``shape_preshift``
+     - 1- and 7-epoch intervals at ``sum_shift`` 0, 1 and 2 on a strong
+       signal, so the taps' rounding half to even is compared with the model
+   * - ``shape_commit``
+     - The taps enabled, changed, kept through a frequency commit, disabled
+       and enabled again together with a frequency, by commits on a 1-epoch
+       channel, and changed and disabled on a 3-epoch channel. ``PARTIAL``
+       must be set on exactly the intervals that a commit naming
+       ``ST_SHAPE`` split, and no shape record follows a dump closed with
+       the taps off
+   * - ``shape_lifecycle``
+     - A stop with the taps on gives one ``LAST`` dump and its shape record,
+       an abort mid-interval and an abort while armed give none, and
+       restarts with other taps and with the taps off carry only the new
+       setup
+   * - ``shape_96``
+     - All 96 channels with taps on (every legal ``STEP`` from 1 to 13 and
+       ``FIRST`` across its range), 1- and 2-epoch intervals, 1-bit and
+       2-bit, every context compared through its pairs, no ring record
+       dropped
+   * - ``shape_handover``
+     - An acquisition handover start while the host's ``ST_SHAPE`` holds
+       enabled taps, then a commit that enables taps on the handed-over
+       channel, with one ``PARTIAL`` record after it. The model starts a
+       handover with the taps off, because the handover template holds no
+       tap setup (see the known issues)
+   * - ``shape_20ms`` (long)
+     - 20 ms of records with the taps on, bit for bit: C/A on a hard-limited
+       input at 1, 7, 14 and 20 ms intervals with ``sum_shift`` 0, 0, 1 and
+       2, a 20 ms interval at ``sum_shift`` 0 whose taps near the prompt
+       saturate while those over a chip away do not, and L5 and L2C
+       channels at their nominal code clocks
 
 The dump rate check refuses intervals below 2,176 samples. The fast code
 clock (2,728 samples an epoch) passes with 1-epoch intervals, but shorter

@@ -53,6 +53,7 @@ uint32_t rw_mask(uint16_t offset) {
     case kHoCorr: return 0x1F1Fu;
     case kHoInterval: return 0x0001331Fu;
     case kHoSync: return 0xFFFFu;
+    case kHoShape: return 0x003FFF01u;
     default: return 0;
   }
 }
@@ -149,6 +150,7 @@ bool AcqModel::write(uint16_t offset, uint32_t data) {
     case kHoCorr: templ_.corr = data; break;
     case kHoInterval: templ_.interval = data; break;
     case kHoSync: templ_.sync = data; break;
+    case kHoShape: templ_.shape = data; break;
     default: return true;
   }
   return false;
@@ -225,6 +227,7 @@ bool AcqModel::read(uint16_t offset, uint32_t &data) {
       case kHoCorr: data = templ_.corr; break;
       case kHoInterval: data = templ_.interval; break;
       case kHoSync: data = templ_.sync; break;
+      case kHoShape: data = templ_.shape; break;
       default: return true;
     }
   }

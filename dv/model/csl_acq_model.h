@@ -46,6 +46,7 @@ constexpr uint16_t kResFloorLo = 0xBC;
 constexpr uint16_t kResFloorHi = 0xC0;
 constexpr uint16_t kResCaptureCycles = 0xC4;
 constexpr uint16_t kResSearchCycles = 0xC8;
+constexpr uint16_t kHoShape = 0xCC;
 constexpr uint16_t kResPeakCell = 0xD0;  // + 8 k
 constexpr uint16_t kResPeakPower = 0xD4;
 constexpr uint16_t kResHoBlockLo = 0xF0;
@@ -136,6 +137,7 @@ struct AcqTemplate {
   std::array<uint32_t, 4> sec_pilot{};
   std::array<uint32_t, 4> sec_data{};
   std::array<uint32_t, 8> loop{};
+  uint32_t shape = 0;  // ST_SHAPE word of the handover start
 };
 
 // The start command that a handover posts

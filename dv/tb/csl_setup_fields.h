@@ -13,7 +13,7 @@ struct SetupField {
 // The slot part, then the loop and dump-side words
 inline const std::vector<SetupField> &setup_fields() {
   static const std::vector<SetupField> fields = {
-      {"shape.enable", 1},    {"shape.first", 7},        {"shape.step", 6},
+      {"shape.enable", 1},    {"shape.first", 8},        {"shape.step", 6},
       {"lfsr1.taps", 27},     {"lfsr1.init", 27},        {"lfsr1.mask_pilot", 27},
       {"lfsr1.mask_data", 27}, {"lfsr1.short_len", 20},  {"lfsr1.stages", 5},
       {"lfsr1.galois", 1},    {"lfsr1.epoch_reset", 1},  {"lfsr0.taps", 27},

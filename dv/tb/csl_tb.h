@@ -263,10 +263,15 @@ class RingReader {
   bool skip_unmatched = false;
   // Shape records read from the dump ring
   uint64_t shape_records = 0;
+  // With keep_expected set, every model record in ring order as it leaves
+  // the model's queue, read or not
+  bool keep_expected = false;
+  std::vector<csl::Record> expected;
 
  private:
   void poll();
   void check_pair(const csl::Record &got);
+  void take_front(std::deque<csl::Record> &queue);
   bool pair_open_ = false;
   uint32_t pair_seq_ = 0;
   uint8_t pair_head_[4]{};

@@ -71,6 +71,11 @@ std::string hex(const uint8_t *bytes) {
 
 }  // namespace
 
+void RingReader::take_front(std::deque<csl::Record> &queue) {
+  if (keep_expected) expected.push_back(queue.front());
+  queue.pop_front();
+}
+
 std::deque<csl::Record> &RingReader::model_records() {
   return ring_ == 0 ? h_.model.dump_records : h_.model.meas_records;
 }
@@ -230,7 +235,7 @@ bool RingReader::match(const csl::Record &got) {
   auto &queue = model_records();
   // Records of an earlier enable, or made while the ring was off, were dropped
   while (!queue.empty() && (stale_ > 0 || !queue.front().ring_enabled)) {
-    queue.pop_front();
+    take_front(queue);
     if (stale_ > 0) --stale_;
     ++gaps;
   }
@@ -256,7 +261,7 @@ bool RingReader::match(const csl::Record &got) {
     return match_lossy(got);
   }
   while (!queue.empty() && le32(queue.front().bytes + 4) < seq) {
-    queue.pop_front();
+    take_front(queue);
     ++gaps;
   }
   last_seq_ = seq;
@@ -286,7 +291,7 @@ bool RingReader::match(const csl::Record &got) {
       std::printf("  model %s\n", hex(want.bytes).c_str());
     }
   }
-  queue.pop_front();
+  take_front(queue);
   return first < 0;
 }
 
@@ -318,7 +323,7 @@ bool RingReader::match_lossy(const csl::Record &got) {
         std::printf("  model %s\n", hex(want.bytes).c_str());
       }
     }
-    queue.pop_front();
+    take_front(queue);
     return first < 0;
   }
 
@@ -340,7 +345,7 @@ bool RingReader::match_lossy(const csl::Record &got) {
   // with their dumps
   for (size_t n = 0; n < at; ++n) {
     if (queue.front().bytes[0] == csl::kShapeRecordType) {
-      queue.pop_front();
+      take_front(queue);
       continue;
     }
     const int lost = queue.front().bytes[1] & 0x7F;
@@ -349,7 +354,7 @@ bool RingReader::match_lossy(const csl::Record &got) {
     gap_due_[lost] = true;
     diverged_[lost] = true;
     ++queue_drops;
-    queue.pop_front();
+    take_front(queue);
   }
 
   const csl::Record &want = queue.front();
@@ -372,7 +377,7 @@ bool RingReader::match_lossy(const csl::Record &got) {
     }
   }
   gap_due_[channel] = false;
-  queue.pop_front();
+  take_front(queue);
   return first < 0;
 }
 
@@ -434,7 +439,7 @@ void RingReader::drain(uint64_t quiet_cycles) {
            static_cast<unsigned long long>(trailing), drop_count);
   gaps += trailing;
   stale_ = 0;
-  queue.clear();
+  while (!queue.empty()) take_front(queue);
   active = true;
   next_poll_ = h_.cycle() + poll_interval;
 }

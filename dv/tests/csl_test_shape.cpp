@@ -52,9 +52,12 @@ struct Pair {
   csl::ShapeFields taps{};
 };
 
+// The records the checks read: the design's, then the model's
+const std::vector<csl::Record> *view = nullptr;
+
 std::vector<Pair> pairs_of(const Harness &h, int channel) {
   std::vector<Pair> pairs;
-  const auto &seen = h.dump.seen;
+  const auto &seen = view ? *view : h.dump.seen;
   for (size_t n = 0; n < seen.size(); ++n) {
     if (seen[n].bytes[0] != 0x01 || (seen[n].bytes[1] & 0x7F) != channel) continue;
     Pair pair;
@@ -66,6 +69,25 @@ std::vector<Pair> pairs_of(const Harness &h, int channel) {
     pairs.push_back(pair);
   }
   return pairs;
+}
+
+// Runs a test's record checks on the design's records and again on the
+// model's, so a check that the model fails shows a fault of the test or the
+// model rather than of the design
+template <typename Checks>
+void judge(Harness &h, Checks checks) {
+  h.note("record checks on the design's records");
+  view = &h.dump.seen;
+  checks();
+  h.note("record checks on the model's records");
+  view = &h.dump.expected;
+  checks();
+  view = nullptr;
+}
+
+void bring_up_shape(Harness &h, const BenchSetup &setup = BenchSetup()) {
+  h.dump.keep_expected = true;
+  bring_up_shape(h, setup);
 }
 
 // Every dump of the channel carries SHAPE with this tap setup, and its shape
@@ -103,14 +125,9 @@ int commit(Harness &h, int channel, Image image, uint32_t mask) {
   return h.command(channel, OP_COMMIT);
 }
 
-// Shape records the model made, so a test can tell that its scenario ran
-int model_partials(const Harness &h, int channel) {
+int partial_count(const Harness &h, int channel) {
   int count = 0;
-  for (const auto &record : h.dump.seen) {
-    if (record.bytes[0] == csl::kShapeRecordType && (record.bytes[1] & 0x7F) == channel) {
-      count += record.shape().partial;
-    }
-  }
+  for (const Pair &pair : pairs_of(h, channel)) count += pair.has_taps && pair.taps.partial;
   return count;
 }
 
@@ -119,7 +136,7 @@ int model_partials(const Harness &h, int channel) {
 // Field corners of ST_SHAPE at a start and at a commit, and taps run to the
 // edge of the span
 CSL_TEST(shape_corners, 450000) {
-  bring_up(h);
+  bring_up_shape(h);
   h.read(reg::VERSION);
   h.read(reg::CONFIG);
   h.write(reg::ST_SHAPE, 0xFFFFFFFF);
@@ -192,20 +209,22 @@ CSL_TEST(shape_corners, 450000) {
   h.run(5 * kEpochCycles);
   finish(h);
 
-  expect_taps(h, 1, -48, 1, 5);
-  expect_taps(h, 2, -43, 13, 5);
-  expect_taps(h, 5, 41, 1, 5);
-  expect_taps(h, 6, -48, 13, 5);
-  expect_no_taps(h, 4, 5);
-  expect_no_taps(h, 7, 5);
-  const auto three = pairs_of(h, 3);
-  h.check(!three.empty() && three.front().has_taps && !three.back().has_taps,
-          "channel 3: the taps did not run from the start and stop after the commit");
+  judge(h, [&] {
+    expect_taps(h, 1, -48, 1, 5);
+    expect_taps(h, 2, -43, 13, 5);
+    expect_taps(h, 5, 41, 1, 5);
+    expect_taps(h, 6, -48, 13, 5);
+    expect_no_taps(h, 4, 5);
+    expect_no_taps(h, 7, 5);
+    const auto three = pairs_of(h, 3);
+    h.check(!three.empty() && three.front().has_taps && !three.back().has_taps,
+            "channel 3: the taps did not run from the start and stop after the commit");
+  });
 }
 
 // Taps on the offsets of VL, L, P, E and VE sum exactly as those correlators
 CSL_TEST(shape_tap_match, 400000) {
-  bring_up(h);
+  bring_up_shape(h);
   Composite signal(h.options.seed ^ 0x7E, 2.0);
   Component sat = fast_ca(h, 11, 3.0, -2200.0);
   signal.add(sat);
@@ -236,35 +255,37 @@ CSL_TEST(shape_tap_match, 400000) {
   h.run(9 * kEpochCycles);
   finish(h);
 
-  for (int channel = 0; channel < 4; ++channel) {
-    const auto &test = cases[channel];
-    const int offsets[5] = {test.very_early, test.early, 0, -test.early, -test.very_early};
-    const auto pairs = pairs_of(h, channel);
-    h.check(pairs.size() >= 3, "channel %d: %zu dumps", channel, pairs.size());
-    for (const Pair &pair : pairs) {
-      if (!h.check(pair.has_taps, "channel %d seq %u has no shape record", channel, pair.dump.seq)) continue;
-      for (int tap = 0; tap < csl::kShapeTaps; ++tap) {
-        const int offset = -2 * test.step + tap * test.step;
-        for (int c = kVe; c <= kVl; ++c) {
-          if (offset != offsets[c]) continue;
-          for (int part = 0; part < 2; ++part) {
-            h.check(pair.taps.sums[tap][part] == pair.dump.sums[c][part],
-                    "channel %d seq %u: tap %d %c sum %d, correlator %d sum %d", channel, pair.dump.seq, tap,
-                    part ? 'Q' : 'I', pair.taps.sums[tap][part], c, pair.dump.sums[c][part]);
+  judge(h, [&] {
+    for (int channel = 0; channel < 4; ++channel) {
+      const auto &test = cases[channel];
+      const int offsets[5] = {test.very_early, test.early, 0, -test.early, -test.very_early};
+      const auto pairs = pairs_of(h, channel);
+      h.check(pairs.size() >= 3, "channel %d: %zu dumps", channel, pairs.size());
+      for (const Pair &pair : pairs) {
+        if (!h.check(pair.has_taps, "channel %d seq %u has no shape record", channel, pair.dump.seq)) continue;
+        for (int tap = 0; tap < csl::kShapeTaps; ++tap) {
+          const int offset = -2 * test.step + tap * test.step;
+          for (int c = kVe; c <= kVl; ++c) {
+            if (offset != offsets[c]) continue;
+            for (int part = 0; part < 2; ++part) {
+              h.check(pair.taps.sums[tap][part] == pair.dump.sums[c][part],
+                      "channel %d seq %u: tap %d %c sum %d, correlator %d sum %d", channel, pair.dump.seq, tap,
+                      part ? 'Q' : 'I', pair.taps.sums[tap][part], c, pair.dump.sums[c][part]);
+            }
           }
         }
+        h.check(pair.taps.tap_saturated == 0 && !pair.taps.partial, "channel %d seq %u: TAP_SAT 0x%02x PARTIAL %d",
+                channel, pair.dump.seq, pair.taps.tap_saturated, pair.taps.partial);
       }
-      h.check(pair.taps.tap_saturated == 0 && !pair.taps.partial, "channel %d seq %u: TAP_SAT 0x%02x PARTIAL %d",
-              channel, pair.dump.seq, pair.taps.tap_saturated, pair.taps.partial);
     }
-  }
+  });
 }
 
 // BOC(1,1) memory code, the L2C multiplexed pilot and L5 with taps
 CSL_TEST(shape_codes, 450000) {
   BenchSetup setup;
   setup.meas_ring = false;
-  bring_up(h, setup);
+  bring_up_shape(h, setup);
   LibrarySource library(h.options.seed ^ 0xB0C);
   auto &generator = library.generator;
   generator.sigma = 1.0;
@@ -318,16 +339,18 @@ CSL_TEST(shape_codes, 450000) {
   h.run(300000);
   finish(h);
 
-  const size_t least[6] = {2, 2, 4, 4, 1, 1};
-  for (int channel = 0; channel < 6; ++channel) {
-    const csl::ShapeSetup shape = csl::ShapeSetup::decode(taps[channel]);
-    expect_taps(h, channel, shape.first, shape.step, least[channel]);
-  }
+  judge(h, [&] {
+    const size_t least[6] = {2, 2, 4, 4, 1, 1};
+    for (int channel = 0; channel < 6; ++channel) {
+      const csl::ShapeSetup shape = csl::ShapeSetup::decode(taps[channel]);
+      expect_taps(h, channel, shape.first, shape.step, least[channel]);
+    }
+  });
 }
 
 // Epochs inside a block and on sample 0, where the closing segment is empty
 CSL_TEST(shape_epoch_split, 350000) {
-  bring_up(h);
+  bring_up_shape(h);
   Composite signal(h.options.seed ^ 0xE9, 2.0);
   const int first_samples[4] = {0, 5, 15, 1};
   const uint64_t start = block_ahead(h, 40);
@@ -347,24 +370,26 @@ CSL_TEST(shape_epoch_split, 350000) {
   h.run(6 * kEpochCycles);
   finish(h);
 
-  for (int channel = 0; channel < 4; ++channel) {
-    const auto pairs = pairs_of(h, channel);
-    const csl::ShapeSetup shape = csl::ShapeSetup::decode(images[channel].shape);
-    expect_taps(h, channel, shape.first, shape.step, 5);
-    // 2,728 samples an epoch, so the epoch sample alternates by 8
-    for (const Pair &pair : pairs) {
-      const int sample = static_cast<int>(pair.dump.boundary % 16);
-      h.check(sample % 8 == first_samples[channel] % 8, "channel %d: boundary on sample %d, expected %d or %d",
-              channel, sample, first_samples[channel] % 8, first_samples[channel] % 8 + 8);
+  judge(h, [&] {
+    for (int channel = 0; channel < 4; ++channel) {
+      const auto pairs = pairs_of(h, channel);
+      const csl::ShapeSetup shape = csl::ShapeSetup::decode(images[channel].shape);
+      expect_taps(h, channel, shape.first, shape.step, 5);
+      // 2,728 samples an epoch, so the epoch sample alternates by 8
+      for (const Pair &pair : pairs) {
+        const int sample = static_cast<int>(pair.dump.boundary % 16);
+        h.check(sample % 8 == first_samples[channel] % 8, "channel %d: boundary on sample %d, expected %d or %d",
+                channel, sample, first_samples[channel] % 8, first_samples[channel] % 8 + 8);
+      }
     }
-  }
+  });
 }
 
 // Pre-shift at 1 and 7 epochs with every sum_shift on a strong signal
 CSL_TEST(shape_preshift, 400000) {
   BenchSetup setup;
   setup.meas_ring = false;
-  bring_up(h, setup);
+  bring_up_shape(h, setup);
   Composite signal(h.options.seed ^ 0x9F, 1.0);
   Component sat = fast_ca(h, 30, 6.0, 350.0);
   signal.add(sat);
@@ -384,13 +409,15 @@ CSL_TEST(shape_preshift, 400000) {
   h.run(8 * kEpochCycles + 20000);
   finish(h);
 
-  for (int channel = 0; channel < 5; ++channel) expect_taps(h, channel, -21, 6, cases[channel].epochs == 1 ? 7 : 1);
+  judge(h, [&] {
+    for (int channel = 0; channel < 5; ++channel) expect_taps(h, channel, -21, 6, cases[channel].epochs == 1 ? 7 : 1);
+  });
 }
 
 // Taps enabled, changed and disabled by commits, with PARTIAL on the
 // interval that each commit splits
 CSL_TEST(shape_commit, 550000) {
-  bring_up(h);
+  bring_up_shape(h);
   Composite signal(h.options.seed ^ 0xC0, 2.0);
   Component sat = fast_ca(h, 14, 2.5, 2500.0);
   signal.add(sat);
@@ -430,31 +457,33 @@ CSL_TEST(shape_commit, 550000) {
   h.run(3 * kEpochCycles);
   finish(h);
 
-  // Channel 0: off, enabled (PARTIAL), changed (PARTIAL), frequency, off, enabled with the frequency (PARTIAL)
-  const auto pairs = pairs_of(h, 0);
-  int partials = 0;
-  int off_after_on = 0;
-  bool seen_on = false;
-  for (const Pair &pair : pairs) {
-    if (pair.has_taps) {
-      seen_on = true;
-      partials += pair.taps.partial;
-      h.check(pair.dump.shape, "channel 0 seq %u: shape record after a dump without SHAPE", pair.dump.seq);
-    } else if (seen_on) {
-      ++off_after_on;
+  judge(h, [&] {
+    // Channel 0: off, enabled (PARTIAL), changed (PARTIAL), frequency, off, enabled with the frequency (PARTIAL)
+    const auto pairs = pairs_of(h, 0);
+    int partials = 0;
+    int off_after_on = 0;
+    bool seen_on = false;
+    for (const Pair &pair : pairs) {
+      if (pair.has_taps) {
+        seen_on = true;
+        partials += pair.taps.partial;
+        h.check(pair.dump.shape, "channel 0 seq %u: shape record after a dump without SHAPE", pair.dump.seq);
+      } else if (seen_on) {
+        ++off_after_on;
+      }
     }
-  }
-  h.check(!pairs.empty() && !pairs.front().has_taps, "channel 0: the first dump has a shape record");
-  h.check(partials == 3, "channel 0: %d shape records with PARTIAL, 3 expected", partials);
-  h.check(off_after_on >= 1, "channel 0: no dump without SHAPE after the disabling commit");
-  h.check(!pairs.empty() && pairs.back().has_taps && pairs.back().taps.first == 3 && pairs.back().taps.step == 2,
-          "channel 0: the last dump does not carry the last tap setup");
-  h.check(model_partials(h, 1) == 1, "channel 1: %d shape records with PARTIAL, 1 expected", model_partials(h, 1));
+    h.check(!pairs.empty() && !pairs.front().has_taps, "channel 0: the first dump has a shape record");
+    h.check(partials == 3, "channel 0: %d shape records with PARTIAL, 3 expected", partials);
+    h.check(off_after_on >= 1, "channel 0: no dump without SHAPE after the disabling commit");
+    h.check(!pairs.empty() && pairs.back().has_taps && pairs.back().taps.first == 3 && pairs.back().taps.step == 2,
+            "channel 0: the last dump does not carry the last tap setup");
+    h.check(partial_count(h, 1) == 1, "channel 1: %d shape records with PARTIAL, 1 expected", partial_count(h, 1));
+  });
 }
 
 // Start, stop and abort with the taps on, and the LAST dump's shape record
 CSL_TEST(shape_lifecycle, 450000) {
-  bring_up(h);
+  bring_up_shape(h);
   Composite signal(h.options.seed ^ 0x1F, 2.0);
   Component sat = fast_ca(h, 5, 2.0, -900.0);
   signal.add(sat);
@@ -491,21 +520,23 @@ CSL_TEST(shape_lifecycle, 450000) {
   h.run(kEpochCycles);
   finish(h);
 
-  const auto zero = pairs_of(h, 0);
-  int last_with_taps = 0;
-  for (const Pair &pair : zero) last_with_taps += pair.dump.last && pair.has_taps;
-  h.check(last_with_taps == 1, "channel 0: %d LAST dumps with a shape record, 1 expected", last_with_taps);
-  h.check(!zero.empty() && !zero.back().has_taps, "channel 0: the restart without taps still has shape records");
-  const auto one = pairs_of(h, 1);
-  int new_setup = 0;
-  for (const Pair &pair : one) {
-    h.check(pair.has_taps, "channel 1 seq %u without a shape record", pair.dump.seq);
-    new_setup += pair.has_taps && pair.taps.first == 0 && pair.taps.step == 6;
-  }
-  h.check(new_setup >= 2, "channel 1: %d shape records of the restart", new_setup);
-  const auto two = pairs_of(h, 2);
-  h.check(!two.empty() && two.back().dump.last && two.back().has_taps, "channel 2: the stop gave no LAST pair");
-  h.check(pairs_of(h, 3).empty(), "channel 3 dumped after its abort");
+  judge(h, [&] {
+    const auto zero = pairs_of(h, 0);
+    int last_with_taps = 0;
+    for (const Pair &pair : zero) last_with_taps += pair.dump.last && pair.has_taps;
+    h.check(last_with_taps == 1, "channel 0: %d LAST dumps with a shape record, 1 expected", last_with_taps);
+    h.check(!zero.empty() && !zero.back().has_taps, "channel 0: the restart without taps still has shape records");
+    const auto one = pairs_of(h, 1);
+    int new_setup = 0;
+    for (const Pair &pair : one) {
+      h.check(pair.has_taps, "channel 1 seq %u without a shape record", pair.dump.seq);
+      new_setup += pair.has_taps && pair.taps.first == 0 && pair.taps.step == 6;
+    }
+    h.check(new_setup >= 2, "channel 1: %d shape records of the restart", new_setup);
+    const auto two = pairs_of(h, 2);
+    h.check(!two.empty() && two.back().dump.last && two.back().has_taps, "channel 2: the stop gave no LAST pair");
+    h.check(pairs_of(h, 3).empty(), "channel 3 dumped after its abort");
+  });
 }
 
 // All 96 channels with taps on, every context compared through its pairs
@@ -513,7 +544,7 @@ CSL_TEST(shape_96, 500000) {
   BenchSetup setup;
   setup.dump_log2 = 12;
   setup.meas_ring = false;
-  bring_up(h, setup);
+  bring_up_shape(h, setup);
   Composite signal(h.options.seed ^ 0x96, 2.0);
   std::vector<Component> sats;
   for (int prn = 1; prn <= 6; ++prn) {
@@ -538,12 +569,14 @@ CSL_TEST(shape_96, 500000) {
   h.run(5 * kEpochCycles);
   finish(h);
 
-  h.check(h.dump.drop_count == 0, "%u dump ring records dropped", h.dump.drop_count);
-  for (int channel = 0; channel < kChannels; ++channel) {
-    const csl::ShapeSetup shape = csl::ShapeSetup::decode(words[channel]);
-    expect_taps(h, channel, shape.first, shape.step, 2);
-  }
-  h.note("%llu shape records", static_cast<unsigned long long>(h.dump.shape_records));
+  judge(h, [&] {
+    h.check(h.dump.drop_count == 0, "%u dump ring records dropped", h.dump.drop_count);
+    for (int channel = 0; channel < kChannels; ++channel) {
+      const csl::ShapeSetup shape = csl::ShapeSetup::decode(words[channel]);
+      expect_taps(h, channel, shape.first, shape.step, 2);
+    }
+    h.note("%llu shape records", static_cast<unsigned long long>(h.dump.shape_records));
+  });
 }
 
 namespace {
@@ -637,7 +670,10 @@ class Handover {
     h_.model.acq_done(h_.position_at(h_.cycle()));
     h_.write(reg::IRQ_STATUS, IRQ_ACQ_DONE);
 
-    const uint64_t s0 = raw(window(acq::kResSnapLo)) | (static_cast<uint64_t>(raw(window(acq::kResSnapHi))) << 32);
+    uint64_t s0 = 0;
+    if (job.new_snapshot) {
+      s0 = raw(window(acq::kResSnapLo)) | (static_cast<uint64_t>(raw(window(acq::kResSnapHi))) << 32);
+    }
     auto samples = [this](uint64_t n) {
       if (n >= conditioned_.size()) throw TestAbort{"acquisition input"};
       return conditioned_[n];
@@ -675,8 +711,7 @@ class Handover {
       throw TestAbort{"handover block"};
     }
 
-    // The handover image takes the job's code and the template, which has no
-    // tap setup, so the taps start disabled whatever ST_SHAPE holds
+    // The job's code and the template, taps included
     csl::Setup setup;
     for (int g = 0; g < 2; ++g) {
       setup.lfsr[g].taps = job.lfsr[g].taps;
@@ -701,10 +736,16 @@ class Handover {
     setup.sec_data_init = static_cast<uint8_t>((t.sec_ctrl >> 24) & 0x7F);
     for (size_t w = 0; w < setup.loop_cfg.size() && w < t.loop.size(); ++w) setup.loop_cfg[w] = t.loop[w];
     setup.sync_cfg = static_cast<uint16_t>(t.sync);
+    setup.shape = csl::ShapeSetup::decode(t.shape);
     const csl::Result outcome =
         h_.model.acq_start(static_cast<int>(job.channel), setup, start.block, start.carr_phase, start.carr_freq,
                            start.code_rate, start.code_chip, start.code_frac, h_.position_at(h_.cycle()));
-    result.handover = outcome == csl::Result::Accepted ? acq::kHandoverAccepted : acq::kHandoverRefused;
+    switch (outcome) {
+      case csl::Result::Accepted: result.handover = acq::kHandoverAccepted; break;
+      case csl::Result::Busy: result.handover = acq::kHandoverBusy; break;
+      case csl::Result::Late: result.handover = acq::kHandoverLate; break;
+      default: result.handover = acq::kHandoverRefused; break;
+    }
     result.posted = true;
     result.start = start;
   }
@@ -715,10 +756,12 @@ class Handover {
 
 }  // namespace
 
-// Acquisition handover start while the host's ST_SHAPE holds enabled taps,
-// then the taps enabled on the handed-over channel by a commit
-CSL_TEST(shape_handover, 900000) {
+// Acquisition handover starts with the template's taps: refused for an
+// illegal HO_SHAPE, then started with taps other than the host's ST_SHAPE,
+// and changed by a commit on the handed-over channel
+CSL_TEST(shape_handover, 1200000) {
   Handover bench(h);
+  h.dump.keep_expected = true;
   Composite composite(h.options.seed, 2.0);
   Component signal = fast_ca(h, 7, 1.0, kBinHz);
   composite.add(signal);
@@ -728,11 +771,22 @@ CSL_TEST(shape_handover, 900000) {
   host.shape = shape_word(true, -20, 5);
   host.interval = 1;
   h.stage(host, true);
+  h.write(window(acq::kHoShape), 0xFFFFFFFF);
+  h.read(window(acq::kHoShape));
 
   AcqJob job = ca_job(7, 3);
   job.handover = true;
+  job.channel = 6;
+  h.write(window(acq::kHoShape), shape_word(true, -42, 13));
+  AcqResult result = bench.run(job);
+  h.check(result.handover == acq::kHandoverRefused, "handover with a tap at +49: outcome %d, refused expected",
+          result.handover);
+  h.read(window(acq::kResStatus));
+
   job.channel = 5;
-  const AcqResult result = bench.run(job);
+  job.new_snapshot = false;
+  h.write(window(acq::kHoShape), shape_word(true, -48, 13));
+  result = bench.run(job);
   h.check(result.handover == acq::kHandoverAccepted, "handover outcome %d, the model expects it accepted",
           result.handover);
   wait_state(h, 5, STATE_RUNNING, 200000);
@@ -743,12 +797,17 @@ CSL_TEST(shape_handover, 900000) {
   h.run(4 * kEpochCycles);
   finish(h);
 
-  const auto pairs = pairs_of(h, 5);
-  h.check(pairs.size() >= 4, "%zu dumps of the handed-over channel", pairs.size());
-  h.check(!pairs.empty() && !pairs.front().has_taps, "the handover started the taps from ST_SHAPE");
-  h.check(!pairs.empty() && pairs.back().has_taps && pairs.back().taps.first == -32,
-          "the commit did not enable the taps");
-  h.check(model_partials(h, 5) == 1, "%d shape records with PARTIAL, 1 expected", model_partials(h, 5));
+  judge(h, [&] {
+    const auto pairs = pairs_of(h, 5);
+    h.check(pairs.size() >= 4, "%zu dumps of the handed-over channel", pairs.size());
+    h.check(!pairs.empty() && pairs.front().has_taps && pairs.front().taps.first == -48 &&
+                pairs.front().taps.step == 13,
+            "the handover did not start the template's taps");
+    h.check(!pairs.empty() && pairs.back().has_taps && pairs.back().taps.first == -32,
+            "the commit did not change the taps");
+    h.check(partial_count(h, 5) == 1, "%d shape records with PARTIAL, 1 expected", partial_count(h, 5));
+    h.check(pairs_of(h, 6).empty(), "the refused handover channel dumped");
+  });
 }
 
 // 20 ms of records with the taps on, bit for bit with the model: C/A at the
@@ -758,7 +817,7 @@ CSL_TEST(shape_20ms, 9500000) {
   BenchSetup setup;
   setup.meas_ring = false;
   setup.input = false;
-  bring_up(h, setup);
+  bring_up_shape(h, setup);
   const uint64_t start = 4;
 
   // Hard-limited C/A carrier, so the 20 ms sums at sum_shift 0 clip near the prompt
@@ -808,22 +867,24 @@ CSL_TEST(shape_20ms, 9500000) {
   h.run(21ull * 384000);
   finish(h);
 
-  for (int channel = 0; channel < 9; ++channel) {
-    const csl::ShapeSetup shape = csl::ShapeSetup::decode(channel < 5 ? cases[channel].shape
-                                                                      : shape_word(true, -48 + 3 * channel, 11));
-    expect_taps(h, channel, shape.first, shape.step, 1);
-  }
-  const auto clipped = pairs_of(h, 4);
-  bool near_saturated = false;
-  bool far_clear = false;
-  for (const Pair &pair : clipped) {
-    // Taps at -44 to +40: tap 4 (+4) sits on the prompt's peak, taps 0 and 7 over a chip off
-    near_saturated = near_saturated || ((pair.taps.tap_saturated >> 3) & 3) != 0;
-    far_clear = far_clear || (pair.taps.tap_saturated & 0x81) == 0;
-  }
-  h.check(near_saturated, "channel 4: no tap near the prompt saturated at sum_shift 0 over 20 ms");
-  h.check(far_clear, "channel 4: taps over a chip from the prompt saturated");
-  h.note("%llu shape records", static_cast<unsigned long long>(h.dump.shape_records));
+  judge(h, [&] {
+    for (int channel = 0; channel < 9; ++channel) {
+      const csl::ShapeSetup shape = csl::ShapeSetup::decode(channel < 5 ? cases[channel].shape
+                                                                        : shape_word(true, -48 + 3 * channel, 11));
+      expect_taps(h, channel, shape.first, shape.step, 1);
+    }
+    const auto clipped = pairs_of(h, 4);
+    bool near_saturated = false;
+    bool far_clear = false;
+    for (const Pair &pair : clipped) {
+      // Taps at -44 to +40: tap 4 (+4) sits on the prompt's peak, taps 0 and 7 over a chip off
+      near_saturated = near_saturated || ((pair.taps.tap_saturated >> 3) & 3) != 0;
+      far_clear = far_clear || (pair.taps.tap_saturated & 0x81) == 0;
+    }
+    h.check(near_saturated, "channel 4: no tap near the prompt saturated at sum_shift 0 over 20 ms");
+    h.check(far_clear, "channel 4: taps over a chip from the prompt saturated");
+    h.note("%llu shape records", static_cast<unsigned long long>(h.dump.shape_records));
+  });
 }
 
 }  // namespace csl_tb
