@@ -25,7 +25,11 @@ with coverage counters for ``make coverage``, which CI runs. It holds:
   chosen response latency, and SLVERR or DECERR on chosen bursts;
 * ring readers that follow the pointer rules, move ``RD_PTR`` and compare
   every record byte for byte with the model's record of the same sequence
-  number, allowing gaps only as counted by ``DROP_COUNT``;
+  number, allowing gaps only as counted by ``DROP_COUNT``. The dump ring
+  reader also checks that a dump with ``SYNC_FLAGS.SHAPE`` is followed by a
+  shape record (TYPE 0x03) of its channel and generation with the next
+  ``SEQ``, that no shape record appears otherwise, and that ``WR_PTR`` never
+  stops between the two;
 * a cycle watchdog per test.
 
 The reference model (``dv/model``) takes the accepted samples and the host
@@ -42,7 +46,7 @@ memory codes, built from the LFSR definitions of :doc:`numerics`.
 
 The model and the harness know which units the design contains
 (``kBuiltUnits`` in ``dv/tb/csl_tb.h``, or ``+csl_units=plumbing,sync,...``
-on the command line). A unit that is absent answers SLVERR in its register
+on the command line, where ``shape`` stands for the shape taps). A unit that is absent answers SLVERR in its register
 window and leaves its record fields 0, and the model predicts exactly that.
 Behind the dump queue the model runs its own dump-side model and the loop
 unit's model on every dump and marker in queue order, and applies their posts
@@ -662,6 +666,14 @@ in the simulator, and the longer closed-loop runs take more, so they run in
        10 ms capture searched in five 500 Hz bins with every result register
        against the model, and a handover with a 2,400-block period tracked
        for two code periods
+   * - ``shape_corners``, ``shape_tap_match``, ``shape_codes``,
+       ``shape_epoch_split``, ``shape_preshift``, ``shape_commit``,
+       ``shape_lifecycle``, ``shape_96``, ``shape_handover``, ``shape_20ms``
+       (long)
+     - Every record is compared with the model by the ring reader. Each test's
+       own checks below then run twice, on the design's records and on the
+       model's, so a scenario that the model does not produce shows as a
+       fault of the test
    * - ``shape_corners``
      - ``ST_SHAPE`` refused with ``BAD_FIELD`` at a start for ``FIRST`` +48,
        -49 and -100 (which reads +28 in seven bits), ``STEP`` 0, 14, 32 and
@@ -705,11 +717,10 @@ in the simulator, and the longer closed-loop runs take more, so they run in
        2-bit, every context compared through its pairs, no ring record
        dropped
    * - ``shape_handover``
-     - An acquisition handover start while the host's ``ST_SHAPE`` holds
-       enabled taps, then a commit that enables taps on the handed-over
-       channel, with one ``PARTIAL`` record after it. The model starts a
-       handover with the taps off, because the handover template holds no
-       tap setup (see the known issues)
+     - A handover refused for a tap at +49 in ``HO_SHAPE``, then one that
+       starts with the template's taps while the host's ``ST_SHAPE`` holds
+       other taps, and a commit that changes them on the handed-over channel,
+       with one ``PARTIAL`` record after it
    * - ``shape_20ms`` (long)
      - 20 ms of records with the taps on, bit for bit: C/A on a hard-limited
        input at 1, 7, 14 and 20 ms intervals with ``sum_shift`` 0, 0, 1 and

@@ -87,7 +87,7 @@ void judge(Harness &h, Checks checks) {
 
 void bring_up_shape(Harness &h, const BenchSetup &setup = BenchSetup()) {
   h.dump.keep_expected = true;
-  bring_up_shape(h, setup);
+  bring_up(h, setup);
 }
 
 // Every dump of the channel carries SHAPE with this tap setup, and its shape
