@@ -301,7 +301,9 @@ CSL_TEST(shape_codes, 450000) {
   sat.pilot_phase = 0.25;
   sat.boc_log2 = 1;
   sat.code_rate = chip_rate;
-  sat.code_phase = 4000.5;
+  // Chip 4,032.5 at the start block, so the BOC channels arm within 60 chips
+  const uint64_t start = block_ahead(h, 40);
+  sat.code_phase = 4032.5 - std::fmod(0.375 * 16.0 * static_cast<double>(start), 4092.0);
   sat.doppler = 900.0;
   sat.cn0_dbhz = 55.0;
   generator.add(sat);
@@ -312,7 +314,6 @@ CSL_TEST(shape_codes, 450000) {
   const auto l5 = csl::codes::gps_l5(csl::codes::l5_xb_state(100), csl::codes::l5_xb_state(5000));
   const auto l2c = csl::codes::gps_l2c(0x0ABCDEF, 0x1234567);
 
-  const uint64_t start = block_ahead(h, 40);
   const uint32_t taps[6] = {shape_word(true, -24, 7), shape_word(true, -43, 13), shape_word(true, -48, 1),
                             shape_word(true, -7, 2),  shape_word(true, -48, 13), shape_word(true, 20, 4)};
   for (int channel = 0; channel < 6; ++channel) {
@@ -569,8 +570,9 @@ CSL_TEST(shape_96, 500000) {
   h.run(5 * kEpochCycles);
   finish(h);
 
+  h.check(h.dump.drop_count == 0, "%u dump ring records dropped", h.dump.drop_count);
+  h.read(reg::ERR_STATUS);
   judge(h, [&] {
-    h.check(h.dump.drop_count == 0, "%u dump ring records dropped", h.dump.drop_count);
     for (int channel = 0; channel < kChannels; ++channel) {
       const csl::ShapeSetup shape = csl::ShapeSetup::decode(words[channel]);
       expect_taps(h, channel, shape.first, shape.step, 2);
@@ -866,6 +868,7 @@ CSL_TEST(shape_20ms, 9500000) {
   // 20 ms and the boundary of the longest intervals
   h.run(21ull * 384000);
   finish(h);
+  h.read(reg::ERR_STATUS);
 
   judge(h, [&] {
     for (int channel = 0; channel < 9; ++channel) {
