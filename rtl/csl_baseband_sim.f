@@ -37,6 +37,7 @@ rtl/chk/csl_loop_order_chk.sv
 rtl/chk/csl_meas_buffer_chk.sv
 rtl/chk/csl_nco_chk.sv
 rtl/chk/csl_ring_order_chk.sv
+rtl/chk/csl_shape_fifo_chk.sv
 rtl/chk/csl_sync_chk.sv
 rtl/chk/csl_sync_order_chk.sv
 rtl/chk/csl_top_chk.sv

@@ -30,6 +30,7 @@ module csl_cmd_check_chk
   values_t next;
   logic    named;
   logic    rate_named;
+  logic    shape_named;
 
   // Values of the command's channel before and after the command
   /* verilator lint_off UNUSEDSIGNAL */
@@ -62,6 +63,8 @@ module csl_cmd_check_chk
          cmd.mask[CSL_FIELD_SYNC]));
     rate_named = (cmd.op == CSL_OP_START) || ((cmd.op == CSL_OP_COMMIT) &&
         (cmd.mask[CSL_FIELD_CODE_RATE] || cmd.mask[CSL_FIELD_INTERVAL]));
+    shape_named = (cmd.op == CSL_OP_START) ||
+        ((cmd.op == CSL_OP_COMMIT) && cmd.mask[CSL_FIELD_SHAPE]);
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -101,6 +104,17 @@ module csl_cmd_check_chk
         longint'(CSL_MIN_INTERVAL_SAMPLES) * longint'(value.code_rate);
   endfunction
 
+  // Every tap of an enabled setup within the span
+  function automatic logic shape_legal(csl_shape_setup_t shape);
+    int first;
+    int step;
+    first = int'($signed(shape.first));
+    step  = int'(shape.step);
+    return !shape.enable || ((step >= 1) && (step <= int'(CSL_SHAPE_STEP_MAX)) &&
+        (first >= -int'(CSL_SHAPE_SPAN)) &&
+        (first + (int'(CSL_SHAPE_TAPS) - 1) * step <= int'(CSL_SHAPE_SPAN)));
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The rate check takes its scale as a sum of two powers of two
@@ -130,6 +144,12 @@ module csl_cmd_check_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && (cmd_result == CSL_RESULT_TOO_FAST) |-> rate_named && !rate_slow(
       next
+  ));
+
+  accepted_shape_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_accepted && shape_named |-> shape_legal(
+      cmd.image.setup.slot.shape
   ));
 
 endmodule

@@ -105,6 +105,9 @@ module csl_commit_order_chk
       if (life_commit_mask[CSL_FIELD_SYNC]) begin
         last[life_commit_channel].sync_cfg <= life_commit_fields.sync_cfg;
       end
+      if (life_commit_mask[CSL_FIELD_SHAPE]) begin
+        last[life_commit_channel].shape <= life_commit_fields.shape;
+      end
     end
     if (sched_slot_valid && 32'(sched_slot_channel) < CSL_CHANNELS) begin
       expected <= last[sched_slot_channel];
@@ -130,6 +133,7 @@ module csl_commit_order_chk
           commit_slot_fields_s1.loop_cfg[word] == expected.loop_cfg[word];
     end
     field_match[CSL_FIELD_SYNC] = commit_slot_fields_s1.sync_cfg == expected.sync_cfg;
+    field_match[CSL_FIELD_SHAPE] = commit_slot_fields_s1.shape == expected.shape;
   end
 
   read_returns_last_commit :

@@ -78,12 +78,18 @@ module csl_cmd_check
   localparam int unsigned REM_STEPS = CSL_SEC_LEN_W;
   localparam int unsigned REM_W = 2 * CSL_SEC_LEN_W;
 
+  // Last tap offset, first + 7 x 63 at most
+  localparam int unsigned SHAPE_SUM_W = CSL_SHAPE_OFFSET_W + CSL_SHAPE_STEP_W;
+  localparam logic signed [SHAPE_SUM_W-1:0] SHAPE_HIGHEST = SHAPE_SUM_W'(CSL_SHAPE_SPAN);
+  localparam logic signed [SHAPE_SUM_W-1:0] SHAPE_LOWEST = -SHAPE_HIGHEST;
+
   // Image after the first stage
   typedef struct packed {
     logic                      rate_ok;
     logic                      offsets_ok;
     logic                      interval_ok;
     logic                      other_ok;
+    logic                      shape_ok;
     logic [CSL_INTERVAL_W-1:0] epochs;
     logic [RATE_LENGTH_W-1:0]  length;
     logic [RATE_NEED_W-1:0]    scaled_high;
@@ -106,6 +112,7 @@ module csl_cmd_check
     logic                      offsets_ok;
     logic                      interval_ok;
     logic                      other_ok;
+    logic                      shape_ok;
     logic [CSL_INTERVAL_W-1:0] epochs;
     logic [RATE_LENGTH_W-1:0]  length;
     logic [RATE_NEED_W-1:0]    need;
@@ -128,6 +135,7 @@ module csl_cmd_check
     logic                      rate_ok;
     logic                      offsets_ok;
     logic                      interval_ok;
+    logic                      shape_ok;
     logic [CSL_INTERVAL_W-1:0] epochs;
     logic [RATE_LENGTH_W-1:0]  length;
     logic [RATE_NEED_W-1:0]    need;
@@ -176,6 +184,20 @@ module csl_cmd_check
                                    logic [CSL_LFSR_STAGES_W-1:0] stages);
     return ((mask_pilot == '0) && (mask_data == '0)) ||
         ((stages >= CSL_LFSR_STAGES_W'(1)) && (stages <= CSL_LFSR_STAGES_W'(CSL_LFSR_W)));
+  endfunction
+
+  // Taps from first to first + 7 x step, all within the span. Disabled taps
+  // are not checked.
+  function automatic logic shape_ok(csl_shape_setup_t shape);
+    logic signed [SHAPE_SUM_W-1:0] first;
+    logic signed [SHAPE_SUM_W-1:0] reach;
+    logic signed [SHAPE_SUM_W-1:0] last;
+    first = {{(SHAPE_SUM_W - CSL_SHAPE_OFFSET_W) {shape.first[CSL_SHAPE_OFFSET_W-1]}}, shape.first};
+    reach = SHAPE_SUM_W'(shape.step) * SHAPE_SUM_W'(CSL_SHAPE_TAPS - 1);
+    last = first + reach;
+    return !shape.enable || ((shape.step >= CSL_SHAPE_STEP_W'(1)) &&
+        (shape.step <= CSL_SHAPE_STEP_W'(CSL_SHAPE_STEP_MAX)) && (first >= SHAPE_LOWEST) &&
+        (last <= SHAPE_HIGHEST));
   endfunction
 
   function automatic logic [RATE_NEED_W-1:0] rate_chips(logic [CSL_INTERVAL_W-1:0] epochs,
@@ -294,6 +316,7 @@ module csl_cmd_check
         lfsr_ok(setup.lfsr[0].mask_pilot, setup.lfsr[0].mask_data, setup.lfsr[0].stages) &&
         lfsr_ok(setup.lfsr[1].mask_pilot, setup.lfsr[1].mask_data, setup.lfsr[1].stages) &&
         (!setup.mux || ((setup.lfsr[0].mask_data == '0) && (setup.lfsr[1].mask_pilot == '0)));
+    view.shape_ok = shape_ok(setup.shape);
 
     // Rate check
     view.epochs = (setup.align == CSL_ALIGN_CODE) ? setup.interval_epochs : CSL_INTERVAL_W'(1);
@@ -335,6 +358,7 @@ module csl_cmd_check
     view.offsets_ok = first.offsets_ok;
     view.interval_ok = first.interval_ok;
     view.other_ok = first.other_ok;
+    view.shape_ok = first.shape_ok;
     view.epochs = first.epochs;
     view.length = first.length;
     view.chips = rate_chips(first.epochs, first.length);
@@ -367,6 +391,7 @@ module csl_cmd_check
     view.rate_ok = second.rate_ok;
     view.offsets_ok = second.offsets_ok;
     view.interval_ok = second.interval_ok;
+    view.shape_ok = second.shape_ok;
     view.epochs = second.epochs;
     view.length = second.length;
     view.need = second.need;
@@ -388,7 +413,7 @@ module csl_cmd_check
     view.epoch_ok = second.code_len >= CSL_CHIP_W'(second.epoch_need);
     follow = second.use_data ? second.data_follow : second.pilot_follow;
     view.start_ok = second.rate_ok && second.offsets_ok && second.interval_ok &&
-        second.other_ok && ((second.align != CSL_ALIGN_SECONDARY) || follow) &&
+        second.other_ok && second.shape_ok && ((second.align != CSL_ALIGN_SECONDARY) || follow) &&
         ((second.align == CSL_ALIGN_CODE) || view.epoch_ok);
     return view;
   endfunction
@@ -435,7 +460,8 @@ module csl_cmd_check
     named_sync = command.mask[CSL_FIELD_SYNC];
     limits_ok = (!named_rate || image.rate_ok) &&
         (!command.mask[CSL_FIELD_CORR] || image.offsets_ok) &&
-        (!named_interval || image.interval_ok);
+        (!named_interval || image.interval_ok) &&
+        (!command.mask[CSL_FIELD_SHAPE] || image.shape_ok);
     align = named_interval ? image.align : channel.align;
     use_data = named_sync ? image.use_data : channel.use_data;
     epoch_ok = named_rate ? (RATE_NEED_W'(channel.length) >= RATE_NEED_W'(image.epoch_need)) :

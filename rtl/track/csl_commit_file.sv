@@ -142,6 +142,20 @@ module csl_commit_file
       .rdata     (interval_rdata)
   );
 
+  // The tap setup shares the input mode's copy of the read address
+  csl_rf_1r1w #(
+      .WORDS(CSL_CHANNELS),
+      .WIDTH($bits(csl_shape_setup_t))
+  ) u_shape (
+      .clk       (clk),
+      .write     (group_write[CSL_FIELD_SHAPE]),
+      .write_addr(life_commit_channel),
+      .wdata     (life_commit_fields.shape),
+      .read      (sched_slot_valid),
+      .read_addr (sched_read_channel[4]),
+      .rdata     (commit_slot_fields_s1.shape)
+  );
+
   csl_rf_1r1w #(
       .WORDS(CSL_CHANNELS),
       .WIDTH(1)

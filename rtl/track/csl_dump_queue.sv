@@ -4,21 +4,28 @@
 // dump that enters carries the gap flag. Markers are never dropped: their
 // places are reserved at every accepted start and apply and freed when the
 // dump side takes the marker, and the reservation count holds applies and
-// refuses starts at its limit.
+// refuses starts at its limit. The tap sums of an admitted dump with SHAPE
+// enter a FIFO of their own in the same cycle, and only the record builder at
+// the far end of the dump chain pops them.
 module csl_dump_queue
   import csl_pkg::*;
 #(
     parameter int unsigned DUMPS   = CSL_DUMP_QUEUE_DUMPS,
     parameter int unsigned MARKERS = CSL_DUMP_QUEUE_MARKERS,
-    parameter int unsigned DEPTH   = DUMPS + MARKERS
+    parameter int unsigned DEPTH   = DUMPS + MARKERS,
+    parameter int unsigned SHAPES  = CSL_SHAPE_FIFO_DEPTH
 ) (
     input  logic            clk,
     input  logic            rst_n,
     input  logic            integ_queue_push,
     input  csl_dump_t       integ_queue_dump,
+    input  csl_shape_t      integ_queue_shape,
     output logic            queue_host_valid,
     output csl_dump_t       queue_host_dump,
     input  logic            host_queue_ready,
+    output logic            queue_host_shape_valid,
+    output csl_shape_t      queue_host_shape,
+    input  logic            host_queue_shape_pop,
     input  logic            life_queue_start,
     input  logic            life_queue_apply,
     input  logic            life_queue_abort_armed,
@@ -30,12 +37,16 @@ module csl_dump_queue
 
   localparam int unsigned DUMP_COUNT_W = $clog2(DUMPS + 1);
   localparam int unsigned RESERVED_W = $clog2(MARKERS + 3);
+  localparam int unsigned SHAPE_COUNT_W = $clog2(SHAPES + 1);
 
   // The places are counted apart, so the FIFO's push_ready is read only by
   // the checker and its fill and full flag are left open
   /* verilator lint_off UNUSEDSIGNAL */
   logic                         queue_push_ready;
+  logic                         shape_push_ready;
+  logic     [SHAPE_COUNT_W-1:0] shape_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                         shape_push;
   logic                         push_marker;
   logic                         push_room;
   logic                         push_accept;
@@ -55,6 +66,7 @@ module csl_dump_queue
   assign push_room = push_marker || (dump_count < DUMP_COUNT_W'(DUMPS));
   assign push_accept = integ_queue_push && push_room;
   assign push_drop = integ_queue_push && !push_room;
+  assign shape_push = push_accept && !push_marker && integ_queue_dump.shape;
 
   assign pop_fire = queue_host_valid && host_queue_ready;
   assign pop_marker = queue_host_dump.start_marker || queue_host_dump.apply_marker;
@@ -143,6 +155,25 @@ module csl_dump_queue
       .pop_data  (queue_host_dump),
       /* verilator lint_off PINCONNECTEMPTY */
       .count     (),
+      .full      ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Tap sums
+  csl_fifo #(
+      .DEPTH(SHAPES),
+      .WIDTH($bits(csl_shape_t))
+  ) u_shape_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(shape_push),
+      .push_ready(shape_push_ready),
+      .push_data (integ_queue_shape),
+      .pop_valid (queue_host_shape_valid),
+      .pop_ready (host_queue_shape_pop),
+      .pop_data  (queue_host_shape),
+      .count     (shape_count),
+      /* verilator lint_off PINCONNECTEMPTY */
       .full      ()
       /* verilator lint_on PINCONNECTEMPTY */
   );

@@ -356,6 +356,7 @@ module csl_lifecycle
   assign life_commit_fields.one_bit = cmd_setup.slot.one_bit;
   assign life_commit_fields.loop_cfg = cmd_setup.loop_cfg;
   assign life_commit_fields.sync_cfg = cmd_setup.sync_cfg;
+  assign life_commit_fields.shape = cmd_setup.slot.shape;
 
   // Whether the next cycle's slot reads the banks is decided a cycle early,
   // so the bank enables leave a flop. A command or a start image written in

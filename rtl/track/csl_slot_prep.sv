@@ -230,6 +230,9 @@ module csl_slot_prep
       if (read_mask_s1[CSL_FIELD_INPUT_MODE]) begin
         slot_s1.setup.one_bit = commit_slot_fields_s1.one_bit;
       end
+      if (read_mask_s1[CSL_FIELD_SHAPE]) begin
+        slot_s1.setup.shape = commit_slot_fields_s1.shape;
+      end
       slot_s1.ctx.setup_version = !store_slot_ctx_s1.setup_version;
       slot_s1.ctx.commit_wrote_carr = read_mask_s1[CSL_FIELD_CARR_FREQ];
       slot_s1.ctx.commit_wrote_rate = read_mask_s1[CSL_FIELD_CODE_RATE];

@@ -61,6 +61,10 @@ module csl_track
     output csl_dump_t track_host_dump,
     input  logic      host_track_dump_ready,
 
+    output logic       track_host_shape_valid,
+    output csl_shape_t track_host_shape,
+    input  logic       host_track_shape_pop,
+
     output logic            track_host_queue_drop_valid,
     output csl_queue_drop_t track_host_queue_drop,
 
@@ -160,6 +164,7 @@ module csl_track
   logic               [                 31:0] mem_codegen_data;
   logic                                       integ_queue_push;
   csl_dump_t                                  integ_queue_dump;
+  csl_shape_t                                 integ_queue_shape;
   logic                                       wb_write;
   logic                                       queue_life_marker_full;
   logic                                       queue_life_apply_hold;
@@ -435,9 +440,13 @@ module csl_track
       .rst_n           (rst_n),
       .integ_queue_push(integ_queue_push),
       .integ_queue_dump(integ_queue_dump),
+      .integ_queue_shape(integ_queue_shape),
       .queue_host_valid(track_host_dump_valid),
       .queue_host_dump (track_host_dump),
       .host_queue_ready(host_track_dump_ready),
+      .queue_host_shape_valid(track_host_shape_valid),
+      .queue_host_shape      (track_host_shape),
+      .host_queue_shape_pop  (host_track_shape_pop),
       .life_queue_start           (life_store_start),
       .life_queue_apply           (life_read_apply),
       .life_queue_abort_armed     (life_queue_abort_armed),

@@ -34,18 +34,29 @@ module csl_dump_queue_fv
   logic            drop_valid;
   csl_queue_drop_t drop;
 
+  // No dump here carries tap sums, so the shape FIFO stays empty
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            shape_valid;
+  csl_shape_t      shape;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   csl_dump_queue #(
       .DUMPS  (DUMPS),
       .MARKERS(MARKERS),
-      .DEPTH  (DEPTH)
+      .DEPTH  (DEPTH),
+      .SHAPES (2)
   ) u_dut (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .integ_queue_push           (integ_queue_push),
       .integ_queue_dump           (integ_queue_dump),
+      .integ_queue_shape          ('0),
       .queue_host_valid           (queue_host_valid),
       .queue_host_dump            (queue_host_dump),
       .host_queue_ready           (host_queue_ready),
+      .queue_host_shape_valid     (shape_valid),
+      .queue_host_shape           (shape),
+      .host_queue_shape_pop       (1'b0),
       .life_queue_start           (life_queue_start),
       .life_queue_apply           (life_queue_apply),
       .life_queue_abort_armed     (life_queue_abort_armed),
@@ -92,6 +103,7 @@ module csl_dump_queue_fv
     integ_queue_dump = dump_fields;
     integ_queue_dump.start_marker = 1'b0;
     integ_queue_dump.apply_marker = marker_out;
+    integ_queue_dump.shape = 1'b0;
   end
 
   // Markers held in the FIFO, counted from its storage

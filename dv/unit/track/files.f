@@ -41,6 +41,7 @@ rtl/chk/csl_nco_chk.sv
 rtl/chk/csl_codegen_chk.sv
 rtl/chk/csl_corr_chk.sv
 rtl/chk/csl_dump_queue_chk.sv
+rtl/chk/csl_shape_fifo_chk.sv
 rtl/chk/csl_meas_buffer_chk.sv
 rtl/chk/csl_track_chk.sv
 rtl/chk/csl_ctx_store_chk.sv
