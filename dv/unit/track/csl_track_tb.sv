@@ -13,7 +13,7 @@ module csl_track_tb
     input  logic        cmd_valid,
     input  logic [ 2:0] cmd_op,
     input  logic [ 6:0] cmd_channel,
-    input  logic [13:0] cmd_mask,
+    input  logic [14:0] cmd_mask,
     input  logic [59:0] cmd_start_block,
     input  logic [31:0] cmd_carr_phase,
     input  logic [31:0] cmd_carr_freq,
@@ -36,6 +36,9 @@ module csl_track_tb
     input  logic [ 4:0] cmd_lfsr_stages,
     input  logic [255:0] cmd_loop_cfg,
     input  logic [15:0] cmd_sync_cfg,
+    input  logic        cmd_shape_enable,
+    input  logic [ 6:0] cmd_shape_first,
+    input  logic [ 5:0] cmd_shape_step,
     output logic        cmd_done,
     output logic [ 2:0] cmd_result,
 
@@ -45,7 +48,7 @@ module csl_track_tb
     input  logic        acq_cmd_valid,
     input  logic [ 2:0] acq_cmd_op,
     input  logic [ 6:0] acq_cmd_channel,
-    input  logic [13:0] acq_cmd_mask,
+    input  logic [14:0] acq_cmd_mask,
     output logic        acq_cmd_done,
     output logic [ 2:0] acq_cmd_result,
 
@@ -96,7 +99,7 @@ module csl_track_tb
     output logic [63:0] dump_boundary,
     output logic [31:0] dump_carr_freq,
     output logic [31:0] dump_code_rate,
-    output logic [13:0] dump_marker_mask,
+    output logic [14:0] dump_marker_mask,
     output logic [15:0] dump_marker_sync,
     output logic [255:0] dump_marker_loop,
     output logic       dump_last,
@@ -104,9 +107,15 @@ module csl_track_tb
     output logic       dump_freq_committed,
     output logic       dump_gap,
     output logic       dump_first,
+    output logic       dump_shape,
     output logic       drop_valid,
     output logic [6:0] drop_channel,
     input  logic       dump_ready,
+
+    output logic       shape_valid,
+    output logic [6:0] shape_channel,
+    output logic [1:0] shape_generation,
+    input  logic       shape_pop,
 
     output logic        meas_valid,
     output logic [ 6:0] meas_channel,
@@ -149,6 +158,9 @@ module csl_track_tb
     output logic [ 1:0] probe_slot_align,
     output logic [ 1:0] probe_slot_sum_shift,
     output logic        probe_slot_one_bit,
+    output logic        probe_slot_shape_enable,
+    output logic [ 6:0] probe_slot_shape_first,
+    output logic [ 5:0] probe_slot_shape_step,
 
     // Marker reservations of the dump queue
     output logic [ 7:0] probe_marker_reserved
@@ -174,6 +186,7 @@ module csl_track_tb
   csl_marker_t    marker;
   csl_meas_t      meas;
   csl_queue_drop_t drop;
+  csl_shape_t     shape;
 
   always_comb begin
     block                              = '0;
@@ -208,6 +221,9 @@ module csl_track_tb
     cmd.image.setup.slot.lfsr[0].stages     = cmd_lfsr_stages;
     cmd.image.setup.loop_cfg           = cmd_loop_cfg;
     cmd.image.setup.sync_cfg           = cmd_sync_cfg;
+    cmd.image.setup.slot.shape.enable  = cmd_shape_enable;
+    cmd.image.setup.slot.shape.first   = cmd_shape_first;
+    cmd.image.setup.slot.shape.step    = cmd_shape_step;
 
     acq_cmd                            = cmd;
     acq_cmd.image                      = acq_image;
@@ -285,6 +301,9 @@ module csl_track_tb
       .track_host_dump_valid        (dump_valid),
       .track_host_dump              (dump),
       .host_track_dump_ready        (dump_ready),
+      .track_host_shape_valid       (shape_valid),
+      .track_host_shape             (shape),
+      .host_track_shape_pop         (shape_pop),
       .track_host_queue_drop_valid  (drop_valid),
       .track_host_queue_drop        (drop),
       .track_host_meas_valid        (meas_valid),
@@ -337,6 +356,9 @@ module csl_track_tb
   assign dump_freq_committed          = dump.freq_committed;
   assign dump_gap                     = dump.gap;
   assign dump_first                   = dump.first;
+  assign dump_shape                   = dump.shape;
+  assign shape_channel                = shape.channel;
+  assign shape_generation             = shape.generation;
   assign drop_channel                 = drop.channel;
 
   // Probes
@@ -372,6 +394,9 @@ module csl_track_tb
   assign probe_slot_align             = 2'(slot.setup.align);
   assign probe_slot_sum_shift         = slot.setup.sum_shift;
   assign probe_slot_one_bit           = slot.setup.one_bit;
+  assign probe_slot_shape_enable      = slot.setup.shape.enable;
+  assign probe_slot_shape_first       = slot.setup.shape.first;
+  assign probe_slot_shape_step        = slot.setup.shape.step;
   assign probe_marker_reserved        = 8'(u_dut.u_dump_queue.reserved);
 
 endmodule

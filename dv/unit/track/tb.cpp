@@ -54,8 +54,24 @@ enum Field {
   kFieldOneBit = 16,
   kFieldLoop = 32,
   kFieldSync = 1 << 13,
-  kFieldAll = (1 << 14) - 1
+  kFieldShape = 1 << 14,
+  kFieldAll = (1 << 15) - 1
 };
+
+// Shape tap setup: tap k at first + k x step, in 1/32 chip
+struct Shape {
+  bool enable = false;
+  int first = 0, step = 0;
+  bool operator==(const Shape& other) const {
+    return enable == other.enable && first == other.first && step == other.step;
+  }
+};
+
+// Field limits of ST_SHAPE with the taps enabled
+bool shape_legal(const Shape& shape) {
+  return !shape.enable || (shape.step >= 1 && shape.step <= 32 && shape.first >= -48 &&
+                           shape.first + 7 * shape.step <= 48);
+}
 // Bit 3 was the alignment, which no longer travels with the loop update
 enum UpdateFlag { kUpdCarr = 1, kUpdRate = 2, kUpdStep = 4, kUpdAlign = 8, kUpdStatus = 16 };
 constexpr int kLoopWords = 8;
@@ -66,6 +82,7 @@ struct Setup {
       offset_very_early = 0;
   uint32_t loop[kLoopWords] = {};
   uint32_t sync = 0;
+  Shape shape;
 };
 
 struct Ctx {
@@ -89,6 +106,7 @@ struct Command {
   uint32_t lfsr_mask = 0;
   uint32_t loop[kLoopWords] = {};
   uint32_t sync = 0;
+  Shape shape;
   // The bench raises the rate of an accepted start to the maximum with a
   // loop update at its block, which the rate check does not see
   bool boost = false;
@@ -113,6 +131,7 @@ struct CommitFields {
       one_bit = 0;
   uint32_t loop[kLoopWords] = {};
   uint32_t sync = 0;
+  Shape shape;
 };
 
 // Loop status in effect, as the measurement and the host see it
@@ -172,6 +191,7 @@ struct Dump {
   uint64_t read_cycle = 0;
   bool optional = false;
   bool gap = false, dropped = false;
+  bool shape = false;
   // Markers only
   bool apply_marker = false;
   uint64_t boundary = 0;
@@ -459,6 +479,7 @@ class Model {
             if (m & (kFieldLoop << w)) s.loop[w] = c.commit.loop[w];
           }
           if (m & kFieldSync) s.sync = c.commit.sync;
+          if (m & kFieldShape) s.shape = c.commit.shape;
           x.setup_version = !x.setup_version;
           x.wrote_carr = (m & kFieldCarr) != 0;
           x.wrote_rate = (m & kFieldRate) != 0;
@@ -559,6 +580,7 @@ class Model {
               dump.setup_version = x.setup_version;
               dump.freq_committed = x.freq_committed;
               dump.first = x.first;
+              dump.shape = s.shape.enable;
               dump.read_cycle = t;
               x.first = false;
               x.interval_count = 0;
@@ -772,6 +794,7 @@ class Model {
       s.offset_very_early = start_image.offset_very_early;
       for (int w = 0; w < kLoopWords; w++) s.loop[w] = start_image.loop[w];
       s.sync = start_image.sync;
+      s.shape = start_image.shape;
       c.setup = s;
       c.ram_known = true;
       start_pending = false;
@@ -808,6 +831,7 @@ class Model {
         if (eff.mask & (kFieldLoop << w)) c.commit.loop[w] = eff.loop[w];
       }
       if (eff.mask & kFieldSync) c.commit.sync = eff.sync;
+      if (eff.mask & kFieldShape) c.commit.shape = eff.shape;
     }
 
     // Host view of the status: the port shows what the store held at the
@@ -942,7 +966,8 @@ class Model {
                    (c.sec_data_len == 0 && c.sec_data_init == 0)) &&
                   (c.lfsr_mask == 0 || (c.lfsr_stages >= 1 && c.lfsr_stages <= 27)) &&
                   rules_ok(c.align, (c.sync & kSyncUseData) != 0, c.sec_len, c.sec_data_len,
-                           c.code_len, c.rate);
+                           c.code_len, c.rate) &&
+                  shape_legal(c.shape);
         if (!ok) return kBadField;
         if (!rate_fits(c.align, c.interval_epochs, c.code_len, c.rate)) return kTooFast;
         if (swept_valid && c.start_block <= swept_index) return kLate;
@@ -953,7 +978,8 @@ class Model {
         bool ok = (!(c.mask & kFieldRate) || c.rate <= kRateMax) &&
                   (!(c.mask & kFieldCorr) ||
                    (offset_ok(c.offset_early) && offset_ok(c.offset_very_early))) &&
-                  (!(c.mask & kFieldInterval) || interval_ok(c)) && commit_rules_ok(c);
+                  (!(c.mask & kFieldInterval) || interval_ok(c)) &&
+                  (!(c.mask & kFieldShape) || shape_legal(c.shape)) && commit_rules_ok(c);
         if (!ok) return kBadField;
         if (rate_checked(c)) {
           const bool named_interval = (c.mask & kFieldInterval) != 0;
@@ -1082,6 +1108,8 @@ class Bench {
     queue_markers = 0;
     drop_expected = -1;
     for (auto& flag : gap) flag = false;
+    shape_due.clear();
+    shape_wait = 0;
   }
 
   void clear_inputs() {
@@ -1115,6 +1143,9 @@ class Bench {
     dut->acq_cmd_mask = in.acq.mask;
     for (int w = 0; w < kLoopWords; w++) dut->cmd_loop_cfg[w] = c.loop[w];
     dut->cmd_sync_cfg = c.sync;
+    dut->cmd_shape_enable = c.shape.enable;
+    dut->cmd_shape_first = uint8_t(c.shape.first) & 0x7F;
+    dut->cmd_shape_step = uint8_t(c.shape.step) & 0x3F;
     dut->loop_channel = in.loop_channel;
     dut->cmd_start_block = c.start_block;
     dut->cmd_carr_phase = c.phase;
@@ -1156,10 +1187,12 @@ class Bench {
     dut->update_residual_phase = u.residual_phase;
     dut->update_residual_rate = u.residual_rate;
     dut->dump_ready = dump_ready;
+    dut->shape_pop = 0;
     dut->clk = 0;
     dut->eval();
 
     const uint64_t t = model.cycle;
+    pop_shape(t);
     Inputs model_in = in;
     model_in.queue_count = queue_count;
     // Reservations as they stand at the start of the cycle
@@ -1257,6 +1290,10 @@ class Bench {
         expect_eq(t, "slot.align", dut->probe_slot_align, s.setup.align);
         expect_eq(t, "slot.sum_shift", dut->probe_slot_sum_shift, s.setup.sum_shift);
         expect_eq(t, "slot.one_bit", dut->probe_slot_one_bit, s.setup.one_bit);
+        expect_eq(t, "slot.shape_enable", dut->probe_slot_shape_enable, s.setup.shape.enable);
+        expect_eq(t, "slot.shape_first", dut->probe_slot_shape_first,
+                  uint32_t(s.setup.shape.first) & 0x7F);
+        expect_eq(t, "slot.shape_step", dut->probe_slot_shape_step, s.setup.shape.step);
         if (s.commit_apply) applies++;
         if (s.start_apply) arms_seen++;
       }
@@ -1296,6 +1333,7 @@ class Bench {
       const bool marker = d.start_marker || d.apply_marker;
       const bool room = marker || queue_dumps < kQueueDumps;
       if (!room) {
+        if (d.shape) shape_dropped++;
         d.dropped = true;
         gap[d.channel] = true;
         drop_expected = d.channel;
@@ -1315,6 +1353,7 @@ class Bench {
           gaps++;
           if (d.first) gaps_on_first++;
         }
+        if (d.shape) shape_admitted++;
         queue_dumps++;
         queue_count++;
       }
@@ -1332,6 +1371,25 @@ class Bench {
     if (queue_dumps > dumps_peak) dumps_peak = queue_dumps;
   }
 
+  // The head of the shape FIFO belongs to the oldest flagged dump taken. The
+  // FIFO may show no entry for a cycle after two pops in a row, so the bench
+  // waits up to two cycles before it counts the entry as missing.
+  void pop_shape(uint64_t t) {
+    if (shape_due.empty()) return;
+    if (dut->shape_valid) {
+      expect_eq(t, "shape.channel", dut->shape_channel, shape_due.front().first);
+      expect_eq(t, "shape.generation", dut->shape_generation, shape_due.front().second);
+      dut->shape_pop = 1;
+      shape_due.pop_front();
+      shape_pops++;
+      shape_wait = 0;
+    } else if (++shape_wait > 2) {
+      fail(t, "shape entry missing", shape_due.front().first, 1);
+      shape_due.pop_front();
+      shape_wait = 0;
+    }
+  }
+
   void collect_dump() {
     if (!dut->dump_valid || !dump_ready) return;
     Dump d;
@@ -1344,6 +1402,10 @@ class Bench {
     d.apply_marker = dut->dump_apply_marker;
     d.gap = dut->dump_gap;
     d.first = dut->dump_first;
+    d.shape = dut->dump_shape;
+    if (d.shape && !d.start_marker && !d.apply_marker) {
+      shape_due.push_back({d.channel, d.generation});
+    }
     if (d.start_marker || d.apply_marker) {
       d.boundary = dut->dump_boundary;
       d.carr_freq = dut->dump_carr_freq;
@@ -1399,6 +1461,7 @@ class Bench {
                         a.start_marker == b.start_marker && a.last == b.last &&
                         a.setup_version == b.setup_version &&
                         a.freq_committed == b.freq_committed && a.gap == b.gap &&
+                        (a.start_marker || a.apply_marker || a.shape == b.shape) &&
                         (a.start_marker || a.apply_marker || a.first == b.first) &&
                         same_marker(a, b);
       if (same) {
@@ -1689,6 +1752,11 @@ class Bench {
   std::vector<Dump> seen_dumps;
   std::vector<int> watch = {0, 1, 2, 3, 12, 33, 46, 47, 48, 70, 93, 94, 95};
   bool dump_ready = true;
+  // Channel and generation of each flagged dump taken at the port, whose
+  // shape entry the bench pops from the next cycle on
+  std::deque<std::pair<int, int>> shape_due;
+  int shape_wait = 0;
+  long shape_pops = 0, shape_admitted = 0, shape_dropped = 0;
   int queue_count = 0, queue_peak = 0, queue_dumps = 0, queue_markers = 0, dumps_peak = 0;
   size_t queue_next = 0;
   int drop_expected = -1;
@@ -2224,6 +2292,114 @@ void phase_queue_overflow(Bench& b) {
   }
 }
 
+// ST_SHAPE limits with the taps enabled, at their corners, each result given
+// here from the limits: STEP 1 to 32, FIRST at least -48 and FIRST + 7 x STEP
+// at most +48. Nothing is checked with the taps disabled, and a commit checks
+// them only when it names ST_SHAPE.
+void phase_shape_fields(Bench& b) {
+  b.phase = "shape fields";
+  stop_all(b);
+  const int channel = 45;
+  auto start = [&b, channel](bool enable, int first, int step, int want, const char* what) {
+    if (b.model.ch[channel].state != kStopped) {
+      b.issue(b.simple(kAbort, channel));
+      b.wait_state(channel, kStopped, 400);
+    }
+    Command c = b.legal_start(channel, b.next_block + 100000);
+    c.shape.enable = enable;
+    c.shape.first = first;
+    c.shape.step = step;
+    b.issue(c);
+    while (b.model.start_pending) b.tick(b.next_inputs());
+    b.expect_eq(b.model.cycle, what, b.model.ch[channel].last_result, want);
+  };
+  start(true, -48, 1, kAccepted, "taps -48 to -41");
+  start(true, -49, 1, kBadField, "FIRST below -48");
+  start(true, -64, 1, kBadField, "FIRST at -64");
+  start(true, 48, 1, kBadField, "FIRST +48, tap 7 at +55");
+  start(true, 41, 1, kAccepted, "taps +41 to +48");
+  start(true, -21, 6, kAccepted, "taps -21 to +21");
+  start(true, -43, 13, kAccepted, "span ending at +48");
+  start(true, -42, 13, kBadField, "span ending at +49");
+  start(true, -48, 13, kAccepted, "STEP 13 from -48");
+  start(true, -48, 14, kBadField, "STEP 14 from -48");
+  start(true, -48, 32, kBadField, "STEP 32 from -48");
+  start(true, -48, 33, kBadField, "STEP 33");
+  start(true, 0, 0, kBadField, "STEP 0 with the taps enabled");
+  start(true, -48, 0, kBadField, "STEP 0 at FIRST -48");
+  start(false, 48, 32, kAccepted, "taps disabled, STEP 32 from +48");
+  start(false, -64, 0, kAccepted, "taps disabled, STEP 0 from -64");
+  start(false, 63, 63, kAccepted, "taps disabled, largest values");
+
+  // Commits on the armed channel left by the last start
+  auto commit = [&b, channel](int mask, bool enable, int first, int step, int want,
+                              const char* what) {
+    Command c = b.commit(channel, mask);
+    c.shape.enable = enable;
+    c.shape.first = first;
+    c.shape.step = step;
+    b.issue(c);
+    b.run(4);
+    b.expect_eq(b.model.cycle, what, b.model.ch[channel].last_result, want);
+  };
+  commit(kFieldShape, true, -48, 1, kAccepted, "commit, taps -48 to -41");
+  commit(kFieldShape, true, 48, 1, kBadField, "commit, FIRST +48");
+  commit(kFieldShape, true, -43, 13, kAccepted, "commit, span ending at +48");
+  commit(kFieldShape, true, -42, 13, kBadField, "commit, span ending at +49");
+  commit(kFieldShape, true, -48, 14, kBadField, "commit, STEP 14");
+  commit(kFieldShape, true, -48, 32, kBadField, "commit, STEP 32");
+  commit(kFieldShape, true, 5, 0, kBadField, "commit, STEP 0 with the taps enabled");
+  commit(kFieldShape, false, 5, 0, kAccepted, "commit, taps disabled");
+  commit(kFieldCarr, true, 48, 0, kAccepted, "commit not naming ST_SHAPE");
+  commit(kFieldCarr | kFieldShape, true, -49, 1, kBadField, "commit, FIRST -49 with the carrier");
+  b.issue(b.simple(kAbort, channel));
+  b.run(400);
+}
+
+// Tap sums at the queue: dumps of channels with the taps enabled meet the
+// full queue, and only the admitted ones push shape entries. Commits naming
+// ST_SHAPE switch the taps of running channels on and off.
+void phase_shape_drop(Bench& b) {
+  b.phase = "shape drop";
+  stop_all(b);
+  const long pops_before = b.shape_pops;
+  const long admitted_before = b.shape_admitted;
+  const long dropped_before = b.shape_dropped;
+  b.dump_ready = false;
+  for (int channel = 0; channel < 40; channel++) {
+    Command c = b.fast_start(channel, b.next_block + 2);
+    c.shape.enable = channel % 4 != 3;
+    c.shape.first = -21;
+    c.shape.step = 6;
+    b.issue(c);
+  }
+  b.run(3000);
+  for (int channel = 0; channel < 8; channel++) {
+    if (b.model.ch[channel].state != kRunning) continue;
+    Command c = b.commit(channel, kFieldShape);
+    c.shape.enable = channel % 2 == 0;
+    c.shape.first = -43;
+    c.shape.step = 13;
+    b.issue(c);
+  }
+  b.run(1500);
+  b.dump_ready = true;
+  b.run(6000);
+  stop_all(b);
+  b.run(1000);
+  const long pops = b.shape_pops - pops_before;
+  const long admitted = b.shape_admitted - admitted_before;
+  const long dropped = b.shape_dropped - dropped_before;
+  std::printf("shape drop: flagged dumps admitted %ld, dropped %ld, shape entries popped %ld\n",
+              admitted, dropped, pops);
+  b.expect_eq(b.model.cycle, "shape entries popped", pops, admitted);
+  b.expect_eq(b.model.cycle, "shape FIFO empty", b.dut->shape_valid, 0);
+  if (admitted == 0 || dropped == 0) {
+    std::printf("FAIL: the shape drop phase missed a case\n");
+    b.errors++;
+  }
+}
+
 // Reservations at 95: an apply and a start in one cycle, the start first.
 // Reservations come back from aborted armed channels, also at the slot of
 // their own block.
@@ -2638,6 +2814,8 @@ int main(int argc, char** argv) {
   phase_queue_overflow(b);
   phase_reservation_edges(b);
   phase_field_rules(b);
+  phase_shape_fields(b);
+  phase_shape_drop(b);
   phase_readback_in_sweep(b);
   phase_acq(b);
   phase_status(b);
@@ -2649,6 +2827,7 @@ int main(int argc, char** argv) {
   b.paused = true;
   b.run(200);
   b.compare_dumps();
+  b.expect_eq(b.model.cycle, "shape entries left waiting", b.shape_due.size(), 0);
 
   std::printf("cycles %llu, bank writes %llu, applies %d, arms %d, read-backs %d, missed %d, "
               "sync realigns %d, stale alignments dropped %d\n",
