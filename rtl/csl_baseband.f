@@ -39,6 +39,7 @@ rtl/track/csl_codegen_step.sv
 rtl/track/csl_commit_file.sv
 rtl/track/csl_corr_integ.sv
 rtl/track/csl_corr_sum.sv
+rtl/track/csl_corr_taps.sv
 rtl/track/csl_corr_wipe.sv
 rtl/track/csl_ctx_store.sv
 rtl/track/csl_dump_queue.sv

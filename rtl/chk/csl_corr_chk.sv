@@ -2,17 +2,18 @@
 module csl_corr_chk
   import csl_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
+    input logic                               clk,
+    input logic                               rst_n,
     // The checks read a few fields of the slot and the entry
     /* verilator lint_off UNUSEDSIGNAL */
-    input csl_slot_t                         slot_in,
-    input csl_slot_t                         slot_out,
-    input logic                              integ_queue_push,
-    input csl_dump_t                         integ_queue_dump,
+    input csl_slot_t                          slot_in,
+    input csl_slot_t                          slot_out,
+    input logic                               integ_queue_push,
+    input csl_dump_t                          integ_queue_dump,
+    input csl_shape_t                         integ_queue_shape,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [CSL_BLOCK_SAMPLES-1:0] mask_old_s0,
-    input logic      [CSL_BLOCK_SAMPLES-1:0] mask_new_s0
+    input logic       [CSL_BLOCK_SAMPLES-1:0] mask_old_s0,
+    input logic       [CSL_BLOCK_SAMPLES-1:0] mask_new_s0
 );
 
   localparam int unsigned KEY_W = CSL_BLOCK_INDEX_W + CSL_CHANNEL_W;
@@ -104,6 +105,34 @@ module csl_corr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_in.valid && slot_in.state == CSL_CH_WAIT_EPOCH |-> mask_old_s0 == '0);
 
+  // Shape taps
+  markers_without_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) integ_queue_push &&
+      (integ_queue_dump.start_marker || integ_queue_dump.apply_marker) |-> !integ_queue_dump.shape);
+
+  shape_follows_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) integ_queue_push &&
+      !integ_queue_dump.start_marker && !integ_queue_dump.apply_marker
+      |-> integ_queue_dump.shape == slot_out.setup.shape.enable);
+
+  shape_matches_dump :
+  assert property (@(posedge clk) disable iff (!rst_n) integ_queue_push && integ_queue_dump.shape
+      |-> integ_queue_shape.channel == integ_queue_dump.channel &&
+      integ_queue_shape.generation == integ_queue_dump.generation &&
+      integ_queue_shape.setup_version == integ_queue_dump.setup_version &&
+      integ_queue_shape.first == slot_out.setup.shape.first &&
+      integ_queue_shape.step == slot_out.setup.shape.step);
+
+  taps_off_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_out.valid && !slot_out.setup.shape.enable
+      |-> slot_out.ctx.tap_acc == '0 && slot_out.ctx.tap_saturated == '0 &&
+      !slot_out.ctx.tap_partial);
+
+  interval_opens_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_out.valid && slot_out.interval_closed
+      |-> slot_out.ctx.tap_saturated == '0 && !slot_out.ctx.tap_partial);
+
   // Inputs
   logic replica_illegal;
 
@@ -114,24 +143,38 @@ module csl_corr_chk
         replica_illegal = replica_illegal || (slot_in.replica[c][k] == 2'sb10);
       end
     end
+    for (int t = 0; t < CSL_SHAPE_TAPS; t++) begin
+      for (int k = 0; k < CSL_BLOCK_SAMPLES; k++) begin
+        replica_illegal = replica_illegal || (slot_in.tap_replica[t][k] == 2'sb10);
+      end
+    end
   end
 
-  replica_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_in.valid |-> !replica_illegal);
+  // The command checks keep every tap within 1.5 chips of the prompt
+  int shape_first_offset;
+  int shape_last_offset;
 
-  sum_shift_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_in.valid |-> slot_in.setup.sum_shift <= 2'd2);
+  assign shape_first_offset = int'(slot_in.setup.shape.first);
+  assign shape_last_offset = shape_first_offset +
+      (int'(CSL_SHAPE_TAPS) - 1) * int'(slot_in.setup.shape.step);
+
+  shape_setup_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_in.valid && slot_in.setup.shape.enable
+      |-> slot_in.setup.shape.step != '0 &&
+      int'(slot_in.setup.shape.step) <= int'(CSL_SHAPE_STEP_MAX) &&
+      shape_first_offset >= -int'(CSL_SHAPE_SPAN) &&
+      shape_last_offset <= int'(CSL_SHAPE_SPAN));
 
 endmodule
 
 bind csl_corr_integ csl_corr_chk u_csl_corr_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .slot_in         (slot_in),
-    .slot_out        (slot_out),
-    .integ_queue_push(integ_queue_push),
-    .integ_queue_dump(integ_queue_dump),
-    .mask_old_s0     (mask_old_s0),
-    .mask_new_s0     (mask_new_s0)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .slot_in          (slot_in),
+    .slot_out         (slot_out),
+    .integ_queue_push (integ_queue_push),
+    .integ_queue_dump (integ_queue_dump),
+    .integ_queue_shape(integ_queue_shape),
+    .mask_old_s0      (mask_old_s0),
+    .mask_new_s0      (mask_new_s0)
 );

@@ -1,10 +1,11 @@
 // Correlator slice and slot-side integration manager.
 // Every slot of a waiting, running or stopping channel has its block wiped off,
-// correlated against the six replicas and split at the epoch sample into the
-// segment that closes the open interval and the one that opens the next. The
-// interval decision is taken from the slot on entry, the segments are rounded
-// and added to the context accumulators, and a closing slot pushes its dump
-// (or a start or apply slot its marker) into the queue as the slot leaves.
+// correlated against the six replicas and, with the taps enabled, the eight
+// shape tap replicas, and split at the epoch sample into the segment that
+// closes the open interval and the one that opens the next. The interval
+// decision is taken from the slot on entry, the segments are rounded and added
+// to the context accumulators, and a closing slot pushes its dump with its tap
+// sums (or a start or apply slot its marker) into the queue as the slot leaves.
 module csl_corr_integ
   import csl_pkg::*;
   import csl_corr_pkg::*;
@@ -25,7 +26,8 @@ module csl_corr_integ
     input csl_cfg_words_t store_integ_cfg,
 
     output logic integ_queue_push,
-    output csl_dump_t integ_queue_dump
+    output csl_dump_t integ_queue_dump,
+    output csl_shape_t integ_queue_shape
 );
 
   localparam int unsigned STAGES = CSL_CORR_LATENCY;
@@ -233,6 +235,34 @@ module csl_corr_integ
     end
   end
 
+  // Shape taps
+  csl_sum_t [CSL_SHAPE_TAPS-1:0] tap_sum_s8;
+  csl_sum_t [CSL_SHAPE_TAPS-1:0] tap_open_s8;
+  logic [CSL_SHAPE_TAPS-1:0] tap_clipped_s8;
+
+  csl_corr_taps u_taps (
+      .clk(clk),
+      .slot_valid_s0(slot_in.valid),
+      .slot_valid_s1(valid_stage[0]),
+      .slot_valid_s2(valid_stage[1]),
+      .slot_valid_s3(valid_stage[2]),
+      .slot_valid_s4(valid_stage[3]),
+      .slot_valid_s5(valid_stage[4]),
+      .slot_valid_s6(valid_stage[5]),
+      .slot_valid_s7(valid_stage[6]),
+      .slot_enable_s0(slot_in.setup.shape.enable),
+      .slot_tap_replica_s0(slot_in.tap_replica),
+      .wipe_sum_i_s2(wipe_sum_i_s2),
+      .wipe_sum_q_s2(wipe_sum_q_s2),
+      .slot_mask_old_s2(mask_old_s2),
+      .slot_mask_new_s2(mask_new_s2),
+      .slot_sum_shift_s6(carry_stage[5].setup.sum_shift),
+      .slot_tap_acc_s7(carry_stage[6].ctx.tap_acc),
+      .taps_sum_s8(tap_sum_s8),
+      .taps_open_s8(tap_open_s8),
+      .taps_clipped_s8(tap_clipped_s8)
+  );
+
   // Rounding
   csl_corr_segment_t [SEGMENTS-1:0][CSL_CORRELATORS-1:0] round_i_s7;
   csl_corr_segment_t [SEGMENTS-1:0][CSL_CORRELATORS-1:0] round_q_s7;
@@ -273,6 +303,9 @@ module csl_corr_integ
   csl_dump_t dump_s9;
   logic push_s9;
   csl_dump_t dump_s8;
+  csl_shape_t shape_s8;
+  csl_shape_t shape_s9;
+  logic shape_load_s8;
   csl_sum_t [CSL_CORRELATORS-1:0] acc_sum_s8;
   csl_sum_t [CSL_CORRELATORS-1:0] acc_open_s8;
   logic clipped_s8;
@@ -345,6 +378,26 @@ module csl_corr_integ
       ctx.saturated = 1'b0;
       ctx.codegen = align_landed(ctx.codegen);
     end
+
+    // Shape taps, cleared by every block that runs with them off
+    if (!carry_s8.setup.shape.enable) begin
+      ctx.tap_acc = '0;
+      ctx.tap_saturated = '0;
+      ctx.tap_partial = 1'b0;
+    end else if (plan_s8.close || plan_s8.arm) begin
+      ctx.tap_acc = tap_open_s8;
+      ctx.tap_saturated = '0;
+      ctx.tap_partial = 1'b0;
+    end else begin
+      if (plan_s8.tracking) begin
+        ctx.tap_acc = tap_sum_s8;
+        ctx.tap_saturated = ctx.tap_saturated | tap_clipped_s8;
+      end
+      // The open interval ran its first samples under the old tap setup
+      if (carry_s8.id.commit_apply && carry_s8.commit_mask[CSL_FIELD_SHAPE]) begin
+        ctx.tap_partial = 1'b1;
+      end
+    end
     writeback_s8.ctx = ctx;
   end
 
@@ -395,8 +448,23 @@ module csl_corr_integ
       dump_s8.boundary = {carry_s8.block_index, carry_s8.epoch_sample};
       dump_s8.sums = acc_sum_s8;
       dump_s8.start_phase = carry_s8.ctx.start_phase;
+      dump_s8.shape = carry_s8.setup.shape.enable;
     end
   end
+
+  always_comb begin
+    shape_s8.channel = carry_s8.id.channel;
+    shape_s8.generation = carry_s8.id.generation;
+    shape_s8.setup_version = carry_s8.ctx.setup_version;
+    shape_s8.partial = carry_s8.ctx.tap_partial;
+    shape_s8.saturated = carry_s8.ctx.tap_saturated | tap_clipped_s8;
+    shape_s8.first = carry_s8.setup.shape.first;
+    shape_s8.step = carry_s8.setup.shape.step;
+    shape_s8.sums = tap_sum_s8;
+  end
+
+  // Loaded only for a dump that carries the taps
+  assign shape_load_s8 = valid_stage[STAGES-2] && plan_s8.close && carry_s8.setup.shape.enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,10 +479,13 @@ module csl_corr_integ
       writeback_s9 <= writeback_s8;
       dump_s9 <= dump_s8;
     end
+    if (shape_load_s8) begin
+      shape_s9 <= shape_s8;
+    end
   end
 
   // Slot valid comes from the reset chain, the payload flops are not reset.
-  // Nothing past the slice reads the block, strobe, replica, commit mask or
+  // Nothing past the slice reads the block, strobe, replicas, commit mask or
   // the NCO fields other than epoch_valid, so they are driven to zero.
   always_comb begin
     slot_out                 = '0;
@@ -431,7 +502,8 @@ module csl_corr_integ
     slot_out.ctx             = writeback_s9.ctx;
   end
 
-  assign integ_queue_push = push_s9;
-  assign integ_queue_dump = dump_s9;
+  assign integ_queue_push  = push_s9;
+  assign integ_queue_dump  = dump_s9;
+  assign integ_queue_shape = shape_s9;
 
 endmodule

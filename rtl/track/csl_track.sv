@@ -160,6 +160,7 @@ module csl_track
   logic               [                 31:0] mem_codegen_data;
   logic                                       integ_queue_push;
   csl_dump_t                                  integ_queue_dump;
+  csl_shape_t                                 integ_queue_shape;
   logic                                       wb_write;
   logic                                       queue_life_marker_full;
   logic                                       queue_life_apply_hold;
@@ -406,7 +407,8 @@ module csl_track
       .integ_cfg_channel(integ_cfg_channel),
       .store_integ_cfg  (store_integ_cfg),
       .integ_queue_push(integ_queue_push),
-      .integ_queue_dump(integ_queue_dump)
+      .integ_queue_dump(integ_queue_dump),
+      .integ_queue_shape(integ_queue_shape)
   );
 
   // Writeback

@@ -23,6 +23,7 @@ rtl/track/csl_codegen_stage.sv
 rtl/track/csl_code_mem.sv
 rtl/track/csl_corr_wipe.sv
 rtl/track/csl_corr_sum.sv
+rtl/track/csl_corr_taps.sv
 rtl/track/csl_corr_integ.sv
 rtl/track/csl_dump_queue.sv
 rtl/track/csl_meas_buffer.sv
