@@ -13,6 +13,8 @@ module csl_corr_unit_tb
     input logic [2:0] in_state,
     input logic [CSL_GENERATION_W-1:0] in_generation,
     input logic in_start_apply,
+    input logic in_commit_apply,
+    input logic [CSL_FIELDS-1:0] in_commit_mask,
     input logic [CSL_BLOCK_INDEX_W-1:0] in_block_index,
     input logic [CSL_BLOCK_SAMPLES-1:0] in_sign_i,
     input logic [CSL_BLOCK_SAMPLES-1:0] in_mag_i,
@@ -21,6 +23,10 @@ module csl_corr_unit_tb
     input logic [CSL_BLOCK_SAMPLES-1:0] in_blank,
     input logic [CSL_BLOCK_SAMPLES*CSL_CARR_TABLE_W-1:0] in_carr_index,
     input logic [CSL_CORRELATORS*CSL_BLOCK_SAMPLES*2-1:0] in_replica,
+    input logic [CSL_SHAPE_TAPS*CSL_BLOCK_SAMPLES*2-1:0] in_tap_replica,
+    input logic in_shape_enable,
+    input logic [CSL_SHAPE_OFFSET_W-1:0] in_shape_first,
+    input logic [CSL_SHAPE_STEP_W-1:0] in_shape_step,
     input logic in_epoch_valid,
     input logic [CSL_SAMPLE_INDEX_W-1:0] in_epoch_sample,
     input logic [CSL_PHASE_W-1:0] in_epoch_phase,
@@ -31,6 +37,9 @@ module csl_corr_unit_tb
     input logic in_aligned,
     input logic in_align_pending,
     input logic [CSL_CORRELATORS*2*CSL_ACC_W-1:0] in_acc,
+    input logic [CSL_SHAPE_TAPS*2*CSL_ACC_W-1:0] in_tap_acc,
+    input logic [CSL_SHAPE_TAPS-1:0] in_tap_saturated,
+    input logic in_tap_partial,
     input logic [CSL_INTERVAL_W-1:0] in_interval_count,
     input logic in_first_interval,
     input logic in_freq_committed,
@@ -54,6 +63,9 @@ module csl_corr_unit_tb
     output logic out_valid,
     output logic out_interval_closed,
     output logic [CSL_CORRELATORS*2*CSL_ACC_W-1:0] out_acc,
+    output logic [CSL_SHAPE_TAPS*2*CSL_ACC_W-1:0] out_tap_acc,
+    output logic [CSL_SHAPE_TAPS-1:0] out_tap_saturated,
+    output logic out_tap_partial,
     output logic [CSL_INTERVAL_W-1:0] out_interval_count,
     output logic out_first_interval,
     output logic out_freq_committed,
@@ -67,6 +79,8 @@ module csl_corr_unit_tb
     // Queue push
     output logic push,
     output logic push_start_marker,
+    output logic push_apply_marker,
+    output logic push_shape,
     output logic [CSL_CHANNEL_W-1:0] push_channel,
     output logic [CSL_GENERATION_W-1:0] push_generation,
     output logic push_setup_version,
@@ -80,12 +94,24 @@ module csl_corr_unit_tb
     output logic [CSL_FREQ_W-1:0] push_carr_freq,
     output logic [CSL_RATE_W-1:0] push_code_rate,
 
+    // Shape entry of the push
+    output logic [CSL_CHANNEL_W-1:0] shape_channel,
+    output logic [CSL_GENERATION_W-1:0] shape_generation,
+    output logic shape_setup_version,
+    output logic shape_partial,
+    output logic [CSL_SHAPE_TAPS-1:0] shape_saturated,
+    output logic [CSL_SHAPE_OFFSET_W-1:0] shape_first,
+    output logic [CSL_SHAPE_STEP_W-1:0] shape_step,
+    output logic [CSL_SHAPE_TAPS*2*CSL_ACC_W-1:0] shape_sums,
+
     // Queue host side
     output logic q_valid,
     input logic q_ready,
     output logic q_drop_valid,
     output logic [CSL_CHANNEL_W-1:0] q_drop_channel,
     output logic q_start_marker,
+    output logic q_apply_marker,
+    output logic q_shape,
     output logic [CSL_CHANNEL_W-1:0] q_channel,
     output logic [CSL_GENERATION_W-1:0] q_generation,
     output logic q_setup_version,
@@ -129,8 +155,8 @@ module csl_corr_unit_tb
     slot_in.state = csl_ch_state_e'(in_state);
     slot_in.generation = in_generation;
     slot_in.start_apply = in_start_apply;
-    // Apply markers and marker words are left to the tracking test
-    slot_in.commit_apply = 1'b0;
+    slot_in.commit_apply = in_commit_apply;
+    slot_in.commit_mask = in_commit_mask;
     slot_in.block.index = in_block_index;
     slot_in.block.sign_i = in_sign_i;
     slot_in.block.mag_i = in_mag_i;
@@ -139,6 +165,10 @@ module csl_corr_unit_tb
     slot_in.block.blank = in_blank;
     slot_in.nco.carr_index = in_carr_index;
     slot_in.replica = in_replica;
+    slot_in.tap_replica = in_tap_replica;
+    slot_in.setup.shape.enable = in_shape_enable;
+    slot_in.setup.shape.first = in_shape_first;
+    slot_in.setup.shape.step = in_shape_step;
     slot_in.nco.epoch_valid = in_epoch_valid;
     slot_in.nco.epoch_sample = in_epoch_sample;
     slot_in.nco.epoch_phase = in_epoch_phase;
@@ -151,6 +181,9 @@ module csl_corr_unit_tb
     codegen_in.align_pending = in_align_pending;
     slot_in.ctx.codegen = CSL_CODEGEN_STATE_W'(codegen_in);
     slot_in.ctx.acc = in_acc;
+    slot_in.ctx.tap_acc = in_tap_acc;
+    slot_in.ctx.tap_saturated = in_tap_saturated;
+    slot_in.ctx.tap_partial = in_tap_partial;
     slot_in.ctx.interval_count = in_interval_count;
     slot_in.ctx.first_interval = in_first_interval;
     slot_in.ctx.freq_committed = in_freq_committed;
@@ -175,6 +208,7 @@ module csl_corr_unit_tb
   csl_slot_t slot_out;
   logic      integ_queue_push;
   csl_dump_t integ_queue_dump;
+  csl_shape_t integ_queue_shape;
   logic      queue_host_valid;
   csl_dump_t queue_host_dump;
   csl_meas_t buffer_host_meas;
@@ -204,7 +238,8 @@ module csl_corr_unit_tb
       .integ_cfg_channel(integ_cfg_channel),
       .store_integ_cfg('0),
       .integ_queue_push(integ_queue_push),
-      .integ_queue_dump(integ_queue_dump)
+      .integ_queue_dump(integ_queue_dump),
+      .integ_queue_shape(integ_queue_shape)
   );
 
   // The bench has no lifecycle, so each marker takes its place as it is pushed
@@ -267,9 +302,13 @@ module csl_corr_unit_tb
     expected.nco = '0;
     expected.nco.epoch_valid = slot_delay[CSL_CORR_LATENCY-1].nco.epoch_valid;
     expected.replica = '0;
+    expected.tap_replica = '0;
 
     expected.interval_closed = slot_out.interval_closed;
     expected.ctx.acc = slot_out.ctx.acc;
+    expected.ctx.tap_acc = slot_out.ctx.tap_acc;
+    expected.ctx.tap_saturated = slot_out.ctx.tap_saturated;
+    expected.ctx.tap_partial = slot_out.ctx.tap_partial;
     expected.ctx.interval_count = slot_out.ctx.interval_count;
     expected.ctx.first_interval = slot_out.ctx.first_interval;
     expected.ctx.freq_committed = slot_out.ctx.freq_committed;
@@ -291,6 +330,9 @@ module csl_corr_unit_tb
   assign out_valid = slot_out.valid;
   assign out_interval_closed = slot_out.interval_closed;
   assign out_acc = slot_out.ctx.acc;
+  assign out_tap_acc = slot_out.ctx.tap_acc;
+  assign out_tap_saturated = slot_out.ctx.tap_saturated;
+  assign out_tap_partial = slot_out.ctx.tap_partial;
   assign out_interval_count = slot_out.ctx.interval_count;
   assign out_first_interval = slot_out.ctx.first_interval;
   assign out_freq_committed = slot_out.ctx.freq_committed;
@@ -300,6 +342,8 @@ module csl_corr_unit_tb
 
   assign push = integ_queue_push;
   assign push_start_marker = integ_queue_dump.start_marker;
+  assign push_apply_marker = integ_queue_dump.apply_marker;
+  assign push_shape = integ_queue_dump.shape;
   assign push_channel = integ_queue_dump.channel;
   assign push_generation = integ_queue_dump.generation;
   assign push_setup_version = integ_queue_dump.setup_version;
@@ -313,8 +357,19 @@ module csl_corr_unit_tb
   assign push_carr_freq = integ_queue_dump.carr_freq;
   assign push_code_rate = integ_queue_dump.code_rate;
 
+  assign shape_channel = integ_queue_shape.channel;
+  assign shape_generation = integ_queue_shape.generation;
+  assign shape_setup_version = integ_queue_shape.setup_version;
+  assign shape_partial = integ_queue_shape.partial;
+  assign shape_saturated = integ_queue_shape.saturated;
+  assign shape_first = integ_queue_shape.first;
+  assign shape_step = integ_queue_shape.step;
+  assign shape_sums = integ_queue_shape.sums;
+
   assign q_valid = queue_host_valid;
   assign q_start_marker = queue_host_dump.start_marker;
+  assign q_apply_marker = queue_host_dump.apply_marker;
+  assign q_shape = queue_host_dump.shape;
   assign q_channel = queue_host_dump.channel;
   assign q_generation = queue_host_dump.generation;
   assign q_setup_version = queue_host_dump.setup_version;

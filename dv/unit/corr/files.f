@@ -9,6 +9,7 @@ rtl/sync/csl_sync_pkg.sv
 rtl/track/csl_corr_pkg.sv
 rtl/track/csl_corr_wipe.sv
 rtl/track/csl_corr_sum.sv
+rtl/track/csl_corr_taps.sv
 rtl/track/csl_corr_integ.sv
 rtl/track/csl_dump_queue.sv
 rtl/track/csl_meas_buffer.sv

@@ -20,6 +20,20 @@ namespace {
 constexpr int kChannels = 96;
 constexpr int kSamples = 16;
 constexpr int kCorrelators = 6;
+constexpr int kTaps = 8;
+constexpr int kFields = 15;
+constexpr int kFieldCarrFreq = 0;
+constexpr int kFieldInterval = 3;
+constexpr int kFieldInputMode = 4;
+constexpr int kFieldShape = 14;
+constexpr int kEarly = 1;
+constexpr int kPrompt = 2;
+// With FIRST = -8 and STEP = 4 tap 2 sits at 0 and tap 4 at +8, the early
+// offset d1 of these channels, so those taps take P's and E's replica
+constexpr int kMirrorFirst = -8;
+constexpr int kMirrorStep = 4;
+constexpr int kTapAtPrompt = 2;
+constexpr int kTapAtEarly = 4;
 constexpr int kLatency = 9;
 constexpr size_t kQueuePlaces = 96;
 constexpr int kAccBits = 24;
@@ -84,10 +98,17 @@ struct Slot {
   int state = STOPPED;
   int generation = 0;
   bool start_apply = false;
+  bool commit_apply = false;
+  uint16_t commit_mask = 0;
   uint64_t block = 0;
   uint16_t sign_i = 0, mag_i = 0, sign_q = 0, mag_q = 0, blank = 0;
   int carr_index[kSamples] = {};
   int replica[kCorrelators][kSamples] = {};
+  int tap_replica[kTaps][kSamples] = {};
+  bool shape_enable = false;
+  int shape_first = 0;
+  int shape_step = 0;
+  bool mirror = false;
   bool epoch_valid = false;
   int epoch_sample = 0;
   uint32_t epoch_phase = 0;
@@ -98,6 +119,9 @@ struct Slot {
   bool aligned = false;
   bool align_pending = false;
   int32_t acc[kCorrelators][2] = {};
+  int32_t tap_acc[kTaps][2] = {};
+  uint8_t tap_saturated = 0;
+  bool tap_partial = false;
   int interval_count = 0;
   bool first_interval = false;
   bool freq_committed = false;
@@ -121,6 +145,8 @@ struct Slot {
 
 struct Dump {
   bool start_marker = false;
+  bool apply_marker = false;
+  bool shape = false;
   int channel = 0;
   int generation = 0;
   bool setup_version = false;
@@ -135,12 +161,28 @@ struct Dump {
   uint32_t code_rate = 0;
 };
 
+// Shape entry that goes with a dump carrying SHAPE
+struct Shape {
+  int channel = 0;
+  int generation = 0;
+  bool setup_version = false;
+  bool partial = false;
+  uint8_t saturated = 0;
+  int first = 0;
+  int step = 0;
+  int32_t sums[kTaps][2] = {};
+};
+
 struct Result {
   bool valid = false;
   bool closed = false;
   bool aligned = false;
   bool align_pending = false;
   int32_t acc[kCorrelators][2] = {};
+  int32_t tap_acc[kTaps][2] = {};
+  uint8_t tap_saturated = 0;
+  bool tap_partial = false;
+  bool mirror = false;
   int interval_count = 0;
   bool first_interval = false;
   bool freq_committed = false;
@@ -149,6 +191,7 @@ struct Result {
   uint32_t start_phase = 0;
   bool push = false;
   Dump dump;
+  Shape shape;
   int channel = 0;
   uint64_t block = 0;
 };
@@ -170,7 +213,7 @@ std::map<std::string, long> coverage;
 void cover(const std::string& name) { coverage[name]++; }
 
 // Rounding half to even as written in the fixed-point definitions
-int32_t round_shift(int32_t sum, int shift) {
+int32_t round_shift(int32_t sum, int shift, const std::string& tag = "") {
   if (shift == 0) return sum;
   int32_t divisor = 1 << shift;
   int32_t truncated = sum >= 0 ? sum / divisor : -((-sum + divisor - 1) / divisor);
@@ -178,21 +221,21 @@ int32_t round_shift(int32_t sum, int shift) {
   int32_t half = 1 << (shift - 1);
   bool odd = (truncated % 2) != 0;
   if (remainder == half) {
-    cover(std::string("tie_shift") + char('0' + shift) + (odd ? "_odd" : "_even"));
+    cover(tag + "tie_shift" + char('0' + shift) + (odd ? "_odd" : "_even"));
   }
   if (remainder > half || (remainder == half && odd)) return truncated + 1;
   return truncated;
 }
 
-int32_t saturate(int64_t value, bool& clipped) {
+int32_t saturate(int64_t value, bool& clipped, const std::string& tag = "") {
   if (value > kAccMax) {
     clipped = true;
-    cover("clip_high");
+    cover(tag + "clip_high");
     return kAccMax;
   }
   if (value < kAccMin) {
     clipped = true;
-    cover("clip_low");
+    cover(tag + "clip_low");
     return kAccMin;
   }
   return int32_t(value);
@@ -200,13 +243,50 @@ int32_t saturate(int64_t value, bool& clipped) {
 
 int sign_of(int value) { return value < 0 ? -1 : 1; }
 
+// Shape taps of one slot after its block, from the tap rules of the fixed-point
+// definitions: a block with the taps off leaves zeros, a boundary opens the new
+// interval whole, and a commit naming the tap setup makes the open one partial
+void reference_taps(const Slot& slot, bool tracking, bool boundary,
+                    const int32_t added[kTaps][2], const int32_t opened[kTaps][2],
+                    uint8_t clipped, Result& out) {
+  if (!slot.shape_enable) {
+    std::memset(out.tap_acc, 0, sizeof(out.tap_acc));
+    out.tap_saturated = 0;
+    out.tap_partial = false;
+    bool held = slot.tap_saturated || slot.tap_partial;
+    for (int t = 0; t < kTaps; t++) held = held || slot.tap_acc[t][0] || slot.tap_acc[t][1];
+    if (held) cover("taps_off_clears");
+    return;
+  }
+  if (boundary) {
+    std::memcpy(out.tap_acc, opened, sizeof(out.tap_acc));
+    out.tap_saturated = 0;
+    out.tap_partial = false;
+    return;
+  }
+  if (tracking) {
+    std::memcpy(out.tap_acc, added, sizeof(out.tap_acc));
+    out.tap_saturated = uint8_t(slot.tap_saturated | clipped);
+  }
+  if (slot.commit_apply && ((slot.commit_mask >> kFieldShape) & 1)) {
+    out.tap_partial = true;
+    cover("apply_shape_partial");
+  } else if ((slot.commit_mask >> kFieldShape) & 1) {
+    cover("shape_mask_without_apply");
+  }
+}
+
 // Reference of the slice for one slot
 Result reference(const Slot& slot) {
   Result out;
   out.valid = slot.valid;
   out.channel = slot.channel;
   out.block = slot.block;
+  out.mirror = slot.mirror;
   std::memcpy(out.acc, slot.acc, sizeof(out.acc));
+  std::memcpy(out.tap_acc, slot.tap_acc, sizeof(out.tap_acc));
+  out.tap_saturated = slot.tap_saturated;
+  out.tap_partial = slot.tap_partial;
   out.interval_count = slot.interval_count;
   out.first_interval = slot.first_interval;
   out.freq_committed = slot.freq_committed;
@@ -217,9 +297,12 @@ Result reference(const Slot& slot) {
   out.align_pending = slot.align_pending;
   if (!slot.valid) return out;
 
-  if (slot.start_apply) {
+  // Markers carry the field mask in bits 8 up of the last I sum, and the test
+  // leaves the loop and sync words at 0. A start names every field.
+  if (slot.start_apply || slot.commit_apply) {
     out.push = true;
-    out.dump.start_marker = true;
+    out.dump.start_marker = slot.start_apply;
+    out.dump.apply_marker = !slot.start_apply;
     out.dump.channel = slot.channel;
     out.dump.generation = slot.generation;
     out.dump.setup_version = slot.setup_version;
@@ -227,15 +310,18 @@ Result reference(const Slot& slot) {
     out.dump.start_phase = slot.block_phase;
     out.dump.carr_freq = slot.carr_freq;
     out.dump.code_rate = slot.code_rate;
-    // The marker's mask of all ones lands in bits 8 to 21 of the last I sum,
-    // and the test leaves the loop and sync words at 0
-    out.dump.sums[kCorrelators - 1][0] = 0x3FFF << 8;
-    cover("start_marker");
+    int mask = slot.start_apply ? (1 << kFields) - 1 : slot.commit_mask;
+    out.dump.sums[kCorrelators - 1][0] = mask << 8;
+    cover(slot.start_apply ? "start_marker" : "apply_marker");
   }
 
   bool waiting = slot.state == WAIT_EPOCH;
   bool tracking = slot.state == RUNNING || slot.state == STOPPING;
-  if (!waiting && !tracking) return out;
+  if (!waiting && !tracking) {
+    int32_t none[kTaps][2] = {};
+    reference_taps(slot, false, false, none, none, 0, out);
+    return out;
+  }
 
   // Wiped samples
   int wiped[2][kSamples];
@@ -261,20 +347,22 @@ Result reference(const Slot& slot) {
   bool split = closing || arming;
   bool stopping_close = closing && slot.state == STOPPING;
 
-  // Segment sums
+  // Segment sums of the correlators and the taps
   int32_t old_sum[kCorrelators][2] = {};
   int32_t new_sum[kCorrelators][2] = {};
+  int32_t tap_old[kTaps][2] = {};
+  int32_t tap_new[kTaps][2] = {};
   for (int k = 0; k < kSamples; k++) {
     if ((slot.blank >> k) & 1) continue;
     bool in_new = split && k >= slot.epoch_sample;
-    for (int c = 0; c < kCorrelators; c++) {
-      for (int iq = 0; iq < 2; iq++) {
+    for (int iq = 0; iq < 2; iq++) {
+      for (int c = 0; c < kCorrelators; c++) {
         int term = wiped[iq][k] * slot.replica[c][k];
-        if (in_new) {
-          new_sum[c][iq] += term;
-        } else {
-          old_sum[c][iq] += term;
-        }
+        (in_new ? new_sum : old_sum)[c][iq] += term;
+      }
+      for (int t = 0; t < kTaps; t++) {
+        int term = wiped[iq][k] * slot.tap_replica[t][k];
+        (in_new ? tap_new : tap_old)[t][iq] += term;
       }
     }
   }
@@ -289,6 +377,27 @@ Result reference(const Slot& slot) {
       opened[c][iq] = stopping_close ? 0 : round_shift(new_sum[c][iq], slot.sum_shift);
     }
   }
+
+  uint8_t tap_clipped = 0;
+  int32_t tap_added[kTaps][2] = {};
+  int32_t tap_opened[kTaps][2] = {};
+  if (slot.shape_enable) {
+    for (int t = 0; t < kTaps; t++) {
+      for (int iq = 0; iq < 2; iq++) {
+        bool tap_clip = false;
+        tap_added[t][iq] = saturate(
+            int64_t(slot.tap_acc[t][iq]) + round_shift(tap_old[t][iq], slot.sum_shift, "tap_"),
+            tap_clip, "tap_");
+        tap_opened[t][iq] = stopping_close ? 0 : round_shift(tap_new[t][iq], slot.sum_shift, "tap_");
+        if (tap_clip) tap_clipped |= uint8_t(1u << t);
+      }
+    }
+    if (tap_clipped && !clipped && !slot.saturated) cover("tap_clip_alone");
+    if (slot.blank) cover("tap_blank_bits");
+    cover(std::string("tap_shift_") + char('0' + slot.sum_shift));
+    if (split) cover(slot.epoch_sample == 0 ? "tap_split_sample_0" : "tap_split_inside");
+  }
+  reference_taps(slot, tracking, split, tap_added, tap_opened, tap_clipped, out);
 
   if (slot.epoch_valid) {
     int j = slot.epoch_sample;
@@ -318,6 +427,24 @@ Result reference(const Slot& slot) {
     out.dump.start_phase = slot.start_phase;
     out.dump.carr_freq = slot.carr_freq;
     out.dump.code_rate = slot.code_rate;
+    out.dump.shape = slot.shape_enable;
+    if (slot.shape_enable) {
+      out.shape.channel = slot.channel;
+      out.shape.generation = slot.generation;
+      out.shape.setup_version = slot.setup_version;
+      out.shape.partial = slot.tap_partial;
+      out.shape.saturated = uint8_t(slot.tap_saturated | tap_clipped);
+      out.shape.first = slot.shape_first;
+      out.shape.step = slot.shape_step;
+      std::memcpy(out.shape.sums, tap_added, sizeof(tap_added));
+      cover(slot.tap_partial ? "shape_dump_partial" : "shape_dump_whole");
+      if (out.shape.saturated) cover("shape_dump_tap_saturated");
+      if (out.shape.saturated && !out.dump.saturated) cover("shape_dump_tap_sat_only");
+      if (slot.epoch_sample == 0) cover("shape_dump_sample_0");
+      if (slot.mirror) cover("shape_dump_mirror");
+    } else {
+      cover("dump_without_shape");
+    }
     std::memcpy(out.acc, opened, sizeof(opened));
     out.interval_count = 0;
     out.start_phase = slot.epoch_phase;
@@ -384,7 +511,14 @@ struct Channel {
   int interval_epochs = 1;
   int sum_shift = 0;
   bool one_bit = false;
+  bool shape_enable = false;
+  int shape_first = 0;
+  int shape_step = 0;
+  bool mirror = false;
   int32_t acc[kCorrelators][2] = {};
+  int32_t tap_acc[kTaps][2] = {};
+  uint8_t tap_saturated = 0;
+  bool tap_partial = false;
   int interval_count = 0;
   bool first_interval = false;
   bool freq_committed = false;
@@ -414,11 +548,14 @@ class Test {
   Slot channel_slot(Channel& ch, int channel, uint64_t block, bool& probe);
   Slot probe_slot(int channel, uint64_t block);
   void fill_block_data(Slot& slot);
+  void draw_shape(bool& enable, int& first, int& step);
+  void mirror_taps(Slot& slot);
   void apply(const Slot& slot);
   void update_channel(Channel& ch, const Slot& slot, const Result& res);
   void step(const Slot& slot, const Result& res);
   void check_outputs();
   void check_dump(const char* where, const Dump& want, const Dump& got);
+  void check_shape(const Shape& want, const Dump& dump);
   void fail(const std::string& message);
 
   std::mt19937_64 rng_;
@@ -433,7 +570,9 @@ class Test {
   // Entries of one kind waiting in the queue
   size_t queued(bool markers) const {
     size_t count = 0;
-    for (const Dump& entry : queue_) count += entry.start_marker == markers ? 1 : 0;
+    for (const Dump& entry : queue_) {
+      count += (entry.start_marker || entry.apply_marker) == markers ? 1 : 0;
+    }
     return count;
   }
   std::deque<Meas> meas_;
@@ -442,6 +581,8 @@ class Test {
   long checked_slots_ = 0;
   long popped_dumps_ = 0;
   long popped_meas_ = 0;
+  long shape_pushes_ = 0;
+  long mirror_checks_ = 0;
   size_t max_queue_ = 0;
   int queue_mode_ = 0;
   int meas_mode_ = 0;
@@ -469,11 +610,43 @@ void Test::fill_block_data(Slot& slot) {
       slot.replica[c][k] = r == 0 ? 0 : (r <= 5 ? 1 : -1);
     }
   }
+  for (int t = 0; t < kTaps; t++) {
+    for (int k = 0; k < kSamples; k++) {
+      int r = uniform(0, 9);
+      slot.tap_replica[t][k] = r == 0 ? 0 : (r <= 5 ? 1 : -1);
+    }
+  }
+  slot.commit_mask = uint16_t(rand32() & ((1u << kFields) - 1));
   slot.meas_carr_phase = rand32();
   slot.meas_carr_cycles = (uint64_t(rand32()) << 32 | rand32()) & ((1ull << 40) - 1);
   slot.meas_code_frac = rand32();
   slot.meas_code_chip = rand32() & 0xFFFFF;
   slot.meas_epoch_count = rand32();
+}
+
+// A tap setup within the command checks' limits when enabled, and anything
+// when not, because a disabled setup is not checked
+void Test::draw_shape(bool& enable, int& first, int& step) {
+  enable = chance(0.6);
+  if (enable) {
+    step = uniform(1, 13);
+    first = uniform(-48, 48 - 7 * step);
+  } else {
+    step = uniform(0, 63);
+    first = uniform(-64, 63);
+  }
+}
+
+// Taps at 0 and +d1 read P's and E's replica, as the code generator makes them
+void Test::mirror_taps(Slot& slot) {
+  slot.mirror = true;
+  slot.shape_enable = true;
+  slot.shape_first = kMirrorFirst;
+  slot.shape_step = kMirrorStep;
+  for (int k = 0; k < kSamples; k++) {
+    slot.tap_replica[kTapAtPrompt][k] = slot.replica[kPrompt][k];
+    slot.tap_replica[kTapAtEarly][k] = slot.replica[kEarly][k];
+  }
 }
 
 // A slot with every context field drawn at random, checked but not fed back
@@ -486,6 +659,7 @@ Slot Test::probe_slot(int channel, uint64_t block) {
   s.generation = uniform(0, 3);
   s.start_apply = s.state == WAIT_EPOCH && chance(0.3);
   fill_block_data(s);
+  draw_shape(s.shape_enable, s.shape_first, s.shape_step);
   s.carr_freq = rand32();
   s.code_rate = rand32();
   s.block_phase = rand32();
@@ -497,6 +671,9 @@ Slot Test::probe_slot(int channel, uint64_t block) {
     s.epoch_sample = pick == 0 ? 0 : pick == 1 ? 1 : pick == 2 ? 15 : uniform(0, 15);
     s.epoch_phase = rand32();
   }
+  // An apply follows a boundary block, so its block holds no epoch
+  s.commit_apply = !s.start_apply && !s.epoch_valid && chance(0.3);
+  if (s.commit_apply && chance(0.5)) s.commit_mask |= uint16_t(1u << kFieldShape);
   s.sum_shift = uniform(0, 2);
   s.interval_epochs = uniform(1, 20);
   s.align = chance(0.5) ? 0 : uniform(1, 2);
@@ -515,6 +692,25 @@ Slot Test::probe_slot(int channel, uint64_t block) {
       }
     }
   }
+  for (int t = 0; t < kTaps; t++) {
+    for (int iq = 0; iq < 2; iq++) {
+      int pick = uniform(0, 7);
+      if (pick == 0) {
+        s.tap_acc[t][iq] = kAccMax - uniform(0, 300);
+      } else if (pick == 1) {
+        s.tap_acc[t][iq] = kAccMin + uniform(0, 300);
+      } else {
+        s.tap_acc[t][iq] = sign_extend(rand32() & 0xFFFFFF, kAccBits);
+      }
+    }
+  }
+  s.tap_saturated = uint8_t(chance(0.3) ? rand32() : 0);
+  s.tap_partial = chance(0.3);
+  if (chance(0.2)) {
+    mirror_taps(s);
+    std::memcpy(s.tap_acc[kTapAtPrompt], s.acc[kPrompt], sizeof(s.tap_acc[0]));
+    std::memcpy(s.tap_acc[kTapAtEarly], s.acc[kEarly], sizeof(s.tap_acc[0]));
+  }
   s.interval_count = chance(0.5) ? s.interval_epochs - 1 : uniform(0, s.interval_epochs - 1);
   s.first_interval = chance(0.5);
   s.freq_committed = chance(0.5);
@@ -526,8 +722,13 @@ Slot Test::probe_slot(int channel, uint64_t block) {
 }
 
 Slot Test::channel_slot(Channel& ch, int channel, uint64_t block, bool& probe) {
+  // A probe takes the channel's slot, and a commit waiting for the block after
+  // a boundary then lands in a block that may hold an epoch, so none is applied
   probe = chance(probe_rate_);
-  if (probe) return probe_slot(channel, block);
+  if (probe) {
+    ch.boundary_seen = false;
+    return probe_slot(channel, block);
+  }
 
   Slot s;
   s.valid = true;
@@ -542,7 +743,18 @@ Slot Test::channel_slot(Channel& ch, int channel, uint64_t block, bool& probe) {
     ch.interval_epochs = uniform(1, 20);
     ch.sum_shift = uniform(0, 2);
     ch.one_bit = chance(0.3);
+    ch.mirror = chance(0.25);
+    if (ch.mirror) {
+      ch.shape_enable = true;
+      ch.shape_first = kMirrorFirst;
+      ch.shape_step = kMirrorStep;
+    } else {
+      draw_shape(ch.shape_enable, ch.shape_first, ch.shape_step);
+    }
     std::memset(ch.acc, 0, sizeof(ch.acc));
+    std::memset(ch.tap_acc, 0, sizeof(ch.tap_acc));
+    ch.tap_saturated = 0;
+    ch.tap_partial = false;
     ch.interval_count = 0;
     ch.first_interval = true;
     ch.freq_committed = false;
@@ -567,14 +779,31 @@ Slot Test::channel_slot(Channel& ch, int channel, uint64_t block, bool& probe) {
   }
   if (ch.state == RUNNING && chance(0.01)) ch.state = STOPPING;
 
-  // Commit applied in the block after a boundary
-  if (ch.boundary_seen && ch.state != STOPPED && chance(0.3)) {
+  // Commit applied in the block after a boundary, which holds no epoch when
+  // the code period is longer than two blocks. Mirrored channels keep their
+  // taps, so that tap and correlator sums stay comparable.
+  bool commit =
+      ch.boundary_seen && ch.state != STOPPED && ch.period > 2 * kSamples && chance(0.3);
+  uint16_t commit_mask = 0;
+  if (commit) {
+    commit_mask = uint16_t((1u << kFieldInterval) | (1u << kFieldInputMode));
+    if (chance(0.3)) commit_mask |= uint16_t(rand32() & 0x3FE6);
     ch.interval_epochs = uniform(1, 20);
     ch.sum_shift = uniform(0, 2);
     ch.one_bit = chance(0.3);
     if (chance(0.5)) {
       ch.freq = rand32();
       ch.freq_committed = true;
+      commit_mask |= uint16_t(1u << kFieldCarrFreq);
+    }
+    if (!ch.mirror && chance(0.4)) {
+      bool was_enabled = ch.shape_enable;
+      draw_shape(ch.shape_enable, ch.shape_first, ch.shape_step);
+      commit_mask |= uint16_t(1u << kFieldShape);
+      cover(!was_enabled && ch.shape_enable   ? "commit_shape_enable"
+            : was_enabled && !ch.shape_enable ? "commit_shape_disable"
+            : was_enabled                     ? "commit_shape_change"
+                                              : "commit_shape_off");
     }
     ch.setup_version = !ch.setup_version;
     cover("commit");
@@ -585,6 +814,15 @@ Slot Test::channel_slot(Channel& ch, int channel, uint64_t block, bool& probe) {
   s.generation = ch.generation;
   s.start_apply = start;
   fill_block_data(s);
+  s.commit_apply = commit;
+  if (commit) s.commit_mask = commit_mask;
+  s.shape_enable = ch.shape_enable;
+  s.shape_first = ch.shape_first;
+  s.shape_step = ch.shape_step;
+  if (ch.mirror) mirror_taps(s);
+  std::memcpy(s.tap_acc, ch.tap_acc, sizeof(ch.tap_acc));
+  s.tap_saturated = ch.tap_saturated;
+  s.tap_partial = ch.tap_partial;
   s.sum_shift = ch.sum_shift;
   s.interval_epochs = ch.interval_epochs;
   s.one_bit = ch.one_bit;
@@ -623,6 +861,9 @@ Slot Test::channel_slot(Channel& ch, int channel, uint64_t block, bool& probe) {
 }
 
 void Test::update_channel(Channel& ch, const Slot& slot, const Result& res) {
+  std::memcpy(ch.tap_acc, res.tap_acc, sizeof(ch.tap_acc));
+  ch.tap_saturated = res.tap_saturated;
+  ch.tap_partial = res.tap_partial;
   if (slot.state == WAIT_EPOCH || slot.state == RUNNING || slot.state == STOPPING) {
     std::memcpy(ch.acc, res.acc, sizeof(ch.acc));
     ch.interval_count = res.interval_count;
@@ -645,6 +886,8 @@ void Test::apply(const Slot& s) {
   d.in_state = s.state;
   d.in_generation = s.generation;
   d.in_start_apply = s.start_apply;
+  d.in_commit_apply = s.commit_apply;
+  d.in_commit_mask = s.commit_mask;
   d.in_block_index = s.block;
   d.in_sign_i = s.sign_i;
   d.in_mag_i = s.mag_i;
@@ -657,6 +900,14 @@ void Test::apply(const Slot& s) {
       set_bits(d.in_replica, 2 * (kSamples * c + k), 2, uint64_t(s.replica[c][k]) & 3);
     }
   }
+  for (int t = 0; t < kTaps; t++) {
+    for (int k = 0; k < kSamples; k++) {
+      set_bits(d.in_tap_replica, 2 * (kSamples * t + k), 2, uint64_t(s.tap_replica[t][k]) & 3);
+    }
+  }
+  d.in_shape_enable = s.shape_enable;
+  d.in_shape_first = uint32_t(s.shape_first) & 0x7F;
+  d.in_shape_step = uint32_t(s.shape_step) & 0x3F;
   d.in_epoch_valid = s.epoch_valid;
   d.in_epoch_sample = s.epoch_sample;
   d.in_epoch_phase = s.epoch_phase;
@@ -670,6 +921,12 @@ void Test::apply(const Slot& s) {
     set_bits(d.in_acc, 48 * c + 24, 24, uint32_t(s.acc[c][0]) & 0xFFFFFF);
     set_bits(d.in_acc, 48 * c, 24, uint32_t(s.acc[c][1]) & 0xFFFFFF);
   }
+  for (int t = 0; t < kTaps; t++) {
+    set_bits(d.in_tap_acc, 48 * t + 24, 24, uint32_t(s.tap_acc[t][0]) & 0xFFFFFF);
+    set_bits(d.in_tap_acc, 48 * t, 24, uint32_t(s.tap_acc[t][1]) & 0xFFFFFF);
+  }
+  d.in_tap_saturated = s.tap_saturated;
+  d.in_tap_partial = s.tap_partial;
   d.in_interval_count = s.interval_count;
   d.in_first_interval = s.first_interval;
   d.in_freq_committed = s.freq_committed;
@@ -702,6 +959,8 @@ void Test::check_dump(const char* where, const Dump& want, const Dump& got) {
     }
   };
   field("start_marker", want.start_marker, got.start_marker);
+  field("apply_marker", want.apply_marker, got.apply_marker);
+  field("shape", want.shape, got.shape);
   field("channel", want.channel, got.channel);
   field("generation", want.generation, got.generation);
   field("setup_version", want.setup_version, got.setup_version);
@@ -721,10 +980,38 @@ void Test::check_dump(const char* where, const Dump& want, const Dump& got) {
 }
 
 template <typename Word>
-void read_sums(const Word& word, int32_t sums[kCorrelators][2]) {
-  for (int c = 0; c < kCorrelators; c++) {
+void read_sums(const Word& word, int32_t sums[][2], int count = kCorrelators) {
+  for (int c = 0; c < count; c++) {
     sums[c][0] = sign_extend(get_bits(word, 48 * c + 24, 24), kAccBits);
     sums[c][1] = sign_extend(get_bits(word, 48 * c, 24), kAccBits);
+  }
+}
+
+// Shape entry of a push, and the taps that mirror E and P against the dump's own sums
+void Test::check_shape(const Shape& want, const Dump& dump) {
+  Vcsl_corr_unit_tb& d = *dut_;
+  char text[200];
+  auto field = [&](const char* name, int64_t a, int64_t b) {
+    if (a != b) {
+      std::snprintf(text, sizeof(text), "shape %s expected %lld got %lld (channel %d boundary %llu)",
+                    name, (long long)a, (long long)b, want.channel,
+                    (unsigned long long)dump.boundary);
+      fail(text);
+    }
+  };
+  shape_pushes_++;
+  field("channel", want.channel, d.shape_channel);
+  field("generation", want.generation, d.shape_generation);
+  field("setup_version", want.setup_version, d.shape_setup_version);
+  field("partial", want.partial, d.shape_partial);
+  field("saturated", want.saturated, d.shape_saturated);
+  field("first", want.first, sign_extend(d.shape_first, 7));
+  field("step", want.step, d.shape_step);
+  int32_t sums[kTaps][2];
+  read_sums(d.shape_sums, sums, kTaps);
+  for (int t = 0; t < kTaps; t++) {
+    field(("sum_i of tap " + std::to_string(t)).c_str(), want.sums[t][0], sums[t][0]);
+    field(("sum_q of tap " + std::to_string(t)).c_str(), want.sums[t][1], sums[t][1]);
   }
 }
 
@@ -758,6 +1045,30 @@ void Test::check_outputs() {
       }
     }
   }
+  int32_t tap_acc[kTaps][2];
+  read_sums(d.out_tap_acc, tap_acc, kTaps);
+  for (int t = 0; t < kTaps; t++) {
+    for (int iq = 0; iq < 2; iq++) {
+      if (tap_acc[t][iq] != want.tap_acc[t][iq]) {
+        std::snprintf(text, sizeof(text),
+                      "tap_acc[%d][%d] expected %d got %d (channel %d block %llu)", t, iq,
+                      want.tap_acc[t][iq], tap_acc[t][iq], want.channel,
+                      (unsigned long long)want.block);
+        fail(text);
+      }
+    }
+  }
+  if (uint8_t(d.out_tap_saturated) != want.tap_saturated) fail("tap_saturated mismatch");
+  if (bool(d.out_tap_partial) != want.tap_partial) fail("tap_partial mismatch");
+
+  // A tap at 0 sums as P does and one at +d1 as E does
+  if (want.mirror) {
+    mirror_checks_++;
+    if (std::memcmp(tap_acc[kTapAtPrompt], acc[kPrompt], sizeof(acc[0])) ||
+        std::memcmp(tap_acc[kTapAtEarly], acc[kEarly], sizeof(acc[0]))) {
+      fail("mirrored taps differ from P and E in channel " + std::to_string(want.channel));
+    }
+  }
   if (int(d.out_interval_count) != want.interval_count) fail("interval_count mismatch");
   if (bool(d.out_first_interval) != want.first_interval) fail("first_interval mismatch");
   if (bool(d.out_freq_committed) != want.freq_committed) fail("freq_committed mismatch");
@@ -785,7 +1096,20 @@ void Test::check_outputs() {
     got.start_phase = d.push_start_phase;
     got.carr_freq = d.push_carr_freq;
     got.code_rate = d.push_code_rate;
+    got.apply_marker = d.push_apply_marker;
+    got.shape = d.push_shape;
     check_dump("push", want.dump, got);
+    if (want.dump.shape && got.shape) {
+      check_shape(want.shape, got);
+      if (want.mirror) {
+        int32_t sums[kTaps][2];
+        read_sums(d.shape_sums, sums, kTaps);
+        if (std::memcmp(sums[kTapAtPrompt], got.sums[kPrompt], sizeof(sums[0])) ||
+            std::memcmp(sums[kTapAtEarly], got.sums[kEarly], sizeof(sums[0]))) {
+          fail("mirrored tap sums differ from the dump's P and E");
+        }
+      }
+    }
   }
 }
 
@@ -823,6 +1147,8 @@ void Test::step(const Slot& slot, const Result& res) {
       got.start_phase = d.q_start_phase;
       got.carr_freq = d.q_carr_freq;
       got.code_rate = d.q_code_rate;
+      got.apply_marker = d.q_apply_marker;
+      got.shape = d.q_shape;
       check_dump("queue", queue_.front(), got);
       queue_.pop_front();
       popped_dumps_++;
@@ -905,7 +1231,8 @@ int Test::run(long blocks) {
       // waiting, while the lifecycle keeps markers within their own 96 places.
       // The test holds slots back instead, and the tracking test covers the
       // drops and the reservations.
-      while (res.push && queued(res.dump.start_marker) >= kQueuePlaces) {
+      bool marker = res.dump.start_marker || res.dump.apply_marker;
+      while (res.push && queued(marker) >= kQueuePlaces) {
         cover("queue_held_full");
         step(idle, Result());
       }
@@ -943,20 +1270,29 @@ int Test::run(long blocks) {
       "start_marker", "commit", "abort", "blank_bits", "dump_first", "dump_freq_committed",
       "shift_0_2bit", "shift_1_2bit", "shift_2_2bit", "shift_0_1bit", "shift_1_1bit",
       "shift_2_1bit", "strobe", "queue_held_full", "close_sample_0", "close_sample_15",
-      "arm_sample_0"};
+      "arm_sample_0", "apply_marker", "tap_tie_shift1_even", "tap_tie_shift1_odd",
+      "tap_tie_shift2_even", "tap_tie_shift2_odd", "tap_clip_high", "tap_clip_low",
+      "tap_clip_alone", "tap_blank_bits", "tap_shift_0", "tap_shift_1", "tap_shift_2",
+      "tap_split_sample_0", "tap_split_inside", "taps_off_clears", "apply_shape_partial",
+      "shape_mask_without_apply", "shape_dump_partial", "shape_dump_whole",
+      "shape_dump_tap_saturated", "shape_dump_tap_sat_only", "shape_dump_sample_0",
+      "shape_dump_mirror", "dump_without_shape", "commit_shape_enable", "commit_shape_disable",
+      "commit_shape_change", "commit_shape_off"};
   for (int n = 1; n <= 20; n++) needed.push_back("close_epochs_" + std::to_string(n));
   for (const auto& name : needed) {
     if (coverage[name] == 0) fail("coverage point not reached: " + name);
   }
   if (max_queue_ < kQueuePlaces) fail("queue never reached its dump limit");
   if (strobes_done_ < 3) fail("fewer than three strobes drained");
+  if (mirror_checks_ == 0) fail("no mirrored tap was compared");
 
 #if VM_COVERAGE
   csl_coverage_write(context_.get());
 #endif
   std::printf("cycles %ld, slots checked %ld, dumps popped %ld, measurements popped %ld, "
-              "strobes %ld, deepest queue %zu\n",
-              cycle_, checked_slots_, popped_dumps_, popped_meas_, strobes_done_, max_queue_);
+              "strobes %ld, deepest queue %zu, shape entries %ld, mirrored slots %ld\n",
+              cycle_, checked_slots_, popped_dumps_, popped_meas_, strobes_done_, max_queue_,
+              shape_pushes_, mirror_checks_);
   for (const auto& entry : coverage) {
     std::printf("  %-22s %ld\n", entry.first.c_str(), entry.second);
   }
