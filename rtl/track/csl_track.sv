@@ -411,7 +411,8 @@ module csl_track
       .integ_cfg_channel(integ_cfg_channel),
       .store_integ_cfg  (store_integ_cfg),
       .integ_queue_push(integ_queue_push),
-      .integ_queue_dump(integ_queue_dump)
+      .integ_queue_dump(integ_queue_dump),
+      .integ_queue_shape(integ_queue_shape)
   );
 
   // Writeback
