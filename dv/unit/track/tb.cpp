@@ -1472,12 +1472,12 @@ class Bench {
       } else {
         std::printf(
             "FAIL dump %zu: got ch %d gen %d marker %d/%d last %d first %d sv %d fc %d gap %d "
-            "mask %x freq %x, want ch %d gen %d marker %d/%d last %d first %d sv %d fc %d gap %d "
-            "mask %x freq %x\n",
+            "shape %d mask %x freq %x, want ch %d gen %d marker %d/%d last %d first %d sv %d fc %d "
+            "gap %d shape %d mask %x freq %x\n",
             i, a.channel, a.generation, a.start_marker, a.apply_marker, a.last, a.first,
-            a.setup_version, a.freq_committed, a.gap, a.mask, a.carr_freq, b.channel, b.generation,
-            b.start_marker, b.apply_marker, b.last, b.first, b.setup_version, b.freq_committed,
-            b.gap, b.mask, b.carr_freq);
+            a.setup_version, a.freq_committed, a.gap, a.shape, a.mask, a.carr_freq, b.channel,
+            b.generation, b.start_marker, b.apply_marker, b.last, b.first, b.setup_version,
+            b.freq_committed, b.gap, b.shape, b.mask, b.carr_freq);
         errors++;
         return;
       }
