@@ -79,6 +79,10 @@ module csl_shape_fifo_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       shape_push |-> shape_push_tag == push_tag);
 
+  push_boundary_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) shape_push |->
+      integ_queue_shape.boundary_tag == integ_queue_dump.boundary[CSL_SHAPE_TAG_W-1:0]);
+
   never_pushed_full :
   assert property (@(posedge clk) disable iff (!rst_n) shape_push |-> shape_push_ready);
 

@@ -37,7 +37,7 @@ module csl_track_tb
     input  logic [255:0] cmd_loop_cfg,
     input  logic [15:0] cmd_sync_cfg,
     input  logic        cmd_shape_enable,
-    input  logic [ 6:0] cmd_shape_first,
+    input  logic [ 7:0] cmd_shape_first,
     input  logic [ 5:0] cmd_shape_step,
     output logic        cmd_done,
     output logic [ 2:0] cmd_result,
@@ -159,7 +159,7 @@ module csl_track_tb
     output logic [ 1:0] probe_slot_sum_shift,
     output logic        probe_slot_one_bit,
     output logic        probe_slot_shape_enable,
-    output logic [ 6:0] probe_slot_shape_first,
+    output logic [ 7:0] probe_slot_shape_first,
     output logic [ 5:0] probe_slot_shape_step,
 
     // Marker reservations of the dump queue

@@ -1144,7 +1144,7 @@ class Bench {
     for (int w = 0; w < kLoopWords; w++) dut->cmd_loop_cfg[w] = c.loop[w];
     dut->cmd_sync_cfg = c.sync;
     dut->cmd_shape_enable = c.shape.enable;
-    dut->cmd_shape_first = uint8_t(c.shape.first) & 0x7F;
+    dut->cmd_shape_first = uint8_t(c.shape.first);
     dut->cmd_shape_step = uint8_t(c.shape.step) & 0x3F;
     dut->loop_channel = in.loop_channel;
     dut->cmd_start_block = c.start_block;
@@ -1292,7 +1292,7 @@ class Bench {
         expect_eq(t, "slot.one_bit", dut->probe_slot_one_bit, s.setup.one_bit);
         expect_eq(t, "slot.shape_enable", dut->probe_slot_shape_enable, s.setup.shape.enable);
         expect_eq(t, "slot.shape_first", dut->probe_slot_shape_first,
-                  uint32_t(s.setup.shape.first) & 0x7F);
+                  uint32_t(s.setup.shape.first) & 0xFF);
         expect_eq(t, "slot.shape_step", dut->probe_slot_shape_step, s.setup.shape.step);
         if (s.commit_apply) applies++;
         if (s.start_apply) arms_seen++;
@@ -2316,6 +2316,9 @@ void phase_shape_fields(Bench& b) {
   start(true, -48, 1, kAccepted, "taps -48 to -41");
   start(true, -49, 1, kBadField, "FIRST below -48");
   start(true, -64, 1, kBadField, "FIRST at -64");
+  start(true, -128, 1, kBadField, "FIRST at -128");
+  start(true, -112, 4, kBadField, "FIRST -112, +16 in its low seven bits");
+  start(true, 80, 1, kBadField, "FIRST +80, -48 in its low seven bits");
   start(true, 48, 1, kBadField, "FIRST +48, tap 7 at +55");
   start(true, 41, 1, kAccepted, "taps +41 to +48");
   start(true, -21, 6, kAccepted, "taps -21 to +21");
@@ -2329,7 +2332,8 @@ void phase_shape_fields(Bench& b) {
   start(true, -48, 0, kBadField, "STEP 0 at FIRST -48");
   start(false, 48, 32, kAccepted, "taps disabled, STEP 32 from +48");
   start(false, -64, 0, kAccepted, "taps disabled, STEP 0 from -64");
-  start(false, 63, 63, kAccepted, "taps disabled, largest values");
+  start(false, 127, 63, kAccepted, "taps disabled, largest values");
+  start(false, -128, 33, kAccepted, "taps disabled, FIRST -128");
 
   // Commits on the armed channel left by the last start
   auto commit = [&b, channel](int mask, bool enable, int first, int step, int want,
@@ -2344,6 +2348,8 @@ void phase_shape_fields(Bench& b) {
   };
   commit(kFieldShape, true, -48, 1, kAccepted, "commit, taps -48 to -41");
   commit(kFieldShape, true, 48, 1, kBadField, "commit, FIRST +48");
+  commit(kFieldShape, true, -112, 4, kBadField, "commit, FIRST -112");
+  commit(kFieldShape, false, -112, 4, kAccepted, "commit, FIRST -112 with the taps disabled");
   commit(kFieldShape, true, -43, 13, kAccepted, "commit, span ending at +48");
   commit(kFieldShape, true, -42, 13, kBadField, "commit, span ending at +49");
   commit(kFieldShape, true, -48, 14, kBadField, "commit, STEP 14");
