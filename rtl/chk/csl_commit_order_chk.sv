@@ -132,7 +132,7 @@ module csl_commit_order_chk
       field_match[CSL_FIELD_LOOP+word] =
           commit_slot_fields_s1.loop_cfg[word] == expected.loop_cfg[word];
     end
-    field_match[CSL_FIELD_SYNC] = commit_slot_fields_s1.sync_cfg == expected.sync_cfg;
+    field_match[CSL_FIELD_SYNC]  = commit_slot_fields_s1.sync_cfg == expected.sync_cfg;
     field_match[CSL_FIELD_SHAPE] = commit_slot_fields_s1.shape == expected.shape;
   end
 

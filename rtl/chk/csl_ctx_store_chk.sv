@@ -2,19 +2,28 @@
 module csl_ctx_store_chk
   import csl_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [CSL_BANKS-1:0] bank_slot_read,
-    input logic [CSL_BANKS-1:0] bank_wb_write,
-    input logic [CSL_BANKS-1:0] bank_en,
-    input logic [CSL_BANKS-1:0] bank_write,
-    input logic [CSL_BANKS-1:0] bank_setup_en,
-    input logic [CSL_BANKS-1:0] bank_setup_write,
-    input logic                 start_write,
-    input logic                 readback_read,
-    input logic                 start_want_bank,
-    input logic                 readback_bank
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic     [CSL_BANKS-1:0] bank_slot_read,
+    input logic     [CSL_BANKS-1:0] bank_wb_write,
+    input logic     [CSL_BANKS-1:0] bank_en,
+    input logic     [CSL_BANKS-1:0] bank_write,
+    input logic     [CSL_BANKS-1:0] bank_setup_en,
+    input logic     [CSL_BANKS-1:0] bank_setup_write,
+    input logic                     start_write,
+    input logic                     readback_read,
+    input logic                     start_want_bank,
+    input logic                     readback_bank,
+    // Only the tap fields of the start context are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input csl_ctx_t                 start_ctx
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // A start opens its first interval with the tap sums, flags and PARTIAL clear
+  start_clears_taps :
+  assert property (@(posedge clk) disable iff (!rst_n) start_write |->
+      (start_ctx.tap_acc == '0) && (start_ctx.tap_saturated == '0) && !start_ctx.tap_partial);
 
   for (genvar bank = 0; bank < CSL_BANKS; bank++) begin : g_bank
     logic start_here;
@@ -50,5 +59,6 @@ bind csl_ctx_store csl_ctx_store_chk u_ctx_store_chk (
     .start_write     (start_write),
     .readback_read   (readback_read),
     .start_want_bank (start_want_channel[0]),
-    .readback_bank   (readback_channel[0])
+    .readback_bank   (readback_channel[0]),
+    .start_ctx       (start_ctx)
 );

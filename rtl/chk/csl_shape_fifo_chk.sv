@@ -6,23 +6,23 @@ module csl_shape_fifo_chk
     parameter int unsigned SHAPES = CSL_SHAPE_FIFO_DEPTH,
     parameter int unsigned NEED   = CSL_SHAPE_FIFO_NEED
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           push_accept,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              push_accept,
     // Only the flags and tags of the entries are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input csl_dump_t                      integ_queue_dump,
-    input csl_shape_t                     integ_queue_shape,
-    input csl_dump_t                      queue_host_dump,
-    input csl_shape_t                     queue_host_shape,
+    input csl_dump_t                         integ_queue_dump,
+    input csl_shape_t                        integ_queue_shape,
+    input csl_dump_t                         queue_host_dump,
+    input csl_shape_t                        queue_host_shape,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                           queue_host_valid,
-    input logic                           host_queue_ready,
-    input logic                           shape_push,
-    input logic                           shape_push_ready,
-    input logic                           queue_host_shape_valid,
-    input logic                           host_queue_shape_pop,
-    input logic [$clog2(SHAPES+1)-1:0]    shape_count
+    input logic                              queue_host_valid,
+    input logic                              host_queue_ready,
+    input logic                              shape_push,
+    input logic                              shape_push_ready,
+    input logic                              queue_host_shape_valid,
+    input logic                              host_queue_shape_pop,
+    input logic       [$clog2(SHAPES+1)-1:0] shape_count
 );
 
   localparam int unsigned TAG_W = CSL_CHANNEL_W + CSL_GENERATION_W;
@@ -76,8 +76,7 @@ module csl_shape_fifo_chk
   assert property (@(posedge clk) disable iff (!rst_n) shape_push == push_flagged);
 
   push_tags_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      shape_push |-> shape_push_tag == push_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) shape_push |-> shape_push_tag == push_tag);
 
   push_boundary_matches :
   assert property (@(posedge clk) disable iff (!rst_n) shape_push |->

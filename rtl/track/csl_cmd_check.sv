@@ -413,7 +413,8 @@ module csl_cmd_check
     view.epoch_ok = second.code_len >= CSL_CHIP_W'(second.epoch_need);
     follow = second.use_data ? second.data_follow : second.pilot_follow;
     view.start_ok = second.rate_ok && second.offsets_ok && second.interval_ok &&
-        second.other_ok && second.shape_ok && ((second.align != CSL_ALIGN_SECONDARY) || follow) &&
+        second.other_ok && second.shape_ok &&
+        ((second.align != CSL_ALIGN_SECONDARY) || follow) &&
         ((second.align == CSL_ALIGN_CODE) || view.epoch_ok);
     return view;
   endfunction

@@ -40,26 +40,27 @@ module csl_dump_queue
   localparam int unsigned SHAPE_COUNT_W = $clog2(SHAPES + 1);
 
   // The places are counted apart, so the FIFO's push_ready is read only by
-  // the checker and its fill and full flag are left open
+  // the checker and its fill and full flag are left open. The shape FIFO's
+  // push_ready and count likewise feed only its checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                         queue_push_ready;
-  logic                         shape_push_ready;
-  logic     [SHAPE_COUNT_W-1:0] shape_count;
+  logic                          queue_push_ready;
+  logic                          shape_push_ready;
+  logic      [SHAPE_COUNT_W-1:0] shape_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         shape_push;
-  logic                         push_marker;
-  logic                         push_room;
-  logic                         push_accept;
-  logic                         push_drop;
-  logic                         pop_fire;
-  logic                         pop_marker;
-  logic      [DUMP_COUNT_W-1:0] dump_count;
-  logic      [  RESERVED_W-1:0] reserved;
-  logic      [  RESERVED_W-1:0] reserved_next;
-  logic                         reserved_full;
-  logic                         reserved_nearly;
-  logic      [CSL_CHANNELS-1:0] gap;
-  csl_dump_t                    push_entry;
+  logic                          shape_push;
+  logic                          push_marker;
+  logic                          push_room;
+  logic                          push_accept;
+  logic                          push_drop;
+  logic                          pop_fire;
+  logic                          pop_marker;
+  logic      [ DUMP_COUNT_W-1:0] dump_count;
+  logic      [   RESERVED_W-1:0] reserved;
+  logic      [   RESERVED_W-1:0] reserved_next;
+  logic                          reserved_full;
+  logic                          reserved_nearly;
+  logic      [ CSL_CHANNELS-1:0] gap;
+  csl_dump_t                     push_entry;
 
   // Admission by the dumps waiting at the start of the cycle
   assign push_marker = integ_queue_dump.start_marker || integ_queue_dump.apply_marker;

@@ -33,9 +33,9 @@ module csl_shape_pair_fv
   typedef struct packed {
     logic                        marker;
     logic                        shape;
-    logic [   CSL_CHANNEL_W-1:0] channel;
+    logic [CSL_CHANNEL_W-1:0]    channel;
     logic [CSL_GENERATION_W-1:0] generation;
-    logic [        SERIAL_W-1:0] serial;
+    logic [SERIAL_W-1:0]         serial;
   } tag_t;
 
   logic            integ_queue_push;
@@ -88,7 +88,7 @@ module csl_shape_pair_fv
 
   // Slots: an apply reserves its place and pushes its marker a cycle later,
   // and a slot pushes at most one entry
-  logic              marker_out;
+  logic                marker_out;
   logic [SERIAL_W-1:0] serial;
 
   assign life_queue_apply = apply_request && !queue_life_apply_hold;
@@ -138,14 +138,14 @@ module csl_shape_pair_fv
   endfunction
 
   // Chain behind the queue, oldest entry first
-  tag_t        chain        [CHAIN];
-  int          chain_count;
-  logic        chain_pop;
-  logic        builder_flagged;
-  tag_t        builder_entry;
+  tag_t chain           [CHAIN];
+  int   chain_count;
+  logic chain_pop;
+  logic builder_flagged;
+  tag_t builder_entry;
 
   assign host_queue_ready = chain_take && ((chain_count < int'(CHAIN)) || chain_pop);
-  logic        chain_popped;
+  logic chain_popped;
 
   assign chain_pop = builder_take && (chain_count > 0) && !chain_popped;
   assign builder_entry = chain[0];
@@ -182,14 +182,14 @@ module csl_shape_pair_fv
 
   // Ordered contents of the queue and of the shape FIFO, each from its
   // head buffer, the read in flight and the storage
-  tag_t queue_order [DEPTH];
-  int   queue_held;
-  tag_t shape_order [SHAPES];
-  int   shape_held;
-  tag_t flagged_order [NEED];
-  int   flagged_held;
-  int   markers_queued;
-  int   dumps_queued;
+  tag_t queue_order[DEPTH];
+  int queue_held;
+  tag_t shape_order[SHAPES];
+  int shape_held;
+  tag_t flagged_order[NEED];
+  int flagged_held;
+  int markers_queued;
+  int dumps_queued;
 
   always_comb begin
     queue_held = 0;
@@ -206,8 +206,8 @@ module csl_shape_pair_fv
     end
     for (int offset = 0; offset < int'(DEPTH); offset++) begin
       if ((offset < int'(u_dut.u_fifo.ram_count)) && (queue_held < int'(DEPTH))) begin
-        queue_order[queue_held] = dump_tag(u_dut.u_fifo.u_storage.u_rf.g_flops.mem[
-            (int'(u_dut.u_fifo.read_addr)+offset)%DEPTH]);
+        queue_order[queue_held] = dump_tag(
+            u_dut.u_fifo.u_storage.u_rf.g_flops.mem[(int'(u_dut.u_fifo.read_addr)+offset)%DEPTH]);
         queue_held += 1;
       end
     end
@@ -233,9 +233,9 @@ module csl_shape_pair_fv
     end
 
     // Flagged dumps from the builder's end: the chain, then the queue
-    flagged_held = 0;
+    flagged_held   = 0;
     markers_queued = 0;
-    dumps_queued = 0;
+    dumps_queued   = 0;
     for (int slot = 0; slot < int'(NEED); slot++) flagged_order[slot] = '0;
     for (int place = 0; place < int'(CHAIN); place++) begin
       if ((place < chain_count) && chain[place].shape && !chain[place].marker &&
@@ -265,8 +265,7 @@ module csl_shape_pair_fv
       assert (!builder_flagged || ((shape_head.channel == builder_entry.channel) &&
                                    (shape_head.generation == builder_entry.generation)));
       a_pair_serial :
-      assert (!builder_flagged ||
-              (shape_head.sums[0].i[SERIAL_W-1:0] == builder_entry.serial));
+      assert (!builder_flagged || (shape_head.sums[0].i[SERIAL_W-1:0] == builder_entry.serial));
 
       // Nothing left behind or popped twice: one entry for each flagged dump
       // in the queue or the chain, in the same order
