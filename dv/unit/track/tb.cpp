@@ -1070,7 +1070,7 @@ class Model {
 // Harness
 class Bench {
  public:
-  Bench(uint64_t seed, int argc, char** argv) : rng(seed) {
+  Bench(uint64_t seed, int argc, char** argv) : rng(seed), shape_rng(seed ^ 0x5A5Eull) {
     ctx = std::make_unique<VerilatedContext>();
     ctx->commandArgs(argc, argv);
     dut = std::make_unique<Vcsl_track_tb>(ctx.get());
@@ -1746,6 +1746,25 @@ class Bench {
   }
 
   std::mt19937_64 rng;
+  // Tap setups come from a generator of their own, so the other random
+  // commands stay as they were before the taps
+  std::mt19937_64 shape_rng;
+
+  // A tap setup, legal in about half the draws and often at a corner
+  Shape random_shape() {
+    Shape shape;
+    shape.enable = shape_rng() % 4 != 0;
+    if (shape_rng() % 2) {
+      shape.step = 1 + shape_rng() % 13;
+      const int lowest = -48, highest = 48 - 7 * shape.step;
+      shape.first = shape_rng() % 2 ? (shape_rng() % 2 ? lowest : highest)
+                                    : lowest + int(shape_rng() % (highest - lowest + 1));
+    } else {
+      shape.step = shape_rng() % 64;
+      shape.first = int(shape_rng() % 256) - 128;
+    }
+    return shape;
+  }
   std::unique_ptr<VerilatedContext> ctx;
   std::unique_ptr<Vcsl_track_tb> dut;
   Model model;
@@ -2594,9 +2613,11 @@ void phase_random(Bench& b, int cycles) {
       if (b.rng() % 8 == 0) host.rate = kRateMax;
       if (b.rng() % 8 == 0) host.sync ^= kSyncUseData;
       if (b.rng() % 8 == 0) host.sec_data_len = b.rng() % 21;
+      host.shape = b.random_shape();
     } else if (pick < 6) {
       host = b.commit(channel, 1 + b.rng() % kFieldAll);
       if (b.rng() % 8 == 0) host.rate = kRateMax;
+      host.shape = b.random_shape();
     } else if (pick < 7) {
       host = b.simple(kStop, channel);
     } else if (pick < 8 && b.rng() % 3 == 0) {
@@ -2608,6 +2629,7 @@ void phase_random(Bench& b, int cycles) {
       if (b.rng() % 6 == 0) in.acq_image.code_len = 15;
       if (b.rng() % 6 == 0) in.acq_image.rate = kRateMax;
       if (in.acq_image.op == kCommit) in.acq_image.mask = 1 + b.rng() % kFieldAll;
+      in.acq_image.shape = b.random_shape();
       in.acq_load = true;
     } else if (pick < 14) {
       const Channel& k = b.model.ch[channel];
@@ -2848,6 +2870,8 @@ int main(int argc, char** argv) {
               "residual cycles), known status reads %d\n",
               b.seen_dumps.size(), b.apply_markers, b.meas_records, b.meas_with_status,
               b.meas_carried, b.loop_reads_known);
+  std::printf("flagged dumps admitted %ld, dropped %ld, shape entries popped %ld\n",
+              b.shape_admitted, b.shape_dropped, b.shape_pops);
   if (b.apply_markers == 0 || b.meas_with_status == 0 || b.meas_carried == 0 || b.loop_reads_known == 0 ||
       b.acq_decided == 0 || b.results[kTooFast] == 0) {
     std::printf("FAIL: a new feature was never exercised\n");
