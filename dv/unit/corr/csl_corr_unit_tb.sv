@@ -205,13 +205,13 @@ module csl_corr_unit_tb
   end
 
   // Units under test
-  csl_slot_t slot_out;
-  logic      integ_queue_push;
-  csl_dump_t integ_queue_dump;
+  csl_slot_t  slot_out;
+  logic       integ_queue_push;
+  csl_dump_t  integ_queue_dump;
   csl_shape_t integ_queue_shape;
-  logic      queue_host_valid;
-  csl_dump_t queue_host_dump;
-  csl_meas_t buffer_host_meas;
+  logic       queue_host_valid;
+  csl_dump_t  queue_host_dump;
+  csl_meas_t  buffer_host_meas;
 
   // The apply hold is left to the tracking test, which fills the queue
   /* verilator lint_off UNUSEDSIGNAL */

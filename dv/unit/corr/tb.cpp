@@ -388,7 +388,8 @@ Result reference(const Slot& slot) {
         tap_added[t][iq] = saturate(
             int64_t(slot.tap_acc[t][iq]) + round_shift(tap_old[t][iq], slot.sum_shift, "tap_"),
             tap_clip, "tap_");
-        tap_opened[t][iq] = stopping_close ? 0 : round_shift(tap_new[t][iq], slot.sum_shift, "tap_");
+        tap_opened[t][iq] =
+            stopping_close ? 0 : round_shift(tap_new[t][iq], slot.sum_shift, "tap_");
         if (tap_clip) tap_clipped |= uint8_t(1u << t);
       }
     }
@@ -987,15 +988,15 @@ void read_sums(const Word& word, int32_t sums[][2], int count = kCorrelators) {
   }
 }
 
-// Shape entry of a push, and the taps that mirror E and P against the dump's own sums
+// Shape entry of a push
 void Test::check_shape(const Shape& want, const Dump& dump) {
   Vcsl_corr_unit_tb& d = *dut_;
   char text[200];
   auto field = [&](const char* name, int64_t a, int64_t b) {
     if (a != b) {
-      std::snprintf(text, sizeof(text), "shape %s expected %lld got %lld (channel %d boundary %llu)",
-                    name, (long long)a, (long long)b, want.channel,
-                    (unsigned long long)dump.boundary);
+      std::snprintf(text, sizeof(text),
+                    "shape %s expected %lld got %lld (channel %d boundary %llu)", name,
+                    (long long)a, (long long)b, want.channel, (unsigned long long)dump.boundary);
       fail(text);
     }
   };
