@@ -119,6 +119,7 @@ module csl_corr_chk
   assert property (@(posedge clk) disable iff (!rst_n) integ_queue_push && integ_queue_dump.shape
       |-> integ_queue_shape.channel == integ_queue_dump.channel &&
       integ_queue_shape.generation == integ_queue_dump.generation &&
+      integ_queue_shape.boundary_tag == integ_queue_dump.boundary[CSL_SHAPE_TAG_W-1:0] &&
       integ_queue_shape.setup_version == integ_queue_dump.setup_version &&
       integ_queue_shape.first == slot_out.setup.shape.first &&
       integ_queue_shape.step == slot_out.setup.shape.step);

@@ -455,6 +455,7 @@ module csl_corr_integ
   always_comb begin
     shape_s8.channel = carry_s8.id.channel;
     shape_s8.generation = carry_s8.id.generation;
+    shape_s8.boundary_tag = CSL_SHAPE_TAG_W'({carry_s8.block_index, carry_s8.epoch_sample});
     shape_s8.setup_version = carry_s8.ctx.setup_version;
     shape_s8.partial = carry_s8.ctx.tap_partial;
     shape_s8.saturated = carry_s8.ctx.tap_saturated | tap_clipped_s8;

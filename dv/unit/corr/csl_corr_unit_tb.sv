@@ -97,6 +97,7 @@ module csl_corr_unit_tb
     // Shape entry of the push
     output logic [CSL_CHANNEL_W-1:0] shape_channel,
     output logic [CSL_GENERATION_W-1:0] shape_generation,
+    output logic [CSL_SHAPE_TAG_W-1:0] shape_boundary_tag,
     output logic shape_setup_version,
     output logic shape_partial,
     output logic [CSL_SHAPE_TAPS-1:0] shape_saturated,
@@ -359,6 +360,7 @@ module csl_corr_unit_tb
 
   assign shape_channel = integ_queue_shape.channel;
   assign shape_generation = integ_queue_shape.generation;
+  assign shape_boundary_tag = integ_queue_shape.boundary_tag;
   assign shape_setup_version = integ_queue_shape.setup_version;
   assign shape_partial = integ_queue_shape.partial;
   assign shape_saturated = integ_queue_shape.saturated;

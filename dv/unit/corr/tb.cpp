@@ -165,6 +165,7 @@ struct Dump {
 struct Shape {
   int channel = 0;
   int generation = 0;
+  uint32_t boundary_tag = 0;
   bool setup_version = false;
   bool partial = false;
   uint8_t saturated = 0;
@@ -432,6 +433,7 @@ Result reference(const Slot& slot) {
     if (slot.shape_enable) {
       out.shape.channel = slot.channel;
       out.shape.generation = slot.generation;
+      out.shape.boundary_tag = uint32_t(out.dump.boundary & 0xFFFF);
       out.shape.setup_version = slot.setup_version;
       out.shape.partial = slot.tap_partial;
       out.shape.saturated = uint8_t(slot.tap_saturated | tap_clipped);
@@ -634,7 +636,7 @@ void Test::draw_shape(bool& enable, int& first, int& step) {
     first = uniform(-48, 48 - 7 * step);
   } else {
     step = uniform(0, 63);
-    first = uniform(-64, 63);
+    first = uniform(-128, 127);
   }
 }
 
@@ -907,7 +909,7 @@ void Test::apply(const Slot& s) {
     }
   }
   d.in_shape_enable = s.shape_enable;
-  d.in_shape_first = uint32_t(s.shape_first) & 0x7F;
+  d.in_shape_first = uint32_t(s.shape_first) & 0xFF;
   d.in_shape_step = uint32_t(s.shape_step) & 0x3F;
   d.in_epoch_valid = s.epoch_valid;
   d.in_epoch_sample = s.epoch_sample;
@@ -1003,10 +1005,11 @@ void Test::check_shape(const Shape& want, const Dump& dump) {
   shape_pushes_++;
   field("channel", want.channel, d.shape_channel);
   field("generation", want.generation, d.shape_generation);
+  field("boundary_tag", want.boundary_tag, d.shape_boundary_tag);
   field("setup_version", want.setup_version, d.shape_setup_version);
   field("partial", want.partial, d.shape_partial);
   field("saturated", want.saturated, d.shape_saturated);
-  field("first", want.first, sign_extend(d.shape_first, 7));
+  field("first", want.first, sign_extend(d.shape_first, 8));
   field("step", want.step, d.shape_step);
   int32_t sums[kTaps][2];
   read_sums(d.shape_sums, sums, kTaps);
