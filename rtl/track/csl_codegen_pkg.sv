@@ -2,20 +2,27 @@
 package csl_codegen_pkg;
   import csl_pkg::*;
 
-  // Window of finished chips, positions -1 to 7 around the block's first prompt chip
-  localparam int unsigned CSL_CODEGEN_WINDOW = 9;
+  // Window of finished chips, positions -2 to 8 around the block's first prompt chip
+  localparam int unsigned CSL_CODEGEN_WINDOW = 11;
   localparam int unsigned CSL_CODEGEN_WINDOW_W = 4;
+  // Window index of position 0
+  localparam int unsigned CSL_CODEGEN_BEHIND = 2;
 
   // Generator steps per slot. Steady state needs at most six, but the arm slot
-  // with its epoch on sample 0 fills positions 0 to 7 from scratch.
-  localparam int unsigned CSL_CODEGEN_STEPS = 8;
+  // with its epoch on sample 0 fills positions 0 to 8 from scratch.
+  localparam int unsigned CSL_CODEGEN_STEPS = 9;
   localparam int unsigned CSL_CODEGEN_STEPS_W = 4;
   localparam int unsigned CSL_CODEGEN_ADVANCE_W = 3;
 
   // A fetch is issued when the next chip is this close to the end of its word
   localparam int unsigned CSL_CODEGEN_FETCH_AHEAD = 8;
 
-  localparam int unsigned CSL_CODEGEN_SPARE_W = 14;
+  localparam int unsigned CSL_CODEGEN_SPARE_W = 6;
+
+  // Correlator offset in 1/32 chip, wide enough for a tap at +/-48 plus the
+  // fraction top
+  localparam int unsigned CSL_CODE_OFFSET_W = CSL_SHAPE_OFFSET_W + 1;
+  typedef logic signed [CSL_CODE_OFFSET_W-1:0] csl_code_offset_t;
 
   typedef enum logic [1:0] {
     CSL_WORD_HELD  = 2'd0,

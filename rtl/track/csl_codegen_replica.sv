@@ -1,28 +1,31 @@
-// Replica chips of one block: each correlator's position picks a window chip,
-// and the BOC subcarrier sign at that position multiplies it
+// Replica chips of one block for a set of correlators: each correlator's
+// position picks a window chip, and the BOC subcarrier sign at that position
+// multiplies it. The pilot correlators and the shape taps each have an
+// instance.
 module csl_codegen_replica
   import csl_pkg::*;
   import csl_codegen_pkg::*;
-(
-    // Only the offsets and the BOC ratio of the setup are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  csl_slot_setup_t                        setup,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  csl_code_pos_t [ CSL_BLOCK_SAMPLES-1:0] code_pos,
-    input  csl_chip_t     [CSL_CODEGEN_WINDOW-1:0] window_pilot,
-    input  csl_chip_t     [CSL_CODEGEN_WINDOW-1:0] window_data,
-    output csl_replica_t                           replica
+#(
+    parameter int unsigned CORRELATORS = CSL_CORRELATORS,
+    // Set for each correlator that reads the data stream
+    parameter logic [CORRELATORS-1:0] DATA = '0
+) (
+    input  logic            [                 CSL_BOC_W-1:0] boc_log2,
+    input  csl_code_pos_t   [         CSL_BLOCK_SAMPLES-1:0] code_pos,
+    // Offsets in 1/32 chip, early ahead of prompt
+    input  csl_code_offset_t[               CORRELATORS-1:0] offset,
+    input  csl_chip_t       [        CSL_CODEGEN_WINDOW-1:0] window_pilot,
+    input  csl_chip_t       [        CSL_CODEGEN_WINDOW-1:0] window_data,
+    output csl_chip_t       [CORRELATORS-1:0][CSL_BLOCK_SAMPLES-1:0] replica
 );
-
-  typedef logic signed [CSL_OFFSET_W+1:0] offset_t;
 
   localparam int unsigned PADDED = 1 << CSL_CODEGEN_WINDOW_W;
 
-  offset_t [CSL_CORRELATORS-1:0] offset;
   csl_chip_t [PADDED-1:0] padded_pilot;
   csl_chip_t [PADDED-1:0] padded_data;
 
-  // Window indices run from 0 to 8, so the padding is never read
+  // Offsets within their limits keep the index within the window, and the
+  // padding only answers a disabled tap
   always_comb begin
     padded_pilot = '0;
     padded_data  = '0;
@@ -32,34 +35,28 @@ module csl_codegen_replica
     end
   end
 
-  // Offsets in 1/32 chip, early ahead of prompt
-  assign offset[CSL_CORR_VERY_EARLY] = offset_t'({1'b0, setup.offset_very_early});
-  assign offset[CSL_CORR_EARLY] = offset_t'({1'b0, setup.offset_early});
-  assign offset[CSL_CORR_PROMPT] = '0;
-  assign offset[CSL_CORR_LATE] = -offset_t'({1'b0, setup.offset_early});
-  assign offset[CSL_CORR_VERY_LATE] = -offset_t'({1'b0, setup.offset_very_early});
-  assign offset[CSL_CORR_DATA] = '0;
-
-  for (genvar corr = 0; corr < CSL_CORRELATORS; corr++) begin : g_corr
-    for (genvar sample = 0; sample < CSL_BLOCK_SAMPLES; sample ++) begin : g_sample
+  for (genvar corr = 0; corr < CORRELATORS; corr++) begin : g_corr
+    for (genvar sample = 0; sample < CSL_BLOCK_SAMPLES; sample++) begin : g_sample
       // Bit 0 of the position is finer than any BOC half period
       /* verilator lint_off UNUSEDSIGNAL */
-      offset_t                              position;
+      csl_code_offset_t                            position;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic      [CSL_CODEGEN_WINDOW_W-1:0] index;
-      csl_chip_t                            chip;
-      logic                                 boc_negative;
+      logic             [CSL_CODEGEN_WINDOW_W-1:0] index;
+      csl_chip_t                                   chip;
+      logic                                        boc_negative;
 
-      // Fraction top plus offset spans -16 to 47, so the chip moves by -1, 0 or +1
-      assign position = offset_t'({1'b0, code_pos[sample].frac_top}) + offset[corr];
-      // Sum modulo 16, as the index stays within 0 to 8
+      // Fraction top plus offset spans -48 to 79, so the chip moves by -2 to +2
+      assign position = csl_code_offset_t'({1'b0, code_pos[sample].frac_top}) + offset[corr];
+      // Sum modulo 16, as the index stays within 0 to 10
       assign index = CSL_CODEGEN_WINDOW_W'(code_pos[sample].rel_chip) +
-          {{(CSL_CODEGEN_WINDOW_W - 2) {position[6]}}, position[6:5]} + CSL_CODEGEN_WINDOW_W'(1);
+          {{(CSL_CODEGEN_WINDOW_W - 3) {position[CSL_CODE_OFFSET_W-1]}},
+           position[CSL_CODE_OFFSET_W-1:CSL_FRAC_TOP_W]} +
+          CSL_CODEGEN_WINDOW_W'(CSL_CODEGEN_BEHIND);
 
-      assign chip = (corr == CSL_CORR_DATA) ? padded_data[index] : padded_pilot[index];
+      assign chip = DATA[corr] ? padded_data[index] : padded_pilot[index];
 
       always_comb begin
-        case (setup.boc_log2)
+        case (boc_log2)
           3'd1: boc_negative = position[4];
           3'd2: boc_negative = position[3];
           3'd3: boc_negative = position[2];

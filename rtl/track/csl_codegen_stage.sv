@@ -1,12 +1,12 @@
-// Code generator stage of the slot pipeline. We keep a window of nine finished
-// pilot and data chips (positions -1 to 7 around the block's first prompt
-// chip) in ctx.codegen, shift in the chips that the previous block advanced,
-// and pick each correlator's replica from the window. The generator steps run
-// two per stage in stages 1 to 3, the seventh in stage 4 and the eighth in
-// stage 5 beside the window shift. Memory codes keep the word of the next
-// chip and the epoch's first word, so one fetch per slot covers a word
-// crossing. Before the arm epoch an early correlator can reach chip 0, which
-// we place into the block's window without arming.
+// Code generator stage of the slot pipeline. We keep a window of eleven
+// finished pilot and data chips (positions -2 to 8 around the block's first
+// prompt chip) in ctx.codegen, shift in the chips that the previous block
+// advanced, and pick the replica of each correlator and shape tap from the
+// window. The generator steps run two per stage in stages 1 to 4 and the
+// ninth in stage 5 beside the window shift. Memory codes keep the word of the
+// next chip and the epoch's first word, so one fetch per slot covers a word
+// crossing. Before the arm epoch an early correlator or tap can reach chips 0
+// and 1, which we place into the block's window without arming.
 module csl_codegen_stage
   import csl_pkg::*;
   import csl_codegen_pkg::*;
@@ -28,10 +28,13 @@ module csl_codegen_stage
 
   typedef logic [CSL_CODEGEN_STEPS_W-1:0] steps_t;
   typedef logic [CSL_CODEGEN_ADVANCE_W-1:0] advance_t;
+  typedef logic [CSL_CODEGEN_WINDOW_W-1:0] position_t;
   // Stage 4 looks up the secondary bits of the first six chips and resolves
-  // the first seven, so only those are carried to it
-  localparam int unsigned LOOKED_UP = STEPS - 2;
-  localparam int unsigned RESOLVED = STEPS - 1;
+  // the first seven, so only those are carried to it. Stage 5 resolves the
+  // last two.
+  localparam int unsigned LOOKED_UP = STEPS - 3;
+  localparam int unsigned RESOLVED = STEPS - 2;
+  localparam int unsigned LATE = STEPS - 2;
 
   typedef csl_codegen_chip_t [RESOLVED-1:0] resolved_chips_t;
   typedef csl_codegen_chip_t [LOOKED_UP-1:0] early_chips_t;
@@ -77,10 +80,10 @@ module csl_codegen_stage
   logic                                     preview_s2;
   logic                                     preview_s3;
   logic                                     preview_s4;
-  advance_t                                 preview_pos_s1;
-  advance_t                                 preview_pos_s2;
-  advance_t                                 preview_pos_s3;
-  advance_t                                 preview_pos_s4;
+  position_t                                preview_pos_s1;
+  position_t                                preview_pos_s2;
+  position_t                                preview_pos_s3;
+  position_t                                preview_pos_s4;
   steps_t                                   steps_s1;
   steps_t                                   steps_s2;
   steps_t                                   steps_s3;
@@ -105,7 +108,10 @@ module csl_codegen_stage
   sec_indexes_t                             sec_index_s3;
   early_values_t                            pilot_s4;
   early_values_t                            data_s4;
+  csl_codegen_chip_t                        late_chip_s4;
+  sec_index_t                               late_sec_index_s4;
   logic               [CSL_CODE_DATA_W-1:0] fetched_s4;
+  csl_code_offset_t   [CSL_SHAPE_TAPS-1:0]  tap_offset_s5;
 
   // Stage 1 decode
   // A view of ctx.codegen, of which this stage reads only some fields
@@ -128,15 +134,6 @@ module csl_codegen_stage
       slot_in.nco.epoch_valid;
   assign rel_epoch_in = slot_in.nco.code_pos[slot_in.nco.epoch_sample].rel_chip;
 
-  always_comb begin
-    steps_in = '0;
-    if (active_in && state_in.armed) begin
-      steps_in = steps_t'(state_in.advance);
-    end else if (arm_in) begin
-      steps_in = steps_t'(STEPS) - steps_t'(rel_epoch_in);
-    end
-  end
-
   // Advance of the next block: the carry of frac_15 + R shows as a wrapped
   // next fraction below the rate.
   assign frac_carry_in = slot_in.ctx.code_frac < slot_in.ctx.code_rate;
@@ -156,13 +153,15 @@ module csl_codegen_stage
   assign gen_start_in = state_in.armed ? state_in.gen : gen_arm_in;
   assign word_sel_start_in = state_in.armed ? CSL_WORD_HELD : CSL_WORD_FIRST;
 
-  // Chip 0 ahead of the arm epoch, at window position L - chip of the block
-  advance_t                preview_pos_in;
+  // Chips 0 and 1 ahead of the arm epoch, chip 0 at position L - chip of the
+  // block. A tap at +48 on the block's last sample can reach chip 1.
+  position_t               preview_pos_in;
   logic                    preview_in;
 
   // The distance is worked out for both values of the fraction carry, and the
   // carry only picks, because its 32-bit compare ahead of the add and the
   // window compare missed the clock. The advance wraps at its 3 bits in both.
+  // The preview runs two steps, which no other field of the slot sees.
   advance_t                advance_plain_in;
   advance_t                advance_carry_in;
   logic     [CSL_CHIP_W:0] preview_base_in;
@@ -177,13 +176,24 @@ module csl_codegen_stage
       (CSL_CHIP_W + 1)'(slot_in.setup.code_len) - (CSL_CHIP_W + 1)'(slot_in.ctx.code_chip);
   assign preview_left_plain_in = preview_base_in + (CSL_CHIP_W + 1)'(advance_plain_in);
   assign preview_left_carry_in = preview_base_in + (CSL_CHIP_W + 1)'(advance_carry_in);
-  assign preview_pos_in = advance_t'(frac_carry_in ? preview_left_carry_in : preview_left_plain_in);
+  assign preview_pos_in = position_t'(frac_carry_in ? preview_left_carry_in : preview_left_plain_in);
   assign preview_near_in = frac_carry_in ?
-      (preview_left_carry_in <= (CSL_CHIP_W + 1)'(CSL_CODEGEN_WINDOW - 2)) :
-      (preview_left_plain_in <= (CSL_CHIP_W + 1)'(CSL_CODEGEN_WINDOW - 2));
+      (preview_left_carry_in <= (CSL_CHIP_W + 1)'(WINDOW - CSL_CODEGEN_BEHIND - 1)) :
+      (preview_left_plain_in <= (CSL_CHIP_W + 1)'(WINDOW - CSL_CODEGEN_BEHIND - 1));
 
   assign preview_in = active_in && !state_in.armed && (slot_in.state == CSL_CH_WAIT_EPOCH) &&
       !slot_in.nco.epoch_valid && preview_near_in;
+
+  always_comb begin
+    steps_in = '0;
+    if (active_in && state_in.armed) begin
+      steps_in = steps_t'(state_in.advance);
+    end else if (arm_in) begin
+      steps_in = steps_t'(STEPS) - steps_t'(rel_epoch_in);
+    end else if (preview_in) begin
+      steps_in = steps_t'(2);
+    end
+  end
 
   // Memory fetch
   logic                       mem_any_in;
@@ -223,7 +233,7 @@ module csl_codegen_stage
     end
   end
 
-  // Generator steps, two per stage up to stage 3, then one per stage
+  // Generator steps, two per stage up to stage 4, then the last
   csl_codegen_gen_t              gen_step_in      [STEPS];
   csl_codegen_gen_t              gen_step_out     [STEPS];
   csl_word_sel_e                 word_sel_step_in [STEPS];
@@ -239,7 +249,8 @@ module csl_codegen_stage
   assign gen_step_in[4] = gen_s2;
   assign gen_step_in[5] = gen_step_out[4];
   assign gen_step_in[6] = gen_s3;
-  assign gen_step_in[7] = gen_s4;
+  assign gen_step_in[7] = gen_step_out[6];
+  assign gen_step_in[8] = gen_s4;
 
   assign word_sel_step_in[0] = word_sel_start_in;
   assign word_sel_step_in[1] = word_sel_step_out[0];
@@ -248,7 +259,8 @@ module csl_codegen_stage
   assign word_sel_step_in[4] = word_sel_s2;
   assign word_sel_step_in[5] = word_sel_step_out[4];
   assign word_sel_step_in[6] = word_sel_s3;
-  assign word_sel_step_in[7] = word_sel_s4;
+  assign word_sel_step_in[7] = word_sel_step_out[6];
+  assign word_sel_step_in[8] = word_sel_s4;
 
   // Setup of the steps: after stage 1 its code_len is the last chip index,
   // see PREMASKED
@@ -275,7 +287,8 @@ module csl_codegen_stage
   assign step_setup[4] = step_last_s2;
   assign step_setup[5] = step_last_s2;
   assign step_setup[6] = step_last_s3;
-  assign step_setup[7] = step_last_s4;
+  assign step_setup[7] = step_last_s3;
+  assign step_setup[8] = step_last_s4;
 
   assign step_count[0] = steps_in;
   assign step_count[1] = steps_in;
@@ -284,13 +297,14 @@ module csl_codegen_stage
   assign step_count[4] = steps_s2;
   assign step_count[5] = steps_s2;
   assign step_count[6] = steps_s3;
-  assign step_count[7] = steps_s4;
+  assign step_count[7] = steps_s3;
+  assign step_count[8] = steps_s4;
 
-  // The second steps of stages 2 and 3 take their epoch end, short reloads
+  // The second steps of stages 2 to 4 take their epoch end, short reloads
   // and Fibonacci feedback from the first. The count decrement and chip
   // increment ahead of their own compares missed the clock, and their own
   // feedback parity would follow the first step's parity and muxes.
-  // Read only from the first steps of stages 2 and 3
+  // Read only from the first steps of stages 2 to 4
   /* verilator lint_off UNUSEDSIGNAL */
   logic       epoch_end_ahead[STEPS];
   logic [1:0] reload_ahead   [STEPS];
@@ -298,7 +312,7 @@ module csl_codegen_stage
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar step = 0; step < STEPS; step++) begin : g_step
-    localparam bit GIVEN = (step == 3) || (step == 5);
+    localparam bit GIVEN = (step == 3) || (step == 5) || (step == 7);
 
     logic       epoch_end_given;
     logic [1:0] reload_given;
@@ -479,7 +493,8 @@ module csl_codegen_stage
   assign state_s3 = csl_codegen_state_t'(slot_s3.ctx.codegen);
   assign first_word_s3 = (arm_s3 || preview_s3) ? mem_codegen_data : state_s3.first_word;
 
-  // The last step runs in stage 5, so this stage resolves the first seven.
+  // The eighth chip leaves its step late in this stage, so this stage
+  // resolves the first seven.
   // The secondary bits of the first six chips are looked up here from their
   // registered indexes and not in their steps, because the 128-way select
   // loaded each index bit of the generator chain with some 70 gates.
@@ -491,7 +506,7 @@ module csl_codegen_stage
       chips_all_s3[step].data_sec = (slot_s3.setup.sec_data_len != '0) &&
           slot_s3.setup.sec_data[sec_index_s3[step].data];
     end
-    chips_all_s3[6] = chip_chain[6];
+    chips_all_s3[RESOLVED-1] = chip_chain[RESOLVED-1];
   end
 
   for (genvar step = 0; step < RESOLVED; step++) begin : g_resolve
@@ -522,12 +537,14 @@ module csl_codegen_stage
       preview_pos_s4 <= preview_pos_s3;
       steps_s4       <= steps_s3;
       advance_s4     <= advance_s3;
-      gen_s4         <= gen_step_out[6];
-      word_sel_s4    <= word_sel_step_out[6];
-      code_last_s4   <= code_last_s3;
-      pilot_s4       <= pilot_values_s3;
-      data_s4        <= data_values_s3;
-      fetched_s4     <= mem_codegen_data;
+      gen_s4            <= gen_step_out[7];
+      word_sel_s4       <= word_sel_step_out[7];
+      code_last_s4      <= code_last_s3;
+      pilot_s4          <= pilot_values_s3;
+      data_s4           <= data_values_s3;
+      late_chip_s4      <= chip_chain[LATE];
+      late_sec_index_s4 <= '{gen_step_in[LATE].sec_pilot, gen_step_in[LATE].sec_data};
+      fetched_s4        <= mem_codegen_data;
     end
   end
 
@@ -540,15 +557,29 @@ module csl_codegen_stage
 
   assign state_s4 = csl_codegen_state_t'(slot_s4.ctx.codegen);
 
-  // The eighth step and its chip, with the words as registered here
-  values_t pilot_all_s4;
-  values_t data_all_s4;
+  // The eighth chip with its secondary bits, and the ninth step and its
+  // chip, with the words as registered here
+  csl_codegen_chip_t late_chip_all_s4;
+  values_t           pilot_all_s4;
+  values_t           data_all_s4;
+
+  always_comb begin
+    late_chip_all_s4 = late_chip_s4;
+    late_chip_all_s4.pilot_sec = (slot_s4.setup.sec_pilot_len != '0) &&
+        slot_s4.setup.sec_pilot[late_sec_index_s4.pilot];
+    late_chip_all_s4.data_sec = (slot_s4.setup.sec_data_len != '0) &&
+        slot_s4.setup.sec_data[late_sec_index_s4.data];
+  end
 
   always_comb begin
     logic [CSL_CODE_DATA_W-1:0] first_word;
     first_word = (arm_s4 || preview_s4) ? fetched_s4 : state_s4.first_word;
     pilot_all_s4[RESOLVED-1:0] = pilot_s4;
     data_all_s4[RESOLVED-1:0] = data_s4;
+    {pilot_all_s4[LATE], data_all_s4[LATE]} = resolve(
+        late_chip_all_s4, fetched_s4, first_word, state_s4.word, slot_s4.setup.pilot_mem,
+        slot_s4.setup.data_mem
+    );
     {pilot_all_s4[STEPS-1], data_all_s4[STEPS-1]} = resolve(
         chip_chain[STEPS-1], fetched_s4, first_word, state_s4.word, slot_s4.setup.pilot_mem,
         slot_s4.setup.data_mem
@@ -617,12 +648,27 @@ module csl_codegen_stage
     if (preview_s4) begin
       window_pilot_s4 = '0;
       window_data_s4  = '0;
-      for (int unsigned index = 1; index < WINDOW; index++) begin
-        if (32'(preview_pos_s4) + 1 == index) begin
+      for (int unsigned index = CSL_CODEGEN_BEHIND; index < WINDOW; index++) begin
+        if (32'(preview_pos_s4) + CSL_CODEGEN_BEHIND == index) begin
           window_pilot_s4[index] = pilot_s4[0];
           window_data_s4[index]  = data_s4[0];
         end
+        if (32'(preview_pos_s4) + CSL_CODEGEN_BEHIND + 1 == index) begin
+          window_pilot_s4[index] = pilot_s4[1];
+          window_data_s4[index]  = data_s4[1];
+        end
       end
+    end
+  end
+
+  // Tap offsets, first + k x step modulo 2^8. Every tap within +/-48 keeps
+  // its exact value, and a disabled tap's replica is cleared at the output.
+  csl_code_offset_t [CSL_SHAPE_TAPS-1:0] tap_offset_s4;
+
+  always_comb begin
+    for (int unsigned tap = 0; tap < CSL_SHAPE_TAPS; tap++) begin
+      tap_offset_s4[tap] = csl_code_offset_t'(slot_s4.setup.shape.first) +
+          csl_code_offset_t'(tap * 32'(slot_s4.setup.shape.step));
     end
   end
 
@@ -632,18 +678,44 @@ module csl_codegen_stage
       active_s5       <= active_s4;
       window_pilot_s5 <= window_pilot_s4;
       window_data_s5  <= window_data_s4;
+      tap_offset_s5   <= tap_offset_s4;
     end
   end
 
   // Stage 6: replica from the window
-  csl_replica_t replica_s5;
+  csl_code_offset_t [CSL_CORRELATORS-1:0] offset_s5;
+  csl_replica_t                           replica_s5;
+  csl_tap_replica_t                       tap_replica_s5;
 
-  csl_codegen_replica u_replica (
-      .setup       (slot_s5.setup),
+  assign offset_s5[CSL_CORR_VERY_EARLY] = csl_code_offset_t'(slot_s5.setup.offset_very_early);
+  assign offset_s5[CSL_CORR_EARLY] = csl_code_offset_t'(slot_s5.setup.offset_early);
+  assign offset_s5[CSL_CORR_PROMPT] = '0;
+  assign offset_s5[CSL_CORR_LATE] = -csl_code_offset_t'(slot_s5.setup.offset_early);
+  assign offset_s5[CSL_CORR_VERY_LATE] = -csl_code_offset_t'(slot_s5.setup.offset_very_early);
+  assign offset_s5[CSL_CORR_DATA] = '0;
+
+  csl_codegen_replica #(
+      .CORRELATORS(CSL_CORRELATORS),
+      .DATA       (CSL_CORRELATORS'(1) << CSL_CORR_DATA)
+  ) u_replica (
+      .boc_log2    (slot_s5.setup.boc_log2),
       .code_pos    (slot_s5.nco.code_pos),
+      .offset      (offset_s5),
       .window_pilot(window_pilot_s5),
       .window_data (window_data_s5),
       .replica     (replica_s5)
+  );
+
+  csl_codegen_replica #(
+      .CORRELATORS(CSL_SHAPE_TAPS),
+      .DATA       ('0)
+  ) u_tap_replica (
+      .boc_log2    (slot_s5.setup.boc_log2),
+      .code_pos    (slot_s5.nco.code_pos),
+      .offset      (tap_offset_s5),
+      .window_pilot(window_pilot_s5),
+      .window_data (window_data_s5),
+      .replica     (tap_replica_s5)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -656,8 +728,9 @@ module csl_codegen_stage
 
   always_ff @(posedge clk) begin
     if (valid_s5) begin
-      slot_s6         <= slot_s5;
-      slot_s6.replica <= active_s5 ? replica_s5 : '0;
+      slot_s6             <= slot_s5;
+      slot_s6.replica     <= active_s5 ? replica_s5 : '0;
+      slot_s6.tap_replica <= (active_s5 && slot_s5.setup.shape.enable) ? tap_replica_s5 : '0;
     end
   end
 

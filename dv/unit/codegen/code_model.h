@@ -33,7 +33,15 @@ struct Setup {
   uint32_t sec_data_init = 0;
   uint32_t offset_early = 8;
   uint32_t offset_very_early = 8;
+  // Shape taps: tap k at shape_first + k x shape_step (1/32 chip)
+  bool shape_enable = false;
+  int shape_first = 0;
+  uint32_t shape_step = 0;
 };
+
+constexpr int kTaps = 8;
+
+inline int tap_offset(const Setup& s, int tap) { return s.shape_first + tap * int(s.shape_step); }
 
 inline int parity(uint32_t value) { return __builtin_popcount(value) & 1; }
 inline uint32_t low_mask(uint32_t stages) { return stages >= 32 ? ~0u : (1u << stages) - 1; }
@@ -164,5 +172,14 @@ class Stream {
   std::vector<int8_t> pilot_;
   std::vector<int8_t> data_;
 };
+
+// Replica at position x in 2^-32 chip from the arm epoch: the stream's chip
+// at floor(x / 2^32) times the BOC sign at x
+inline int replica(Stream& stream, bool pilot, __int128 x) {
+  const int chip = stream.chip(pilot, int64_t(x >> 32));
+  const uint32_t b = stream.setup().boc_log2;
+  const int negative = (b >= 1 && b <= 4) ? int((uint64_t(x) >> (32 - b)) & 1) : 0;
+  return negative ? -chip : chip;
+}
 
 }  // namespace code_model

@@ -1,5 +1,6 @@
 // Unit test of the code generator behind the NCO stage, with the code SRAM,
-// against reference code streams evaluated at each correlator's position
+// against reference code streams evaluated at each correlator's and shape
+// tap's position
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -22,6 +23,8 @@ namespace {
 using code_model::Lfsr;
 using code_model::Setup;
 using code_model::Stream;
+using code_model::kTaps;
+using code_model::tap_offset;
 using i128 = __int128;
 
 constexpr int kLatency = 11;  // NCO stage then code generator
@@ -177,6 +180,28 @@ long cover_sec_restart = 0;
 long cover_mux_mem = 0;
 long cover_short_reload = 0;
 
+// Shape tap coverage, counted on blocks with the taps enabled
+constexpr int kSpan = 48;
+long cover_tap_offset[2 * kSpan + 1];
+long cover_tap_step[33];
+long cover_tap_first_low = 0;   // tap 0 at -48
+long cover_tap_last_high = 0;   // tap 7 at +48
+long cover_tap_at_d1 = 0;       // checked against E's replica
+long cover_tap_boc[5];
+long cover_tap_mux = 0;
+long cover_tap_mem = 0;
+long cover_tap_sec = 0;
+long cover_tap_rate_max = 0;
+long cover_tap_epoch_inside = 0;
+long cover_tap_epoch_first = 0;
+long cover_tap_arm = 0;
+long cover_tap_arm_first = 0;
+long cover_tap_preview = 0;     // a non-zero tap chip before the arm block
+long cover_tap_preview_second = 0;  // chip 1 of the arm epoch there
+long cover_tap_reach_low = 0;   // a non-zero tap chip 2 before the block's first
+long cover_tap_reach_high = 0;  // and 8 after it
+long cover_tap_disabled = 0;    // disabled with non-zero FIRST or STEP
+
 // Published figures that the tests need, from the GPS interface specifications
 // IS-GPS-200 (table of code phase assignments, first ten C/A chips in octal)
 // and IS-GPS-705 (table of code phase assignments, XB initial states)
@@ -329,6 +354,48 @@ Setup random_setup(int kind) {
   return s;
 }
 
+// Tap setups within the command checks' limits when enabled (STEP 1 to 13,
+// FIRST >= -48, FIRST + 7 STEP <= 48), anything in the fields when disabled
+void random_shape(Setup& s) {
+  s.shape_enable = !chance(5);
+  if (!s.shape_enable) {
+    s.shape_first = int(below(128)) - 64;
+    s.shape_step = below(64);
+    return;
+  }
+  const int top = 2 * kSpan;
+  switch (below(7)) {
+    case 0:
+      s.shape_step = 1;
+      s.shape_first = -kSpan + int(below(top - 7 + 1));
+      break;
+    case 1:
+      s.shape_step = 13;
+      s.shape_first = -kSpan + int(below(top - 91 + 1));
+      break;
+    case 2:
+      s.shape_step = 1 + below(13);
+      s.shape_first = -kSpan;
+      break;
+    case 3:
+      s.shape_step = 1 + below(13);
+      s.shape_first = kSpan - 7 * int(s.shape_step);
+      break;
+    case 4:
+      // One tap at +d1, where it must match E
+      for (;;) {
+        s.shape_step = 1 + below(13);
+        s.shape_first = int(s.offset_early) - int(below(8)) * int(s.shape_step);
+        if (s.shape_first >= -kSpan && s.shape_first + 7 * int(s.shape_step) <= kSpan) break;
+      }
+      break;
+    default:
+      s.shape_step = 1 + below(13);
+      s.shape_first = -kSpan + int(below(top - 7 * s.shape_step + 1));
+      break;
+  }
+}
+
 uint32_t nominal_rate(double chips_per_sample) {
   double doppler = 1.0 + (double(below(2001)) - 1000.0) * 1e-6;
   double rate = chips_per_sample * doppler * 4294967296.0;
@@ -380,6 +447,7 @@ void start(Channel& ch) {
     ch.setup.offset_very_early = 16 - ch.starts % 16;
   }
   if (ch.rate == 0) ch.rate = 1;
+  random_shape(ch.setup);
 
   const uint32_t len = ch.setup.code_len;
   switch (below(4)) {
@@ -458,6 +526,9 @@ void drive(int index, const Channel& ch) {
   top->in_sec_data_init = s.sec_data_init;
   top->in_offset_early = s.offset_early;
   top->in_offset_very_early = s.offset_very_early;
+  top->in_shape_enable = s.shape_enable;
+  top->in_shape_first = uint32_t(s.shape_first) & 0x7Fu;
+  top->in_shape_step = s.shape_step & 0x3Fu;
 }
 
 void idle() {
@@ -471,12 +542,23 @@ int replica_bit_value(int corr, int sample) {
   return value == 1 ? 1 : value == 3 ? -1 : value == 0 ? 0 : 99;
 }
 
+int tap_bit_value(int tap, int sample) {
+  int bit = (tap * 16 + sample) * 2;
+  uint32_t value = (top->out_tap_replica[bit / 32] >> (bit % 32)) & 3u;
+  return value == 1 ? 1 : value == 3 ? -1 : value == 0 ? 0 : 99;
+}
+
+// Floor of a / b for b > 0
+i128 floor_div(i128 a, i128 b) { return a >= 0 ? a / b : -((-a + b - 1) / b); }
+
 struct Expect {
   int index;
   int state;
   bool arm;
   int arm_sample;
   int replica[6][16];
+  int taps[kTaps][16];
+  int tap_at_d1;  // a tap at +d1, or -1
   i128 position_next;
   uint32_t codegen_in[8];
 };
@@ -492,22 +574,57 @@ Expect expect_block(int index, Channel& ch) {
   const Setup& s = ch.setup;
   const int offsets[6] = {int(s.offset_very_early), int(s.offset_early), 0,
                           -int(s.offset_early), -int(s.offset_very_early), 0};
+  const bool taps_on = s.shape_enable && ch.state != kStopped;
+  const i128 first_chip = ch.position >> 32;
+  const i128 epoch_len = i128(s.code_len) << 32;
+  int epoch_sample = -1;
+  const bool before_arm = !ch.armed && ch.state == kWait && ch.position + i128(15) * ch.rate < 0;
+  e.tap_at_d1 = -1;
+  for (int tap = 0; tap < kTaps; tap++) {
+    if (taps_on && tap_offset(s, tap) == int(s.offset_early)) e.tap_at_d1 = tap;
+  }
   for (int k = 0; k < 16; k++) {
     i128 prompt = ch.position + i128(k) * ch.rate;
     if (!ch.armed && ch.state == kWait && prompt >= 0 && !e.arm) {
       e.arm = true;
       e.arm_sample = k;
     }
+    if (floor_div(prompt - ch.rate, epoch_len) != floor_div(prompt, epoch_len)) epoch_sample = k;
     for (int corr = 0; corr < 6; corr++) {
       i128 x = prompt + i128(offsets[corr]) * (i128(1) << 27);
-      int64_t m = int64_t(x >> 32);
-      int chip = ch.stream->chip(corr != 5, m);
-      int negative = 0;
-      if (s.boc_log2 >= 1 && s.boc_log2 <= 4) {
-        negative = int((uint64_t(x) >> (32 - s.boc_log2)) & 1);
-      }
-      e.replica[corr][k] = (ch.state == kStopped) ? 0 : (negative ? -chip : chip);
+      int value = code_model::replica(*ch.stream, corr != 5, x);
+      e.replica[corr][k] = (ch.state == kStopped) ? 0 : value;
     }
+    for (int tap = 0; tap < kTaps; tap++) {
+      e.taps[tap][k] = 0;
+      if (!taps_on) continue;
+      i128 x = prompt + i128(tap_offset(s, tap)) * (i128(1) << 27);
+      e.taps[tap][k] = code_model::replica(*ch.stream, true, x);
+      if (e.taps[tap][k] == 0) continue;
+      const i128 place = (x >> 32) - first_chip;
+      if (place == -2) cover_tap_reach_low++;
+      if (place == 8) cover_tap_reach_high++;
+      if (before_arm) cover_tap_preview++;
+      if (before_arm && (x >> 32) == 1) cover_tap_preview_second++;
+    }
+  }
+
+  if (taps_on) {
+    for (int tap = 0; tap < kTaps; tap++) cover_tap_offset[tap_offset(s, tap) + kSpan]++;
+    cover_tap_step[s.shape_step]++;
+    if (s.shape_first == -kSpan) cover_tap_first_low++;
+    if (tap_offset(s, kTaps - 1) == kSpan) cover_tap_last_high++;
+    cover_tap_boc[s.boc_log2]++;
+    if (s.mux) cover_tap_mux++;
+    if (s.pilot_mem) cover_tap_mem++;
+    if (s.sec_pilot_len > 0) cover_tap_sec++;
+    if (ch.rate == kRateMax) cover_tap_rate_max++;
+    if (epoch_sample > 0) cover_tap_epoch_inside++;
+    if (epoch_sample == 0) cover_tap_epoch_first++;
+    if (e.arm) cover_tap_arm++;
+    if (e.arm && e.arm_sample == 0) cover_tap_arm_first++;
+  } else if (ch.state != kStopped && (s.shape_first != 0 || s.shape_step != 0)) {
+    cover_tap_disabled++;
   }
   e.position_next = ch.position + i128(16) * ch.rate;
   return e;
@@ -539,6 +656,31 @@ void check(Channel& ch, const Expect& e) {
                       (long long)(x >> 32));
         }
         errors++;
+      }
+    }
+  }
+  for (int tap = 0; tap < kTaps; tap++) {
+    for (int k = 0; k < 16; k++) {
+      int got = tap_bit_value(tap, k);
+      if (got != e.taps[tap][k]) {
+        ch.mismatches++;
+        if (errors < 40) {
+          i128 x = ch.position + i128(k) * ch.rate;
+          std::printf("MISMATCH %s block %ld tap %d (offset %d) sample %d: got %d want %d (m %lld)\n",
+                      ch.name.c_str(), ch.blocks, tap, tap_offset(ch.setup, tap), k, got,
+                      e.taps[tap][k], (long long)(x >> 32));
+        }
+        errors++;
+      }
+    }
+  }
+  // A tap at +d1 gives E's replica, as the design produced both
+  if (e.tap_at_d1 >= 0) {
+    cover_tap_at_d1++;
+    for (int k = 0; k < 16; k++) {
+      if (tap_bit_value(e.tap_at_d1, k) != replica_bit_value(1, k)) {
+        error("tap at +d1 differs from E");
+        break;
       }
     }
   }
@@ -732,6 +874,7 @@ int main(int argc, char** argv) {
         continue;
       }
       if (ch.kind >= 3 && chance(25)) ch.rate = random_rate();
+      if (chance(40)) random_shape(ch.setup);
       if (ch.kind >= 3 && ch.epoch_at_first && chance(2)) ch.rate = random_rate();
       if (--ch.blocks_left <= 0) {
         if (chance(3)) {
@@ -770,6 +913,36 @@ int main(int argc, char** argv) {
   }
   std::printf("\ncoverage: dual memory %ld, multiplexed memory %ld\n", cover_dual, cover_mux_mem);
   std::printf("coverage: secondary restarts %ld\n", cover_sec_restart);
+  std::printf("coverage: tap offsets -48 to 48");
+  for (int o = 0; o <= 2 * kSpan; o++) {
+    std::printf(" %ld", cover_tap_offset[o]);
+    covered = covered && cover_tap_offset[o] > 0;
+  }
+  std::printf("\ncoverage: tap steps");
+  for (int step = 1; step <= 13; step++) {
+    std::printf(" %ld", cover_tap_step[step]);
+    covered = covered && cover_tap_step[step] > 0;
+  }
+  std::printf("\ncoverage: tap boc");
+  for (int b = 0; b <= 4; b++) {
+    std::printf(" %ld", cover_tap_boc[b]);
+    covered = covered && cover_tap_boc[b] > 0;
+  }
+  std::printf("\ncoverage: tap first -48 %ld, last +48 %ld, at +d1 %ld, mux %ld, memory %ld, "
+              "secondary %ld, highest rate %ld\n",
+              cover_tap_first_low, cover_tap_last_high, cover_tap_at_d1, cover_tap_mux,
+              cover_tap_mem, cover_tap_sec, cover_tap_rate_max);
+  std::printf("coverage: tap epoch inside %ld, on sample 0 %ld, arm %ld, arm on sample 0 %ld, "
+              "before the arm %ld (chip 1 %ld), reach -2 %ld, reach +8 %ld, disabled %ld\n",
+              cover_tap_epoch_inside, cover_tap_epoch_first, cover_tap_arm, cover_tap_arm_first,
+              cover_tap_preview, cover_tap_preview_second, cover_tap_reach_low,
+              cover_tap_reach_high, cover_tap_disabled);
+  covered = covered && cover_tap_first_low > 0 && cover_tap_last_high > 0 && cover_tap_at_d1 > 0 &&
+            cover_tap_mux > 0 && cover_tap_mem > 0 && cover_tap_sec > 0 &&
+            cover_tap_rate_max > 0 && cover_tap_epoch_inside > 0 && cover_tap_epoch_first > 0 &&
+            cover_tap_arm > 0 && cover_tap_arm_first > 0 && cover_tap_preview > 0 &&
+            cover_tap_preview_second > 0 &&
+            cover_tap_reach_low > 0 && cover_tap_reach_high > 0 && cover_tap_disabled > 0;
   // The full L2C channel must pass the CL short cycle (767,250 CL chips)
   long long l2c_chips = 0;
   for (auto& ch : channels) {

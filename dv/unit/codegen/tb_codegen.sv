@@ -46,6 +46,9 @@ module tb_codegen
     input  logic [                    CSL_SEC_INDEX_W-1:0] in_sec_data_init,
     input  logic [                       CSL_OFFSET_W-1:0] in_offset_early,
     input  logic [                       CSL_OFFSET_W-1:0] in_offset_very_early,
+    input  logic                                           in_shape_enable,
+    input  logic [                 CSL_SHAPE_OFFSET_W-1:0] in_shape_first,
+    input  logic [                   CSL_SHAPE_STEP_W-1:0] in_shape_step,
     input  logic                                           acq_mem_req,
     input  logic [                    CSL_CODE_ADDR_W-1:0] acq_mem_addr,
     output logic                                           mem_acq_done,
@@ -66,6 +69,7 @@ module tb_codegen
     output logic [                 CSL_SAMPLE_INDEX_W-1:0] out_epoch_sample,
     output logic [                CSL_CODEGEN_STATE_W-1:0] out_codegen,
     output logic [CSL_CORRELATORS*CSL_BLOCK_SAMPLES*2-1:0] out_replica,
+    output logic [ CSL_SHAPE_TAPS*CSL_BLOCK_SAMPLES*2-1:0] out_tap_replica,
     output logic                                           mem_read,
     output logic [                    CSL_CODE_ADDR_W-1:0] mem_addr
 );
@@ -89,13 +93,12 @@ module tb_codegen
     slot_in.ctx.code_chip             = in_code_chip;
     slot_in.ctx.code_rate             = in_code_rate;
     slot_in.ctx.epoch_at_first        = in_epoch_at_first;
-    slot_in.ctx.codegen               = in_codegen;
+    codegen_in                        = csl_codegen_state_t'(in_codegen);
     if (in_sec_load) begin
-      codegen_in                = csl_codegen_state_t'(in_codegen);
-      codegen_in.gen.sec_load   = 1'b1;
+      codegen_in.gen.sec_load       = 1'b1;
       codegen_in.gen.sec_load_index = in_sec_load_index;
-      slot_in.ctx.codegen       = CSL_CODEGEN_STATE_W'(codegen_in);
     end
+    slot_in.ctx.codegen               = CSL_CODEGEN_STATE_W'(codegen_in);
     slot_in.setup.lfsr[0].taps        = in_taps0;
     slot_in.setup.lfsr[0].init        = in_init0;
     slot_in.setup.lfsr[0].mask_pilot  = in_mask_pilot0;
@@ -127,6 +130,9 @@ module tb_codegen
     slot_in.setup.sec_data_init       = in_sec_data_init;
     slot_in.setup.offset_early        = in_offset_early;
     slot_in.setup.offset_very_early   = in_offset_very_early;
+    slot_in.setup.shape.enable        = in_shape_enable;
+    slot_in.setup.shape.first         = in_shape_first;
+    slot_in.setup.shape.step          = in_shape_step;
   end
 
   csl_nco_stage u_nco (
@@ -174,5 +180,6 @@ module tb_codegen
   assign out_epoch_sample   = slot_out.nco.epoch_sample;
   assign out_codegen        = slot_out.ctx.codegen;
   assign out_replica        = slot_out.replica;
+  assign out_tap_replica    = slot_out.tap_replica;
 
 endmodule
