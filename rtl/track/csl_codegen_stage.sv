@@ -161,7 +161,6 @@ module csl_codegen_stage
   // The distance is worked out for both values of the fraction carry, and the
   // carry only picks, because its 32-bit compare ahead of the add and the
   // window compare missed the clock. The advance wraps at its 3 bits in both.
-  // The preview runs two steps, which no other field of the slot sees.
   advance_t                advance_plain_in;
   advance_t                advance_carry_in;
   logic     [CSL_CHIP_W:0] preview_base_in;
@@ -184,13 +183,17 @@ module csl_codegen_stage
   assign preview_in = active_in && !state_in.armed && (slot_in.state == CSL_CH_WAIT_EPOCH) &&
       !slot_in.nco.epoch_valid && preview_near_in;
 
+  // An active slot that is neither armed nor arming runs two steps for the
+  // preview and writes no state. The steps do not wait for preview_in, whose
+  // compares ahead of the step enables missed the clock, and stage 5 clears
+  // the window of such a slot unless it previews.
   always_comb begin
     steps_in = '0;
     if (active_in && state_in.armed) begin
       steps_in = steps_t'(state_in.advance);
     end else if (arm_in) begin
       steps_in = steps_t'(STEPS) - steps_t'(rel_epoch_in);
-    end else if (preview_in) begin
+    end else if (active_in) begin
       steps_in = steps_t'(2);
     end
   end
@@ -645,15 +648,15 @@ module csl_codegen_stage
   always_comb begin
     window_pilot_s4 = state_next_s4.window_pilot;
     window_data_s4  = state_next_s4.window_data;
-    if (preview_s4) begin
+    if (!state_s4.armed && !arm_s4) begin
       window_pilot_s4 = '0;
       window_data_s4  = '0;
       for (int unsigned index = CSL_CODEGEN_BEHIND; index < WINDOW; index++) begin
-        if (32'(preview_pos_s4) + CSL_CODEGEN_BEHIND == index) begin
+        if (preview_s4 && (32'(preview_pos_s4) + CSL_CODEGEN_BEHIND == index)) begin
           window_pilot_s4[index] = pilot_s4[0];
           window_data_s4[index]  = data_s4[0];
         end
-        if (32'(preview_pos_s4) + CSL_CODEGEN_BEHIND + 1 == index) begin
+        if (preview_s4 && (32'(preview_pos_s4) + CSL_CODEGEN_BEHIND + 1 == index)) begin
           window_pilot_s4[index] = pilot_s4[1];
           window_data_s4[index]  = data_s4[1];
         end
