@@ -52,8 +52,9 @@ module csl_codegen_chk
 
   // The state must fill its context field exactly
   if ($bits(csl_codegen_state_t) != CSL_CODEGEN_STATE_W) begin : g_state_size
-    $error("csl_codegen_state_t is %0d bits, not %0d", $bits(csl_codegen_state_t),
-           CSL_CODEGEN_STATE_W);
+    $error(
+        "csl_codegen_state_t is %0d bits, not %0d", $bits(csl_codegen_state_t), CSL_CODEGEN_STATE_W
+    );
   end
 
   logic                     uses_next_s3;

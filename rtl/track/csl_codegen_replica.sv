@@ -1,6 +1,6 @@
 // Replica chips of one block for a set of correlators: each correlator's
 // position picks a window chip, and the BOC subcarrier sign at that position
-// multiplies it. The pilot correlators and the shape taps each have an
+// multiplies it. The six correlators and the eight shape taps each have an
 // instance.
 module csl_codegen_replica
   import csl_pkg::*;
@@ -10,13 +10,13 @@ module csl_codegen_replica
     // Set for each correlator that reads the data stream
     parameter logic [CORRELATORS-1:0] DATA = '0
 ) (
-    input  logic            [                 CSL_BOC_W-1:0] boc_log2,
-    input  csl_code_pos_t   [         CSL_BLOCK_SAMPLES-1:0] code_pos,
+    input  logic             [         CSL_BOC_W-1:0]                        boc_log2,
+    input  csl_code_pos_t    [ CSL_BLOCK_SAMPLES-1:0]                        code_pos,
     // Offsets in 1/32 chip, early ahead of prompt
-    input  csl_code_offset_t[               CORRELATORS-1:0] offset,
-    input  csl_chip_t       [        CSL_CODEGEN_WINDOW-1:0] window_pilot,
-    input  csl_chip_t       [        CSL_CODEGEN_WINDOW-1:0] window_data,
-    output csl_chip_t       [CORRELATORS-1:0][CSL_BLOCK_SAMPLES-1:0] replica
+    input  csl_code_offset_t [       CORRELATORS-1:0]                        offset,
+    input  csl_chip_t        [CSL_CODEGEN_WINDOW-1:0]                        window_pilot,
+    input  csl_chip_t        [CSL_CODEGEN_WINDOW-1:0]                        window_data,
+    output csl_chip_t        [       CORRELATORS-1:0][CSL_BLOCK_SAMPLES-1:0] replica
 );
 
   localparam int unsigned PADDED = 1 << CSL_CODEGEN_WINDOW_W;
@@ -36,7 +36,7 @@ module csl_codegen_replica
   end
 
   for (genvar corr = 0; corr < CORRELATORS; corr++) begin : g_corr
-    for (genvar sample = 0; sample < CSL_BLOCK_SAMPLES; sample++) begin : g_sample
+    for (genvar sample = 0; sample < CSL_BLOCK_SAMPLES; sample ++) begin : g_sample
       // Bit 0 of the position is finer than any BOC half period
       /* verilator lint_off UNUSEDSIGNAL */
       csl_code_offset_t                            position;

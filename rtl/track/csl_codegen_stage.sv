@@ -111,7 +111,7 @@ module csl_codegen_stage
   csl_codegen_chip_t                        late_chip_s4;
   sec_index_t                               late_sec_index_s4;
   logic               [CSL_CODE_DATA_W-1:0] fetched_s4;
-  csl_code_offset_t   [CSL_SHAPE_TAPS-1:0]  tap_offset_s5;
+  csl_code_offset_t   [ CSL_SHAPE_TAPS-1:0] tap_offset_s5;
 
   // Stage 1 decode
   // A view of ctx.codegen, of which this stage reads only some fields
@@ -155,18 +155,18 @@ module csl_codegen_stage
 
   // Chips 0 and 1 ahead of the arm epoch, chip 0 at position L - chip of the
   // block. A tap at +48 on the block's last sample can reach chip 1.
-  position_t               preview_pos_in;
-  logic                    preview_in;
+  position_t                preview_pos_in;
+  logic                     preview_in;
 
   // The distance is worked out for both values of the fraction carry, and the
   // carry only picks, because its 32-bit compare ahead of the add and the
   // window compare missed the clock. The advance wraps at its 3 bits in both.
-  advance_t                advance_plain_in;
-  advance_t                advance_carry_in;
-  logic     [CSL_CHIP_W:0] preview_base_in;
-  logic     [CSL_CHIP_W:0] preview_left_plain_in;
-  logic     [CSL_CHIP_W:0] preview_left_carry_in;
-  logic                    preview_near_in;
+  advance_t                 advance_plain_in;
+  advance_t                 advance_carry_in;
+  logic      [CSL_CHIP_W:0] preview_base_in;
+  logic      [CSL_CHIP_W:0] preview_left_plain_in;
+  logic      [CSL_CHIP_W:0] preview_left_carry_in;
+  logic                     preview_near_in;
 
   assign advance_plain_in = slot_in.nco.code_pos[CSL_BLOCK_SAMPLES-1].rel_chip;
   assign advance_carry_in = advance_plain_in + advance_t'(1);
@@ -533,13 +533,13 @@ module csl_codegen_stage
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      slot_s4        <= slot_s3;
-      active_s4      <= active_s3;
-      arm_s4         <= arm_s3;
-      preview_s4     <= preview_s3;
-      preview_pos_s4 <= preview_pos_s3;
-      steps_s4       <= steps_s3;
-      advance_s4     <= advance_s3;
+      slot_s4           <= slot_s3;
+      active_s4         <= active_s3;
+      arm_s4            <= arm_s3;
+      preview_s4        <= preview_s3;
+      preview_pos_s4    <= preview_pos_s3;
+      steps_s4          <= steps_s3;
+      advance_s4        <= advance_s3;
       gen_s4            <= gen_step_out[7];
       word_sel_s4       <= word_sel_step_out[7];
       code_last_s4      <= code_last_s3;
@@ -580,12 +580,20 @@ module csl_codegen_stage
     pilot_all_s4[RESOLVED-1:0] = pilot_s4;
     data_all_s4[RESOLVED-1:0] = data_s4;
     {pilot_all_s4[LATE], data_all_s4[LATE]} = resolve(
-        late_chip_all_s4, fetched_s4, first_word, state_s4.word, slot_s4.setup.pilot_mem,
-        slot_s4.setup.data_mem
+      late_chip_all_s4,
+      fetched_s4,
+      first_word,
+      state_s4.word,
+      slot_s4.setup.pilot_mem,
+      slot_s4.setup.data_mem
     );
     {pilot_all_s4[STEPS-1], data_all_s4[STEPS-1]} = resolve(
-        chip_chain[STEPS-1], fetched_s4, first_word, state_s4.word, slot_s4.setup.pilot_mem,
-        slot_s4.setup.data_mem
+      chip_chain[STEPS-1],
+      fetched_s4,
+      first_word,
+      state_s4.word,
+      slot_s4.setup.pilot_mem,
+      slot_s4.setup.data_mem
     );
   end
 
