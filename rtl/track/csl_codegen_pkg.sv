@@ -21,7 +21,7 @@ package csl_codegen_pkg;
 
   // Correlator offset in 1/32 chip, wide enough for a tap at +/-48 plus the
   // fraction top
-  localparam int unsigned CSL_CODE_OFFSET_W = CSL_SHAPE_OFFSET_W + 1;
+  localparam int unsigned CSL_CODE_OFFSET_W = 8;
   typedef logic signed [CSL_CODE_OFFSET_W-1:0] csl_code_offset_t;
 
   typedef enum logic [1:0] {

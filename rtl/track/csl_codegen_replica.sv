@@ -49,8 +49,7 @@ module csl_codegen_replica
       assign position = csl_code_offset_t'({1'b0, code_pos[sample].frac_top}) + offset[corr];
       // Sum modulo 16, as the index stays within 0 to 10
       assign index = CSL_CODEGEN_WINDOW_W'(code_pos[sample].rel_chip) +
-          {{(CSL_CODEGEN_WINDOW_W - 3) {position[CSL_CODE_OFFSET_W-1]}},
-           position[CSL_CODE_OFFSET_W-1:CSL_FRAC_TOP_W]} +
+          CSL_CODEGEN_WINDOW_W'(position >>> CSL_FRAC_TOP_W) +
           CSL_CODEGEN_WINDOW_W'(CSL_CODEGEN_BEHIND);
 
       assign chip = DATA[corr] ? padded_data[index] : padded_pilot[index];

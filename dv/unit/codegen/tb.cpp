@@ -359,7 +359,7 @@ Setup random_setup(int kind) {
 void random_shape(Setup& s) {
   s.shape_enable = !chance(5);
   if (!s.shape_enable) {
-    s.shape_first = int(below(128)) - 64;
+    s.shape_first = int(below(256)) - 128;
     s.shape_step = below(64);
     return;
   }
@@ -527,7 +527,7 @@ void drive(int index, const Channel& ch) {
   top->in_offset_early = s.offset_early;
   top->in_offset_very_early = s.offset_very_early;
   top->in_shape_enable = s.shape_enable;
-  top->in_shape_first = uint32_t(s.shape_first) & 0x7Fu;
+  top->in_shape_first = uint32_t(s.shape_first) & 0xFFu;
   top->in_shape_step = s.shape_step & 0x3Fu;
 }
 
