@@ -105,6 +105,8 @@ module csl_baseband
   csl_meas_t      track_host_meas;
   logic [63:0]    track_host_meas_strobe_sample;
   logic [31:0]    track_host_meas_strobe_index;
+  logic           track_host_shape_valid;
+  csl_shape_t     track_host_shape;
 
   // Dump side outputs
   logic                     sync_track_ready;
@@ -165,6 +167,7 @@ module csl_baseband
   logic [CSL_CHANNEL_W-1:0]   host_track_loop_channel;
   logic                       host_track_meas_ready;
   logic                       host_loop_ready;
+  logic                       host_track_shape_pop;
   logic                       host_front_win_valid;
   csl_win_req_t               host_front_win_req;
   logic                       host_sync_win_valid;
@@ -272,6 +275,13 @@ module csl_baseband
       .track_host_meas_strobe_index (track_host_meas_strobe_index),
       .host_track_meas_ready        (host_track_meas_ready)
   );
+
+  // Shape FIFO head, tied off until the tracking path drives it
+  assign track_host_shape_valid = 1'b0;
+  assign track_host_shape = '0;
+
+  logic unused_shape_pop;
+  assign unused_shape_pop = host_track_shape_pop;
 
   csl_sync u_sync (
       .clk                     (clk),
@@ -433,6 +443,9 @@ module csl_baseband
       .loop_host_dump                (loop_host_dump),
       .loop_host_res                 (loop_host_res),
       .host_loop_ready               (host_loop_ready),
+      .track_host_shape_valid        (track_host_shape_valid),
+      .track_host_shape              (track_host_shape),
+      .host_track_shape_pop          (host_track_shape_pop),
       .acq_host_done                 (acq_host_done),
       .loop_host_event               (loop_host_event),
       .sync_host_event               (sync_host_event),

@@ -13,7 +13,14 @@ module csl_host_chk
     input logic [1:0] ring_issue_allowed,
     input logic [1:0] ring_writer_valid,
     input logic [6:0] meas_resolved,
-    input logic       host_front_meas_done
+    input logic       host_front_meas_done,
+    input logic       dump_flagged,
+    input logic       track_host_shape_valid,
+    input logic       host_track_shape_pop,
+    input logic       pair_admit,
+    input logic       shape_pending,
+    input logic       started,
+    input logic       host_loop_ready
 );
 
   default clocking cb @(posedge clk);
@@ -41,6 +48,18 @@ module csl_host_chk
   a_meas_done_pulse :
   assert property (host_front_meas_done |=> !host_front_meas_done);
 
+  // Shape FIFO pops only for a flagged dump, while its head is valid
+  a_shape_pop_flagged :
+  assert property (host_track_shape_pop |-> dump_flagged && track_host_shape_valid);
+  a_shape_pop_each_flagged :
+  assert property (dump_flagged && track_host_shape_valid |-> host_track_shape_pop);
+
+  // The loop unit waits only in a pair's second cycle
+  a_loop_wait_for_pair :
+  assert property (started && !host_loop_ready |-> shape_pending);
+  a_shape_after_pair :
+  assert property (shape_pending == $past(pair_admit));
+
 endmodule
 
 bind csl_ring_writer csl_host_chk u_host_chk (
@@ -55,5 +74,12 @@ bind csl_ring_writer csl_host_chk u_host_chk (
     .ring_issue_allowed   (ring_issue_allowed),
     .ring_writer_valid    (ring_writer_valid),
     .meas_resolved        (meas_resolved),
-    .host_front_meas_done (host_front_meas_done)
+    .host_front_meas_done (host_front_meas_done),
+    .dump_flagged         (dump_flagged),
+    .track_host_shape_valid(track_host_shape_valid),
+    .host_track_shape_pop (host_track_shape_pop),
+    .pair_admit           (pair_admit),
+    .shape_pending        (shape_pending),
+    .started              (started),
+    .host_loop_ready      (host_loop_ready)
 );

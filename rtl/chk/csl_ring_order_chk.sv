@@ -1,38 +1,71 @@
-// Record accounting and sequence number checks on the ring writer
+// Record accounting, sequence number and pair checks on the ring writer
 module csl_ring_order_chk #(
-    parameter int unsigned DEPTH = 96
+    parameter int unsigned DEPTH = 192
 ) (
     input logic              clk,
     input logic              rst_n,
     input logic              dump_arrive,
+    input logic              dump_flagged,
+    input logic              single_admit,
+    input logic              single_drop,
+    input logic              pair_admit,
+    input logic              pair_drop,
+    input logic              shape_pending,
     input logic              dump_push_valid,
     input logic              dump_push_ready,
-    input logic              dump_arrive_drop,
+    input logic              dump_push_shape,
     input logic              dump_pop_valid,
     input logic              dump_pop_ready,
+    input logic              dump_pop_shape,
+    input logic              dump_pop_pair,
     input logic              dump_flush_drop,
     input logic              meas_take,
     input logic              meas_drop,
     input logic              track_host_meas_valid,
     input logic [ 1:0]       writer_ring_issue,
+    input logic              dump_ring_response,
+    input logic              writer_ring_response_okay,
+    input logic              dump_ring_error,
+    input logic [16:0]       dump_wr_ptr,
+    input logic [16:0]       dump_ptr_mask,
     input logic [31:0]       dump_push_seq,
     input logic [31:0]       dump_pop_seq,
     input logic [31:0]       dump_record_seq,
     input logic [31:0]       meas_record_seq,
     input logic [ 1:0][31:0] ring_regs_seq,
     input logic              dump_fresh_start,
+    input logic              dump_quiesce_end,
     input logic              meas_fresh_start
 );
 
   // Every dump that arrives is queued or dropped, never both
   dump_queued_or_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dump_arrive |-> (dump_push_valid && dump_push_ready) != dump_arrive_drop);
+      dump_arrive |-> $onehot({single_admit, single_drop, pair_admit, pair_drop}));
+
+  dump_admit_pushes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      single_admit || pair_admit |-> dump_push_valid && dump_push_ready && !dump_push_shape);
 
   dump_drop_only_on_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n) dump_arrive_drop |-> dump_arrive);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      single_drop || pair_drop || single_admit || pair_admit |-> dump_arrive);
 
-  // Every queued dump leaves once, issued or flushed
+  pair_flag_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_arrive |-> dump_flagged == (pair_admit || pair_drop));
+
+  // A pair's shape record enters in the next cycle, right behind its dump
+  shape_follows_dump_in_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_admit |=> shape_pending && dump_push_valid && dump_push_ready && dump_push_shape &&
+      !dump_arrive);
+
+  shape_push_only_for_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_push_valid && dump_push_shape |-> shape_pending);
+
+  // Every queued record leaves once, issued or flushed
   dump_pop_is_issue_or_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
       dump_pop_ready == (writer_ring_issue[0] || dump_flush_drop) &&
@@ -46,7 +79,7 @@ module csl_ring_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       meas_take |-> track_host_meas_valid && (writer_ring_issue[1] != meas_drop));
 
-  // Numbers taken since the ring last started afresh
+  // Numbers taken since the ring last started afresh, two for a pair
   logic [31:0] dump_numbered;
   logic [31:0] meas_numbered;
 
@@ -56,18 +89,26 @@ module csl_ring_order_chk #(
       meas_numbered <= '0;
     end else begin
       if (dump_fresh_start) dump_numbered <= '0;
-      else if (dump_arrive) dump_numbered <= dump_numbered + 32'd1;
+      else if (dump_arrive) dump_numbered <= dump_numbered + (dump_flagged ? 32'd2 : 32'd1);
       if (meas_fresh_start) meas_numbered <= '0;
       else if (meas_take) meas_numbered <= meas_numbered + 32'd1;
     end
   end
 
-  // Numbers of the queued dumps in queue order
+  // Numbers of the queued records in queue order
   localparam int unsigned INDEX_W = $clog2(DEPTH);
 
   logic [DEPTH-1:0][31:0] queue_seq;
   logic [INDEX_W-1:0] queue_write;
   logic [INDEX_W-1:0] queue_read;
+  logic [31:0] push_expected;
+  logic [31:0] shape_expected;
+
+  assign push_expected = dump_push_shape ? shape_expected : dump_numbered;
+
+  always_ff @(posedge clk) begin
+    if (pair_admit) shape_expected <= dump_numbered + 32'd1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,7 +116,7 @@ module csl_ring_order_chk #(
       queue_read  <= '0;
     end else begin
       if (dump_push_valid && dump_push_ready) begin
-        queue_seq[queue_write] <= dump_numbered;
+        queue_seq[queue_write] <= push_expected;
         queue_write <= queue_write == INDEX_W'(DEPTH - 1) ? '0 : queue_write + INDEX_W'(1);
       end
       if (dump_pop_valid && dump_pop_ready) begin
@@ -93,9 +134,9 @@ module csl_ring_order_chk #(
 
   seq_dump_arrival :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dump_arrive |-> dump_push_seq == dump_numbered);
+      dump_push_valid && dump_push_ready |-> dump_push_seq == push_expected);
 
-  // A queued dump leaves with its own number, in queue order
+  // A queued record leaves with its own number, in queue order
   seq_dump_leaves :
   assert property (@(posedge clk) disable iff (!rst_n)
       dump_pop_valid && dump_pop_ready |-> dump_pop_seq == queue_seq[queue_read]);
@@ -108,29 +149,133 @@ module csl_ring_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       writer_ring_issue[1] |-> meas_record_seq == meas_numbered);
 
+  // Pairs leave the FIFO together, issued or flushed, the shape right after
+  // its dump with the next number
+  logic        left_pair;
+  logic [31:0] left_seq;
+  logic        issued_pair;
+  logic [31:0] issued_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_pair   <= 1'b0;
+      left_seq    <= '0;
+      issued_pair <= 1'b0;
+      issued_seq  <= '0;
+    end else begin
+      if (dump_pop_valid && dump_pop_ready) begin
+        left_pair <= dump_pop_pair;
+        left_seq  <= dump_pop_seq;
+      end
+      if (writer_ring_issue[0]) begin
+        issued_pair <= dump_pop_pair;
+        issued_seq  <= dump_pop_seq;
+      end
+    end
+  end
+
+  shape_leaves_after_dump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_pop_valid && dump_pop_ready |->
+      dump_pop_shape == left_pair && (!dump_pop_shape || dump_pop_seq == left_seq + 32'd1));
+
+  shape_issued_after_dump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_ring_issue[0] && dump_pop_shape |-> issued_pair &&
+      dump_pop_seq == issued_seq + 32'd1);
+
+  // WR_PTR never stops between the two records of a pair. Each dump ring
+  // burst keeps whether it carried a pair's dump until its response, and a
+  // move by 2 must follow the OKAY of a pair's shape.
+  localparam int unsigned BURSTS = 8;
+
+  logic [BURSTS-1:0] burst_pair;
+  logic [       2:0] burst_head;
+  logic [       2:0] burst_tail;
+  logic              response_pair;
+  logic              after_pair_okay;
+  logic              move_expected;
+  logic              move_by_two;
+  logic              pointer_reset;
+  logic [      16:0] wr_ptr_last;
+  logic [      16:0] wr_step;
+
+  assign response_pair = burst_pair[burst_head];
+  assign wr_step = (dump_wr_ptr - wr_ptr_last) & dump_ptr_mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_head <= '0;
+      burst_tail <= '0;
+      after_pair_okay <= 1'b0;
+      move_expected <= 1'b0;
+      move_by_two <= 1'b0;
+      pointer_reset <= 1'b0;
+      wr_ptr_last <= '0;
+    end else begin
+      if (writer_ring_issue[0]) burst_tail <= burst_tail + 3'd1;
+      if (dump_ring_response) begin
+        burst_head <= burst_head + 3'd1;
+        after_pair_okay <= response_pair && writer_ring_response_okay && !dump_ring_error;
+      end
+      if (dump_fresh_start || dump_quiesce_end) after_pair_okay <= 1'b0;
+      move_expected <= dump_ring_response && writer_ring_response_okay && !dump_ring_error &&
+          !response_pair;
+      move_by_two <= after_pair_okay;
+      pointer_reset <= dump_fresh_start || dump_quiesce_end;
+      wr_ptr_last <= dump_wr_ptr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (writer_ring_issue[0]) burst_pair[burst_tail] <= dump_pop_pair;
+  end
+
+  wr_ptr_moves_on_whole_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pointer_reset |-> (wr_step != '0) == move_expected);
+
+  wr_ptr_steps_over_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pointer_reset && move_expected |-> wr_step == (move_by_two ? 17'd2 : 17'd1));
+
 endmodule
 
 bind csl_ring_writer csl_ring_order_chk #(
     .DEPTH(CSL_RECORD_FIFO_DEPTH)
 ) u_csl_ring_order_chk (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .dump_arrive          (dump_arrive),
-    .dump_push_valid      (dump_push_valid),
-    .dump_push_ready      (dump_push_ready),
-    .dump_arrive_drop     (dump_arrive_drop),
-    .dump_pop_valid       (dump_pop_valid),
-    .dump_pop_ready       (dump_pop_ready),
-    .dump_flush_drop      (dump_flush_drop),
-    .meas_take            (meas_take),
-    .meas_drop            (meas_drop),
-    .track_host_meas_valid(track_host_meas_valid),
-    .writer_ring_issue    (writer_ring_issue),
-    .dump_push_seq        (dump_push_entry.seq),
-    .dump_pop_seq         (dump_pop_entry.seq),
-    .dump_record_seq      (ring_writer_record[0][63:32]),
-    .meas_record_seq      (ring_writer_record[1][63:32]),
-    .ring_regs_seq        (ring_regs_seq),
-    .dump_fresh_start     (u_dump_ring.fresh_start),
-    .meas_fresh_start     (u_meas_ring.fresh_start)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .dump_arrive              (dump_arrive),
+    .dump_flagged             (dump_flagged),
+    .single_admit             (single_admit),
+    .single_drop              (single_drop),
+    .pair_admit               (pair_admit),
+    .pair_drop                (pair_drop),
+    .shape_pending            (shape_pending),
+    .dump_push_valid          (dump_push_valid),
+    .dump_push_ready          (dump_push_ready),
+    .dump_push_shape          (fifo_push_entry.shape_record),
+    .dump_pop_valid           (dump_pop_valid),
+    .dump_pop_ready           (dump_pop_ready),
+    .dump_pop_shape           (dump_pop_entry.shape_record),
+    .dump_pop_pair            (!dump_pop_entry.shape_record && head_dump.shape),
+    .dump_flush_drop          (dump_flush_drop),
+    .meas_take                (meas_take),
+    .meas_drop                (meas_drop),
+    .track_host_meas_valid    (track_host_meas_valid),
+    .writer_ring_issue        (writer_ring_issue),
+    .dump_ring_response       (writer_ring_response[0]),
+    .writer_ring_response_okay(writer_ring_response_okay),
+    .dump_ring_error          (u_dump_ring.error),
+    .dump_wr_ptr              (ring_regs_wr_ptr[0]),
+    .dump_ptr_mask            (u_dump_ring.ptr_mask),
+    .dump_push_seq            (fifo_push_entry.shape_record ? shape_pending_entry.payload[$bits(csl_shape_t)+:32] : dump_push_record.seq),
+    .dump_pop_seq             (dump_pop_entry.shape_record ? head_shape_seq : head_dump.seq),
+    .dump_record_seq          (ring_writer_record[0][63:32]),
+    .meas_record_seq          (ring_writer_record[1][63:32]),
+    .ring_regs_seq            (ring_regs_seq),
+    .dump_fresh_start         (u_dump_ring.fresh_start),
+    .dump_quiesce_end         (u_dump_ring.quiesce_end),
+    .meas_fresh_start         (u_meas_ring.fresh_start)
 );

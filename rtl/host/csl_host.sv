@@ -105,6 +105,10 @@ module csl_host
     input  csl_dump_t                               loop_host_dump,
     input  csl_loop_res_t                           loop_host_res,
     output logic                                    host_loop_ready,
+    // Shape FIFO head
+    input  logic                                    track_host_shape_valid,
+    input  csl_shape_t                              track_host_shape,
+    output logic                                    host_track_shape_pop,
     // Events of the units
     input  logic                                    acq_host_done,
     input  logic                                    loop_host_event,
@@ -145,7 +149,7 @@ module csl_host
   logic [                7:0]                      regs_irq_status_clear;
   logic                                            regs_irq_enable_write;
   logic [                8:0]                      regs_irq_enable_wdata;
-  logic [               12:0]                      regs_irq_error_clear;
+  logic [               13:0]                      regs_irq_error_clear;
   logic                                            regs_irq_cmd_late;
   logic                                            regs_irq_cmd_busy;
   logic                                            regs_irq_cmd_refused;
@@ -180,6 +184,7 @@ module csl_host
   logic                                            ring_irq_dump_axi;
   logic                                            ring_irq_meas_axi;
   logic                                            ring_irq_dump_drop;
+  logic                                            ring_irq_shape_pair;
   logic                                            ring_irq_meas_drop;
 
   // Protection bits are ignored
@@ -332,6 +337,7 @@ module csl_host
       .front_irq_stb_refused   (front_host_stb_refused),
       .front_irq_strobe_refused(front_host_strobe_busy_refused),
       .loop_irq_late           (loop_host_late),
+      .ring_irq_shape_pair     (ring_irq_shape_pair),
       .track_irq_queue_drop_valid(track_host_queue_drop_valid),
       .track_irq_queue_drop    (track_host_queue_drop),
       .track_irq_acq_cmd_done  (track_host_acq_cmd_done),
@@ -380,6 +386,10 @@ module csl_host
       .loop_host_dump               (loop_host_dump),
       .loop_host_res                (loop_host_res),
       .host_loop_ready              (host_loop_ready),
+      .track_host_shape_valid       (track_host_shape_valid),
+      .track_host_shape             (track_host_shape),
+      .host_track_shape_pop         (host_track_shape_pop),
+      .ring_irq_shape_pair          (ring_irq_shape_pair),
       .track_host_meas_valid        (track_host_meas_valid),
       .track_host_meas              (track_host_meas),
       .track_host_meas_strobe_sample(track_host_meas_strobe_sample),

@@ -37,7 +37,7 @@ module csl_host_global
     output logic [ 7:0] regs_irq_status_clear,
     output logic        regs_irq_enable_write,
     output logic [ 8:0] regs_irq_enable_wdata,
-    output logic [12:0] regs_irq_error_clear,
+    output logic [13:0] regs_irq_error_clear,
     input  logic [31:0] irq_regs_status,
     input  logic [31:0] irq_regs_enable,
     input  logic [31:0] irq_regs_error,
@@ -48,8 +48,8 @@ module csl_host_global
 
   // Fixed values
   localparam logic [31:0] IdValue = 32'h4353_4C42;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
-  localparam logic [31:0] ConfigValue = 32'h0000_0660;
+  localparam logic [31:0] VersionValue = 32'h0001_0100;
+  localparam logic [31:0] ConfigValue = 32'h0000_8660;
 
   // Reset values
   localparam logic [31:0] PpsPeriodReset = 32'd38_400_000;
@@ -347,7 +347,7 @@ module csl_host_global
       regs_irq_status_clear <= (write_commit && addr == AddrIrqStatus) ?
           {wdata[18:16], wdata[4:0]} : '0;
       regs_irq_enable_write <= write_commit && (addr == AddrIrqEnable);
-      regs_irq_error_clear  <= (write_commit && addr == AddrErrStatus) ? wdata[12:0] : '0;
+      regs_irq_error_clear  <= (write_commit && addr == AddrErrStatus) ? wdata[13:0] : '0;
       if (write_commit && addr == AddrIrqEnable) begin
         regs_irq_enable_wdata <= {wdata[18:16], wdata[8], wdata[4:0]};
       end

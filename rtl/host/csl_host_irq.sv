@@ -27,6 +27,7 @@ module csl_host_irq
     input  logic        front_irq_stb_refused,
     input  logic        front_irq_strobe_refused,
     input  logic        loop_irq_late,
+    input  logic        ring_irq_shape_pair,
     input  logic        track_irq_queue_drop_valid,
     input  csl_queue_drop_t track_irq_queue_drop,
     // Answers to acquisition handover commands
@@ -36,7 +37,7 @@ module csl_host_irq
     input  logic [ 7:0] regs_irq_status_clear,
     input  logic        regs_irq_enable_write,
     input  logic [ 8:0] regs_irq_enable_wdata,
-    input  logic [12:0] regs_irq_error_clear,
+    input  logic [13:0] regs_irq_error_clear,
     output logic [31:0] irq_regs_status,
     output logic [31:0] irq_regs_enable,
     output logic [31:0] irq_regs_error,
@@ -48,7 +49,7 @@ module csl_host_irq
 
   // Status bits 4:0 and 18:16 are kept as one 8-bit vector
   localparam int unsigned StatusW = 8;
-  localparam int unsigned ErrorW = 13;
+  localparam int unsigned ErrorW = 14;
   localparam int unsigned ErrorQueueDrop = 12;
 
   logic [StatusW-1:0] status;
@@ -87,6 +88,7 @@ module csl_host_irq
   };
 
   assign error_set = {
+    ring_irq_shape_pair,
     queue_drop,
     loop_irq_late,
     regs_irq_cmd_refused || acq_refused,
@@ -162,7 +164,7 @@ module csl_host_irq
 
   assign irq_regs_status = {13'd0, status[7:5], 7'd0, error_any, 3'd0, status[4:0]};
   assign irq_regs_enable = {13'd0, enable[8:6], 7'd0, enable[5], 3'd0, enable[4:0]};
-  assign irq_regs_error = {19'd0, error};
+  assign irq_regs_error = {18'd0, error};
   assign irq_regs_refuse_count = refuse_count;
   assign irq_regs_queue_drop_count = queue_drop_count;
   assign irq_regs_queue_drop_channel = queue_drop_first_channel;

@@ -76,7 +76,7 @@ module csl_host_regs
     output logic           [                   7:0]                      regs_irq_status_clear,
     output logic                                                         regs_irq_enable_write,
     output logic           [                   8:0]                      regs_irq_enable_wdata,
-    output logic           [                  12:0]                      regs_irq_error_clear,
+    output logic           [                  13:0]                      regs_irq_error_clear,
     output logic                                                         regs_irq_cmd_late,
     output logic                                                         regs_irq_cmd_busy,
     output logic                                                         regs_irq_cmd_refused,

@@ -1,8 +1,11 @@
-// Byte layout of the dump and measurement records
+// Byte layout of the dump, shape and measurement records
 module csl_record_build
   import csl_pkg::*;
 (
+    input  logic                                      ring_entry_shape,
     input  csl_dump_record_t                          ring_dump,
+    input  csl_shape_t                                ring_shape,
+    input  logic             [         CSL_SEQ_W-1:0] ring_shape_seq,
     input  csl_meas_t                                 track_host_meas,
     input  logic             [         CSL_SEQ_W-1:0] ring_meas_seq,
     input  logic             [CSL_SAMPLE_COUNT_W-1:0] track_host_meas_strobe_sample,
@@ -15,6 +18,9 @@ module csl_record_build
 
   logic [                  7:0]                dump_flags;
   logic [2*CSL_CORRELATORS-1:0][CSL_ACC_W-1:0] dump_sums;
+  logic [  2*CSL_SHAPE_TAPS-1:0][CSL_ACC_W-1:0] shape_sums;
+  logic [      CSL_RECORD_W-1:0]                dump_ring_record;
+  logic [      CSL_RECORD_W-1:0]                shape_ring_record;
   logic [                  7:0]                meas_flags;
   logic                                        meas_full;
 
@@ -36,20 +42,42 @@ module csl_record_build
   end
 
   always_comb begin
-    build_dump_record = '0;
-    build_dump_record[0*8+:8] = CSL_RECORD_DUMP;
-    build_dump_record[1*8+:8] = 8'(ring_dump.channel);
-    build_dump_record[2*8+:8] = dump_flags;
-    build_dump_record[3*8+:8] = {7'd0, ring_dump.aligned};
-    build_dump_record[4*8+:32] = ring_dump.seq;
-    build_dump_record[8*8+:64] = ring_dump.boundary;
-    build_dump_record[SumsOffset*8+:2*CSL_CORRELATORS*CSL_ACC_W] = dump_sums;
-    build_dump_record[52*8+:32] = ring_dump.start_phase;
-    build_dump_record[56*8+:16] = ring_dump.loop_res.phase_err;
-    build_dump_record[58*8+:16] = ring_dump.loop_res.code_err;
-    build_dump_record[60*8+:16] = ring_dump.loop_res.cn0;
-    build_dump_record[62*8+:16] = ring_dump.loop_res.flags;
+    dump_ring_record = '0;
+    dump_ring_record[0*8+:8] = CSL_RECORD_DUMP;
+    dump_ring_record[1*8+:8] = 8'(ring_dump.channel);
+    dump_ring_record[2*8+:8] = dump_flags;
+    dump_ring_record[3*8+:8] = {6'd0, ring_dump.shape, ring_dump.aligned};
+    dump_ring_record[4*8+:32] = ring_dump.seq;
+    dump_ring_record[8*8+:64] = ring_dump.boundary;
+    dump_ring_record[SumsOffset*8+:2*CSL_CORRELATORS*CSL_ACC_W] = dump_sums;
+    dump_ring_record[52*8+:32] = ring_dump.start_phase;
+    dump_ring_record[56*8+:16] = ring_dump.loop_res.phase_err;
+    dump_ring_record[58*8+:16] = ring_dump.loop_res.code_err;
+    dump_ring_record[60*8+:16] = ring_dump.loop_res.cn0;
+    dump_ring_record[62*8+:16] = ring_dump.loop_res.flags;
   end
+
+  // Shape record, tap sums in tap order, I before Q
+  for (genvar t = 0; t < CSL_SHAPE_TAPS; t++) begin : gen_shape_sums
+    assign shape_sums[2*t]   = ring_shape.sums[t].i;
+    assign shape_sums[2*t+1] = ring_shape.sums[t].q;
+  end
+
+  always_comb begin
+    shape_ring_record = '0;
+    shape_ring_record[0*8+:8] = CSL_RECORD_SHAPE;
+    shape_ring_record[1*8+:8] = 8'(ring_shape.channel);
+    shape_ring_record[2*8+:8] = {
+      4'd0, ring_shape.partial, ring_shape.setup_version, ring_shape.generation
+    };
+    shape_ring_record[3*8+:8] = ring_shape.saturated;
+    shape_ring_record[4*8+:32] = ring_shape_seq;
+    shape_ring_record[8*8+:8] = 8'(ring_shape.first);
+    shape_ring_record[9*8+:8] = 8'(ring_shape.step);
+    shape_ring_record[SumsOffset*8+:2*CSL_SHAPE_TAPS*CSL_ACC_W] = shape_sums;
+  end
+
+  assign build_dump_record = ring_entry_shape ? shape_ring_record : dump_ring_record;
 
   // Measurement record, channel fields only for a channel that has started
   assign meas_flags = {3'd0, track_host_meas.state, track_host_meas.generation};

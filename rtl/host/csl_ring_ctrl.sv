@@ -4,6 +4,8 @@
 // of the software read pointer, and the write pointer follows the OKAY
 // responses in order. A bus error stops issue until ENABLE is written again
 // and every outstanding response is back, then issue restarts from WR_PTR.
+// A dump with its shape record is a pair: its dump burst needs room for both,
+// and the write pointer steps over the pair only on the shape's OKAY.
 module csl_ring_ctrl
   import csl_pkg::*;
 #(
@@ -21,8 +23,10 @@ module csl_ring_ctrl
     input  logic [ CSL_RING_PTR_W-1:0] regs_ring_wdata_s2,
     input  logic                       front_ring_block_pulse,
     // Records
-    input  logic                       ring_seq_take,
+    input  logic [                1:0] ring_seq_step,
     input  logic                       ring_queue_empty,
+    input  logic                       ring_head_pair,
+    input  logic                       ring_shape_flush,
     input  logic [                1:0] ring_drop_step,
     input  logic                       writer_ring_issue,
     input  logic                       writer_ring_response,
@@ -48,6 +52,7 @@ module csl_ring_ctrl
 
   localparam int unsigned SlotShift = 6;
   localparam int unsigned TimeoutW = 24;
+  localparam int unsigned OutstandingPtrW = $clog2(CSL_AXI_MAX_OUTSTANDING);
 
   logic                              enable;
   logic                              quiesce;
@@ -80,10 +85,27 @@ module csl_ring_ctrl
   logic                              error_clear;
   logic                              response_move;
   logic                              response_fail;
-  logic [CSL_AXI_ADDR_W-1:SlotShift] wr_addr;
   logic                              wr_moved;
   logic                              rd_moved;
   logic [              TimeoutW-1:0] sweep_count;
+  logic                              room_pair;
+  logic                              room_pair_held;
+  logic                              room_pair_after_issue;
+  logic                              room_pair_held_q;
+  logic                              room_pair_after_issue_q;
+  logic [CSL_AXI_MAX_OUTSTANDING-1:0] burst_pair;
+  logic [   OutstandingPtrW-1:0] burst_head;
+  logic [   OutstandingPtrW-1:0] burst_tail;
+  logic                              response_pair_dump;
+  logic                              pair_owed;
+  logic                              pair_half;
+  logic                              shape_lost;
+  logic                              owed_flush;
+  logic                              owed_dump_back;
+  logic                              pair_dump_lost;
+  logic                              pair_reset;
+  logic [        CSL_RING_PTR_W-1:0] fail_ptr;
+  logic [CSL_AXI_ADDR_W-1:SlotShift] fail_addr;
 
   // Ring geometry
   // SIZE_LOG2 changes only while the ring is disabled, so the masks are
@@ -106,7 +128,8 @@ module csl_ring_ctrl
   assign ring_issue_addr = {
     {regs_ring_base, 6'd0} + (CSL_AXI_ADDR_W - SlotShift)'(issue_ptr & slot_mask), 6'd0
   };
-  assign wr_addr = {regs_ring_base, 6'd0} + (CSL_AXI_ADDR_W - SlotShift)'(wr_ptr & slot_mask);
+  assign fail_ptr = wr_ptr + CSL_RING_PTR_W'(pair_half);
+  assign fail_addr = {regs_ring_base, 6'd0} + (CSL_AXI_ADDR_W - SlotShift)'(fail_ptr & slot_mask);
 
   // Mode changes
   assign fresh_start = regs_ring_ctrl_write_s2 && regs_ring_wdata_s2[0] && !enable && !quiesce ||
@@ -160,8 +183,8 @@ module csl_ring_ctrl
       end else if (writer_ring_issue) begin
         issue_ptr_next = (issue_ptr + CSL_RING_PTR_W'(1)) & ptr_mask;
       end
-      if (response_move) begin
-        wr_ptr_next = (wr_ptr + CSL_RING_PTR_W'(1)) & ptr_mask;
+      if (response_move && !response_pair_dump) begin
+        wr_ptr_next = (wr_ptr + (pair_half ? CSL_RING_PTR_W'(2) : CSL_RING_PTR_W'(1))) & ptr_mask;
       end
       if (regs_ring_rd_ptr_write_s2) begin
         rd_ptr_next = regs_ring_wdata_s2;
@@ -178,6 +201,10 @@ module csl_ring_ctrl
   assign room_held = ((issue_ptr_held - rd_ptr_next) & ptr_mask) < ring_size;
   assign room_after_issue =
       ((issue_ptr + CSL_RING_PTR_W'(1) - rd_ptr_next) & ptr_mask) < ring_size;
+  assign room_pair_held =
+      ((issue_ptr_held + CSL_RING_PTR_W'(1) - rd_ptr_next) & ptr_mask) < ring_size;
+  assign room_pair_after_issue =
+      ((issue_ptr + CSL_RING_PTR_W'(2) - rd_ptr_next) & ptr_mask) < ring_size;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,6 +213,8 @@ module csl_ring_ctrl
       rd_ptr <= '0;
       room_held_q <= 1'b1;
       room_after_issue_q <= 1'b1;
+      room_pair_held_q <= 1'b1;
+      room_pair_after_issue_q <= 1'b1;
       issue_step_q <= 1'b0;
     end else begin
       issue_ptr <= issue_ptr_next;
@@ -193,11 +222,80 @@ module csl_ring_ctrl
       rd_ptr <= rd_ptr_next;
       room_held_q <= room_held;
       room_after_issue_q <= room_after_issue;
+      room_pair_held_q <= room_pair_held;
+      room_pair_after_issue_q <= room_pair_after_issue;
       issue_step_q <= issue_step;
     end
   end
 
   assign room = issue_step_q ? room_after_issue_q : room_held_q;
+  assign room_pair = issue_step_q ? room_pair_after_issue_q : room_pair_held_q;
+
+  // Pair tracking
+  // Each burst keeps a flag for a pair's dump until its response. A dump
+  // OKAY sets pair_half, and the next response of the ring is then its shape.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_head <= '0;
+      burst_tail <= '0;
+    end else begin
+      if (writer_ring_issue) begin
+        burst_tail <= burst_tail + OutstandingPtrW'(1);
+      end
+      if (writer_ring_response) begin
+        burst_head <= burst_head + OutstandingPtrW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (writer_ring_issue) begin
+      burst_pair[burst_tail] <= ring_head_pair;
+    end
+  end
+
+  assign response_pair_dump = writer_ring_response && burst_pair[burst_head];
+
+  // A shape flushed after its dump was issued breaks the pair. Nothing issues
+  // after it until the ring restarts, so its dump is the last burst out, and
+  // the dump counts as dropped once its response is known to be OKAY.
+  assign owed_flush = ring_shape_flush && pair_owed;
+  assign owed_dump_back = writer_ring_response && (outstanding == CSL_AXI_OUTSTANDING_W'(1));
+  assign pair_reset = fresh_start || quiesce_end || error_clear;
+  assign pair_dump_lost =
+      response_fail && pair_half ||
+      response_move && response_pair_dump && shape_lost && owed_dump_back ||
+      owed_flush && (outstanding == '0) && pair_half ||
+      owed_flush && owed_dump_back && response_move;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_owed  <= 1'b0;
+      pair_half  <= 1'b0;
+      shape_lost <= 1'b0;
+    end else if (pair_reset) begin
+      pair_owed  <= 1'b0;
+      pair_half  <= 1'b0;
+      shape_lost <= 1'b0;
+    end else begin
+      if (writer_ring_issue) begin
+        pair_owed <= ring_head_pair;
+      end else if (ring_shape_flush) begin
+        pair_owed <= 1'b0;
+      end
+      if (writer_ring_response) begin
+        pair_half <= response_move && response_pair_dump && !(shape_lost && owed_dump_back) &&
+            !owed_flush;
+      end else if (owed_flush) begin
+        pair_half <= 1'b0;
+      end
+      if (owed_flush && (outstanding != '0) && !owed_dump_back) begin
+        shape_lost <= 1'b1;
+      end else if (owed_dump_back) begin
+        shape_lost <= 1'b0;
+      end
+    end
+  end
 
   // Outstanding bursts of this ring
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,8 +313,8 @@ module csl_ring_ctrl
       seq <= '0;
     end else if (fresh_start) begin
       seq <= '0;
-    end else if (ring_seq_take) begin
-      seq <= seq + CSL_SEQ_W'(1);
+    end else begin
+      seq <= seq + CSL_SEQ_W'(ring_seq_step);
     end
   end
 
@@ -225,7 +323,8 @@ module csl_ring_ctrl
       drop_count <= '0;
     end else begin
       drop_count <= drop_count + 32'(ring_drop_step) +
-          32'(writer_ring_response && (error || !writer_ring_response_okay));
+          32'(writer_ring_response && (error || !writer_ring_response_okay)) +
+          32'(pair_dump_lost);
     end
   end
 
@@ -233,7 +332,7 @@ module csl_ring_ctrl
     if (!rst_n) begin
       err_addr <= '0;
     end else if (response_fail) begin
-      err_addr <= {wr_addr, 6'd0};
+      err_addr <= {fail_addr, 6'd0};
     end
   end
 
@@ -243,7 +342,7 @@ module csl_ring_ctrl
       wr_moved <= 1'b0;
       rd_moved <= 1'b0;
     end else begin
-      wr_moved <= response_move;
+      wr_moved <= response_move && !response_pair_dump;
       rd_moved <= regs_ring_rd_ptr_write_s2 && (regs_ring_wdata_s2[CSL_RING_PTR_W-1:0] != rd_ptr);
     end
   end
@@ -276,7 +375,7 @@ module csl_ring_ctrl
   // Outputs
   // A failing response closes the ring in its own cycle, so no AW is loaded behind it
   assign ring_open = enable && !quiesce && !error && !response_fail;
-  assign ring_issue_allowed = ring_open && room;
+  assign ring_issue_allowed = ring_open && (ring_head_pair ? room_pair : room);
   assign ring_flush = error || quiesce || !enable;
   assign ring_seq = seq;
   assign ring_regs_enable = enable;
@@ -287,7 +386,7 @@ module csl_ring_ctrl
   assign ring_regs_drop_count = drop_count;
   assign ring_regs_err_addr = err_addr;
   assign ring_irq_axi = response_fail;
-  assign ring_irq_drop = (ring_drop_step != '0) ||
+  assign ring_irq_drop = (ring_drop_step != '0) || pair_dump_lost ||
       (writer_ring_response && (error || !writer_ring_response_okay));
 
 endmodule

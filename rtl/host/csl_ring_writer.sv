@@ -1,6 +1,8 @@
 // Ring writer for the dump and measurement rings.
 // Dumps come from the loop unit with its results, are numbered on arrival and
-// wait in a 96-record FIFO, so the dump chain is never held. Start and apply
+// wait in a 192-record FIFO, so the dump chain is never held. A dump with
+// SHAPE takes its tap sums from the shape FIFO on arrival and enters with its
+// shape record as a pair, in two places or not at all. Start and apply
 // markers make no record. Measurements are numbered when they are taken from the
 // tracking path, which holds them while the ring is full. Records that a ring
 // cannot take are dropped and counted, and the measurement buffer is released
@@ -45,6 +47,11 @@ module csl_ring_writer
     /* verilator lint_on UNUSEDSIGNAL */
     input  csl_loop_res_t                                           loop_host_res,
     output logic                                                    host_loop_ready,
+    // Shape FIFO head
+    input  logic                                                    track_host_shape_valid,
+    input  csl_shape_t                                              track_host_shape,
+    output logic                                                    host_track_shape_pop,
+    output logic                                                    ring_irq_shape_pair,
     // Tracking path
     input  logic                                                    track_host_meas_valid,
     input  csl_meas_t                                               track_host_meas,
@@ -75,7 +82,16 @@ module csl_ring_writer
   localparam int unsigned MeasCountW = 7;
 
   localparam int unsigned DumpEntryW = $bits(csl_dump_record_t);
+  localparam int unsigned ShapeEntryW = CSL_SEQ_W + $bits(csl_shape_t);
+  localparam int unsigned PayloadW = DumpEntryW > ShapeEntryW ? DumpEntryW : ShapeEntryW;
   localparam int unsigned FifoCountW = $clog2(CSL_RECORD_FIFO_DEPTH + 1);
+  localparam logic [FifoCountW-1:0] PairCountMax = FifoCountW'(CSL_RECORD_FIFO_DEPTH - 2);
+
+  // Record FIFO entry, a dump record's fields or a shape record's
+  typedef struct packed {
+    logic                shape_record;
+    logic [PayloadW-1:0] payload;
+  } record_entry_t;
 
   logic                                               started;
   logic        [             1:0]                     ring_open;
@@ -83,7 +99,9 @@ module csl_ring_writer
   logic        [             1:0]                     ring_flush;
   logic        [             1:0][CSL_AXI_ADDR_W-1:0] ring_issue_addr;
   logic        [             1:0][     CSL_SEQ_W-1:0] ring_seq;
-  logic        [             1:0]                     ring_seq_take;
+  logic        [             1:0][               1:0] ring_seq_step;
+  logic        [             1:0]                     ring_head_pair;
+  logic        [             1:0]                     ring_shape_flush;
   logic        [             1:0]                     ring_queue_empty;
   logic        [             1:0][               1:0] ring_drop_step;
   logic        [             1:0]                     ring_irq_watermark;
@@ -98,17 +116,31 @@ module csl_ring_writer
   logic        [             1:0][  CSL_RECORD_W-1:0] ring_writer_record;
 
   logic                                               dump_arrive;
+  logic                                               dump_flagged;
+  logic                                               shape_match;
+  logic                                               pair_room;
+  logic                                               pair_admit;
+  logic                                               pair_drop;
+  logic                                               single_admit;
+  logic                                               single_drop;
+  logic                                               shape_pending;
+  record_entry_t                                      shape_pending_entry;
   logic                                               dump_push_valid;
   logic                                               dump_push_ready;
-  csl_dump_record_t                                   dump_push_entry;
+  csl_dump_record_t                                   dump_push_record;
+  record_entry_t                                      dump_push_entry;
+  record_entry_t                                      shape_push_entry;
+  record_entry_t                                      fifo_push_entry;
   logic                                               dump_pop_valid;
   logic                                               dump_pop_ready;
-  csl_dump_record_t                                   dump_pop_entry;
+  record_entry_t                                      dump_pop_entry;
+  csl_dump_record_t                                   head_dump;
+  csl_shape_t                                         head_shape;
+  logic        [   CSL_SEQ_W-1:0]                     head_shape_seq;
   // The FIFO fill is read only by the formal sequence proof
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [  FifoCountW-1:0]                     dump_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                               dump_arrive_drop;
   logic                                               dump_flush_drop;
   logic        [CSL_RECORD_W-1:0]                     dump_record;
   logic        [CSL_RECORD_W-1:0]                     meas_record;
@@ -128,36 +160,76 @@ module csl_ring_writer
   end
 
   // Dump arrival, markers make no record
-  assign host_loop_ready = started;
+  // The second cycle of a pair pushes the shape record, so the loop unit is
+  // held for that cycle.
+  assign host_loop_ready = started && !shape_pending;
   assign dump_arrive = loop_host_valid && host_loop_ready && !loop_host_dump.start_marker &&
       !loop_host_dump.apply_marker;
-  assign dump_push_valid = dump_arrive && ring_open[DumpRing];
-  assign dump_arrive_drop = dump_arrive && !(ring_open[DumpRing] && dump_push_ready);
+  assign dump_flagged = dump_arrive && loop_host_dump.shape;
 
-  assign dump_push_entry.seq = ring_seq[DumpRing];
-  assign dump_push_entry.channel = loop_host_dump.channel;
-  assign dump_push_entry.generation = loop_host_dump.generation;
-  assign dump_push_entry.setup_version = loop_host_dump.setup_version;
-  assign dump_push_entry.gap = loop_host_dump.gap;
-  assign dump_push_entry.aligned = loop_host_dump.aligned;
-  assign dump_push_entry.last = loop_host_dump.last;
-  assign dump_push_entry.first = loop_host_dump.first;
-  assign dump_push_entry.saturated = loop_host_dump.saturated;
-  assign dump_push_entry.freq_committed = loop_host_dump.freq_committed;
-  assign dump_push_entry.boundary = loop_host_dump.boundary;
-  assign dump_push_entry.sums = loop_host_dump.sums;
-  assign dump_push_entry.start_phase = loop_host_dump.start_phase;
-  assign dump_push_entry.loop_res = loop_host_res;
+  // Shape entry of a flagged dump, popped in the dump's arrival cycle
+  assign host_track_shape_pop = dump_flagged && track_host_shape_valid;
+  assign shape_match = track_host_shape_valid &&
+      (track_host_shape.channel == loop_host_dump.channel) &&
+      (track_host_shape.generation == loop_host_dump.generation);
+  assign ring_irq_shape_pair = dump_flagged && !shape_match;
+
+  // Admission, a pair needs two free places
+  assign pair_room = dump_fifo_count <= PairCountMax;
+  assign pair_admit = dump_flagged && shape_match && ring_open[DumpRing] && pair_room;
+  assign pair_drop = dump_flagged && !pair_admit;
+  assign single_admit = dump_arrive && !loop_host_dump.shape && ring_open[DumpRing] &&
+      dump_push_ready;
+  assign single_drop = dump_arrive && !loop_host_dump.shape && !single_admit;
+  assign dump_push_valid = single_admit || pair_admit || shape_pending;
+
+  assign dump_push_record.seq = ring_seq[DumpRing];
+  assign dump_push_record.channel = loop_host_dump.channel;
+  assign dump_push_record.generation = loop_host_dump.generation;
+  assign dump_push_record.setup_version = loop_host_dump.setup_version;
+  assign dump_push_record.gap = loop_host_dump.gap;
+  assign dump_push_record.shape = loop_host_dump.shape;
+  assign dump_push_record.aligned = loop_host_dump.aligned;
+  assign dump_push_record.last = loop_host_dump.last;
+  assign dump_push_record.first = loop_host_dump.first;
+  assign dump_push_record.saturated = loop_host_dump.saturated;
+  assign dump_push_record.freq_committed = loop_host_dump.freq_committed;
+  assign dump_push_record.boundary = loop_host_dump.boundary;
+  assign dump_push_record.sums = loop_host_dump.sums;
+  assign dump_push_record.start_phase = loop_host_dump.start_phase;
+  assign dump_push_record.loop_res = loop_host_res;
+
+  assign dump_push_entry.shape_record = 1'b0;
+  assign dump_push_entry.payload = PayloadW'(dump_push_record);
+  assign shape_push_entry.shape_record = 1'b1;
+  assign shape_push_entry.payload = PayloadW'({ring_seq[DumpRing] + CSL_SEQ_W'(1), track_host_shape});
+
+  // Shape record waiting for the pair's second cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shape_pending <= 1'b0;
+    end else begin
+      shape_pending <= pair_admit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_admit) begin
+      shape_pending_entry <= shape_push_entry;
+    end
+  end
+
+  assign fifo_push_entry = shape_pending ? shape_pending_entry : dump_push_entry;
 
   csl_fifo #(
       .DEPTH(CSL_RECORD_FIFO_DEPTH),
-      .WIDTH(DumpEntryW)
+      .WIDTH($bits(record_entry_t))
   ) u_dump_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(dump_push_valid),
       .push_ready(dump_push_ready),
-      .push_data (dump_push_entry),
+      .push_data (fifo_push_entry),
       .pop_valid (dump_pop_valid),
       .pop_ready (dump_pop_ready),
       .pop_data  (dump_pop_entry),
@@ -171,6 +243,10 @@ module csl_ring_writer
   // A closed ring empties its queue one record per cycle
   assign dump_flush_drop = dump_pop_valid && ring_flush[DumpRing];
   assign dump_pop_ready = writer_ring_issue[DumpRing] || dump_flush_drop;
+
+  // Head of the FIFO
+  assign head_dump = dump_pop_entry.payload[DumpEntryW-1:0];
+  assign {head_shape_seq, head_shape} = dump_pop_entry.payload[ShapeEntryW-1:0];
 
   // Measurements are taken when issued or dropped
   // A measurement is issued from the cycle after its valid is first seen, so
@@ -189,7 +265,10 @@ module csl_ring_writer
   assign host_track_meas_ready = meas_take;
 
   csl_record_build u_record_build (
-      .ring_dump                    (dump_pop_entry),
+      .ring_entry_shape             (dump_pop_entry.shape_record),
+      .ring_dump                    (head_dump),
+      .ring_shape                   (head_shape),
+      .ring_shape_seq               (head_shape_seq),
       .track_host_meas              (track_host_meas),
       .ring_meas_seq                (ring_seq[MeasRing]),
       .track_host_meas_strobe_sample(track_host_meas_strobe_sample),
@@ -199,12 +278,18 @@ module csl_ring_writer
   );
 
   // Ring control
-  assign ring_seq_take[DumpRing] = dump_arrive;
-  assign ring_seq_take[MeasRing] = meas_take;
-  assign ring_queue_empty[DumpRing] = !dump_pop_valid;
+  // A pair takes two sequence numbers and counts two when dropped
+  assign ring_seq_step[DumpRing] = dump_flagged ? 2'd2 : 2'(dump_arrive);
+  assign ring_seq_step[MeasRing] = 2'(meas_take);
+  assign ring_queue_empty[DumpRing] = !dump_pop_valid && !shape_pending;
   assign ring_queue_empty[MeasRing] = 1'b1;
-  assign ring_drop_step[DumpRing] = 2'(dump_arrive_drop) + 2'(dump_flush_drop);
+  assign ring_drop_step[DumpRing] = (pair_drop ? 2'd2 : 2'(single_drop)) + 2'(dump_flush_drop);
   assign ring_drop_step[MeasRing] = 2'(meas_drop);
+  assign ring_head_pair[DumpRing] = dump_pop_valid && !dump_pop_entry.shape_record &&
+      head_dump.shape;
+  assign ring_head_pair[MeasRing] = 1'b0;
+  assign ring_shape_flush[DumpRing] = dump_flush_drop && dump_pop_entry.shape_record;
+  assign ring_shape_flush[MeasRing] = 1'b0;
 
   csl_ring_ctrl #(
       .HasInterrupts(1'b1)
@@ -219,8 +304,10 @@ module csl_ring_writer
       .regs_ring_rd_ptr_write_s2(regs_ring_rd_ptr_write_s2[DumpRing]),
       .regs_ring_wdata_s2       (regs_ring_wdata_s2),
       .front_ring_block_pulse   (front_host_block_pulse),
-      .ring_seq_take            (ring_seq_take[DumpRing]),
+      .ring_seq_step            (ring_seq_step[DumpRing]),
       .ring_queue_empty         (ring_queue_empty[DumpRing]),
+      .ring_head_pair           (ring_head_pair[DumpRing]),
+      .ring_shape_flush         (ring_shape_flush[DumpRing]),
       .ring_drop_step           (ring_drop_step[DumpRing]),
       .writer_ring_issue        (writer_ring_issue[DumpRing]),
       .writer_ring_response     (writer_ring_response[DumpRing]),
@@ -256,8 +343,10 @@ module csl_ring_writer
       .regs_ring_rd_ptr_write_s2(regs_ring_rd_ptr_write_s2[MeasRing]),
       .regs_ring_wdata_s2       (regs_ring_wdata_s2),
       .front_ring_block_pulse   (1'b0),
-      .ring_seq_take            (ring_seq_take[MeasRing]),
+      .ring_seq_step            (ring_seq_step[MeasRing]),
       .ring_queue_empty         (ring_queue_empty[MeasRing]),
+      .ring_head_pair           (ring_head_pair[MeasRing]),
+      .ring_shape_flush         (ring_shape_flush[MeasRing]),
       .ring_drop_step           (ring_drop_step[MeasRing]),
       .writer_ring_issue        (writer_ring_issue[MeasRing]),
       .writer_ring_response     (writer_ring_response[MeasRing]),

@@ -55,6 +55,7 @@ const Layout kDump({{"start_marker", 1},
                     {"saturated", 1},
                     {"freq_committed", 1},
                     {"gap", 1},
+                    {"shape", 1},
                     {"boundary", 64},
                     {"sums", 288},
                     {"start_phase", 32},
@@ -81,6 +82,15 @@ const Layout kMeas({{"channel", 7},
                     {"cn0", 16},
                     {"status", 16},
                     {"residual", 32}});
+
+const Layout kShape({{"channel", 7},
+                     {"generation", 2},
+                     {"setup_version", 1},
+                     {"partial", 1},
+                     {"saturated", 8},
+                     {"first", 7},
+                     {"step", 6},
+                     {"sums", 384}});
 
 const Layout kStatus({{"state", 3},
                       {"generation", 2},
@@ -121,9 +131,19 @@ const Layout kCompare({{"compare", 64}, {"period", 32}, {"periodic", 1}, {"on_pp
 // csl_cmd_t with csl_start_t and csl_setup_t flattened
 Layout command_layout() {
   std::vector<std::pair<std::string, int>> fields = {
-      {"op", 3},         {"channel", 7},    {"mask", 14},      {"start_block", 60},
+      {"op", 3},         {"channel", 7},    {"mask", 15},      {"start_block", 60},
       {"carr_phase", 32}, {"carr_freq", 32}, {"code_rate", 32}, {"code_frac", 32},
       {"code_chip", 20}};
+  // The shape setup leads the slot setup
+  bool has_shape = false;
+  for (const csl::SetupField &field : csl::setup_fields()) {
+    if (std::string(field.name).rfind("shape.", 0) == 0) has_shape = true;
+  }
+  if (!has_shape) {
+    fields.push_back({"shape.enable", 1});
+    fields.push_back({"shape.first", 7});
+    fields.push_back({"shape.step", 6});
+  }
   for (const csl::SetupField &field : csl::setup_fields()) fields.push_back({field.name, field.width});
   return Layout(fields);
 }
@@ -191,6 +211,7 @@ struct Dump {
   int saturated = 0;
   int freq_committed = 0;
   int gap = 0;
+  int shape = 0;
   int aligned = 0;
   uint64_t boundary = 0;
   int32_t sum_i[6] = {};
@@ -199,6 +220,19 @@ struct Dump {
   uint32_t carr_freq = 0;
   uint32_t code_rate = 0;
   uint16_t phase_err = 0, code_err = 0, cn0 = 0, lock = 0;
+};
+
+// Tap sums of a dump with SHAPE
+struct Shape {
+  int channel = 0;
+  int generation = 0;
+  int setup_version = 0;
+  int partial = 0;
+  int saturated = 0;
+  int first = 0;
+  int step = 0;
+  int32_t sum_i[8] = {};
+  int32_t sum_q[8] = {};
 };
 
 struct Meas {
@@ -234,7 +268,7 @@ Record dump_bytes(const Dump& dump, uint32_t seq) {
                                    (dump.last << 3) | (dump.saturated << 4) |
                                    (dump.freq_committed << 5) | (dump.first << 6) |
                                    (dump.gap << 7));
-  record[3] = static_cast<uint8_t>(dump.aligned);
+  record[3] = static_cast<uint8_t>(dump.aligned | (dump.shape << 1));
   put_le(record, 4, 4, seq);
   put_le(record, 8, 8, dump.boundary);
   for (int k = 0; k < 12; k++) {
@@ -247,6 +281,24 @@ Record dump_bytes(const Dump& dump, uint32_t seq) {
   put_le(record, 58, 2, dump.code_err);
   put_le(record, 60, 2, dump.cn0);
   put_le(record, 62, 2, dump.lock);
+  return record;
+}
+
+Record shape_bytes(const Shape& shape, uint32_t seq) {
+  Record record(64, 0);
+  record[0] = 0x03;
+  record[1] = shape.channel & 0x7F;
+  record[2] = static_cast<uint8_t>((shape.generation & 3) | (shape.setup_version << 2) |
+                                   (shape.partial << 3));
+  record[3] = static_cast<uint8_t>(shape.saturated);
+  put_le(record, 4, 4, seq);
+  record[8] = static_cast<uint8_t>(static_cast<int8_t>(shape.first));
+  record[9] = static_cast<uint8_t>(shape.step & 0x3F);
+  for (int k = 0; k < 16; k++) {
+    const int tap = k / 2;
+    const int32_t value = (k % 2) ? shape.sum_q[tap] : shape.sum_i[tap];
+    put_le(record, 16 + 3 * k, 3, static_cast<uint32_t>(value) & 0xFFFFFF);
+  }
   return record;
 }
 
@@ -299,6 +351,22 @@ Dump random_dump(bool marker = false) {
   dump.carr_freq = static_cast<uint32_t>(g_random());
   dump.code_rate = static_cast<uint32_t>(g_random());
   return dump;
+}
+
+Shape random_shape(const Dump& dump) {
+  Shape shape;
+  shape.channel = dump.channel;
+  shape.generation = dump.generation;
+  shape.setup_version = random_int(0, 1);
+  shape.partial = random_int(0, 1);
+  shape.saturated = random_int(0, 255);
+  shape.first = random_int(-48, 48);
+  shape.step = random_int(0, 63);
+  for (int t = 0; t < 8; t++) {
+    shape.sum_i[t] = random_int(-(1 << 23), (1 << 23) - 1);
+    shape.sum_q[t] = random_int(-(1 << 23), (1 << 23) - 1);
+  }
+  return shape;
 }
 
 Meas random_meas(int channel, uint64_t sample, uint32_t index) {
@@ -389,6 +457,8 @@ constexpr uint32_t kErrCompareRefused = 1u << 8;
 constexpr uint32_t kErrStrobeRefused = 1u << 9;
 constexpr uint32_t kErrCmdRefused = 1u << 10;
 constexpr uint32_t kErrQueueDrop = 1u << 12;
+constexpr uint32_t kErrShapePair = 1u << 13;
+constexpr uint32_t kStShape = 0x02E4;
 constexpr uint32_t kQueueDropCount = 0x0030;
 constexpr uint32_t kQueueDropChan = 0x0034;
 
@@ -402,6 +472,7 @@ struct RingModel {
   long error_cycle = -1;
   uint64_t error_addr = 0;
   int64_t last_seq = -1;
+  bool pair_half = false;
   long okay = 0;
   long last_okay_cycle = -1;
   long absorbed = 0;
@@ -412,6 +483,7 @@ struct RingModel {
     wr_ptr = 0;
     error = false;
     last_seq = -1;
+    pair_half = false;
     sent.clear();
   }
   uint32_t size() const { return 1u << size_log2; }
@@ -520,6 +592,9 @@ struct Track {
   long code_done_cycle = -1;
   uint32_t code_memory[4096] = {};
   std::deque<Dump> dumps;
+  std::deque<Shape> shapes;
+  long shape_pops = 0;
+  long shape_pair_errors = 0;
   std::deque<Meas> meas;
   double dump_gap_chance = 0.0;
   bool dump_valid = false;
@@ -559,6 +634,25 @@ bool g_in_reset = false;
 // Full-width helpers for wide ports
 uint64_t cmd_field(const char* name, int width) {
   return get_bits(g_dut->host_track_cmd, kCmdLayout.lsb(name), width);
+}
+
+// A dump with SHAPE, with its tap sums in the shape FIFO unless told otherwise
+void push_pair(bool with_entry = true) {
+  Dump dump = random_dump();
+  dump.shape = 1;
+  if (with_entry) g_track.shapes.push_back(random_shape(dump));
+  g_track.dumps.push_back(dump);
+}
+
+// Random traffic: markers, single dumps and pairs
+void push_random_source() {
+  if (chance(0.1)) {
+    g_track.dumps.push_back(random_dump(true));
+  } else if (chance(0.3)) {
+    push_pair();
+  } else {
+    g_track.dumps.push_back(random_dump());
+  }
 }
 
 std::function<void()> g_cycle_hook;
@@ -631,6 +725,7 @@ void drive_models() {
     set_bits(dut.loop_host_dump, kDump.lsb("saturated"), 1, dump.saturated);
     set_bits(dut.loop_host_dump, kDump.lsb("freq_committed"), 1, dump.freq_committed);
     set_bits(dut.loop_host_dump, kDump.lsb("gap"), 1, dump.gap);
+    set_bits(dut.loop_host_dump, kDump.lsb("shape"), 1, dump.shape);
     set_bits(dut.loop_host_dump, kDump.lsb("aligned"), 1, dump.aligned);
     set_bits(dut.loop_host_dump, kDump.lsb("boundary"), 64, dump.boundary);
     for (int c = 0; c < 6; c++) {
@@ -641,6 +736,22 @@ void drive_models() {
     set_bits(dut.loop_host_dump, kDump.lsb("start_phase"), 32, dump.start_phase);
     set_bits(dut.loop_host_dump, kDump.lsb("carr_freq"), 32, dump.carr_freq);
     set_bits(dut.loop_host_dump, kDump.lsb("code_rate"), 32, dump.code_rate);
+  }
+  dut.track_host_shape_valid = !g_track.shapes.empty() && !g_in_reset;
+  if (!g_track.shapes.empty()) {
+    const Shape& shape = g_track.shapes.front();
+    set_bits(dut.track_host_shape, kShape.lsb("channel"), 7, shape.channel);
+    set_bits(dut.track_host_shape, kShape.lsb("generation"), 2, shape.generation);
+    set_bits(dut.track_host_shape, kShape.lsb("setup_version"), 1, shape.setup_version);
+    set_bits(dut.track_host_shape, kShape.lsb("partial"), 1, shape.partial);
+    set_bits(dut.track_host_shape, kShape.lsb("saturated"), 8, shape.saturated);
+    set_bits(dut.track_host_shape, kShape.lsb("first"), 7, static_cast<uint32_t>(shape.first) & 0x7F);
+    set_bits(dut.track_host_shape, kShape.lsb("step"), 6, shape.step);
+    for (int t = 0; t < 8; t++) {
+      const int sum_lsb = kShape.lsb("sums") + 48 * t;
+      set_bits(dut.track_host_shape, sum_lsb + 24, 24, static_cast<uint32_t>(shape.sum_i[t]));
+      set_bits(dut.track_host_shape, sum_lsb, 24, static_cast<uint32_t>(shape.sum_q[t]));
+    }
   }
   g_track.meas_valid = !g_track.meas.empty() && !g_in_reset;
   dut.track_host_meas_valid = g_track.meas_valid;
@@ -803,15 +914,36 @@ void sample_models() {
   }
 
   // Dump and measurement handshakes, numbered as the ring numbers them
+  bool flagged_taken = false;
   if (g_track.dump_valid && dut.host_loop_ready) {
     const Dump dump = g_track.dumps.front();
     g_track.dumps.pop_front();
     g_track.dumps_taken++;
-    if (!dump.marker) {
+    if (!dump.marker && dump.shape) {
+      // A pair, or a drop with SHAPE_PAIR when the head entry is not this dump's
+      RingModel& ring = g_ring[0];
+      const bool have = !g_track.shapes.empty() && !g_in_reset;
+      flagged_taken = true;
+      check_eq(dut.host_track_shape_pop, have, "shape pop for a flagged dump");
+      if (have && g_track.shapes.front().channel == dump.channel &&
+          g_track.shapes.front().generation == dump.generation) {
+        ring.sent[ring.seq] = dump_bytes(dump, ring.seq);
+        ring.sent[ring.seq + 1] = shape_bytes(g_track.shapes.front(), ring.seq + 1);
+      } else {
+        g_track.shape_pair_errors++;
+      }
+      ring.seq += 2;
+    } else if (!dump.marker) {
       RingModel& ring = g_ring[0];
       ring.sent[ring.seq] = dump_bytes(dump, ring.seq);
       ring.seq++;
     }
+  }
+  if (dut.host_track_shape_pop) {
+    check(!g_track.shapes.empty(), "shape pop while valid");
+    check(flagged_taken, "shape pop only for a flagged dump");
+    if (!g_track.shapes.empty()) g_track.shapes.pop_front();
+    g_track.shape_pops++;
   }
   if (g_track.meas_valid && dut.host_track_meas_ready) {
     const Meas meas = g_track.meas.front();
@@ -874,8 +1006,10 @@ void sample_models() {
     g_slave.outstanding--;
     if (burst.ring >= 0) {
       RingModel& ring = g_ring[burst.ring];
+      const bool pair_dump = burst.data[0] == 0x01 && (burst.data[3] & 2);
       if (burst.resp == kOkay && !ring.error) {
-        const uint64_t want_addr = ring.base + 64ull * (ring.wr_ptr & (ring.size() - 1));
+        const uint32_t slot = ring.wr_ptr + (ring.pair_half ? 1 : 0);
+        const uint64_t want_addr = ring.base + 64ull * (slot & (ring.size() - 1));
         check_eq(burst.addr, want_addr, "record address from the write pointer");
         const uint32_t seq = burst.data[4] | (burst.data[5] << 8) | (burst.data[6] << 16) |
                              (static_cast<uint32_t>(burst.data[7]) << 24);
@@ -895,13 +1029,23 @@ void sample_models() {
           check(same, "record bytes", seq, 0);
         }
         for (int i = 0; i < 64; i++) g_slave.memory[burst.addr + i] = burst.data[i];
-        ring.wr_ptr = (ring.wr_ptr + 1) & ring.ptr_mask();
-        ring.okay++;
+        // WR_PTR steps over a pair on its shape's OKAY
+        if (pair_dump) {
+          check(!ring.pair_half, "pair dump after a finished pair");
+          ring.pair_half = true;
+        } else {
+          check_eq(burst.data[0] == 0x03, ring.pair_half, "shape record right after its dump");
+          const int step = ring.pair_half ? 2 : 1;
+          ring.wr_ptr = (ring.wr_ptr + step) & ring.ptr_mask();
+          ring.okay += step;
+          ring.pair_half = false;
+        }
         ring.last_okay_cycle = g_cycle;
       } else if (!ring.error) {
         ring.error = true;
         ring.error_cycle = g_cycle;
         ring.error_addr = burst.addr;
+        ring.pair_half = false;
         ring.absorbed++;
       } else {
         ring.absorbed++;
@@ -1080,6 +1224,9 @@ void reset_dut(int cycles = 4) {
   g_front.meas_done_count = 0;
   g_front.meas_done_cycle = -1;
   g_track.dumps.clear();
+  g_track.shapes.clear();
+  g_track.shape_pops = 0;
+  g_track.shape_pair_errors = 0;
   g_track.meas.clear();
   g_track.cmd_wait = -1;
   g_track.ctx_wait = -1;
@@ -1174,8 +1321,8 @@ struct RegisterSpec {
 
 std::vector<RegisterSpec> register_table() {
   std::vector<RegisterSpec> table = {
-      {0x0000, 0x43534C42, 'R', 0},          {0x0004, 0x00010000, 'R', 0},
-      {0x0008, 0x00000660, 'R', 0},          {0x000C, 0, 'W', 0x1},
+      {0x0000, 0x43534C42, 'R', 0},          {0x0004, 0x00010100, 'R', 0},
+      {0x0008, 0x00008660, 'R', 0},          {0x000C, 0, 'W', 0x1},
       {0x0010, 0, 'R', 0},                   {0x0014, 0, 'R', 0},
       {0x0020, 0, 'C', 0},                   {0x0024, 0, 'W', 0x7011F},
       {0x0028, 0, 'C', 0},                   {0x002C, 0, 'R', 0},
@@ -1196,7 +1343,7 @@ std::vector<RegisterSpec> register_table() {
       {0x021C, 0, 'W', 0x0FFFFFFF},          {0x0220, 0, 'W', 0x77},
       {0x0224, 0, 'W', 0x0FFF0FFF},          {0x0270, 0, 'W', 0x7FFF7FFF},
       {0x02A0, 0x808, 'W', 0x1F1F},          {0x02A4, 0x1, 'W', 0x1331F},
-      {0x02A8, 0, 'W', 0x3FFF},              {0x0600, 0, 'O', 0},
+      {0x02A8, 0, 'W', 0x7FFF},              {0x0600, 0, 'O', 0},
       {0x0604, 0, 'R', 0},                   {0x0608, 0, 'R', 0},
       {0x060C, 0, 'R', 0},                   {0x0610, 0, 'R', 0},
       {0x0614, 0, 'R', 0},                   {0x0618, 0, 'R', 0},
@@ -1221,6 +1368,7 @@ std::vector<RegisterSpec> register_table() {
   }
   for (uint32_t w = 0; w < 8; w++) table.push_back({0x02C0 + 4 * w, 0, 'W', 0xFFFFFFFF});
   table.push_back({0x02E0, 0, 'W', 0xFFFF});
+  table.push_back({kStShape, 0, 'W', 0x3FFF01});
   for (uint32_t c = 0; c < 96; c += 19) table.push_back({0x0A00 + 4 * c, 0, 'R', 0});
   for (uint32_t c = 0; c < 96; c += 19) table.push_back({0x0400 + 4 * c, 0, 'R', 0});
   table.push_back({0x0400 + 4 * 95, 0, 'R', 0});
@@ -1321,7 +1469,7 @@ void test_slverr() {
   reset_dut();
   const uint32_t unlisted[] = {0x0018, 0x001C, 0x0038, 0x0054, 0x007C, 0x0120, 0x013C,
                                0x01C0, 0x01FC, 0x0228, 0x022C, 0x0248, 0x024C, 0x0268,
-                               0x0274, 0x02AC, 0x02B4, 0x02E4, 0x02FC, 0x0300, 0x0580,
+                               0x0274, 0x02AC, 0x02B4, 0x02E8, 0x02FC, 0x0300, 0x0580,
                                0x05FC, 0x0624, 0x06FC, 0x0730, 0x073C, 0x0770, 0x0800,
                                0x08FC, 0x0900, 0x3FFC, 0x8000, 0xFFFC, 0x0002, 0x4001,
                                0x0340, 0x037C, 0x0B80, 0x0BFC};
@@ -1625,25 +1773,25 @@ void test_ring_full_and_wrap() {
   for (int i = 0; i < 64; i++) g_track.dumps.push_back(random_dump());
   settle();
   check_eq(ring_reg(0, kWrPtr), 64, "ring filled");
-  for (int i = 0; i < 136; i++) g_track.dumps.push_back(random_dump());
+  for (int i = 0; i < 232; i++) g_track.dumps.push_back(random_dump());
   settle();
-  // 64 written, 96 wait in the FIFO, 40 dropped
+  // 64 written, 192 wait in the FIFO, 40 dropped
   check_eq(g_ring[0].okay, 64, "ring holds 64");
   check_eq(ring_reg(0, kWrPtr), 64, "WR_PTR at full");
-  check_eq(ring_reg(0, kSeq), 200, "SEQ counts drops");
+  check_eq(ring_reg(0, kSeq), 296, "SEQ counts drops");
   check_eq(ring_reg(0, kDropCount), 40, "drops past the FIFO");
   check_eq(read_ok(kErrStatus), kErrDumpDrop, "DUMP_DROP");
   write_ok(kErrStatus, kErrDumpDrop);
 
   // Reading frees space, the waiting records wrap around
   uint32_t rd_ptr = 0;
-  for (int step = 0; step < 6; step++) {
+  for (int step = 0; step < 10; step++) {
     rd_ptr = (rd_ptr + 20) & 127;
     write_ok(kDumpRing + kRdPtr, rd_ptr);
     settle();
   }
-  check_eq(g_ring[0].okay, 64 + 96, "waiting records written");
-  check_eq(ring_reg(0, kWrPtr), (64 + 96) & 127, "WR_PTR wraps modulo twice the size");
+  check_eq(g_ring[0].okay, 64 + 192, "waiting records written");
+  check_eq(ring_reg(0, kWrPtr), (64 + 192) & 127, "WR_PTR wraps modulo twice the size");
   check_eq(ring_reg(0, kDropCount), 40, "no further drops");
   fast_slave();
 }
@@ -2272,7 +2420,7 @@ void test_random_traffic() {
   long meas_strobes = 0;
   for (int round = 0; round < 40; round++) {
     const int dumps = random_int(0, 30);
-    for (int i = 0; i < dumps; i++) g_track.dumps.push_back(random_dump(chance(0.1)));
+    for (int i = 0; i < dumps; i++) push_random_source();
     if (round % 8 == 0) {
       for (int c = 0; c < 96; c++) g_track.meas.push_back(random_meas(c, round, meas_strobes));
       meas_strobes++;
@@ -2363,7 +2511,7 @@ void test_random_errors() {
 
   for (int round = 0; round < 60; round++) {
     const int dumps = random_int(0, 40);
-    for (int i = 0; i < dumps; i++) g_track.dumps.push_back(random_dump(chance(0.1)));
+    for (int i = 0; i < dumps; i++) push_random_source();
     if (round % 6 == 0 && g_track.meas.empty()) {
       for (int c = 0; c < 96; c++) g_track.meas.push_back(random_meas(c, round, meas_strobes));
       meas_strobes++;
@@ -2406,6 +2554,244 @@ void test_random_errors() {
   fast_slave();
 }
 
+
+// Shape pairs
+void test_shape_pairs(bool slow) {
+  g_test = slow ? "shape pairs, slow bus" : "shape pairs";
+  reset_dut();
+  if (slow) {
+    slow_slave();
+  } else {
+    fast_slave();
+  }
+  setup_ring(0, 0x0012380000ull, 10);
+  enable_ring(0);
+  long records = 0;
+  for (int i = 0; i < 96; i++) {
+    if (chance(0.6)) {
+      push_pair();
+      records += 2;
+    } else {
+      g_track.dumps.push_back(random_dump());
+      records++;
+    }
+    if (i % 10 == 3) g_track.dumps.push_back(random_dump(true));
+  }
+  settle();
+  check_eq(g_ring[0].okay, records, "records written");
+  check_eq(ring_reg(0, kWrPtr), records, "WR_PTR");
+  check_eq(ring_reg(0, kSeq), records, "SEQ");
+  check_eq(ring_reg(0, kDropCount), 0, "no drops");
+  check_eq(read_ok(kErrStatus), 0, "no errors");
+  check(g_track.shapes.empty(), "every shape entry popped");
+  fast_slave();
+}
+
+void test_shape_admission() {
+  g_test = "pair admission";
+  reset_dut();
+  fast_slave();
+  setup_ring(0, 0x0007300000ull, 6);
+  enable_ring(0);
+  for (int i = 0; i < 64; i++) g_track.dumps.push_back(random_dump());
+  settle();
+  check_eq(ring_reg(0, kWrPtr), 64, "ring full");
+  for (int i = 0; i < 189; i++) g_track.dumps.push_back(random_dump());
+  push_pair();
+  settle();
+  check_eq(ring_reg(0, kDropCount), 0, "a pair with three places free enters");
+  push_pair();
+  settle();
+  check_eq(ring_reg(0, kDropCount), 2, "a pair with one place free is dropped whole");
+  check_eq(ring_reg(0, kSeq), 64 + 189 + 4, "the dropped pair takes two numbers");
+  check_eq(read_ok(kErrStatus), kErrDumpDrop, "DUMP_DROP");
+  check(g_track.shapes.empty(), "the dropped pair's entry popped");
+  g_track.dumps.push_back(random_dump());
+  settle();
+  check_eq(ring_reg(0, kDropCount), 2, "a single dump takes the last place");
+  push_pair();
+  settle();
+  check_eq(ring_reg(0, kDropCount), 4, "a pair finding the FIFO full counts 2");
+
+  // The waiting records, the admitted pair among them, reach the ring
+  uint32_t rd_ptr = 0;
+  for (int step = 0; step < 12; step++) {
+    rd_ptr = (rd_ptr + 20) & 127;
+    write_ok(kDumpRing + kRdPtr, rd_ptr);
+    settle();
+  }
+  check_eq(g_ring[0].okay, 64 + 192, "queued records written");
+  check_eq(ring_reg(0, kWrPtr), (64 + 192) & 127, "WR_PTR");
+  check_eq(ring_reg(0, kSeq), 64 + 189 + 2 + 2 + 1 + 2, "SEQ");
+}
+
+// The dump burst of a pair waits for room for both records
+void test_shape_room() {
+  g_test = "pair room";
+  reset_dut();
+  fast_slave();
+  setup_ring(0, 0x0007400000ull, 6);
+  enable_ring(0);
+  for (int i = 0; i < 63; i++) g_track.dumps.push_back(random_dump());
+  settle();
+  push_pair();
+  run(400);
+  check_eq(ring_reg(0, kWrPtr), 63, "no pair burst with one slot free");
+  check_eq(g_slave.bursts, 63, "the pair's dump burst waits");
+  write_ok(kDumpRing + kRdPtr, 1);
+  settle();
+  check_eq(ring_reg(0, kWrPtr), 65, "the pair goes out with two slots free");
+  check_eq(ring_reg(0, kDropCount), 0, "no drops");
+}
+
+void test_shape_pointer() {
+  g_test = "pair pointer and watermark";
+  reset_dut();
+  fast_slave();
+  g_slave.b_delay_min = 100;
+  g_slave.b_delay_max = 300;
+  setup_ring(0, 0x0007100000ull, 7);
+  write_ok(kDumpRing + kWatermark, 3);
+  enable_ring(0);
+  write_ok(kIrqEnable, kIrqWatermark);
+  bool between = false;
+  auto watch = [&between](uint32_t want) {
+    for (int i = 0; i < 400; i++) {
+      const uint32_t wr_ptr = ring_reg(0, kWrPtr);
+      if (wr_ptr & 1) between = true;
+      if (wr_ptr == want) break;
+    }
+  };
+  push_pair();
+  watch(2);
+  settle();
+  check_eq(ring_reg(0, kWrPtr), 2, "WR_PTR moves by 2");
+  check_eq(read_ok(kIrqStatus) & kIrqWatermark, 0, "two unread, below a watermark of 3");
+  push_pair();
+  watch(4);
+  settle();
+  check(!between, "WR_PTR never between the records of a pair");
+  check_eq(ring_reg(0, kWrPtr), 4, "WR_PTR past the second pair");
+  check_eq(read_ok(kIrqStatus) & kIrqWatermark, kIrqWatermark,
+           "watermark set when the whole pair has moved");
+  fast_slave();
+}
+
+void test_shape_pair_error(int failing) {
+  g_test = failing ? "bus error on a pair's shape burst" : "bus error on a pair's dump burst";
+  reset_dut();
+  fast_slave();
+  g_slave.b_delay_min = 60;
+  g_slave.b_delay_max = 90;
+  const long pair_at = 5;
+  g_slave.error_plan = [failing, pair_at](long burst) {
+    return burst == pair_at + failing ? kSlverr : kOkay;
+  };
+  const uint64_t base = 0x3F10000000ull;
+  setup_ring(0, base, 7);
+  enable_ring(0);
+  for (int i = 0; i < pair_at; i++) g_track.dumps.push_back(random_dump());
+  push_pair();
+  for (int i = 0; i < 10; i++) g_track.dumps.push_back(random_dump());
+  settle();
+  const long records = pair_at + 2 + 10;
+  check(g_ring[0].error, "error seen");
+  check_eq(ring_reg(0, kWrPtr), pair_at, "WR_PTR stays at the pair's dump record");
+  check_eq(ring_reg(0, kErrAddrLo), static_cast<uint32_t>(base + 64 * (pair_at + failing)),
+           "ERR_ADDR of the failing burst");
+  check_eq(ring_reg(0, kDropCount), records - pair_at, "both records of the pair dropped");
+  check_eq(read_ok(kErrStatus), kErrDumpAxi | kErrDumpDrop, "DUMP_AXI");
+
+  // Issue resumes at the pair's dump record
+  g_slave.error_plan = nullptr;
+  write_ok(kDumpRing + kRingCtrl, 1);
+  run(5);
+  check_eq(ring_reg(0, kRingCtrl), 1, "ERROR cleared");
+  g_ring[0].error = false;
+  push_pair();
+  g_track.dumps.push_back(random_dump());
+  settle();
+  check_eq(ring_reg(0, kWrPtr), pair_at + 3, "records written from the pair's dump slot");
+  check_eq(g_ring[0].okay, pair_at + 3, "records passed");
+  fast_slave();
+}
+
+void test_shape_pair_missing() {
+  g_test = "SHAPE_PAIR";
+  reset_dut();
+  fast_slave();
+  setup_ring(0, 0x0007200000ull, 7);
+  enable_ring(0);
+  write_ok(kIrqEnable, kIrqError);
+  g_track.dumps.push_back(random_dump());
+  push_pair(false);
+  g_track.dumps.push_back(random_dump());
+  settle();
+  check_eq(g_track.shape_pops, 0, "no pop from an empty shape FIFO");
+  check_eq(g_track.shape_pair_errors, 1, "the pair was not matched");
+  check_eq(ring_reg(0, kSeq), 4, "the pair takes two numbers");
+  check_eq(ring_reg(0, kDropCount), 2, "the pair counts 2");
+  check_eq(ring_reg(0, kWrPtr), 2, "the single dumps written");
+  check_eq(read_ok(kErrStatus), kErrShapePair | kErrDumpDrop, "SHAPE_PAIR");
+  check_eq(read_ok(kIrqStatus) & kIrqError, kIrqError, "IRQ_STATUS.ERROR");
+  check_eq(g_dut->irq, 1, "irq from SHAPE_PAIR");
+  write_ok(kErrStatus, kErrShapePair);
+  check_eq(read_ok(kErrStatus), kErrDumpDrop, "SHAPE_PAIR clears on a written one");
+  write_ok(kErrStatus, kErrDumpDrop);
+
+  // Entries of another channel or generation are popped and the pairs dropped
+  Dump dump = random_dump();
+  dump.shape = 1;
+  Shape other = random_shape(dump);
+  other.channel = (dump.channel + 1) % 96;
+  g_track.shapes.push_back(other);
+  g_track.dumps.push_back(dump);
+  dump = random_dump();
+  dump.shape = 1;
+  other = random_shape(dump);
+  other.generation = (dump.generation + 1) & 3;
+  g_track.shapes.push_back(other);
+  g_track.dumps.push_back(dump);
+  settle();
+  check_eq(g_track.shape_pops, 2, "mismatched entries popped");
+  check_eq(ring_reg(0, kDropCount), 6, "both pairs dropped");
+  check_eq(read_ok(kErrStatus), kErrShapePair | kErrDumpDrop, "SHAPE_PAIR again");
+  write_ok(kErrStatus, kErrShapePair | kErrDumpDrop);
+
+  // A matching pair afterwards
+  push_pair();
+  settle();
+  check_eq(ring_reg(0, kWrPtr), 4, "a matching pair written");
+  check_eq(read_ok(kErrStatus), 0, "no error");
+}
+
+void test_shape_staging() {
+  g_test = "ST_SHAPE";
+  reset_dut();
+  g_track.cmd_delay = 0;
+  g_track.cmd_result = 0;
+  struct Case {
+    uint32_t first;
+    int want;
+  };
+  // FIRST beyond the 7-bit range saturates, so the command checks still see it out of range
+  const Case cases[] = {{0x9C, -64}, {0x64, 63}, {0xD0, -48}, {0x30, 48}, {0xC0, -64},
+                        {0x3F, 63},  {0x80, -64}, {0x7F, 63}, {0x00, 0},   {0xEB, -21}};
+  for (const Case& c : cases) {
+    const uint32_t value = 0x000D0001 | (c.first << 8);
+    write_ok(kStShape, value);
+    check_eq(read_ok(kStShape), value, "ST_SHAPE reads back as written");
+    write_ok(kCmd, 0x0105);
+    check_eq(cmd_field("shape.enable", 1), 1, "image shape enable");
+    check_eq(cmd_field("shape.step", 6), 13, "image shape step");
+    check_eq(cmd_field("shape.first", 7), static_cast<uint32_t>(c.want) & 0x7F,
+             "image shape first");
+  }
+  write_ok(kStMask, 0xFFFFFFFF);
+  write_ok(kCmd, 0x0205);
+  check_eq(cmd_field("mask", 15), 0x7FFF, "commit mask with ST_SHAPE");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2445,6 +2831,15 @@ int main(int argc, char** argv) {
   test_meas_error();
   test_watermark_timeout();
   test_reset_mid_burst();
+  test_shape_staging();
+  test_shape_pairs(false);
+  test_shape_pairs(true);
+  test_shape_admission();
+  test_shape_room();
+  test_shape_pointer();
+  test_shape_pair_error(0);
+  test_shape_pair_error(1);
+  test_shape_pair_missing();
   test_random_traffic();
   test_random_errors();
 
