@@ -285,8 +285,8 @@ module csl_ring_ctrl
       end
       if (writer_ring_response) begin
         pair_half <= response_move && response_pair_dump && !(shape_lost && owed_dump_back) &&
-            !owed_flush;
-      end else if (owed_flush) begin
+            !(owed_flush && owed_dump_back);
+      end else if (owed_flush && (outstanding == '0)) begin
         pair_half <= 1'b0;
       end
       if (owed_flush && (outstanding != '0) && !owed_dump_back) begin

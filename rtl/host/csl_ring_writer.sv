@@ -82,16 +82,21 @@ module csl_ring_writer
   localparam int unsigned MeasCountW = 7;
 
   localparam int unsigned DumpEntryW = $bits(csl_dump_record_t);
-  localparam int unsigned ShapeEntryW = CSL_SEQ_W + $bits(csl_shape_t);
-  localparam int unsigned PayloadW = DumpEntryW > ShapeEntryW ? DumpEntryW : ShapeEntryW;
+  localparam int unsigned DumpBodyW = DumpEntryW - CSL_SEQ_W;
+  localparam int unsigned ShapeBodyW = $bits(csl_shape_t);
+  localparam int unsigned BodyW = DumpBodyW > ShapeBodyW ? DumpBodyW : ShapeBodyW;
   localparam int unsigned FifoCountW = $clog2(CSL_RECORD_FIFO_DEPTH + 1);
   localparam logic [FifoCountW-1:0] PairCountMax = FifoCountW'(CSL_RECORD_FIFO_DEPTH - 2);
 
-  // Record FIFO entry, a dump record's fields or a shape record's
+  // Record FIFO entry, the sequence number on top, then a dump record's
+  // fields or a shape record's
   typedef struct packed {
-    logic                shape_record;
-    logic [PayloadW-1:0] payload;
+    logic [CSL_SEQ_W-1:0] seq;
+    logic                 shape_record;
+    logic [BodyW-1:0]     body;
   } record_entry_t;
+
+  localparam int unsigned EntryW = $bits(record_entry_t);
 
   logic                                               started;
   logic        [             1:0]                     ring_open;
@@ -136,11 +141,7 @@ module csl_ring_writer
   record_entry_t                                      dump_pop_entry;
   csl_dump_record_t                                   head_dump;
   csl_shape_t                                         head_shape;
-  logic        [   CSL_SEQ_W-1:0]                     head_shape_seq;
-  // The FIFO fill is read only by the formal sequence proof
-  /* verilator lint_off UNUSEDSIGNAL */
   logic        [  FifoCountW-1:0]                     dump_fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                               dump_flush_drop;
   logic        [CSL_RECORD_W-1:0]                     dump_record;
   logic        [CSL_RECORD_W-1:0]                     meas_record;
@@ -199,10 +200,12 @@ module csl_ring_writer
   assign dump_push_record.start_phase = loop_host_dump.start_phase;
   assign dump_push_record.loop_res = loop_host_res;
 
+  assign dump_push_entry.seq = dump_push_record.seq;
   assign dump_push_entry.shape_record = 1'b0;
-  assign dump_push_entry.payload = PayloadW'(dump_push_record);
+  assign dump_push_entry.body = BodyW'(dump_push_record[DumpBodyW-1:0]);
+  assign shape_push_entry.seq = ring_seq[DumpRing] + CSL_SEQ_W'(1);
   assign shape_push_entry.shape_record = 1'b1;
-  assign shape_push_entry.payload = PayloadW'({ring_seq[DumpRing] + CSL_SEQ_W'(1), track_host_shape});
+  assign shape_push_entry.body = BodyW'(track_host_shape);
 
   // Shape record waiting for the pair's second cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,7 +226,7 @@ module csl_ring_writer
 
   csl_fifo #(
       .DEPTH(CSL_RECORD_FIFO_DEPTH),
-      .WIDTH($bits(record_entry_t))
+      .WIDTH(EntryW)
   ) u_dump_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -245,8 +248,8 @@ module csl_ring_writer
   assign dump_pop_ready = writer_ring_issue[DumpRing] || dump_flush_drop;
 
   // Head of the FIFO
-  assign head_dump = dump_pop_entry.payload[DumpEntryW-1:0];
-  assign {head_shape_seq, head_shape} = dump_pop_entry.payload[ShapeEntryW-1:0];
+  assign head_dump = {dump_pop_entry.seq, dump_pop_entry.body[DumpBodyW-1:0]};
+  assign head_shape = dump_pop_entry.body[ShapeBodyW-1:0];
 
   // Measurements are taken when issued or dropped
   // A measurement is issued from the cycle after its valid is first seen, so
@@ -268,7 +271,7 @@ module csl_ring_writer
       .ring_entry_shape             (dump_pop_entry.shape_record),
       .ring_dump                    (head_dump),
       .ring_shape                   (head_shape),
-      .ring_shape_seq               (head_shape_seq),
+      .ring_shape_seq               (dump_pop_entry.seq),
       .track_host_meas              (track_host_meas),
       .ring_meas_seq                (ring_seq[MeasRing]),
       .track_host_meas_strobe_sample(track_host_meas_strobe_sample),

@@ -1,13 +1,16 @@
 // Sequence numbers of the ring writer's records, followed through the
 // record FIFO to the bus
 module csl_ring_seq_fv #(
-    parameter int unsigned DEPTH = 96
+    parameter int unsigned DEPTH = 192
 ) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             dump_arrive,
+    input logic                             dump_flagged,
+    input logic                             pair_admit,
     input logic                             dump_push_valid,
     input logic                             dump_push_ready,
+    input logic                             dump_push_shape,
     input logic [               31:0]       dump_push_seq,
     input logic                             dump_pop_valid,
     input logic                             dump_pop_ready,
@@ -47,8 +50,18 @@ module csl_ring_seq_fv #(
     if (rst_n && meas_held) assume (track_host_meas_valid);
   end
 
-  // Numbers taken since the ring last started afresh
+  // Numbers taken since the ring last started afresh, two for a pair, and
+  // the number of the shape record that follows an admitted pair's dump
   logic [31:0] dump_numbered;
+  logic [31:0] shape_expected;
+  logic [31:0] push_expected;
+
+  assign push_expected = dump_push_shape ? shape_expected : dump_numbered;
+
+  always_ff @(posedge clk) begin
+    if (pair_admit) shape_expected <= dump_numbered + 32'd1;
+  end
+
   logic [31:0] meas_numbered;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -57,7 +70,7 @@ module csl_ring_seq_fv #(
       meas_numbered <= '0;
     end else begin
       if (dump_fresh_start) dump_numbered <= '0;
-      else if (dump_arrive) dump_numbered <= dump_numbered + 32'd1;
+      else if (dump_arrive) dump_numbered <= dump_numbered + (dump_flagged ? 32'd2 : 32'd1);
       if (meas_fresh_start) meas_numbered <= '0;
       else if (meas_take) meas_numbered <= meas_numbered + 32'd1;
     end
@@ -93,7 +106,7 @@ module csl_ring_seq_fv #(
     end else if (!watching) begin
       if (push_fire && watch_pick) begin
         watching <= 1'b1;
-        watch_seq <= dump_numbered;
+        watch_seq <= push_expected;
         watch_ahead <= queued - COUNT_W'(pop_fire);
       end
     end else if (pop_fire) begin
@@ -113,7 +126,8 @@ module csl_ring_seq_fv #(
     if (rst_n) begin
       a_seq_dump_register : assert (ring_regs_seq[0] == dump_numbered);
       a_seq_meas_register : assert (ring_regs_seq[1] == meas_numbered);
-      a_seq_dump_arrival : assert (!dump_arrive || dump_push_seq == dump_numbered);
+      a_seq_dump_arrival : assert (!(dump_push_valid && dump_push_ready) ||
+                                   dump_push_seq == push_expected);
       a_seq_dump_leaves : assert (!watch_leaves || dump_pop_seq == watch_seq);
       a_seq_dump_record :
       assert (!(watch_leaves && writer_ring_issue[0]) || dump_record_seq == watch_seq);

@@ -2792,6 +2792,43 @@ void test_shape_staging() {
   check_eq(cmd_field("mask", 15), 0x7FFF, "commit mask with ST_SHAPE");
 }
 
+
+// A quiesce that flushes a shape record whose dump is already on the bus
+void test_shape_quiesce() {
+  g_test = "pairs across a quiesce";
+  bool between = false;
+  long broken = 0;
+  for (int round = 0; round < 6; round++) {
+    reset_dut();
+    fast_slave();
+    g_slave.b_delay_min = 200;
+    g_slave.b_delay_max = 400;
+    setup_ring(0, 0x0007500000ull, 8);
+    enable_ring(0);
+    // One single dump first leaves a pair's dump as the eighth burst out
+    g_track.dumps.push_back(random_dump());
+    for (int i = 0; i < 20; i++) push_pair();
+    run(250 + 40 * round);
+    write_ok(kDumpRing + kRingCtrl, 0);
+    const long okay_before = g_ring[0].okay;
+    // Past the single dump every whole pair leaves WR_PTR odd
+    for (int i = 0; i < 3000 && read_ok(kDumpRing + kRingCtrl) != 0; i++) {
+      const uint32_t wr_ptr = ring_reg(0, kWrPtr);
+      if (wr_ptr != 0 && !(wr_ptr & 1)) between = true;
+    }
+    settle();
+    if (g_ring[0].pair_half) broken++;
+    check_eq(read_ok(kDumpRing + kRingCtrl), 0, "quiesce done");
+    check_eq(read_ok(kDumpRing + kSeq), 41, "every record numbered");
+    check_eq(read_ok(kDumpRing + kDropCount) + g_ring[0].okay, 41, "written plus dropped");
+    check(g_ring[0].okay >= okay_before, "records written during the quiesce");
+  }
+  check(!between, "WR_PTR never between the records of a pair");
+  std::printf("  %ld of 6 quiesces broke a pair on the bus\n", broken);
+  check(broken > 0, "a quiesce broke a pair on the bus", broken, 1);
+  fast_slave();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2840,6 +2877,7 @@ int main(int argc, char** argv) {
   test_shape_pair_error(0);
   test_shape_pair_error(1);
   test_shape_pair_missing();
+  test_shape_quiesce();
   test_random_traffic();
   test_random_errors();
 
