@@ -38,8 +38,8 @@ export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 10
 
 # Register files of the host
-# The dump FIFO of csl_host is sixteen fakeregfile_64x64, whose pin columns need
-# room for their wiring.
+# The record FIFO of csl_host is 24 fakeregfile_64x64 (three rows of eight),
+# whose pin columns need room for their wiring.
 ifeq ($(DESIGN_NAME),csl_host)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
