@@ -71,7 +71,7 @@ module csl_writer_order_chk
   // wait per outstanding burst.
   localparam int unsigned AW_WAIT = 16;
   localparam int unsigned W_WAIT = 16;
-  localparam int unsigned B_WAIT = 12000;
+  localparam int unsigned B_WAIT = 10400;
   localparam int unsigned W_GAP = W_WAIT + 1;
   localparam int unsigned BOUND = AW_WAIT + W_GAP * 3 * CSL_RECORD_BEATS +
       B_WAIT * CSL_AXI_MAX_OUTSTANDING + 2;
