@@ -276,13 +276,6 @@ module csl_baseband
       .host_track_meas_ready        (host_track_meas_ready)
   );
 
-  // Shape FIFO head, tied off until the tracking path drives it
-  assign track_host_shape_valid = 1'b0;
-  assign track_host_shape = '0;
-
-  logic unused_shape_pop;
-  assign unused_shape_pop = host_track_shape_pop;
-
   csl_sync u_sync (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),

@@ -47,24 +47,12 @@ module csl_host_stage
   logic [ 3:0] lfsr_word;
   logic [ 2:0] loop_word;
   logic [31:0] read_value;
-  logic [ 7:0] shape_first;
-  logic [ 7:0] shape_first_write;
-  logic        shape_first_low;
-  logic        shape_first_high;
 
   assign addr = regs_stage_addr;
   assign wdata = regs_stage_wdata;
   assign sec_word = addr[3:2];
   assign lfsr_word = addr[5:2] - AddrStLfsr[5:2];
   assign loop_word = addr[4:2];
-
-  // Shape FIRST
-  // The register keeps all 8 bits for read-back, and the image takes them
-  // saturated to 7 bits. A FIRST beyond the 7-bit range then stays beyond
-  // +/-48, so the command checks refuse it with the taps enabled.
-  assign shape_first_write = wdata[15:8];
-  assign shape_first_low = shape_first_write[7] && !shape_first_write[6];
-  assign shape_first_high = !shape_first_write[7] && shape_first_write[6];
 
   // Decode and read mux
   always_comb begin
@@ -178,7 +166,7 @@ module csl_host_stage
           read_value = {
             10'd0,
             stage_image.setup.slot.shape.step,
-            shape_first,
+            stage_image.setup.slot.shape.first,
             7'd0,
             stage_image.setup.slot.shape.enable
           };
@@ -199,7 +187,6 @@ module csl_host_stage
       stage_image.setup.slot.offset_very_early <= OffsetReset;
       stage_image.setup.slot.interval_epochs <= IntervalReset;
       stage_mask <= '0;
-      shape_first <= '0;
     end else if (regs_stage_write) begin
       if (addr[15:4] == AddrStSecPilot[15:4]) begin
         stage_image.setup.slot.sec_pilot[32*sec_word+:32] <= wdata;
@@ -271,14 +258,7 @@ module csl_host_stage
         AddrStSync: stage_image.setup.sync_cfg <= wdata[CSL_SYNC_CFG_W-1:0];
         AddrStShape: begin
           stage_image.setup.slot.shape.enable <= wdata[0];
-          shape_first <= shape_first_write;
-          if (shape_first_low) begin
-            stage_image.setup.slot.shape.first <= {1'b1, {(CSL_SHAPE_OFFSET_W - 1) {1'b0}}};
-          end else if (shape_first_high) begin
-            stage_image.setup.slot.shape.first <= {1'b0, {(CSL_SHAPE_OFFSET_W - 1) {1'b1}}};
-          end else begin
-            stage_image.setup.slot.shape.first <= shape_first_write[CSL_SHAPE_OFFSET_W-1:0];
-          end
+          stage_image.setup.slot.shape.first <= wdata[15:8];
           stage_image.setup.slot.shape.step <= wdata[21:16];
         end
         default: begin

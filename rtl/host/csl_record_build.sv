@@ -4,7 +4,10 @@ module csl_record_build
 (
     input  logic                                      ring_entry_shape,
     input  csl_dump_record_t                          ring_dump,
+    // The boundary tag only pairs the entry with its dump
+    /* verilator lint_off UNUSEDSIGNAL */
     input  csl_shape_t                                ring_shape,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [         CSL_SEQ_W-1:0] ring_shape_seq,
     input  csl_meas_t                                 track_host_meas,
     input  logic             [         CSL_SEQ_W-1:0] ring_meas_seq,

@@ -172,7 +172,8 @@ module csl_ring_writer
   assign host_track_shape_pop = dump_flagged && track_host_shape_valid;
   assign shape_match = track_host_shape_valid &&
       (track_host_shape.channel == loop_host_dump.channel) &&
-      (track_host_shape.generation == loop_host_dump.generation);
+      (track_host_shape.generation == loop_host_dump.generation) &&
+      (track_host_shape.boundary_tag == loop_host_dump.boundary[CSL_SHAPE_TAG_W-1:0]);
   assign ring_irq_shape_pair = dump_flagged && !shape_match;
 
   // Admission, a pair needs two free places

@@ -85,10 +85,11 @@ const Layout kMeas({{"channel", 7},
 
 const Layout kShape({{"channel", 7},
                      {"generation", 2},
+                     {"boundary_tag", 16},
                      {"setup_version", 1},
                      {"partial", 1},
                      {"saturated", 8},
-                     {"first", 7},
+                     {"first", 8},
                      {"step", 6},
                      {"sums", 384}});
 
@@ -141,7 +142,7 @@ Layout command_layout() {
   }
   if (!has_shape) {
     fields.push_back({"shape.enable", 1});
-    fields.push_back({"shape.first", 7});
+    fields.push_back({"shape.first", 8});
     fields.push_back({"shape.step", 6});
   }
   for (const csl::SetupField &field : csl::setup_fields()) fields.push_back({field.name, field.width});
@@ -226,6 +227,7 @@ struct Dump {
 struct Shape {
   int channel = 0;
   int generation = 0;
+  int boundary_tag = 0;
   int setup_version = 0;
   int partial = 0;
   int saturated = 0;
@@ -357,10 +359,11 @@ Shape random_shape(const Dump& dump) {
   Shape shape;
   shape.channel = dump.channel;
   shape.generation = dump.generation;
+  shape.boundary_tag = static_cast<int>(dump.boundary & 0xFFFF);
   shape.setup_version = random_int(0, 1);
   shape.partial = random_int(0, 1);
   shape.saturated = random_int(0, 255);
-  shape.first = random_int(-48, 48);
+  shape.first = random_int(-128, 127);
   shape.step = random_int(0, 63);
   for (int t = 0; t < 8; t++) {
     shape.sum_i[t] = random_int(-(1 << 23), (1 << 23) - 1);
@@ -742,10 +745,11 @@ void drive_models() {
     const Shape& shape = g_track.shapes.front();
     set_bits(dut.track_host_shape, kShape.lsb("channel"), 7, shape.channel);
     set_bits(dut.track_host_shape, kShape.lsb("generation"), 2, shape.generation);
+    set_bits(dut.track_host_shape, kShape.lsb("boundary_tag"), 16, shape.boundary_tag);
     set_bits(dut.track_host_shape, kShape.lsb("setup_version"), 1, shape.setup_version);
     set_bits(dut.track_host_shape, kShape.lsb("partial"), 1, shape.partial);
     set_bits(dut.track_host_shape, kShape.lsb("saturated"), 8, shape.saturated);
-    set_bits(dut.track_host_shape, kShape.lsb("first"), 7, static_cast<uint32_t>(shape.first) & 0x7F);
+    set_bits(dut.track_host_shape, kShape.lsb("first"), 8, static_cast<uint32_t>(shape.first) & 0xFF);
     set_bits(dut.track_host_shape, kShape.lsb("step"), 6, shape.step);
     for (int t = 0; t < 8; t++) {
       const int sum_lsb = kShape.lsb("sums") + 48 * t;
@@ -926,7 +930,8 @@ void sample_models() {
       flagged_taken = true;
       check_eq(dut.host_track_shape_pop, have, "shape pop for a flagged dump");
       if (have && g_track.shapes.front().channel == dump.channel &&
-          g_track.shapes.front().generation == dump.generation) {
+          g_track.shapes.front().generation == dump.generation &&
+          g_track.shapes.front().boundary_tag == static_cast<int>(dump.boundary & 0xFFFF)) {
         ring.sent[ring.seq] = dump_bytes(dump, ring.seq);
         ring.sent[ring.seq + 1] = shape_bytes(g_track.shapes.front(), ring.seq + 1);
       } else {
@@ -2752,9 +2757,16 @@ void test_shape_pair_missing() {
   other.generation = (dump.generation + 1) & 3;
   g_track.shapes.push_back(other);
   g_track.dumps.push_back(dump);
+  dump = random_dump();
+  dump.shape = 1;
+  other = random_shape(dump);
+  other.boundary_tag ^= 0x8000;
+  g_track.shapes.push_back(other);
+  g_track.dumps.push_back(dump);
   settle();
-  check_eq(g_track.shape_pops, 2, "mismatched entries popped");
-  check_eq(ring_reg(0, kDropCount), 6, "both pairs dropped");
+  check_eq(g_track.shape_pops, 3, "mismatched entries popped");
+  check_eq(ring_reg(0, kDropCount), 8, "the three pairs dropped");
+  check_eq(ring_reg(0, kSeq), 10, "each takes two numbers");
   check_eq(read_ok(kErrStatus), kErrShapePair | kErrDumpDrop, "SHAPE_PAIR again");
   write_ok(kErrStatus, kErrShapePair | kErrDumpDrop);
 
@@ -2770,23 +2782,18 @@ void test_shape_staging() {
   reset_dut();
   g_track.cmd_delay = 0;
   g_track.cmd_result = 0;
-  struct Case {
-    uint32_t first;
-    int want;
-  };
-  // FIRST beyond the 7-bit range saturates, so the command checks still see it out of range
-  const Case cases[] = {{0x9C, -64}, {0x64, 63}, {0xD0, -48}, {0x30, 48}, {0xC0, -64},
-                        {0x3F, 63},  {0x80, -64}, {0x7F, 63}, {0x00, 0},   {0xEB, -21}};
-  for (const Case& c : cases) {
-    const uint32_t value = 0x000D0001 | (c.first << 8);
+  // FIRST is stored as written, all eight bits, for the command checks to judge
+  for (uint32_t first : {0x9Cu, 0x64u, 0xD0u, 0x30u, 0xC0u, 0x3Fu, 0x80u, 0x7Fu, 0x00u, 0xEBu}) {
+    const uint32_t value = 0x000D0001 | (first << 8);
     write_ok(kStShape, value);
     check_eq(read_ok(kStShape), value, "ST_SHAPE reads back as written");
     write_ok(kCmd, 0x0105);
     check_eq(cmd_field("shape.enable", 1), 1, "image shape enable");
     check_eq(cmd_field("shape.step", 6), 13, "image shape step");
-    check_eq(cmd_field("shape.first", 7), static_cast<uint32_t>(c.want) & 0x7F,
-             "image shape first");
+    check_eq(cmd_field("shape.first", 8), first, "image shape first");
   }
+  write_ok(kStShape, 0xFFFFFFFF);
+  check_eq(read_ok(kStShape), 0x003FFF01, "ST_SHAPE reserved bits read 0");
   write_ok(kStMask, 0xFFFFFFFF);
   write_ok(kCmd, 0x0205);
   check_eq(cmd_field("mask", 15), 0x7FFF, "commit mask with ST_SHAPE");
