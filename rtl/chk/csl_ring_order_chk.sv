@@ -40,8 +40,9 @@ module csl_ring_order_chk #(
 
   // Every dump that arrives is queued or dropped, never both
   dump_queued_or_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dump_arrive |-> $onehot({single_admit, single_drop, pair_admit, pair_drop}));
+  assert property (@(posedge clk) disable iff (!rst_n) dump_arrive |-> $onehot(
+      {single_admit, single_drop, pair_admit, pair_drop}
+  ));
 
   dump_admit_pushes :
   assert property (@(posedge clk) disable iff (!rst_n)

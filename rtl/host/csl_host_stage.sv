@@ -140,8 +140,10 @@ module csl_host_stage
         end
         AddrStCorr: begin
           read_value = {
-            19'd0, stage_image.setup.slot.offset_very_early,
-            3'd0, stage_image.setup.slot.offset_early
+            19'd0,
+            stage_image.setup.slot.offset_very_early,
+            3'd0,
+            stage_image.setup.slot.offset_early
           };
         end
         AddrStInterval: begin
@@ -258,8 +260,8 @@ module csl_host_stage
         AddrStSync: stage_image.setup.sync_cfg <= wdata[CSL_SYNC_CFG_W-1:0];
         AddrStShape: begin
           stage_image.setup.slot.shape.enable <= wdata[0];
-          stage_image.setup.slot.shape.first <= wdata[15:8];
-          stage_image.setup.slot.shape.step <= wdata[21:16];
+          stage_image.setup.slot.shape.first  <= wdata[15:8];
+          stage_image.setup.slot.shape.step   <= wdata[21:16];
         end
         default: begin
         end

@@ -21,9 +21,9 @@ module csl_record_build
 
   logic [                  7:0]                dump_flags;
   logic [2*CSL_CORRELATORS-1:0][CSL_ACC_W-1:0] dump_sums;
-  logic [  2*CSL_SHAPE_TAPS-1:0][CSL_ACC_W-1:0] shape_sums;
-  logic [      CSL_RECORD_W-1:0]                dump_ring_record;
-  logic [      CSL_RECORD_W-1:0]                shape_ring_record;
+  logic [ 2*CSL_SHAPE_TAPS-1:0][CSL_ACC_W-1:0] shape_sums;
+  logic [     CSL_RECORD_W-1:0]                dump_ring_record;
+  logic [     CSL_RECORD_W-1:0]                shape_ring_record;
   logic [                  7:0]                meas_flags;
   logic                                        meas_full;
 

@@ -54,58 +54,58 @@ module csl_ring_ctrl
   localparam int unsigned TimeoutW = 24;
   localparam int unsigned OutstandingPtrW = $clog2(CSL_AXI_MAX_OUTSTANDING);
 
-  logic                              enable;
-  logic                              quiesce;
-  logic                              error;
-  logic                              error_clear_pending;
-  logic [        CSL_RING_PTR_W-1:0] issue_ptr;
-  logic [        CSL_RING_PTR_W-1:0] wr_ptr;
-  logic [        CSL_RING_PTR_W-1:0] rd_ptr;
-  logic [             CSL_SEQ_W-1:0] seq;
-  logic [                      31:0] drop_count;
-  logic [        CSL_AXI_ADDR_W-1:0] err_addr;
-  logic [ CSL_AXI_OUTSTANDING_W-1:0] outstanding;
-  logic [        CSL_RING_PTR_W-1:0] ptr_mask;
-  logic [        CSL_RING_PTR_W-1:0] slot_mask;
-  logic [        CSL_RING_PTR_W-1:0] ring_size;
-  logic [        CSL_RING_PTR_W-1:0] issue_ptr_next;
-  logic [        CSL_RING_PTR_W-1:0] wr_ptr_next;
-  logic [        CSL_RING_PTR_W-1:0] rd_ptr_next;
-  logic                              room;
-  logic                              issue_step;
-  logic [        CSL_RING_PTR_W-1:0] issue_ptr_held;
-  logic                              room_held;
-  logic                              room_after_issue;
-  logic                              room_held_q;
-  logic                              room_after_issue_q;
-  logic                              issue_step_q;
-  logic [        CSL_RING_PTR_W-1:0] unread;
-  logic                              fresh_start;
-  logic                              quiesce_end;
-  logic                              error_clear;
-  logic                              response_move;
-  logic                              response_fail;
-  logic                              wr_moved;
-  logic                              rd_moved;
-  logic [              TimeoutW-1:0] sweep_count;
-  logic                              room_pair;
-  logic                              room_pair_held;
-  logic                              room_pair_after_issue;
-  logic                              room_pair_held_q;
-  logic                              room_pair_after_issue_q;
+  logic                               enable;
+  logic                               quiesce;
+  logic                               error;
+  logic                               error_clear_pending;
+  logic [         CSL_RING_PTR_W-1:0] issue_ptr;
+  logic [         CSL_RING_PTR_W-1:0] wr_ptr;
+  logic [         CSL_RING_PTR_W-1:0] rd_ptr;
+  logic [              CSL_SEQ_W-1:0] seq;
+  logic [                       31:0] drop_count;
+  logic [         CSL_AXI_ADDR_W-1:0] err_addr;
+  logic [  CSL_AXI_OUTSTANDING_W-1:0] outstanding;
+  logic [         CSL_RING_PTR_W-1:0] ptr_mask;
+  logic [         CSL_RING_PTR_W-1:0] slot_mask;
+  logic [         CSL_RING_PTR_W-1:0] ring_size;
+  logic [         CSL_RING_PTR_W-1:0] issue_ptr_next;
+  logic [         CSL_RING_PTR_W-1:0] wr_ptr_next;
+  logic [         CSL_RING_PTR_W-1:0] rd_ptr_next;
+  logic                               room;
+  logic                               issue_step;
+  logic [         CSL_RING_PTR_W-1:0] issue_ptr_held;
+  logic                               room_held;
+  logic                               room_after_issue;
+  logic                               room_held_q;
+  logic                               room_after_issue_q;
+  logic                               issue_step_q;
+  logic [         CSL_RING_PTR_W-1:0] unread;
+  logic                               fresh_start;
+  logic                               quiesce_end;
+  logic                               error_clear;
+  logic                               response_move;
+  logic                               response_fail;
+  logic                               wr_moved;
+  logic                               rd_moved;
+  logic [               TimeoutW-1:0] sweep_count;
+  logic                               room_pair;
+  logic                               room_pair_held;
+  logic                               room_pair_after_issue;
+  logic                               room_pair_held_q;
+  logic                               room_pair_after_issue_q;
   logic [CSL_AXI_MAX_OUTSTANDING-1:0] burst_pair;
-  logic [   OutstandingPtrW-1:0] burst_head;
-  logic [   OutstandingPtrW-1:0] burst_tail;
-  logic                              response_pair_dump;
-  logic                              pair_owed;
-  logic                              pair_half;
-  logic                              shape_lost;
-  logic                              owed_flush;
-  logic                              owed_dump_back;
-  logic                              pair_dump_lost;
-  logic                              pair_reset;
-  logic [        CSL_RING_PTR_W-1:0] fail_ptr;
-  logic [CSL_AXI_ADDR_W-1:SlotShift] fail_addr;
+  logic [        OutstandingPtrW-1:0] burst_head;
+  logic [        OutstandingPtrW-1:0] burst_tail;
+  logic                               response_pair_dump;
+  logic                               pair_owed;
+  logic                               pair_half;
+  logic                               shape_lost;
+  logic                               owed_flush;
+  logic                               owed_dump_back;
+  logic                               pair_dump_lost;
+  logic                               pair_reset;
+  logic [         CSL_RING_PTR_W-1:0] fail_ptr;
+  logic [ CSL_AXI_ADDR_W-1:SlotShift] fail_addr;
 
   // Ring geometry
   // SIZE_LOG2 changes only while the ring is disabled, so the masks are
@@ -199,8 +199,7 @@ module csl_ring_ctrl
   assign issue_step = writer_ring_issue && !(fresh_start || quiesce_end) && !error_clear;
   assign issue_ptr_held = (fresh_start || quiesce_end) ? '0 : error_clear ? wr_ptr : issue_ptr;
   assign room_held = ((issue_ptr_held - rd_ptr_next) & ptr_mask) < ring_size;
-  assign room_after_issue =
-      ((issue_ptr + CSL_RING_PTR_W'(1) - rd_ptr_next) & ptr_mask) < ring_size;
+  assign room_after_issue = ((issue_ptr + CSL_RING_PTR_W'(1) - rd_ptr_next) & ptr_mask) < ring_size;
   assign room_pair_held =
       ((issue_ptr_held + CSL_RING_PTR_W'(1) - rd_ptr_next) & ptr_mask) < ring_size;
   assign room_pair_after_issue =
@@ -238,9 +237,11 @@ module csl_ring_ctrl
     if (!rst_n) begin
       burst_head <= '0;
       burst_tail <= '0;
+      burst_pair <= '0;
     end else begin
       if (writer_ring_issue) begin
         burst_tail <= burst_tail + OutstandingPtrW'(1);
+        burst_pair[burst_tail] <= ring_head_pair;
       end
       if (writer_ring_response) begin
         burst_head <= burst_head + OutstandingPtrW'(1);
@@ -248,11 +249,6 @@ module csl_ring_ctrl
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (writer_ring_issue) begin
-      burst_pair[burst_tail] <= ring_head_pair;
-    end
-  end
 
   assign response_pair_dump = writer_ring_response && burst_pair[burst_head];
 
