@@ -273,7 +273,10 @@ module csl_baseband
       .track_host_meas              (track_host_meas),
       .track_host_meas_strobe_sample(track_host_meas_strobe_sample),
       .track_host_meas_strobe_index (track_host_meas_strobe_index),
-      .host_track_meas_ready        (host_track_meas_ready)
+      .host_track_meas_ready        (host_track_meas_ready),
+      .track_host_shape_valid       (track_host_shape_valid),
+      .track_host_shape             (track_host_shape),
+      .host_track_shape_pop         (host_track_shape_pop)
   );
 
   csl_sync u_sync (
