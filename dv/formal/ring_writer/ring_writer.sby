@@ -1,8 +1,10 @@
 # Run from the repository root: sby -f -d WORK dv/formal/ring_writer/ring_writer.sby TASK
 # accounting: the record FIFO's storage is cut to free read data. Its order
-# is the fifo proof's, and the bursts' order is the axi_writer proof's.
+# is the fifo proof's, and the bursts' order is the axi_writer proof's. The
+# task also proves that WR_PTR steps only over a single record or a whole
+# pair, with a slave that answers only loaded bursts and a fixed ring size.
 # seq: the FIFO keeps the top 32 bits of each entry, which hold the sequence
-# number, and the rest reads free.
+# number of a dump or shape record, and the rest reads free.
 [tasks]
 accounting
 seq
