@@ -749,7 +749,8 @@ void drive_models() {
     set_bits(dut.track_host_shape, kShape.lsb("setup_version"), 1, shape.setup_version);
     set_bits(dut.track_host_shape, kShape.lsb("partial"), 1, shape.partial);
     set_bits(dut.track_host_shape, kShape.lsb("saturated"), 8, shape.saturated);
-    set_bits(dut.track_host_shape, kShape.lsb("first"), 8, static_cast<uint32_t>(shape.first) & 0xFF);
+    set_bits(dut.track_host_shape, kShape.lsb("first"), 8,
+             static_cast<uint32_t>(shape.first) & 0xFF);
     set_bits(dut.track_host_shape, kShape.lsb("step"), 6, shape.step);
     for (int t = 0; t < 8; t++) {
       const int sum_lsb = kShape.lsb("sums") + 48 * t;
