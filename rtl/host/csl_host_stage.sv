@@ -33,6 +33,7 @@ module csl_host_stage
   localparam logic [15:0] AddrStMask = 16'h02A8;
   localparam logic [15:0] AddrStLoop = 16'h02C0;
   localparam logic [15:0] AddrStSync = 16'h02E0;
+  localparam logic [15:0] AddrStShape = 16'h02E4;
 
   localparam int unsigned LfsrStride = 32;
 
@@ -139,8 +140,10 @@ module csl_host_stage
         end
         AddrStCorr: begin
           read_value = {
-            19'd0, stage_image.setup.slot.offset_very_early,
-            3'd0, stage_image.setup.slot.offset_early
+            19'd0,
+            stage_image.setup.slot.offset_very_early,
+            3'd0,
+            stage_image.setup.slot.offset_early
           };
         end
         AddrStInterval: begin
@@ -160,6 +163,15 @@ module csl_host_stage
         end
         AddrStSync: begin
           read_value = 32'(stage_image.setup.sync_cfg);
+        end
+        AddrStShape: begin
+          read_value = {
+            10'd0,
+            stage_image.setup.slot.shape.step,
+            stage_image.setup.slot.shape.first,
+            7'd0,
+            stage_image.setup.slot.shape.enable
+          };
         end
         default: begin
           stage_regs_hit = 1'b0;
@@ -246,6 +258,11 @@ module csl_host_stage
         end
         AddrStMask: stage_mask <= wdata[CSL_FIELDS-1:0];
         AddrStSync: stage_image.setup.sync_cfg <= wdata[CSL_SYNC_CFG_W-1:0];
+        AddrStShape: begin
+          stage_image.setup.slot.shape.enable <= wdata[0];
+          stage_image.setup.slot.shape.first  <= wdata[15:8];
+          stage_image.setup.slot.shape.step   <= wdata[21:16];
+        end
         default: begin
         end
       endcase
