@@ -126,6 +126,19 @@ module csl_corr_unit_tb
     output logic [CSL_FREQ_W-1:0] q_carr_freq,
     output logic [CSL_RATE_W-1:0] q_code_rate,
 
+    // Shape FIFO host side
+    output logic qs_valid,
+    input logic qs_pop,
+    output logic [CSL_CHANNEL_W-1:0] qs_channel,
+    output logic [CSL_GENERATION_W-1:0] qs_generation,
+    output logic [CSL_SHAPE_TAG_W-1:0] qs_boundary_tag,
+    output logic qs_setup_version,
+    output logic qs_partial,
+    output logic [CSL_SHAPE_TAPS-1:0] qs_saturated,
+    output logic [CSL_SHAPE_OFFSET_W-1:0] qs_first,
+    output logic [CSL_SHAPE_STEP_W-1:0] qs_step,
+    output logic [CSL_SHAPE_TAPS*2*CSL_ACC_W-1:0] qs_sums,
+
     // Measurement host side
     output logic m_valid,
     input logic m_ready,
@@ -213,6 +226,7 @@ module csl_corr_unit_tb
   logic       queue_host_valid;
   csl_dump_t  queue_host_dump;
   csl_meas_t  buffer_host_meas;
+  csl_shape_t queue_host_shape;
 
   // The apply hold is left to the tracking test, which fills the queue
   /* verilator lint_off UNUSEDSIGNAL */
@@ -253,9 +267,13 @@ module csl_corr_unit_tb
       .rst_n(rst_n),
       .integ_queue_push(integ_queue_push),
       .integ_queue_dump(integ_queue_dump),
+      .integ_queue_shape(integ_queue_shape),
       .queue_host_valid(queue_host_valid),
       .queue_host_dump(queue_host_dump),
       .host_queue_ready(q_ready),
+      .queue_host_shape_valid(qs_valid),
+      .queue_host_shape(queue_host_shape),
+      .host_queue_shape_pop(qs_pop),
       .life_queue_start(1'b0),
       .life_queue_apply(queue_marker_push),
       .life_queue_abort_armed(1'b0),
@@ -384,6 +402,16 @@ module csl_corr_unit_tb
   assign q_start_phase = queue_host_dump.start_phase;
   assign q_carr_freq = queue_host_dump.carr_freq;
   assign q_code_rate = queue_host_dump.code_rate;
+
+  assign qs_channel = queue_host_shape.channel;
+  assign qs_generation = queue_host_shape.generation;
+  assign qs_boundary_tag = queue_host_shape.boundary_tag;
+  assign qs_setup_version = queue_host_shape.setup_version;
+  assign qs_partial = queue_host_shape.partial;
+  assign qs_saturated = queue_host_shape.saturated;
+  assign qs_first = queue_host_shape.first;
+  assign qs_step = queue_host_shape.step;
+  assign qs_sums = queue_host_shape.sums;
 
   assign m_channel = buffer_host_meas.channel;
   assign m_generation = buffer_host_meas.generation;

@@ -15,5 +15,6 @@ rtl/track/csl_dump_queue.sv
 rtl/track/csl_meas_buffer.sv
 rtl/chk/csl_corr_chk.sv
 rtl/chk/csl_dump_queue_chk.sv
+rtl/chk/csl_shape_fifo_chk.sv
 rtl/chk/csl_meas_buffer_chk.sv
 dv/unit/corr/csl_corr_unit_tb.sv

@@ -558,7 +558,7 @@ class Test {
   void step(const Slot& slot, const Result& res);
   void check_outputs();
   void check_dump(const char* where, const Dump& want, const Dump& got);
-  void check_shape(const Shape& want, const Dump& dump);
+  void check_shape(const char* where, const Shape& want, const Shape& got);
   void fail(const std::string& message);
 
   std::mt19937_64 rng_;
@@ -585,6 +585,10 @@ class Test {
   long popped_dumps_ = 0;
   long popped_meas_ = 0;
   long shape_pushes_ = 0;
+  long shape_pops_ = 0;
+  // Shape entries of admitted dumps, and those whose dump has left the queue
+  std::deque<Shape> shapes_;
+  long shape_owed_ = 0;
   long mirror_checks_ = 0;
   size_t max_queue_ = 0;
   int queue_mode_ = 0;
@@ -990,32 +994,27 @@ void read_sums(const Word& word, int32_t sums[][2], int count = kCorrelators) {
   }
 }
 
-// Shape entry of a push
-void Test::check_shape(const Shape& want, const Dump& dump) {
-  Vcsl_corr_unit_tb& d = *dut_;
+// Shape entry of a push or of the shape FIFO's head
+void Test::check_shape(const char* where, const Shape& want, const Shape& got) {
   char text[200];
   auto field = [&](const char* name, int64_t a, int64_t b) {
     if (a != b) {
-      std::snprintf(text, sizeof(text),
-                    "shape %s expected %lld got %lld (channel %d boundary %llu)", name,
-                    (long long)a, (long long)b, want.channel, (unsigned long long)dump.boundary);
+      std::snprintf(text, sizeof(text), "%s %s expected %lld got %lld (channel %d tag 0x%x)", where,
+                    name, (long long)a, (long long)b, want.channel, want.boundary_tag);
       fail(text);
     }
   };
-  shape_pushes_++;
-  field("channel", want.channel, d.shape_channel);
-  field("generation", want.generation, d.shape_generation);
-  field("boundary_tag", want.boundary_tag, d.shape_boundary_tag);
-  field("setup_version", want.setup_version, d.shape_setup_version);
-  field("partial", want.partial, d.shape_partial);
-  field("saturated", want.saturated, d.shape_saturated);
-  field("first", want.first, sign_extend(d.shape_first, 8));
-  field("step", want.step, d.shape_step);
-  int32_t sums[kTaps][2];
-  read_sums(d.shape_sums, sums, kTaps);
+  field("channel", want.channel, got.channel);
+  field("generation", want.generation, got.generation);
+  field("boundary_tag", want.boundary_tag, got.boundary_tag);
+  field("setup_version", want.setup_version, got.setup_version);
+  field("partial", want.partial, got.partial);
+  field("saturated", want.saturated, got.saturated);
+  field("first", want.first, got.first);
+  field("step", want.step, got.step);
   for (int t = 0; t < kTaps; t++) {
-    field(("sum_i of tap " + std::to_string(t)).c_str(), want.sums[t][0], sums[t][0]);
-    field(("sum_q of tap " + std::to_string(t)).c_str(), want.sums[t][1], sums[t][1]);
+    field(("sum_i of tap " + std::to_string(t)).c_str(), want.sums[t][0], got.sums[t][0]);
+    field(("sum_q of tap " + std::to_string(t)).c_str(), want.sums[t][1], got.sums[t][1]);
   }
 }
 
@@ -1104,7 +1103,18 @@ void Test::check_outputs() {
     got.shape = d.push_shape;
     check_dump("push", want.dump, got);
     if (want.dump.shape && got.shape) {
-      check_shape(want.shape, got);
+      Shape shape;
+      shape.channel = d.shape_channel;
+      shape.generation = d.shape_generation;
+      shape.boundary_tag = d.shape_boundary_tag;
+      shape.setup_version = d.shape_setup_version;
+      shape.partial = d.shape_partial;
+      shape.saturated = d.shape_saturated;
+      shape.first = sign_extend(d.shape_first, 8);
+      shape.step = d.shape_step;
+      read_sums(d.shape_sums, shape.sums, kTaps);
+      shape_pushes_++;
+      check_shape("push shape", want.shape, shape);
       if (want.mirror) {
         int32_t sums[kTaps][2];
         read_sums(d.shape_sums, sums, kTaps);
@@ -1129,9 +1139,33 @@ void Test::step(const Slot& slot, const Result& res) {
   double meas_p[4] = {1.0, 0.4, 0.05, 0.0};
   d.q_ready = chance(queue_p[queue_mode_]);
   d.m_ready = chance(meas_p[meas_mode_]);
+  d.qs_pop = 0;
 
   d.clk = 0;
   d.eval();
+
+  // The builder pops a shape entry once its dump has left, one a cycle
+  if (shape_owed_ > 0 && d.qs_valid) {
+    d.qs_pop = 1;
+    if (shapes_.empty()) {
+      fail("shape FIFO pop with nothing expected");
+    } else {
+      Shape got;
+      got.channel = d.qs_channel;
+      got.generation = d.qs_generation;
+      got.boundary_tag = d.qs_boundary_tag;
+      got.setup_version = d.qs_setup_version;
+      got.partial = d.qs_partial;
+      got.saturated = d.qs_saturated;
+      got.first = sign_extend(d.qs_first, 8);
+      got.step = d.qs_step;
+      read_sums(d.qs_sums, got.sums, kTaps);
+      check_shape("shape FIFO", shapes_.front(), got);
+      shapes_.pop_front();
+      shape_pops_++;
+    }
+    shape_owed_--;
+  }
 
   if (d.q_valid && d.q_ready) {
     if (queue_.empty()) {
@@ -1154,6 +1188,7 @@ void Test::step(const Slot& slot, const Result& res) {
       got.apply_marker = d.q_apply_marker;
       got.shape = d.q_shape;
       check_dump("queue", queue_.front(), got);
+      if (queue_.front().shape) shape_owed_++;
       queue_.pop_front();
       popped_dumps_++;
     }
@@ -1203,6 +1238,7 @@ int Test::run(long blocks) {
     apply(idle);
     dut_->q_ready = 0;
     dut_->m_ready = 0;
+    dut_->qs_pop = 0;
     dut_->clk = 0;
     dut_->eval();
     dut_->clk = 1;
@@ -1241,6 +1277,7 @@ int Test::run(long blocks) {
         step(idle, Result());
       }
       if (res.push) queue_.push_back(res.dump);
+      if (res.push && res.dump.shape) shapes_.push_back(res.shape);
       if (strobe) meas_.push_back(measure(slot));
       if (!probe) update_channel(channels_[c], slot, res);
       step(slot, res);
@@ -1258,10 +1295,14 @@ int Test::run(long blocks) {
   queue_mode_ = 0;
   meas_mode_ = 0;
   draining_ = true;
-  for (int i = 0; i < 2000 && (!queue_.empty() || !meas_.empty()); i++) step(idle, Result());
+  for (int i = 0; i < 2000 && (!queue_.empty() || !meas_.empty() || !shapes_.empty()); i++) {
+    step(idle, Result());
+  }
   for (int i = 0; i < kLatency + 4; i++) step(idle, Result());
   if (!queue_.empty()) fail(std::to_string(queue_.size()) + " dumps never left the queue");
   if (!meas_.empty()) fail(std::to_string(meas_.size()) + " measurements never left the buffer");
+  if (!shapes_.empty()) fail(std::to_string(shapes_.size()) + " shape entries never left the FIFO");
+  if (dut_->qs_valid) fail("shape FIFO shows an entry after draining");
   if (dut_->q_valid) fail("queue shows an entry after draining");
   if (dut_->m_valid) fail("measurement buffer shows an entry after draining");
   if (context_->gotError()) fail("an assertion failed");
@@ -1294,9 +1335,10 @@ int Test::run(long blocks) {
   csl_coverage_write(context_.get());
 #endif
   std::printf("cycles %ld, slots checked %ld, dumps popped %ld, measurements popped %ld, "
-              "strobes %ld, deepest queue %zu, shape entries %ld, mirrored slots %ld\n",
+              "strobes %ld, deepest queue %zu, shape entries %ld pushed and %ld popped, "
+              "mirrored slots %ld\n",
               cycle_, checked_slots_, popped_dumps_, popped_meas_, strobes_done_, max_queue_,
-              shape_pushes_, mirror_checks_);
+              shape_pushes_, shape_pops_, mirror_checks_);
   for (const auto& entry : coverage) {
     std::printf("  %-22s %ld\n", entry.first.c_str(), entry.second);
   }
@@ -1325,6 +1367,7 @@ int Test::overflow_check() {
     apply(slot);
     dut_->q_ready = 0;
     dut_->m_ready = 0;
+    dut_->qs_pop = 0;
     dut_->clk = 0;
     dut_->eval();
     dut_->clk = 1;
