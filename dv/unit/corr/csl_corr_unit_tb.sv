@@ -13,6 +13,8 @@ module csl_corr_unit_tb
     input logic [2:0] in_state,
     input logic [CSL_GENERATION_W-1:0] in_generation,
     input logic in_start_apply,
+    input logic in_commit_apply,
+    input logic [CSL_FIELDS-1:0] in_commit_mask,
     input logic [CSL_BLOCK_INDEX_W-1:0] in_block_index,
     input logic [CSL_BLOCK_SAMPLES-1:0] in_sign_i,
     input logic [CSL_BLOCK_SAMPLES-1:0] in_mag_i,
@@ -21,6 +23,10 @@ module csl_corr_unit_tb
     input logic [CSL_BLOCK_SAMPLES-1:0] in_blank,
     input logic [CSL_BLOCK_SAMPLES*CSL_CARR_TABLE_W-1:0] in_carr_index,
     input logic [CSL_CORRELATORS*CSL_BLOCK_SAMPLES*2-1:0] in_replica,
+    input logic [CSL_SHAPE_TAPS*CSL_BLOCK_SAMPLES*2-1:0] in_tap_replica,
+    input logic in_shape_enable,
+    input logic [CSL_SHAPE_OFFSET_W-1:0] in_shape_first,
+    input logic [CSL_SHAPE_STEP_W-1:0] in_shape_step,
     input logic in_epoch_valid,
     input logic [CSL_SAMPLE_INDEX_W-1:0] in_epoch_sample,
     input logic [CSL_PHASE_W-1:0] in_epoch_phase,
@@ -31,6 +37,9 @@ module csl_corr_unit_tb
     input logic in_aligned,
     input logic in_align_pending,
     input logic [CSL_CORRELATORS*2*CSL_ACC_W-1:0] in_acc,
+    input logic [CSL_SHAPE_TAPS*2*CSL_ACC_W-1:0] in_tap_acc,
+    input logic [CSL_SHAPE_TAPS-1:0] in_tap_saturated,
+    input logic in_tap_partial,
     input logic [CSL_INTERVAL_W-1:0] in_interval_count,
     input logic in_first_interval,
     input logic in_freq_committed,
@@ -54,6 +63,9 @@ module csl_corr_unit_tb
     output logic out_valid,
     output logic out_interval_closed,
     output logic [CSL_CORRELATORS*2*CSL_ACC_W-1:0] out_acc,
+    output logic [CSL_SHAPE_TAPS*2*CSL_ACC_W-1:0] out_tap_acc,
+    output logic [CSL_SHAPE_TAPS-1:0] out_tap_saturated,
+    output logic out_tap_partial,
     output logic [CSL_INTERVAL_W-1:0] out_interval_count,
     output logic out_first_interval,
     output logic out_freq_committed,
@@ -67,6 +79,8 @@ module csl_corr_unit_tb
     // Queue push
     output logic push,
     output logic push_start_marker,
+    output logic push_apply_marker,
+    output logic push_shape,
     output logic [CSL_CHANNEL_W-1:0] push_channel,
     output logic [CSL_GENERATION_W-1:0] push_generation,
     output logic push_setup_version,
@@ -80,12 +94,25 @@ module csl_corr_unit_tb
     output logic [CSL_FREQ_W-1:0] push_carr_freq,
     output logic [CSL_RATE_W-1:0] push_code_rate,
 
+    // Shape entry of the push
+    output logic [CSL_CHANNEL_W-1:0] shape_channel,
+    output logic [CSL_GENERATION_W-1:0] shape_generation,
+    output logic [CSL_SHAPE_TAG_W-1:0] shape_boundary_tag,
+    output logic shape_setup_version,
+    output logic shape_partial,
+    output logic [CSL_SHAPE_TAPS-1:0] shape_saturated,
+    output logic [CSL_SHAPE_OFFSET_W-1:0] shape_first,
+    output logic [CSL_SHAPE_STEP_W-1:0] shape_step,
+    output logic [CSL_SHAPE_TAPS*2*CSL_ACC_W-1:0] shape_sums,
+
     // Queue host side
     output logic q_valid,
     input logic q_ready,
     output logic q_drop_valid,
     output logic [CSL_CHANNEL_W-1:0] q_drop_channel,
     output logic q_start_marker,
+    output logic q_apply_marker,
+    output logic q_shape,
     output logic [CSL_CHANNEL_W-1:0] q_channel,
     output logic [CSL_GENERATION_W-1:0] q_generation,
     output logic q_setup_version,
@@ -98,6 +125,19 @@ module csl_corr_unit_tb
     output logic [CSL_PHASE_W-1:0] q_start_phase,
     output logic [CSL_FREQ_W-1:0] q_carr_freq,
     output logic [CSL_RATE_W-1:0] q_code_rate,
+
+    // Shape FIFO host side
+    output logic qs_valid,
+    input logic qs_pop,
+    output logic [CSL_CHANNEL_W-1:0] qs_channel,
+    output logic [CSL_GENERATION_W-1:0] qs_generation,
+    output logic [CSL_SHAPE_TAG_W-1:0] qs_boundary_tag,
+    output logic qs_setup_version,
+    output logic qs_partial,
+    output logic [CSL_SHAPE_TAPS-1:0] qs_saturated,
+    output logic [CSL_SHAPE_OFFSET_W-1:0] qs_first,
+    output logic [CSL_SHAPE_STEP_W-1:0] qs_step,
+    output logic [CSL_SHAPE_TAPS*2*CSL_ACC_W-1:0] qs_sums,
 
     // Measurement host side
     output logic m_valid,
@@ -129,8 +169,8 @@ module csl_corr_unit_tb
     slot_in.state = csl_ch_state_e'(in_state);
     slot_in.generation = in_generation;
     slot_in.start_apply = in_start_apply;
-    // Apply markers and marker words are left to the tracking test
-    slot_in.commit_apply = 1'b0;
+    slot_in.commit_apply = in_commit_apply;
+    slot_in.commit_mask = in_commit_mask;
     slot_in.block.index = in_block_index;
     slot_in.block.sign_i = in_sign_i;
     slot_in.block.mag_i = in_mag_i;
@@ -139,6 +179,10 @@ module csl_corr_unit_tb
     slot_in.block.blank = in_blank;
     slot_in.nco.carr_index = in_carr_index;
     slot_in.replica = in_replica;
+    slot_in.tap_replica = in_tap_replica;
+    slot_in.setup.shape.enable = in_shape_enable;
+    slot_in.setup.shape.first = in_shape_first;
+    slot_in.setup.shape.step = in_shape_step;
     slot_in.nco.epoch_valid = in_epoch_valid;
     slot_in.nco.epoch_sample = in_epoch_sample;
     slot_in.nco.epoch_phase = in_epoch_phase;
@@ -151,6 +195,9 @@ module csl_corr_unit_tb
     codegen_in.align_pending = in_align_pending;
     slot_in.ctx.codegen = CSL_CODEGEN_STATE_W'(codegen_in);
     slot_in.ctx.acc = in_acc;
+    slot_in.ctx.tap_acc = in_tap_acc;
+    slot_in.ctx.tap_saturated = in_tap_saturated;
+    slot_in.ctx.tap_partial = in_tap_partial;
     slot_in.ctx.interval_count = in_interval_count;
     slot_in.ctx.first_interval = in_first_interval;
     slot_in.ctx.freq_committed = in_freq_committed;
@@ -172,12 +219,14 @@ module csl_corr_unit_tb
   end
 
   // Units under test
-  csl_slot_t slot_out;
-  logic      integ_queue_push;
-  csl_dump_t integ_queue_dump;
-  logic      queue_host_valid;
-  csl_dump_t queue_host_dump;
-  csl_meas_t buffer_host_meas;
+  csl_slot_t  slot_out;
+  logic       integ_queue_push;
+  csl_dump_t  integ_queue_dump;
+  csl_shape_t integ_queue_shape;
+  logic       queue_host_valid;
+  csl_dump_t  queue_host_dump;
+  csl_meas_t  buffer_host_meas;
+  csl_shape_t queue_host_shape;
 
   // The apply hold is left to the tracking test, which fills the queue
   /* verilator lint_off UNUSEDSIGNAL */
@@ -204,7 +253,8 @@ module csl_corr_unit_tb
       .integ_cfg_channel(integ_cfg_channel),
       .store_integ_cfg('0),
       .integ_queue_push(integ_queue_push),
-      .integ_queue_dump(integ_queue_dump)
+      .integ_queue_dump(integ_queue_dump),
+      .integ_queue_shape(integ_queue_shape)
   );
 
   // The bench has no lifecycle, so each marker takes its place as it is pushed
@@ -217,9 +267,13 @@ module csl_corr_unit_tb
       .rst_n(rst_n),
       .integ_queue_push(integ_queue_push),
       .integ_queue_dump(integ_queue_dump),
+      .integ_queue_shape(integ_queue_shape),
       .queue_host_valid(queue_host_valid),
       .queue_host_dump(queue_host_dump),
       .host_queue_ready(q_ready),
+      .queue_host_shape_valid(qs_valid),
+      .queue_host_shape(queue_host_shape),
+      .host_queue_shape_pop(qs_pop),
       .life_queue_start(1'b0),
       .life_queue_apply(queue_marker_push),
       .life_queue_abort_armed(1'b0),
@@ -267,9 +321,13 @@ module csl_corr_unit_tb
     expected.nco = '0;
     expected.nco.epoch_valid = slot_delay[CSL_CORR_LATENCY-1].nco.epoch_valid;
     expected.replica = '0;
+    expected.tap_replica = '0;
 
     expected.interval_closed = slot_out.interval_closed;
     expected.ctx.acc = slot_out.ctx.acc;
+    expected.ctx.tap_acc = slot_out.ctx.tap_acc;
+    expected.ctx.tap_saturated = slot_out.ctx.tap_saturated;
+    expected.ctx.tap_partial = slot_out.ctx.tap_partial;
     expected.ctx.interval_count = slot_out.ctx.interval_count;
     expected.ctx.first_interval = slot_out.ctx.first_interval;
     expected.ctx.freq_committed = slot_out.ctx.freq_committed;
@@ -291,6 +349,9 @@ module csl_corr_unit_tb
   assign out_valid = slot_out.valid;
   assign out_interval_closed = slot_out.interval_closed;
   assign out_acc = slot_out.ctx.acc;
+  assign out_tap_acc = slot_out.ctx.tap_acc;
+  assign out_tap_saturated = slot_out.ctx.tap_saturated;
+  assign out_tap_partial = slot_out.ctx.tap_partial;
   assign out_interval_count = slot_out.ctx.interval_count;
   assign out_first_interval = slot_out.ctx.first_interval;
   assign out_freq_committed = slot_out.ctx.freq_committed;
@@ -300,6 +361,8 @@ module csl_corr_unit_tb
 
   assign push = integ_queue_push;
   assign push_start_marker = integ_queue_dump.start_marker;
+  assign push_apply_marker = integ_queue_dump.apply_marker;
+  assign push_shape = integ_queue_dump.shape;
   assign push_channel = integ_queue_dump.channel;
   assign push_generation = integ_queue_dump.generation;
   assign push_setup_version = integ_queue_dump.setup_version;
@@ -313,8 +376,20 @@ module csl_corr_unit_tb
   assign push_carr_freq = integ_queue_dump.carr_freq;
   assign push_code_rate = integ_queue_dump.code_rate;
 
+  assign shape_channel = integ_queue_shape.channel;
+  assign shape_generation = integ_queue_shape.generation;
+  assign shape_boundary_tag = integ_queue_shape.boundary_tag;
+  assign shape_setup_version = integ_queue_shape.setup_version;
+  assign shape_partial = integ_queue_shape.partial;
+  assign shape_saturated = integ_queue_shape.saturated;
+  assign shape_first = integ_queue_shape.first;
+  assign shape_step = integ_queue_shape.step;
+  assign shape_sums = integ_queue_shape.sums;
+
   assign q_valid = queue_host_valid;
   assign q_start_marker = queue_host_dump.start_marker;
+  assign q_apply_marker = queue_host_dump.apply_marker;
+  assign q_shape = queue_host_dump.shape;
   assign q_channel = queue_host_dump.channel;
   assign q_generation = queue_host_dump.generation;
   assign q_setup_version = queue_host_dump.setup_version;
@@ -327,6 +402,16 @@ module csl_corr_unit_tb
   assign q_start_phase = queue_host_dump.start_phase;
   assign q_carr_freq = queue_host_dump.carr_freq;
   assign q_code_rate = queue_host_dump.code_rate;
+
+  assign qs_channel = queue_host_shape.channel;
+  assign qs_generation = queue_host_shape.generation;
+  assign qs_boundary_tag = queue_host_shape.boundary_tag;
+  assign qs_setup_version = queue_host_shape.setup_version;
+  assign qs_partial = queue_host_shape.partial;
+  assign qs_saturated = queue_host_shape.saturated;
+  assign qs_first = queue_host_shape.first;
+  assign qs_step = queue_host_shape.step;
+  assign qs_sums = queue_host_shape.sums;
 
   assign m_channel = buffer_host_meas.channel;
   assign m_generation = buffer_host_meas.generation;

@@ -23,6 +23,7 @@ rtl/track/csl_codegen_stage.sv
 rtl/track/csl_code_mem.sv
 rtl/track/csl_corr_wipe.sv
 rtl/track/csl_corr_sum.sv
+rtl/track/csl_corr_taps.sv
 rtl/track/csl_corr_integ.sv
 rtl/track/csl_dump_queue.sv
 rtl/track/csl_meas_buffer.sv
@@ -41,6 +42,7 @@ rtl/chk/csl_nco_chk.sv
 rtl/chk/csl_codegen_chk.sv
 rtl/chk/csl_corr_chk.sv
 rtl/chk/csl_dump_queue_chk.sv
+rtl/chk/csl_shape_fifo_chk.sv
 rtl/chk/csl_meas_buffer_chk.sv
 rtl/chk/csl_track_chk.sv
 rtl/chk/csl_ctx_store_chk.sv
