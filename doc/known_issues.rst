@@ -82,16 +82,6 @@ No test of ``make coverage`` or ``make test`` is known to fail. In ``make
 test-long``, ``unit/acq +targets +trials=20`` fails on its missed target
 (above) and is listed in ``dv/tests/known_failures.txt``.
 
-The shape tap tests ``shape_corners``, ``shape_tap_match``, ``shape_codes``,
-``shape_epoch_split``, ``shape_preshift``, ``shape_commit``,
-``shape_lifecycle``, ``shape_96``, ``shape_handover`` and (long)
-``shape_20ms`` fail on the RTL of main, which does not contain the taps yet.
-There ``VERSION`` reads 1.0, ``ST_SHAPE`` and ``HO_SHAPE`` answer SLVERR, a
-start with an illegal tap setup is accepted, and no dump carries ``SHAPE``,
-while the model expects the interface of version 1.1. The record checks of
-each test also run on the model's own records, and those pass. The tests
-are listed in ``dv/tests/known_failures.txt`` until the RTL is merged.
-
 Weaknesses
 ----------
 
