@@ -1,6 +1,7 @@
 // Front-end sample generator: satellites, noise and 4-bit quantization
 #pragma once
 
+#include <cstddef>
 #include <cstdint>
 #include <random>
 #include <vector>
@@ -9,6 +10,17 @@ namespace csl {
 namespace siggen {
 
 constexpr double kSampleRate = 38.4e6;
+
+// A late copy of a satellite's signal with the same code, data bits,
+// secondary code and BOC
+struct Reflection {
+  double delay = 0.0;      // chips behind the direct path, >= 0
+  double amplitude = 0.0;  // relative to the direct path
+  double phase = 0.0;      // carrier offset in cycles
+  double doppler = 0.0;    // Hz
+};
+
+constexpr size_t kMaxReflections = 2;
 
 struct Satellite {
   // Chip values (-1, 0, +1) from chip 0, repeated with the vector's length.
@@ -40,6 +52,9 @@ struct Satellite {
   // Level: C/N0 in dB-Hz, or a fixed amplitude when amplitude > 0
   double cn0_dbhz = 45.0;
   double amplitude = 0.0;
+
+  // Up to kMaxReflections paths added to the direct one
+  std::vector<Reflection> reflections;
 };
 
 class Generator {
@@ -76,6 +91,12 @@ class Generator {
   double sample_rate_;
   uint64_t next_sample_ = 0;
   double normal();
+  void add_path(const Satellite &sat, double position, double theta, double a, double &i_value,
+                double &q_value) const;
+  void check_reflections() const;
+  // Amplitude of each satellite's streams, before the weights
+  std::vector<double> path_gains() const;
+  void signal(uint64_t n, const std::vector<double> &gains, double &i_value, double &q_value) const;
 
   std::mt19937_64 random_;
   bool spare_valid_ = false;
