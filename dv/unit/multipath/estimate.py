@@ -137,9 +137,11 @@ def read_truth(path):
 
 def average_points(pairs, early, very_early, settle_samples):
     """Mean of the thirteen pilot points after the prompt's phase is wiped off.
-    Returns offsets (chips), means, their standard errors and the interval count."""
+    Returns offsets (chips), means, their standard errors, the boundaries of
+    the intervals used and how many of them were phase locked."""
     offsets = None
     rows = []
+    boundaries = []
     locked = 0
     for dump in pairs:
         shape = dump["shape"]
@@ -158,13 +160,14 @@ def average_points(pairs, early, very_early, settle_samples):
         if prompt == 0:
             continue
         rows.append(points * np.conj(prompt) / abs(prompt))
+        boundaries.append(dump["boundary"])
         locked += bool(dump["lock"] & PHASE_LOCK)
     if not rows:
         return None
     rows = np.array(rows)
     mean = rows.mean(axis=0)
     error = rows.std(axis=0, ddof=1) / np.sqrt(len(rows)) if len(rows) > 1 else np.zeros(len(mean))
-    return offsets, mean, error, len(rows), locked
+    return offsets, mean, error, boundaries, locked
 
 
 def design(shape, offsets, direct, delay):
@@ -174,8 +177,8 @@ def design(shape, offsets, direct, delay):
 def fit(shape, offsets, points):
     """Direct path and one later reflection: returns the direct path's offset
     from the prompt (chips, positive when the prompt lags it), the reflection's
-    delay, its amplitude and phase relative to the direct path, and the rms
-    residual. The gains are linear, so the search runs over the two delays
+    delay, its amplitude and phase relative to the direct path, the rms
+    residual relative to the direct path's gain, and that gain. The gains are linear, so the search runs over the two delays
     and solves the gains by least squares at each."""
 
     def gains(direct, delay):
@@ -212,7 +215,7 @@ def fit(shape, offsets, points):
     solution, residual = gains(direct, delay)
     ratio = solution[1] / solution[0]
     rms = np.sqrt(np.mean(np.abs(residual) ** 2)) / abs(solution[0])
-    return direct, delay, abs(ratio), np.degrees(np.angle(ratio)), rms
+    return direct, delay, abs(ratio), np.degrees(np.angle(ratio)), rms, abs(solution[0])
 
 
 def estimate_case(record_path, truth_path, settle):
@@ -223,15 +226,15 @@ def estimate_case(record_path, truth_path, settle):
     averaged = average_points(pairs, int(header["early"]), int(header["very_early"]), settle_samples)
     if averaged is None:
         return header, None
-    offsets, mean, error, count, locked = averaged
-    used = [truth[dump["boundary"]] for dump in pairs
-            if dump["boundary"] >= settle_samples and dump["boundary"] in truth]
-    if len(used) == 0:
-        raise ValueError("%s: no interval has a true code offset" % truth_path)
-    direct, delay, relative, phase, rms = fit(shape, offsets, mean)
+    offsets, mean, error, boundaries, locked = averaged
+    missing = [boundary for boundary in boundaries if boundary not in truth]
+    if missing:
+        raise ValueError("%s: no true code offset for boundary %d" % (truth_path, missing[0]))
+    used = [truth[boundary] for boundary in boundaries]
+    direct, delay, relative, phase, rms, gain = fit(shape, offsets, mean)
     bias = float(np.mean(used))
     result = {
-        "intervals": count,
+        "intervals": len(boundaries),
         "locked": locked,
         "direct": direct,
         "bias": bias,
@@ -241,7 +244,7 @@ def estimate_case(record_path, truth_path, settle):
         "relative": relative,
         "phase": phase,
         "rms": rms,
-        "noise": float(np.max(error) / abs(mean[2])),
+        "noise": float(np.sqrt(np.mean(np.abs(error) ** 2)) / gain),
     }
     return header, result
 
@@ -255,9 +258,9 @@ def target(folder, settle):
     print("Direct path offset from the prompt, truth and DLL bias in chips (positive when the "
           "prompt lags the direct path); limits %.2f chip on the reflection's delay and %.2f chip "
           "on the direct path" % (REFLECTION_LIMIT, DIRECT_LIMIT))
-    print("%6s %6s | %8s %8s | %8s %8s %8s | %5s %7s | %6s %6s %s"
+    print("%6s %6s | %8s %8s | %8s %8s %8s | %5s %7s | %6s %6s | %6s %6s %s"
           % ("delay", "phase", "fit", "error", "direct", "DLL", "error", "amp", "phase",
-             "used", "locked", "result"))
+             "used", "locked", "resid", "noise", "result"))
     misses = 0
     for path in records:
         truth_path = path[:-4] + ".truth"
@@ -273,10 +276,11 @@ def target(folder, settle):
             continue
         ok = abs(result["delay_error"]) <= REFLECTION_LIMIT and abs(result["direct_error"]) <= DIRECT_LIMIT
         misses += not ok
-        print("%6.2f %6.0f | %8.4f %+8.4f | %8.4f %8.4f %+8.4f | %5.3f %7.1f | %6d %6d %s"
+        print("%6.2f %6.0f | %8.4f %+8.4f | %8.4f %8.4f %+8.4f | %5.3f %7.1f | %6d %6d | %6.4f %6.4f %s"
               % (header["delay"], header["phase"], result["delay"], result["delay_error"],
                  result["direct"], result["bias"], result["direct_error"], result["relative"],
-                 result["phase"], result["intervals"], result["locked"], "pass" if ok else "MISS"))
+                 result["phase"], result["intervals"], result["locked"], result["rms"],
+                 result["noise"], "pass" if ok else "MISS"))
     print("%d of %d cases within the limits" % (len(records) - misses, len(records)))
     return 1 if misses else 0
 
@@ -298,7 +302,7 @@ def self_test():
             points = 1000.0 * (shape(offsets - direct) + ratio * shape(offsets - direct + delay))
             noise = 5.0 * (root @ rng.standard_normal(len(offsets))
                            + 1j * (root @ rng.standard_normal(len(offsets))))
-            fitted, fitted_delay, relative, fitted_phase, _ = fit(shape, offsets, points + noise)
+            fitted, fitted_delay, relative, fitted_phase, _, _ = fit(shape, offsets, points + noise)
             ok = abs(fitted_delay - delay) <= REFLECTION_LIMIT / 2 and abs(fitted - direct) <= DIRECT_LIMIT / 2
             if os.environ.get("CSL_VERBOSE"):
                 print("synthetic delay %.2f phase %3.0f: delay error %+.4f, direct error %+.4f"

@@ -146,19 +146,16 @@ void generator_checks() {
   }
   check(worst < 1e-9, "reflections differ from delayed copies of the direct path by " + std::to_string(worst));
 
-  // An empty reflection list
-  csl::siggen::Generator plain(3);
-  plain.sigma = 0.0;
+  // A reflection of zero amplitude leaves every noisy sample as it was
+  csl::siggen::Generator plain(3), silent(3);
   plain.add(direct);
-  std::vector<int> i_plain, q_plain, i_none, q_none;
-  plain.generate(4096, i_plain, q_plain);
-  csl::siggen::Generator none(3);
-  none.sigma = 0.0;
-  csl::siggen::Satellite empty = direct;
-  empty.reflections = {};
-  none.add(empty);
-  none.generate(4096, i_none, q_none);
-  check(i_plain == i_none && q_plain == q_none, "an empty reflection list changes the samples");
+  csl::siggen::Satellite quiet = direct;
+  quiet.reflections = {csl::siggen::Reflection{0.5, 0.0, 0.25, 10.0}};
+  silent.add(quiet);
+  std::vector<int> i_plain, q_plain, i_silent, q_silent;
+  plain.generate(100000, i_plain, q_plain);
+  silent.generate(100000, i_silent, q_silent);
+  check(i_plain == i_silent && q_plain == q_silent, "a reflection of zero amplitude changes the samples");
 
   // Limits
   bool refused = false;
