@@ -34,7 +34,12 @@ read values and bus responses. It marks which bits of each read it predicts,
 because ring pointers and bus-related status depend on bus timing. The signal
 generator (``dv/siggen``) makes samples with known code delay, code and
 carrier Doppler, Doppler rate, phase, data bits, secondary codes, C/N0 and
-4-bit quantization, rounding or mid-rise. Tests that quote a C/N0 use the
+4-bit quantization, rounding or mid-rise. It can add up to two reflected
+paths to a satellite, each a late copy of the direct signal (same code, data
+bits, secondary code and BOC) with its own delay in chips, amplitude relative
+to the direct path, carrier phase offset and Doppler offset. A satellite
+without reflections gives exactly the samples it gave before they were
+added. Tests that quote a C/N0 use the
 mid-rise converter with DC removal on, the chain that :doc:`numerics` gives
 the losses for. Its code library gives the staging register values and
 the chip sequences of GPS C/A, L5 I5 and Q5, L2C CM and CL, and BOC(1,1)
@@ -137,6 +142,12 @@ written in the test from the specification.
        the result queue and snapshot reuse rules, the code library and the
        generator's known delay and Doppler. With ``+loss_study`` it runs the
        loss study below
+   * - ``unit/multipath``
+     - Reflections of the signal generator against delayed copies of the
+       direct path, a reflection of zero amplitude, the refusal of a
+       negative delay and of a third reflection, and the multipath estimator
+       on synthetic shape points and on one record pair. With ``+target`` it
+       runs the multipath target below
 
 Acquisition unit test
 ~~~~~~~~~~~~~~~~~~~~~
@@ -292,6 +303,165 @@ compared. For a handover the test looks for the block index ``cur`` that
 gives the design's start block, and puts the model's start into the channel
 model through ``Model::acq_start``, which takes the host start's checks.
 From then on the channel's records are compared like any other.
+
+Multipath estimation
+~~~~~~~~~~~~~~~~~~~~
+
+``unit/multipath +target``, run by ``make test-long``, checks that the shape
+taps hold enough of the correlation shape to tell a reflection from the
+direct path. Each case puts one GPS C/A signal (PRN 11, 1,250.3 Hz Doppler,
+50 bit/s data) at 45 dB-Hz and one reflection at half its amplitude through
+the generator's mid-rise converter, and feeds 1 s of samples to the channel
+model with its loops closed. The channel runs in 2-bit mode with the
+threshold held at 512 and the servo off, with 1 ms intervals, E and L at
+``d1`` = 8, VE and VL at ``d2`` = 16 and the taps at ``FIRST`` = -42 and
+``STEP`` = 12. The thirteen pilot points therefore lie between -42 and +42 in
+1/32 chip. The loops are a 15 Hz third-order Costas PLL and a 2 Hz
+carrier-aided DLL on E and L, and the channel starts on the direct path's
+code and carrier. After every block the test compares the prompt's code
+position in the channel context with the generator's direct path, and it
+writes the mean of each interval beside the dump and shape records.
+
+The estimator (``dv/unit/multipath/estimate.py``, with NumPy and SciPy)
+leaves out the first 0.4 s while the DLL settles. It rotates each interval's
+thirteen points by the conjugate of its prompt's phase, which removes the data
+bit and the carrier phase, averages them and fits
+
+.. code-block:: none
+
+   y(o) = c0 R(o - e) + c1 R(o - e + delay)
+
+to the mean. Here ``o`` is the point's offset in chips, ``R`` the correlation
+of rectangular chips with the PRN's code (straight lines between its values at
+whole-chip lags, which within a chip of the peak is the two-chip triangle),
+``e`` the direct path's offset from the prompt, ``delay`` the reflection's
+delay (at least 0) and ``c0`` and ``c1`` complex gains. The gains are solved
+by least squares for every pair of ``e`` and ``delay`` on a grid, and the best
+pair is refined with SciPy's ``least_squares``. At this signal level the 2-bit
+quantizer and the carrier table only scale the points, and each interval
+holds whole epochs over which the 37.5-sample chips slide across the sample
+grid, so the 16-sample blocks leave the shape as it is and ``c0`` takes up
+the scale. The fit's residual stays below the noise of the averaged points
+in every case, which shows that this model of the shape is close enough.
+
+A case passes when the fitted delay is within 0.05 chip of the reflection's
+and ``e`` within 0.02 chip of the true offset of the direct path from the
+prompt. That true offset is also the DLL's own multipath bias, positive when
+the early-minus-late DLL settles with the prompt behind the direct path (an
+in-phase reflection pulls it late). With ``d1`` = 8 and an in-phase
+reflection at 0.5 chip, for example, E and L balance with the prompt 0.125
+chip behind the direct path.
+
+The figures below come from one run of ``unit/multipath +target`` with
+its default seed. Delays, offsets and errors are in chips, and the phases in
+degrees. Every case passed. Each fit used 600 intervals, all of them phase
+locked except 214 in the case at 0.25 chip and 180 degrees and 4 in the case
+at 0.5 chip and 180 degrees, where the reflection in antiphase cancels part
+of the prompt. The rms residual of the fits was 0.0024 to 0.0055 of the
+direct path's gain, against an rms noise of 0.0068 to 0.0071 in the averaged
+points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Phase
+     - Fitted delay
+     - Error
+     - Fitted ``e``
+     - DLL bias (true ``e``)
+     - Error
+     - Fitted amplitude
+     - Fitted phase
+   * - 0.25
+     - 0
+     - 0.2482
+     - -0.0018
+     - 0.0797
+     - 0.0834
+     - -0.0037
+     - 0.477
+     - -2.6
+   * - 0.25
+     - 90
+     - 0.2436
+     - -0.0064
+     - 0.0453
+     - 0.0511
+     - -0.0058
+     - 0.506
+     - 91.7
+   * - 0.25
+     - 180
+     - 0.2318
+     - -0.0182
+     - -0.1239
+     - -0.1229
+     - -0.0009
+     - 0.512
+     - 179.2
+   * - 0.50
+     - 0
+     - 0.5003
+     - +0.0003
+     - 0.1253
+     - 0.1240
+     - +0.0013
+     - 0.499
+     - 1.6
+   * - 0.50
+     - 90
+     - 0.4867
+     - -0.0133
+     - 0.0435
+     - 0.0466
+     - -0.0031
+     - 0.496
+     - 90.9
+   * - 0.50
+     - 180
+     - 0.5040
+     - +0.0040
+     - -0.1190
+     - -0.1272
+     - +0.0082
+     - 0.489
+     - 179.1
+   * - 0.75
+     - 0
+     - 0.7417
+     - -0.0083
+     - 0.1228
+     - 0.1274
+     - -0.0046
+     - 0.492
+     - -1.1
+   * - 0.75
+     - 90
+     - 0.7390
+     - -0.0110
+     - 0.0209
+     - 0.0217
+     - -0.0008
+     - 0.486
+     - 89.6
+   * - 0.75
+     - 180
+     - 0.7461
+     - -0.0039
+     - -0.0972
+     - -0.0951
+     - -0.0021
+     - 0.493
+     - 178.4
+
+The run took 383 s with its build, on one job of a machine shared with
+other builds and runs (a load of about 12 on eight cores). The nine cases
+took 25 to 49 s each of model and generator time, about 31 s of CPU each, and
+the fits a few seconds together. The closest case to a limit is the
+reflection at 0.25 chip and 180 degrees, whose delay came out 0.018 chip
+short. The margins are those of one noise draw per case, and no spread over
+seeds was measured.
 
 Top-level tests
 ---------------
@@ -1410,6 +1580,9 @@ The long unit runs of ``dv/tests/units_long.txt`` are these:
      - The loop unit tests with 2,000 epochs for ``jitter``, ``dynamics``,
        ``pcpc_compare`` and ``pcpc_wrap`` and 500 intervals for
        ``pcpc_ramp``
+   * - ``unit/multipath +target``
+     - The nine multipath cases through the model with the shape taps on,
+       fitted by the reference estimator (see `Multipath estimation`_)
    * - ``unit/sync +noise +seed=n``, ``unit/sync +noise +secondary +seed=n``,
        20 seeds each
      - 32 channels of noise searched to the longest time-out (65,535
