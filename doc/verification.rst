@@ -455,10 +455,10 @@ points.
      - 0.493
      - 178.4
 
-The run took 383 s with its build, on one job of a machine shared with
-other builds and runs (a load of about 12 on eight cores). The nine cases
-took 25 to 49 s each of model and generator time, about 31 s of CPU each, and
-the fits a few seconds together. The closest case to a limit is the
+Two runs gave the same figures and took 383 s and 392 s with their builds,
+on one job of a machine shared with other builds and runs (a load of about
+12 on eight cores). The nine cases took 25 to 56 s each of model and
+generator time, about 32 s of CPU each, and the fits a few seconds together. The closest case to a limit is the
 reflection at 0.25 chip and 180 degrees, whose delay came out 0.018 chip
 short. The margins are those of one noise draw per case, and no spread over
 seeds was measured.

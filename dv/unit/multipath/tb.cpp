@@ -190,9 +190,9 @@ struct CaseResult {
   size_t shapes = 0;
 };
 
-// One case through the model with its loops closed. Writes the dump ring's
-// records and, for each dump, the mean offset of the direct path's code from
-// the prompt over its interval.
+// One case through the model with its loops closed. Writes the model's dump
+// and shape records and, for each dump, the mean offset of the direct path's
+// code from the prompt over its interval.
 CaseResult run_case(const Case &c, const Options &options, int index, const std::string &folder) {
   CaseResult result;
   const auto begin = std::chrono::steady_clock::now();
