@@ -135,6 +135,10 @@ struct MemPolicy {
   uint64_t hold_from = 0;
   uint64_t hold_until = 0;
   bool hold_responses = false;
+  // Fixed handshake waits: each AW and each W beat is taken this many cycles
+  // after its valid rises, 0 for the random stalls above
+  int aw_wait = 0;
+  int w_wait = 0;
 };
 
 struct Burst {
@@ -176,6 +180,12 @@ class AxiMemory {
   }
   void inject(int ring, uint64_t ring_burst, BusResp resp) { injections_[{ring, ring_burst}] = resp; }
   uint64_t ring_bursts(int ring) const { return windows_[ring].aw_count; }
+  // Called with each burst when its last W beat is taken, after its response
+  // and due cycle are set; a test may change either
+  std::function<void(Burst &)> on_written;
+  // Cycles from a last W beat to its response, longest and shortest seen
+  int64_t response_wait_max = 0;
+  int64_t response_wait_min = -1;
 
   MemPolicy policy;
   uint64_t bursts = 0;
@@ -205,6 +215,8 @@ class AxiMemory {
   bool wready_ = false;
   int aw_stall_run_ = 0;
   int w_stall_run_ = 0;
+  int aw_wait_run_ = 0;
+  int w_wait_run_ = 0;
   int64_t aw_presented_ = -1;
 };
 

@@ -17,7 +17,11 @@ void AxiMemory::reset() {
   wready_ = false;
   aw_stall_run_ = 0;
   w_stall_run_ = 0;
+  aw_wait_run_ = 0;
+  w_wait_run_ = 0;
   aw_presented_ = -1;
+  response_wait_max = 0;
+  response_wait_min = -1;
   for (auto &window : windows_) {
     window.error_seen = false;
     window.aw_count = 0;
@@ -82,11 +86,18 @@ void AxiMemory::drive() {
   };
   awready_ = ready(policy.aw_stall, aw_stall_run_);
   wready_ = ready(policy.w_stall, w_stall_run_);
+
+  // Fixed waits count the cycles that the current valid has been held
+  if (policy.aw_wait > 0) awready_ = !hold && aw_wait_run_ >= policy.aw_wait;
+  if (policy.w_wait > 0) wready_ = !hold && w_wait_run_ >= policy.w_wait;
   d->m_axi_awready = awready_;
   d->m_axi_wready = wready_;
 
   if (!b_presenting_ && !answered_.empty() && !hold && !policy.hold_responses && answered_.front().due <= now) {
     b_presenting_ = true;
+    const int64_t wait = static_cast<int64_t>(now) - answered_.front().last_cycle;
+    if (wait > response_wait_max) response_wait_max = wait;
+    if (response_wait_min < 0 || wait < response_wait_min) response_wait_min = wait;
   }
   d->m_axi_bvalid = b_presenting_;
   d->m_axi_bresp = b_presenting_ ? static_cast<uint8_t>(answered_.front().resp) : static_cast<uint8_t>(h_.rng() & 3);
@@ -99,6 +110,8 @@ void AxiMemory::sample() {
 
   // An AW presented before an error response may still complete after it
   if (d->m_axi_awvalid && aw_presented_ < 0) aw_presented_ = now;
+  aw_wait_run_ = d->m_axi_awvalid && !awready_ ? aw_wait_run_ + 1 : 0;
+  w_wait_run_ = d->m_axi_wvalid && !wready_ ? w_wait_run_ + 1 : 0;
   if (d->m_axi_awvalid && awready_) {
     Burst burst;
     burst.addr = d->m_axi_awaddr;
@@ -140,6 +153,7 @@ void AxiMemory::sample() {
         burst.last_cycle = now;
         const uint32_t span = policy.b_max > policy.b_min ? policy.b_max - policy.b_min : 0;
         burst.due = static_cast<uint64_t>(now) + policy.b_min + (span ? h_.rng() % (span + 1) : 0);
+        if (on_written) on_written(burst);
         answered_.push_back(burst);
         open_.pop_front();
       }
