@@ -440,6 +440,13 @@ Verification
   same dumps in both runs, which the tests check by the drop count. The
   model's own self-tests of the NCO and epoch rules on short codes switch its
   dump rate check off.
+* ``shape_queue_drop`` may be unable to drop a dump. The commands admit at
+  most one dump and one apply marker a channel in each 2,176-sample
+  interval, and at the loop unit's measured pace of about 110 cycles an
+  entry those 192 entries take 21,120 of the interval's 21,760 cycles, so
+  the queue may never hold 96 dumps. The test then fails by its own rule,
+  and no other test shows a flagged dump dropped at the queue. It has not
+  yet run on a design with the shape taps.
 * The signal generator quantizes mid-tread by default, with a level at
   zero, which keeps the stimulus of the tests written for it. ``unit/acqmodel``
   uses it, so the model's 159 of 200 located trials are for mid-tread input.

@@ -388,6 +388,56 @@ in ``make test-long`` (see `Not run in CI`_).
        search declares, then aligned intervals, and without a drop the
        channel declares and aligns, every record compared with the model as
        in ``queue_drop``
+   * - ``shape_ring_full``
+     - 48 channels with taps on at the rate bound against a 64-record ring
+       whose reader stops twice for 120,000 cycles. The ring must then hold
+       exactly 64 records, and the first missing sequence number must come
+       64 + 192 records after the first unread one. Every drop takes a whole
+       pair: each run of missing sequence numbers and the rise of
+       ``DROP_COUNT`` are even, every dump record carries ``SHAPE`` at an
+       even ``SEQ``, the record after it is its shape record (``TYPE`` 0x03,
+       ``SEQ`` one more, the same channel, generation and setup version), and
+       ``WR_PTR`` is even at every read
+   * - ``shape_bus_error``
+     - SLVERR on the twelfth dump burst, then DECERR on the twelfth shape
+       burst, with responses 3,000 cycles after the last W beat. Each time
+       ``ERROR``, ``DUMP_AXI``, ``ERR_ADDR`` of the failing burst and
+       ``WR_PTR`` at the pair's dump record while in error, ``ERROR`` cleared
+       by ``ENABLE``, the next record written on the dump record's place with
+       a later ``SEQ``, neither record of the failed pair read, and
+       ``DROP_COUNT`` equal to the sequence numbers taken less the records
+       read
+   * - ``shape_watermark``
+     - Four channels with taps on, the shape burst of every pair answered
+       3,000 cycles after its dump burst, and ``WATERMARK`` 3, 1, 5 and 4 set
+       on an empty ring. While a pair's dump record has its OKAY and its
+       shape record has not, ``WR_PTR`` must not have moved and
+       ``DUMP_WATERMARK`` must be clear. The interrupt must rise no earlier
+       than the OKAY of the shape record that completes the count
+   * - ``shape_queue_drop``
+     - 96 channels with taps on closing in one block at the rate bound, with
+       a loop word commit on every channel at every interval, which gives
+       the loop unit as many markers as the commands allow. Dumps missing
+       from the ring are found by channel and boundary. ``QUEUE_DROP_COUNT``
+       must equal their number, the ring must show no drop and no gap in
+       ``SEQ``, the channel's next dump must carry ``GAP``,
+       ``QUEUE_DROP_CHAN`` must name the first, and ``SHAPE_PAIR`` must stay
+       clear. The test fails when no dump was dropped, because the rule was
+       then not exercised
+   * - ``shape_bound``, ``shape_bound_burst`` (long),
+       ``shape_bound_sustained`` (long), ``shape_bound_past`` (long)
+     - The no-loss bound: 96 channels with taps on at 1 ms intervals (1,200
+       chips at 1/32 chip a sample) and a periodic strobe every millisecond.
+       The slave takes every AW and every W beat 16 cycles after its valid
+       rises and answers exactly 10,400 cycles after the last W beat. In
+       ``shape_bound`` (2 ms) and ``shape_bound_burst`` (6 ms) all intervals
+       close in one block together with the strobe, and in
+       ``shape_bound_sustained`` (6 ms) they close 400 samples apart. No
+       record of either ring may be dropped, no strobe refused and no pair
+       split, and in the burst runs the records waiting for the bus must
+       pass 96 once a millisecond. ``shape_bound_past`` runs the burst with
+       responses after 21,000 cycles and must show drops of whole pairs,
+       counted in ``DROP_COUNT``
    * - ``use_data_refused``
      - The secondary code rule: starts refused with ``BAD_FIELD`` for a data
        search on a 20-bit pilot and a 10-bit data code, a data search without
