@@ -242,11 +242,19 @@ class PairRing {
   Entry pending_;
 };
 
+// ST_SHAPE is written after the rest of the image is staged, so that the
+// staging of other fields cannot leave it behind
+void start_with_taps(Harness &h, int channel, const Image &image) {
+  h.stage(image);
+  poke(h, CSL_REG_ST_SHAPE, kTapsOn);
+  const int result = h.command(channel, OP_START);
+  h.check(result == RESULT_ACCEPTED, "start of channel %d with taps on gave result %d", channel, result);
+}
+
 // Channels on the 816-chip code at the bound, taps on. The first epochs are
 // spread over one interval unless `together`, when all close in one block.
 void start_bound_channels(Harness &h, int first, int count, uint64_t start, bool together,
                           const uint32_t *loop_words = nullptr) {
-  poke(h, CSL_REG_ST_SHAPE, kTapsOn);
   for (int n = 0; n < count; ++n) {
     const int channel = first + n;
     const uint64_t ahead = together ? 16 * 10 + (channel % 16) : 16 * 10 + kBoundSamples * n / count;
@@ -256,7 +264,7 @@ void start_bound_channels(Harness &h, int first, int count, uint64_t start, bool
     image.carr_freq = static_cast<uint32_t>(channel) * 0x01234567u;
     image.carr_phase = static_cast<uint32_t>(channel) * 0x10000000u;
     if (loop_words) std::copy(loop_words, loop_words + 8, image.loop);
-    start_channel(h, channel, image);
+    start_with_taps(h, channel, image);
   }
   h.check(h.current_block() < start, "the starts ran past the start block");
 }
@@ -610,14 +618,13 @@ void bound_run(Harness &h, const BoundPlan &plan) {
   h.mem.policy.b_max = static_cast<uint32_t>(plan.latency);
 
   const uint64_t start = block_ahead(h, 160);
-  poke(h, CSL_REG_ST_SHAPE, kTapsOn);
   for (int channel = 0; channel < kChannels; ++channel) {
     const uint64_t ahead = plan.together ? 16 * 10 + channel % 16 : 16 * 10 + 400 * static_cast<uint64_t>(channel);
     Image image = short_code_image(kMsCode, kMsRate, start,
                                    position_for_epoch(kMsCode, kMsRate, static_cast<int>(ahead % 16),
                                                       static_cast<int>(ahead / 16)));
     image.carr_freq = static_cast<uint32_t>(channel) * 0x00123457u;
-    start_channel(h, channel, image);
+    start_with_taps(h, channel, image);
   }
   h.check(h.current_block() < start, "the 96 starts ran past the start block");
 
