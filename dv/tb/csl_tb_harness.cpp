@@ -66,6 +66,7 @@ Harness::Harness(const Options &opts)
     else if (name == "loop") model.units.loop = true;
     else if (name == "acquisition") model.units.acquisition = true;
     else if (name == "conditioning") model.units.conditioning = true;
+    else if (name == "shape") model.units.shape = true;
     else if (!name.empty()) throw TestAbort{"unknown unit " + name + " in +csl_units"};
     begin = end + 1;
   }
@@ -387,6 +388,7 @@ void Harness::stage(const Image &image, bool force) {
     for (int w = 0; w < 8; ++w) put(static_cast<uint16_t>(reg::ST_LOOP + 4 * w), image.loop[w], old.loop[w]);
     put(reg::ST_SYNC, image.sync, old.sync);
   }
+  if (model.units.shape) put(reg::ST_SHAPE, image.shape, old.shape);
   staged_ = image;
   staged_valid_ = true;
 }
