@@ -1,7 +1,9 @@
 // Dump and shape record pairs in the dump ring, and the no-loss bound with taps on
 #include <algorithm>
+#include <cstdio>
 #include <map>
 #include <set>
+#include <string>
 #include <vector>
 
 #include "csl_regs.h"
@@ -24,7 +26,7 @@ constexpr uint64_t kMsCycles = 384000;
 // Taps from -21 to +21 in 1/32 chip
 constexpr uint32_t kTapsOn = CSL_REG_ST_SHAPE_ENABLE_MASK | (0xEBu << CSL_REG_ST_SHAPE_FIRST_SHIFT) |
                              (6u << CSL_REG_ST_SHAPE_STEP_SHIFT);
-constexpr uint32_t kErrShapePair = CSL_REG_ERR_STATUS_SHAPE_PAIR_MASK;
+constexpr uint32_t kErrShapePair = ERR_SHAPE_PAIR;
 
 constexpr uint8_t kTypeDump = 0x01;
 constexpr uint8_t kTypeShape = 0x03;
@@ -41,8 +43,7 @@ uint32_t le32(const uint8_t *p) {
 
 uint64_t le64(const uint8_t *p) { return le32(p) | static_cast<uint64_t>(le32(p + 4)) << 32; }
 
-// The model has no shape records yet, so the dump ring and the registers
-// that count its records are read here without comparing with it
+// Ring registers whose values depend on bus timing are read without the model
 uint32_t peek(Harness &h, uint16_t addr) {
   auto txn = std::make_shared<AxilTxn>();
   txn->addr = addr;
@@ -121,10 +122,12 @@ class PairRing {
 
   void poll(bool move_rd = true) {
     const uint32_t wr = write_pointer();
+    if (compare_model) h_.model.advance(h_.position_at(h_.cycle()));
     while (rd != wr) {
       uint8_t bytes[64];
       h_.mem.read_record(address(rd), bytes);
       take(parse(bytes, rd));
+      if (compare_model) compare(bytes);
       rd = (rd + 1) & (span() - 1);
     }
     h_.check(!awaiting_, "WR_PTR %u stops after dump record seq %u of channel %d, ahead of its shape record", wr,
@@ -168,9 +171,11 @@ class PairRing {
              static_cast<unsigned long long>(read));
     if (pairs_only) h_.check((drops & 1) == 0, "DROP_COUNT rose by %u, an odd count of records", drops);
     dropped = drops;
-    h_.note("dump ring: %llu records read (%llu pairs), %llu missing in %zu gaps, DROP_COUNT +%u, largest fill %u",
+    h_.note("dump ring: %llu records read (%llu pairs, %llu compared with the model), %llu missing in %zu gaps, "
+            "DROP_COUNT +%u, largest fill %u",
             static_cast<unsigned long long>(read), static_cast<unsigned long long>(pairs),
-            static_cast<unsigned long long>(missing), gaps.size(), drops, max_fill);
+            static_cast<unsigned long long>(compared), static_cast<unsigned long long>(missing), gaps.size(), drops,
+            max_fill);
   }
 
   bool seen_seq(uint32_t seq) const { return seqs.count(seq) != 0; }
@@ -184,6 +189,11 @@ class PairRing {
   uint32_t dropped = 0;
   // Every dump record carries SHAPE, so drops come in pairs
   bool pairs_only = true;
+  // Each record against the model's record of the same sequence number. A
+  // test with dumps dropped at the queue turns it off, because the model
+  // does not know which dumps the queue drops.
+  bool compare_model = true;
+  uint64_t compared = 0;
   // First missing sequence number and its run length
   std::vector<std::pair<uint32_t, uint32_t>> gaps;
   std::vector<Entry> dumps;
@@ -192,6 +202,38 @@ class PairRing {
   std::vector<uint32_t> order;
 
  private:
+  void compare(const uint8_t *bytes) {
+    auto &queue = h_.model.dump_records;
+    const uint32_t seq = le32(bytes + 4);
+    while (!queue.empty() && (!queue.front().ring_enabled || le32(queue.front().bytes + 4) < seq)) {
+      queue.pop_front();
+    }
+    if (queue.empty() || le32(queue.front().bytes + 4) != seq) {
+      h_.fail("record seq %u channel %u has no model record", seq, bytes[1] & 0x7F);
+      return;
+    }
+    const uint8_t *want = queue.front().bytes;
+    int first = -1;
+    for (int n = 0; n < 64 && first < 0; ++n) {
+      if (bytes[n] != want[n]) first = n;
+    }
+    if (first >= 0 && ++mismatches_ <= 20) {
+      h_.fail("record seq %u TYPE 0x%02x channel %u differs from the model first at byte %d", seq, bytes[0],
+              bytes[1] & 0x7F, first);
+      for (const uint8_t *row : {bytes, want}) {
+        std::string text;
+        char part[4];
+        for (int n = 0; n < 64; ++n) {
+          std::snprintf(part, sizeof part, "%02x", row[n]);
+          text += part;
+        }
+        std::printf("  %s %s\n", row == bytes ? "got  " : "model", text.c_str());
+      }
+    }
+    ++compared;
+    queue.pop_front();
+  }
+
   void take(const Entry &entry) {
     ++read;
     seqs.insert(entry.seq);
@@ -239,16 +281,13 @@ class PairRing {
   int size_log2_;
   uint32_t next_seq_ = 0;
   bool awaiting_ = false;
+  int mismatches_ = 0;
   Entry pending_;
 };
 
-// ST_SHAPE is written after the rest of the image is staged, so that the
-// staging of other fields cannot leave it behind
-void start_with_taps(Harness &h, int channel, const Image &image) {
-  h.stage(image);
-  poke(h, CSL_REG_ST_SHAPE, kTapsOn);
-  const int result = h.command(channel, OP_START);
-  h.check(result == RESULT_ACCEPTED, "start of channel %d with taps on gave result %d", channel, result);
+void start_with_taps(Harness &h, int channel, Image image) {
+  image.shape = kTapsOn;
+  start_channel(h, channel, image);
 }
 
 // Channels on the 816-chip code at the bound, taps on. The first epochs are
@@ -514,6 +553,7 @@ CSL_TEST(shape_queue_drop, 1400000) {
   setup.meas_ring = false;
   bring_up(h, setup);
   PairRing ring(h, 12);
+  ring.compare_model = false;
   h.set_input(false);
   h.run(300);
   ring.open();
