@@ -397,7 +397,9 @@ in ``make test-long`` (see `Not run in CI`_).
        ``DROP_COUNT`` are even, every dump record carries ``SHAPE`` at an
        even ``SEQ``, the record after it is its shape record (``TYPE`` 0x03,
        ``SEQ`` one more, the same channel, generation and setup version), and
-       ``WR_PTR`` is even at every read
+       ``WR_PTR`` is even at every read. Here and in the other shape ring
+       tests except ``shape_queue_drop``, every record read is also compared
+       byte for byte with the model's record of the same sequence number
    * - ``shape_bus_error``
      - SLVERR on the twelfth dump burst, then DECERR on the twelfth shape
        burst, with responses 3,000 cycles after the last W beat. Each time

@@ -170,6 +170,7 @@ class PairRing {
     h_.check(drops == seq - read, "DROP_COUNT rose by %u, but SEQ is %u with %llu records read", drops, seq,
              static_cast<unsigned long long>(read));
     if (pairs_only) h_.check((drops & 1) == 0, "DROP_COUNT rose by %u, an odd count of records", drops);
+    h_.check((peek(h_, reg::ERR_STATUS) & kErrShapePair) == 0, "SHAPE_PAIR set");
     dropped = drops;
     h_.note("dump ring: %llu records read (%llu pairs, %llu compared with the model), %llu missing in %zu gaps, "
             "DROP_COUNT +%u, largest fill %u",
@@ -377,7 +378,6 @@ CSL_TEST(shape_ring_full, 900000) {
   ring.account();
   h.check(ring.dropped > 0, "no record dropped");
   h.check(ring.max_fill == ring.size(), "ring never seen full (largest fill %u)", ring.max_fill);
-  h.check((peek(h, reg::ERR_STATUS) & kErrShapePair) == 0, "SHAPE_PAIR set");
 }
 
 // SLVERR on the dump burst of a pair, then DECERR on the shape burst of another
@@ -459,7 +459,6 @@ CSL_TEST(shape_bus_error, 1000000) {
   settle(h, ring);
   ring.account();
   h.check(ring.dropped >= 4, "DROP_COUNT rose by %u over two failed pairs", ring.dropped);
-  h.check((peek(h, reg::ERR_STATUS) & kErrShapePair) == 0, "SHAPE_PAIR set");
 }
 
 // WATERMARK that the dump record of a pair would reach alone. The shape burst
