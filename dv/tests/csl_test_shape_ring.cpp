@@ -595,11 +595,14 @@ CSL_TEST(shape_queue_drop, 1400000) {
   for (auto &[channel, list] : by_channel) {
     std::sort(list.begin(), list.end(), [](const Entry *a, const Entry *b) { return a->boundary < b->boundary; });
     for (size_t n = 0; n < list.size(); ++n) {
-      const uint64_t step = n == 0 ? 0 : list[n]->boundary - list[n - 1]->boundary;
-      const uint64_t missing = n == 0 ? 0 : step / kBoundSamples - 1;
-      h.check(n == 0 || step % kBoundSamples == 0, "channel %d: boundaries %llu and %llu", channel,
-              static_cast<unsigned long long>(list[n - 1]->boundary),
-              static_cast<unsigned long long>(list[n]->boundary));
+      uint64_t missing = 0;
+      if (n > 0) {
+        const uint64_t step = list[n]->boundary - list[n - 1]->boundary;
+        h.check(step > 0 && step % kBoundSamples == 0, "channel %d: boundaries %llu and %llu", channel,
+                static_cast<unsigned long long>(list[n - 1]->boundary),
+                static_cast<unsigned long long>(list[n]->boundary));
+        if (step >= kBoundSamples) missing = step / kBoundSamples - 1;
+      }
       if (missing > 0) first_lost = std::min(first_lost, {list[n - 1]->boundary + kBoundSamples, channel});
       lost += missing;
       const bool gap = (list[n]->flags & 0x80) != 0;
