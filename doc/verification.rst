@@ -21,8 +21,9 @@ with coverage counters for ``make coverage``, which CI runs. It holds:
 * an AXI4-Lite master driver that records, for every access, the cycle in
   which it takes effect and converts it to a model position (samples
   accepted, the latest sweep started and the slots of it already read);
-* an AXI4 slave memory with random and long backpressure on AW, W and B, a
-  chosen response latency, and SLVERR or DECERR on chosen bursts;
+* an AXI4 slave memory with random and long backpressure on AW, W and B, or
+  a fixed wait on every AW and W beat, a chosen response latency, and SLVERR
+  or DECERR on chosen bursts;
 * ring readers that follow the pointer rules, move ``RD_PTR`` and compare
   every record byte for byte with the model's record of the same sequence
   number, allowing gaps only as counted by ``DROP_COUNT``;
@@ -437,7 +438,7 @@ in ``make test-long`` (see `Not run in CI`_).
        ``shape_bound_sustained`` (6 ms) they close 400 samples apart. No
        record of either ring may be dropped, no strobe refused and no pair
        split, and in the burst runs the records waiting for the bus must
-       pass 96 once a millisecond. ``shape_bound_past`` runs the burst with
+       pass 96 in every millisecond but one. ``shape_bound_past`` runs the burst with
        responses after 21,000 cycles and must show drops of whole pairs,
        counted in ``DROP_COUNT``
    * - ``use_data_refused``
