@@ -78,9 +78,10 @@ Targets missed or not measured
 Failing tests
 -------------
 
-No test of ``make coverage`` or ``make test`` is known to fail. In ``make
-test-long``, ``unit/acq +targets +trials=20`` fails on its missed target
-(above) and is listed in ``dv/tests/known_failures.txt``.
+In ``make test``, ``shape_queue_drop`` fails because no dump is dropped at
+the dump queue (see Verification below). In ``make test-long``, ``unit/acq
++targets +trials=20`` fails on its missed target (above). Both are listed in
+``dv/tests/known_failures.txt``.
 
 Weaknesses
 ----------
@@ -440,13 +441,17 @@ Verification
   same dumps in both runs, which the tests check by the drop count. The
   model's own self-tests of the NCO and epoch rules on short codes switch its
   dump rate check off.
-* ``shape_queue_drop`` may be unable to drop a dump. The commands admit at
-  most one dump and one apply marker a channel in each 2,176-sample
-  interval, and at the loop unit's measured pace of about 110 cycles an
-  entry those 192 entries take 21,120 of the interval's 21,760 cycles, so
-  the queue may never hold 96 dumps. The test then fails by its own rule,
-  and no other test shows a flagged dump dropped at the queue. It has not
-  yet run on a design with the shape taps.
+* ``shape_queue_drop`` cannot drop a dump, so the rule that a flagged dump
+  dropped at the dump queue takes its shape record and no sequence number is
+  not shown at the top level. A dump waits behind at most 95 dumps, one from
+  each other channel, and at most 96 markers, which the reservations cap. At
+  the loop unit's measured pace of about 110 cycles an entry those 191
+  entries clear in 21,010 cycles, within the 21,760 cycles of the shortest
+  interval, so no dump ever finds 96 waiting. A drop needs more than 113
+  cycles an entry, which no command sets. On the RTL of main without the
+  shape taps, the test's stimulus (96 channels closing in one block at the
+  rate bound, 96 commits at every interval) gave 1,152 dumps and a
+  ``QUEUE_DROP_COUNT`` of 0.
 * The signal generator quantizes mid-tread by default, with a level at
   zero, which keeps the stimulus of the tests written for it. ``unit/acqmodel``
   uses it, so the model's 159 of 200 located trials are for mid-tread input.
