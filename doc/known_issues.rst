@@ -83,6 +83,23 @@ the dump queue (see Verification below). In ``make test-long``, ``unit/acq
 +targets +trials=20`` fails on its missed target (above). Both are listed in
 ``dv/tests/known_failures.txt``.
 
+The shape tap tests ``shape_corners``, ``shape_tap_match``, ``shape_codes``,
+``shape_epoch_split``, ``shape_preshift``, ``shape_commit``,
+``shape_lifecycle``, ``shape_96``, ``shape_handover`` and (long)
+``shape_20ms`` fail on the RTL of main, which does not contain the taps yet.
+There ``VERSION`` reads 1.0, ``ST_SHAPE`` and ``HO_SHAPE`` answer SLVERR, a
+start with an illegal tap setup is accepted, and no dump carries ``SHAPE``,
+while the model expects the interface of version 1.1. The record checks of
+each test also run on the model's own records, and those pass. The tests
+are listed in ``dv/tests/known_failures.txt`` until the RTL is merged.
+
+The dump ring tests of the shape taps, ``shape_ring_full``,
+``shape_bus_error``, ``shape_watermark``, ``shape_bound`` and (long)
+``shape_bound_burst``, ``shape_bound_sustained`` and ``shape_bound_past``,
+fail on the same RTL for the same reason. They read the dump ring
+themselves and need every dump record to carry ``SHAPE`` and to be followed
+by its shape record. They are listed until the RTL is merged as well.
+
 Weaknesses
 ----------
 
