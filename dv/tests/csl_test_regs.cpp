@@ -21,8 +21,8 @@ struct RegInfo {
 std::vector<RegInfo> register_table(const csl::Units &units) {
   std::vector<RegInfo> t = {
       {reg::ID, "ID", RO, 0x43534C42, true},
-      {reg::VERSION, "VERSION", RO, 0x00010000, true},
-      {reg::CONFIG, "CONFIG", RO, 0x00000660, true},
+      {reg::VERSION, "VERSION", RO, units.shape ? 0x00010100u : 0x00010000u, true},
+      {reg::CONFIG, "CONFIG", RO, units.shape ? 0x00008660u : 0x00000660u, true},
       {reg::CONTROL, "CONTROL", RW, 0, false},
       {reg::TIME_LO, "TIME_LO", RO, 0, false},
       {reg::TIME_HI, "TIME_HI", RO, 0, false},
@@ -102,6 +102,7 @@ std::vector<RegInfo> register_table(const csl::Units &units) {
       t.push_back({static_cast<uint16_t>(reg::ST_LOOP + 4 * w), "ST_LOOP", RW, 0, true});
     }
     t.push_back({reg::ST_SYNC, "ST_SYNC", RW, 0, true});
+    if (units.shape) t.push_back({reg::ST_SHAPE, "ST_SHAPE", RW, 0, true});
     for (int c = 0; c < kChannels; ++c) {
       t.push_back({static_cast<uint16_t>(reg::CH_LOOP + 4 * c), "CH_LOOP", RO, 0, true});
     }
