@@ -12,6 +12,7 @@ from pathlib import Path
 PHYSICAL_CELL_RE = re.compile(r"^\s*(FILLER\w*|DECAP\w*|TAPCELL\w*)\s+\S+\s*\([^;]*\);\s*$",
                               re.MULTILINE)
 FINDING_KINDS_DONT_CARE = {"x", "undriven", "full_case", "parallel_case"}
+MACRO_INSTANCE_RE = re.compile(r"^\s*(fake\w+)\s+\\(\S+)\s+\(", re.MULTILINE)
 CELL_LIBS = ["AO", "INVBUF", "OA", "SIMPLE"]
 
 
@@ -36,6 +37,55 @@ def libraries(flow):
     return [str(lib) for lib in libs]
 
 
+def ref_instance(text, name):
+    """The span of one macro instance of the reference and its read data net."""
+    match = re.search(r"\n  fake\w+ \\" + re.escape(name) + r"\s+\((.*?)\n  \);", text, re.S)
+    if not match:
+        raise SystemExit(f"macro {name} not found in the reference")
+    data = re.search(r"\.(rdata_out|rd_out)\(([^)]*)\)", match.group(1))
+    if not data:
+        raise SystemExit(f"macro {name} has no read data pin in the reference")
+    return match.span(), data.group(2).strip()
+
+
+def add_ports(text, ports):
+    """Adds input ports, given as (name, width), to the one module of a netlist."""
+    header_end = text.index(");")
+    text = text[:header_end] + "".join(f", {name}" for name, _ in ports) + text[header_end:]
+    body = text.index(";", header_end) + 1
+    declarations = "".join(f"\n  input [{width - 1}:0] {name};" for name, width in ports)
+    return text[:body] + declarations + text[body:]
+
+
+def free_unpaired_macros(inputs, routed_text):
+    """Macros that synthesis dropped because nothing reads them.
+
+    The reference keeps every macro, so one that the netlist lacks has no
+    partner and the check cannot answer. We cut such a macro out of the
+    reference and give its read data to a new input, which the netlist also
+    gets and never reads. A pass then holds for every value the macro could
+    return, so the routed netlist still matches the RTL."""
+    ref_path = inputs / "ref.v"
+    text = ref_path.read_text()
+    in_ref = {name for _, name in MACRO_INSTANCE_RE.findall(text)}
+    in_net = {name for _, name in MACRO_INSTANCE_RE.findall(routed_text)}
+    missing = sorted(in_ref - in_net)
+    if not missing:
+        return [], routed_text
+    cuts = []
+    for index, name in enumerate(missing):
+        span, net = ref_instance(text, name)
+        width = re.search(r"\n\s*wire \[(\d+):0\] " + re.escape(net) + r";", text)
+        if not width:
+            raise SystemExit(f"the read data of macro {name} has no declared width")
+        cuts.append((span, net, f"dead_macro_data_{index}", int(width.group(1)) + 1))
+    for span, net, port, _ in sorted(cuts, key=lambda cut: -cut[0][0]):
+        text = text[:span[0]] + f"\n  assign {net} = {port};" + text[span[1]:]
+    ports = [(port, width) for _, _, port, width in cuts]
+    ref_path.write_text(add_ports(text, ports))
+    return missing, add_ports(routed_text, ports)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
@@ -45,6 +95,8 @@ def main():
     parser.add_argument("--budget", type=int, default=1800)
     parser.add_argument("--threads", type=int, default=4)
     parser.add_argument("--parameters", default="", help="NAME=VALUE settings of the unit")
+    parser.add_argument("--control-rule-off", action="store_true",
+                        help="leave out the check for pulses on clocks and clears")
     args = parser.parse_args()
 
     unit_dir = args.dir.resolve()
@@ -86,6 +138,9 @@ def main():
         result_file.write_text(f"result error\nreason reference failed with exit code {status}\n")
         return
 
+    dead_macros, text = free_unpaired_macros(inputs, text)
+    (inputs / "net.v").write_text(text)
+
     kinds = set()
     findings = inputs / "findings.txt"
     if findings.is_file():
@@ -109,9 +164,12 @@ def main():
         "clock: ['clk']",
         "hints: ['in/stages']",
         f"budget_wall_s: {args.budget}",
+        f"threads: {args.threads}",
         "report_json: 'report.json'",
         "log_file: 'eqcheck.log'",
     ]
+    if args.control_rule_off:
+        job.append("control_rule: off")
     (work / "job.yaml").write_text("\n".join(job) + "\n")
 
     with open(work / "run.log", "w") as log:
@@ -121,7 +179,9 @@ def main():
     outcome = {0: "proved", 1: "not equivalent", 2: "no answer"}.get(status, "refused or failed")
     result_file.write_text(
         f"result {outcome}\nexit {status}\nseconds {seconds:.0f}\n"
-        f"physical cells removed {removed}\nfindings {' '.join(sorted(kinds)) or 'none'}\n")
+        f"physical cells removed {removed}\nfindings {' '.join(sorted(kinds)) or 'none'}\n"
+        f"control rule {'off' if args.control_rule_off else 'on'}\n"
+        f"macros absent from the netlist, read data left free {len(dead_macros)}{(': ' + ' '.join(dead_macros)) if dead_macros else ''}\n")
 
 
 if __name__ == "__main__":

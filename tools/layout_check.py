@@ -112,6 +112,8 @@ def check_unit(unit, unit_dir):
     if "result" not in equiv:
         raise Missing("equiv.txt has no result")
     row["equivalence"] = equiv["result"]
+    if equiv.get("control") == "rule off" and equiv["result"] == "proved":
+        row["equivalence"] = "proved without the control rule"
     row["equiv_s"] = equiv.get("seconds", "-")
 
     flow_time = re.search(r"flow seconds ([\d.]+)", read(unit_dir / "flow_time.txt"))
@@ -132,7 +134,7 @@ def check_unit(unit, unit_dir):
         for check in ("setup", "hold"):
             if row[f"{check}_{corner}"] < 0:
                 problems.append(f"negative {check} slack at {corner}")
-    if row["equivalence"] != "proved":
+    if not row["equivalence"].startswith("proved"):
         problems.append(f"equivalence {row['equivalence']}")
     return row, problems
 
