@@ -581,3 +581,130 @@ sample of a block, and a mass start of 96 channels for one block.
      - low
      - Refused ``BAD_FIELD`` when the followed code has no secondary code
      - ``use_data_refused``, ``unit/track`` (field rules)
+
+Shape taps
+----------
+
+The shape taps changed the correlator stage, the context word, the dump path
+and the ring, so the plan went to review before its specification was
+written (rows DR-14 to DR-18), and the specification went to a second
+reviewer who had only the requirements, the plan and the changed sections
+(rows R6-1 to R6-9). That reviewer also checked, and found to hold, the
+window of chips -2 to +8 at the highest code rate, the 105 places of the
+shape FIFO against the plan's holding points, the context word's 1,262 bits
+on five macros, the pair rules under quiesce and re-enable, and the
+no-loss bound with an event model of eight outstanding bursts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - One more correlator stage makes the slot latency 32, so channel ``c``
+       is written back in the cycle in which channel ``c + 32`` of the same
+       bank is read
+     - high
+     - The latency stays odd. The taps were built inside the existing
+       stages and it is still 31
+     - ``shape_96`` (every context compared through its dumps), the
+       assertion of one user of each bank a cycle in ``csl_ctx_store_chk``
+   * - DR-15
+     - 96 channels at 1 ms with taps on and a strobe every millisecond give
+       288 records in 384,000 cycles, more than eight outstanding bursts
+       write at the old 12,000-cycle bound, and a block of flagged dumps
+       overflows a 96-record FIFO
+     - high
+     - 192 records of storage, and a no-loss bound of 10,400 cycles for the
+       sustained and the burst case
+     - ``shape_bound``, ``shape_bound_burst``, ``shape_bound_sustained``,
+       ``shape_bound_past`` (``make test-long``), ``shape_ring_full``,
+       ``unit/host``
+   * - DR-16
+     - The shape record does not fit 64 bytes with ``BOUNDARY``
+     - medium
+     - No ``BOUNDARY`` in the shape record. ``SEQ`` pairs it with the dump
+       record before it
+     - Every shape test compares each shape record field by field with the
+       model (``shape_corners`` to ``shape_handover``)
+   * - DR-17
+     - A bus error on the shape burst after the dump burst returned OKAY
+       leaves a flagged dump without its shape record, and the watermark
+       can count half a pair
+     - medium
+     - The write pointer moves past a pair only when both bursts are OKAY.
+       An error on either freezes the ring at the dump record and counts
+       both as dropped
+     - ``shape_bus_error``, ``shape_watermark``, ``unit/host``, the
+       ``ring_writer`` proof
+   * - DR-18
+     - A unit that releases a shape entry for a dump it consumed pops an
+       earlier flagged dump's entry, and the pairs cross
+     - medium
+     - No unit between the queue and the builder consumes a dump, and only
+       the builder pops the shape FIFO
+     - The ``shape_pair`` proof, ``csl_shape_fifo_chk``, ``unit/track``
+   * - R6-1
+     - A handover start had no tap setup of its own, so whether its dumps
+       carry ``SHAPE`` was not defined
+     - high
+     - ``HO_SHAPE`` in the handover template, checked like ``ST_SHAPE``
+     - ``shape_handover``, ``unit/acq``
+   * - R6-2
+     - ``FIRST`` is 8 bits in the register but was 7 bits when stored, so
+       -96 cut to 7 bits became +32 and passed the check
+     - medium
+     - ``FIRST`` is stored as the whole 8-bit field and checked as such
+     - ``shape_corners``, ``unit/track`` (-128, -112 and +80)
+   * - R6-3
+     - With eight taps within +/-48, ``FIRST`` = +48 and every ``STEP``
+       from 14 to 32 can never run, so those corners can only be refusals
+     - medium
+     - None in the design. The specification says so, and the corners are
+       tested as refusals beside the accepted ones at -48, -43 with step 13
+       and step 1
+     - ``shape_corners``, ``unit/track``
+   * - R6-4
+     - ``PARTIAL`` was defined both as a changed tap setup and as a commit
+       naming ``ST_SHAPE``, which differ for a commit of the same values
+     - medium
+     - One rule: a commit naming ``ST_SHAPE`` applied during the interval,
+       whatever it wrote
+     - ``shape_commit``, ``unit/corr``
+   * - R6-5
+     - Stale figures: the context word's growth, the setup word's width,
+       the AXI budget without the W-beat skew of up to 896 cycles
+     - low
+     - Corrected to 393 bits, 641 bits and 36 x 10,550 + 896 = 380,696
+       cycles
+     - none
+   * - R6-6
+     - The 105 places of the shape FIFO named no holding point for a dump
+       between the queue and the loop unit
+     - low
+     - Checked against the RTL: the queue's 96 dump places, the dump side's
+       eight-entry buffer and the loop unit's one entry, with the builder
+       popping in the arrival cycle
+     - ``csl_shape_fifo_chk`` (never above 105), ``unit/track``
+   * - R6-7
+     - An enable of the ring between the two records of a pair could number
+       them in different enables
+     - low
+     - The pair is decided once, when its dump reaches the ring
+     - ``unit/host`` (quiesce with a pair split on the bus)
+   * - R6-8
+     - A ``SHAPE_PAIR`` drop did not say what it counts, and with one channel
+       running taps a lost entry would pass the channel and generation check
+     - low
+     - It counts 2 and sets ``DUMP_DROP``, and the entry carries the low 16
+       bits of its boundary, which the builder checks too
+     - ``unit/host`` (each kind of mismatch)
+   * - R6-9
+     - The even-latency example named channel ``c + 32`` for any latency
+     - low
+     - Written for a latency ``L``
+     - none

@@ -1625,7 +1625,7 @@ int main(int argc, char **argv) {
     if (arg.rfind("+budget_bins=", 0) == 0) options.budget_bins = std::stoi(arg.substr(13));
     if (arg == "+targets") options.only_targets = true;
   }
-  if (setup_bits() != 898) {
+  if (setup_bits() != 913) {
     std::printf("FAIL the setup field table has %d bits\n", setup_bits());
     return 1;
   }

@@ -129,7 +129,9 @@ void register_file() {
   check_eq("JOB_SEARCH reset", data, acq::kSearchReset);
   model.read(acq::kHoCorr, data);
   check_eq("HO_CORR reset", data, acq::kHoCorrReset);
-  check(model.read(0xCC, data), "0x08CC answers an error");
+  check(!model.write(acq::kHoShape, 0xFFFFFFFFu), "HO_SHAPE takes a write");
+  model.read(acq::kHoShape, data);
+  check_eq("HO_SHAPE reads back its fields", data, 0x003FFF01u);
   check(model.write(acq::kResStatus, 1), "a write to RES_STATUS answers an error");
   model.write(acq::kGenCtrl, 0xFFFFFFFFu);
   model.read(acq::kGenCtrl, data);
