@@ -860,7 +860,7 @@ CSL_TEST(shape_20ms, 9500000) {
     image.interval = interval_word(1, ALIGN_CODE, 0);
     set_position(image, static_cast<uint64_t>(image.code_len - (channel < 7 ? 200 : 20) * channel) << 32);
     image.start_block = start;
-    image.shape = shape_word(true, -48 + 3 * channel, 11);
+    image.shape = shape_word(true, -48 + 3 * channel, 10);
     start_channel(h, channel, image);
   }
   h.set_input(true);
@@ -873,7 +873,7 @@ CSL_TEST(shape_20ms, 9500000) {
   judge(h, [&] {
     for (int channel = 0; channel < 9; ++channel) {
       const csl::ShapeSetup shape = csl::ShapeSetup::decode(channel < 5 ? cases[channel].shape
-                                                                        : shape_word(true, -48 + 3 * channel, 11));
+                                                                        : shape_word(true, -48 + 3 * channel, 10));
       expect_taps(h, channel, shape.first, shape.step, 1);
     }
     const auto clipped = pairs_of(h, 4);
