@@ -61,7 +61,9 @@ CSL_TEST(plumb_staging, 1600000) {
     h.read(reg::ST_SYNC);
   }
   h.write(reg::ST_MASK, 0xFFFFFFFF);
-  h.check(h.read(reg::ST_MASK) == 0x3FFF, "ST_MASK does not hold bits 13:0");
+  const uint32_t mask_bits = h.model.units.shape ? 0x7FFFu : 0x3FFFu;
+  h.check(h.read(reg::ST_MASK) == mask_bits, "ST_MASK does not hold its %d field bits",
+          h.model.units.shape ? 15 : 14);
 
   Composite signal(h.options.seed, 1.0);
   Component sat = fast_signal(h, 14);
