@@ -10,7 +10,7 @@ namespace csl {
 constexpr int kLoopChannels = 96;
 constexpr int kLoopCorrelators = 6;
 constexpr int kLoopWords = 8;
-constexpr int kLoopFields = 14;
+constexpr int kLoopFields = 15;
 constexpr int kLoopFieldFirst = 5;
 constexpr int kSyncField = 13;
 

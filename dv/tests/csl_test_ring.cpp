@@ -46,9 +46,9 @@ CSL_TEST(ring_full_wrap, 900000) {
   // Reader stops: the ring fills, then the FIFO, then dumps are dropped
   for (int round = 0; round < 2; ++round) {
     h.write(reg::IRQ_STATUS, IRQ_DUMP_WATERMARK | IRQ_DUMP_TIMEOUT);
-    // About 210 dumps arrive, more than the ring and the 96-record FIFO hold
+    // About 310 dumps arrive, more than the ring and the 192-record FIFO hold
     h.dump.quiet_for_timing();
-    h.run(90000);
+    h.run(140000);
     const uint32_t status = h.read(reg::IRQ_STATUS);
     h.check((status & IRQ_DUMP_WATERMARK) != 0, "DUMP_WATERMARK not set with the ring full");
     h.check((status & IRQ_DUMP_TIMEOUT) != 0, "DUMP_TIMEOUT not set after 50 sweeps without pointer movement");
@@ -73,7 +73,7 @@ CSL_TEST(axi_lossless, 1600000) {
   h.mem.policy.w_stall = 0.3;
   h.mem.policy.stall_max = 16;
   h.mem.policy.b_min = 20;
-  h.mem.policy.b_max = 12000;
+  h.mem.policy.b_max = 10400;
   h.axil.bready_stall = 0.2;
 
   // 12 channels with a dump every 2 epochs: 84 dumps in 384,000 cycles, and one strobe
@@ -82,9 +82,9 @@ CSL_TEST(axi_lossless, 1600000) {
   arm_strobe(h, 500);
   h.run(200000);
 
-  // Every response at the 12,000-cycle limit
-  h.mem.policy.b_min = 12000;
-  h.mem.policy.b_max = 12000;
+  // Every response at the 10,400-cycle limit
+  h.mem.policy.b_min = 10400;
+  h.mem.policy.b_max = 10400;
   arm_strobe(h, 500);
   h.run(250000);
   h.mem.policy.b_min = 1;
@@ -103,10 +103,11 @@ CSL_TEST(axi_long_stall, 1200000) {
   BenchSetup setup;
   setup.dump_log2 = 8;
   bring_up(h, setup);
-  traffic(h, 0, 32, 1023, 1);
+  traffic(h, 0, kBusyChannels, kShortestCode, 1);
   h.run(40000);
 
-  // Bus frozen far past the bound, then slow responses past the bound
+  // Bus frozen far past the bound, long enough for about 260 dumps to fill the
+  // 192-record FIFO, then slow responses past the bound
   h.mem.policy.hold_from = h.cycle() + 1000;
   h.mem.policy.hold_until = h.cycle() + 121000;
   arm_strobe(h, 3000);

@@ -57,6 +57,9 @@ std::vector<std::pair<std::string, std::vector<uint32_t>>> expected_setup(const 
   std::vector<std::pair<std::string, std::vector<uint32_t>>> fields;
   const AcqJob &job = start.job;
   const csl::AcqTemplate &t = start.templ;
+  fields.push_back({"shape.enable", {t.shape & 1}});
+  fields.push_back({"shape.first", {(t.shape >> 8) & 0xFF}});
+  fields.push_back({"shape.step", {(t.shape >> 16) & 0x3F}});
   for (int g = 1; g >= 0; --g) {
     const csl::AcqLfsr &lfsr = job.lfsr[g];
     const std::string prefix = "lfsr" + std::to_string(g) + ".";
@@ -770,16 +773,16 @@ void register_checks(Bench &bench) {
       acq::kCodeLen, acq::kRate, acq::kFreq, acq::kFreqStep, acq::kSearch, acq::kSnap,
       acq::kDetect, acq::kHandover, acq::kHoFreq, acq::kHoFreqStep, acq::kHoSecCtrl,
       acq::kHoCorr, acq::kHoInterval, acq::kHoSync, 0x70, 0x74, 0x78, 0x7C, 0x80, 0x84, 0x88,
-      0x8C, 0x90, 0x94, 0x98, 0x9C, 0xA0, 0xA4, 0xA8, 0xAC};
+      0x8C, 0x90, 0x94, 0x98, 0x9C, 0xA0, 0xA4, 0xA8, 0xAC, acq::kHoShape};
   for (uint16_t offset : staging) {
     bench.write(offset, random());
     bench.read(offset);
   }
   for (uint16_t offset : staging) bench.read(offset);
 
-  // Writes to read-only registers and an unlisted offset
+  // Writes to read-only registers
   for (uint16_t offset : {acq::kStatus, acq::kResStatus, acq::kResFloorLo, acq::kResPeakCell,
-                          acq::kResHoFrac, uint16_t(0xCC)}) {
+                          acq::kResHoFrac}) {
     bench.write(offset, 0xFFFFFFFFu);
     bench.read(offset);
   }
@@ -813,6 +816,7 @@ void handover_cases(Bench &bench) {
   bench.write(acq::kHoCorr, 0x0000100C);
   bench.write(acq::kHoInterval, 0x00011001);
   bench.write(acq::kHoSync, 0x0000BEEF);
+  bench.write(acq::kHoShape, 0x0006EB01);
   for (int w = 0; w < 8; ++w) bench.write(uint16_t(acq::kHoLoop + 4 * w), 0x01010101u * w + 3);
 
   AcqJob job = acqenv::ca_job(prn, acqenv::kCaChipRate * doppler / acqenv::kL1, 1000.0, 500.0,

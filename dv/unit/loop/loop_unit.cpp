@@ -46,16 +46,17 @@ Bits pack_dump(const csl::DumpEntry &e, bool gap) {
     b.set(kDumpLow + 102 + 48 * c + 24, 24, uint32_t(e.sums[size_t(c)].i));
   }
   b.set(kDumpLow + 390, 64, e.boundary);
-  b.set(kDumpLow + 454, 1, gap);
-  b.set(kDumpLow + 455, 1, e.freq_committed);
-  b.set(kDumpLow + 456, 1, e.saturated);
-  b.set(kDumpLow + 457, 1, e.first);
-  b.set(kDumpLow + 458, 1, e.last);
-  b.set(kDumpLow + 459, 1, e.setup_version);
-  b.set(kDumpLow + 460, 2, e.generation);
-  b.set(kDumpLow + 462, 7, e.channel);
-  b.set(kDumpLow + 469, 1, e.apply_marker);
-  b.set(kDumpLow + 470, 1, e.start_marker);
+  b.set(kDumpLow + 454, 1, 0);
+  b.set(kDumpLow + 455, 1, gap);
+  b.set(kDumpLow + 456, 1, e.freq_committed);
+  b.set(kDumpLow + 457, 1, e.saturated);
+  b.set(kDumpLow + 458, 1, e.first);
+  b.set(kDumpLow + 459, 1, e.last);
+  b.set(kDumpLow + 460, 1, e.setup_version);
+  b.set(kDumpLow + 461, 2, e.generation);
+  b.set(kDumpLow + 463, 7, e.channel);
+  b.set(kDumpLow + 470, 1, e.apply_marker);
+  b.set(kDumpLow + 471, 1, e.start_marker);
   return b;
 }
 
@@ -72,15 +73,15 @@ csl::DumpEntry unpack_dump(const Bits &b) {
     e.sums[size_t(c)].i = sext24(b.get(kDumpLow + 102 + 48 * c + 24, 24));
   }
   e.boundary = b.get(kDumpLow + 390, 64);
-  e.freq_committed = b.get(kDumpLow + 455, 1);
-  e.saturated = b.get(kDumpLow + 456, 1);
-  e.first = b.get(kDumpLow + 457, 1);
-  e.last = b.get(kDumpLow + 458, 1);
-  e.setup_version = b.get(kDumpLow + 459, 1);
-  e.generation = uint8_t(b.get(kDumpLow + 460, 2));
-  e.channel = uint8_t(b.get(kDumpLow + 462, 7));
-  e.apply_marker = b.get(kDumpLow + 469, 1);
-  e.start_marker = b.get(kDumpLow + 470, 1);
+  e.freq_committed = b.get(kDumpLow + 456, 1);
+  e.saturated = b.get(kDumpLow + 457, 1);
+  e.first = b.get(kDumpLow + 458, 1);
+  e.last = b.get(kDumpLow + 459, 1);
+  e.setup_version = b.get(kDumpLow + 460, 1);
+  e.generation = uint8_t(b.get(kDumpLow + 461, 2));
+  e.channel = uint8_t(b.get(kDumpLow + 463, 7));
+  e.apply_marker = b.get(kDumpLow + 470, 1);
+  e.start_marker = b.get(kDumpLow + 471, 1);
   return e;
 }
 

@@ -22,7 +22,7 @@ struct Bits {
 // csl_dump_t: the dump side's align, aligned, sec_code, sec_len and sec_index
 // take the 146 bits below one_bit
 constexpr int kDumpLow = 146;
-constexpr int kDumpBits = 617;
+constexpr int kDumpBits = 618;
 constexpr int kSyncBits = 13;
 constexpr int kResBits = 64;
 constexpr int kUpdateBits = 275;
