@@ -137,8 +137,9 @@ CSL_TEST(plumb_windows, 600000) {
     }
   }
 
-  // Reserved staging words after ST_SYNC
-  for (uint16_t addr : {uint16_t(0x02E4), uint16_t(0x02FC)}) {
+  // Reserved staging words after ST_SYNC, and after ST_SHAPE when the taps are built
+  const uint16_t first_reserved = h.model.units.shape ? uint16_t(0x02E8) : uint16_t(0x02E4);
+  for (uint16_t addr : {first_reserved, uint16_t(0x02FC)}) {
     int resp = -1;
     h.read(addr, &resp);
     h.check(resp == RESP_SLVERR, "reserved 0x%04x answered %d", addr, resp);
