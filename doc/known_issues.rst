@@ -7,33 +7,41 @@ failing test, or a weakness found by a test, a probe or by reasoning.
 Features not built or not run
 -----------------------------
 
-* ``csl_track`` and ``csl_baseband`` are not laid out whole, so the wiring
-  between their parts is in no routed layout. Every other module of the
-  design is laid out alone or inside a unit laid out whole (see the README).
-  Neither top can be reduced in size by a parameter without rewriting it,
-  because the channel count is a package constant used in about 250 places
-  and the NCO, code generator and correlator stages alone come to about
-  190,000 cells whatever the channel count. Two attempts at ``csl_track``
-  whole at full size (about 345,000 cells after layout) routed clean, met
-  hold at both corners and were proved equal to the RTL, but missed setup at
-  WC by 111.7 ps at best (-273.5 ps in the second attempt), on the RTL before
-  the sweep channel copies. The failing path runs from the command checks'
-  value register to the combinational output ``track_acq_cmd_result``. It
-  takes 1,247 ps, within the 1,823 ps that the port allows, but the clock of
-  a unit laid out alone reaches that register about 690 ps late, and the
-  output budget counts from an ideal clock at the port. ``csl_baseband``
-  whole was not attempted. Its own logic, the reset synchronizer, is laid
-  out alone.
+* The shape taps are built and pass their top-level tests, but their
+  closure is not done. ``make synth``, ``make gate`` and ``make pnr`` of the
+  changed parts (correlator stage, code generator stage, context store,
+  dump queue with the shape FIFO, and the host parts) have not been run on
+  the RTL with the taps, and neither has ``.ci/run`` held to two cores. The
+  README's figures of CI time, coverage, proofs, mutants, synthesis and
+  layout are those of the 1.0 release, except where they name the taps.
+* ``csl_track`` is not laid out whole on its own. Its parts are laid out
+  alone, and its wiring lies inside the layout of ``csl_baseband`` whole,
+  which ``make pnr`` runs on the RTL of the 1.0 release.
+* The equivalence check of ``csl_baseband`` whole runs without eqcheck's
+  control rule (``control_rule: off``), because the rule does not pair the
+  reset synchronizer's output flop, which drives every asynchronous clear
+  of the design. Functional equality is proved, but a pulse that the routed
+  netlist might put on the reset net is not checked. The reset synchronizer
+  laid out alone is proved with the rule.
+* In the full design, synthesis drops two of the dump side's ten buffer
+  register files, which hold the secondary code bits of each dump, because
+  nothing behind the dump side reads them. The RTL still stores those bits,
+  and ``csl_sync`` laid out alone keeps the two macros because its outputs
+  carry them. The equivalence check of the full design leaves the read data
+  of the two dropped macros free on both sides.
 * ``csl_acq`` and ``csl_acq_corr`` are laid out with 64 of their 512
   correlators (``HYPS``). At that size the control and feed still count
   passes of 512 hypotheses, so the reduced unit is not a working search and
   is never simulated. Its layout is proved equal to its own RTL at that size.
   ``csl_acq_power`` is also laid out alone at full size.
-* A unit laid out alone times hold at its ports against min delays counted
-  from the clock arrival at one of its own flops (+18 ps at the inputs,
-  -18 ps at the outputs). This holds in the chip only while a neighbour's
-  flop has the same clock insertion delay within the 18 ps allowed for skew,
-  which only a layout of the whole chip can show.
+* A unit laid out alone times its ports against delays counted from the
+  clock arrival at one of its own flops: the 30% budget for max delays, and
+  +18 ps at the inputs and -18 ps at the outputs for min delays. This holds
+  between units only while a neighbour's flop has the same clock insertion
+  delay within the 18 ps allowed for skew. The layout of ``csl_baseband``
+  whole times the paths between its units on one clock tree, where the
+  skew came to 84.8 ps at WC, but the block's own ports in the receiver
+  chip rest on the same assumption.
 * Layout has no DRC or LVS beyond the router's own check, because the
   platform has no sign-off deck for ASAP7, and the RAM and register-file
   cells are empty in the merged GDS. At the fast corner, hold does not cover
@@ -79,8 +87,9 @@ Failing tests
 -------------
 
 In ``make test``, ``shape_queue_drop`` fails because no dump is dropped at
-the dump queue (see Verification below). In ``make test-long``, ``unit/acq
-+targets +trials=20`` fails on its missed target (above). Both are listed in
+the dump queue (see Verification below), and ``unit/track`` covers that
+rule instead. In ``make test-long``, ``unit/acq +targets +trials=20`` fails
+on its missed target (above). Both are listed in
 ``dv/tests/known_failures.txt``.
 
 Weaknesses
@@ -360,6 +369,44 @@ Acquisition
   chip lose correlation at its sign changes.
 * The job queue keeps 16 jobs of about 560 bits in nine 64-word macros.
 
+Shape taps
+~~~~~~~~~~
+
+* The shape FIFO is a ``csl_fifo``, whose ``pop_valid`` drops for one cycle
+  after pops in two consecutive cycles while entries remain in its RAM. A
+  builder that took two flagged dumps in adjacent cycles would then find the
+  FIFO empty and drop a good pair with ``SHAPE_PAIR``. This cannot happen
+  today, because the loop unit hands on at most one entry every three
+  cycles. The ``shape_pair`` proof assumes that pace, and
+  ``csl_shape_fifo_chk`` flags a pop that breaks it in simulation.
+* The commit file's register file for the tap setup takes the input mode's
+  copy of the sweep channel register, which also drives the input mode's
+  file, so that copy drives one more macro's pins.
+* A tap at +48 reads chips of the next code epoch 1.5 chips ahead of the
+  prompt. If a secondary-code alignment restarted the secondary index at
+  that epoch after those window chips were finished, the tap's replica
+  could take the old secondary bit. No test places an alignment there, and
+  the case has not been worked through against ``doc/sync.rst``.
+* ``csl_writer_order_chk`` bounds each write response by the interface's
+  10,400 cycles, so the tests whose slave answers later (``axi_long_stall``
+  and the long ``shape_bound_past``) run without its progress check.
+* No top-level test has a ``GAP`` dump with the taps on, because no command
+  sequence makes the dump queue drop (see ``shape_queue_drop``). ``GAP``
+  with taps is checked in the model's self-tests and in ``unit/track``.
+* ``shape_codes`` shortens the L2C epoch to 2,046 chips so that it closes
+  inside a CI test. The full-length L2C code with taps runs only in the long
+  ``shape_20ms``, whose one run reported six errors of its own stimulus (two
+  channels with taps past +48 were refused, as the rule says). The stimulus
+  was corrected and the test has not been run again.
+* The multipath target was run once, with one noise draw per case. The
+  closest case is a 0.25 chip reflection at 180 degrees, whose fitted delay
+  is 0.018 chip off against the limit of 0.05. At 180 degrees the phase lock
+  flag was set in only 386 (0.25 chip) and 596 (0.5 chip) of the 600 fitted
+  intervals, because the reflection cancels part of the prompt.
+* ``PARTIAL`` is cleared when an interval opens. Whether a block with the
+  taps off also clears it cannot be seen in any record, so the model and the
+  RTL may differ there without a test noticing.
+
 Input conditioning
 ~~~~~~~~~~~~~~~~~~
 
@@ -448,10 +495,11 @@ Verification
   the loop unit's measured pace of about 110 cycles an entry those 191
   entries clear in 21,010 cycles, within the 21,760 cycles of the shortest
   interval, so no dump ever finds 96 waiting. A drop needs more than 113
-  cycles an entry, which no command sets. On the RTL of main without the
-  shape taps, the test's stimulus (96 channels closing in one block at the
-  rate bound, 96 commits at every interval) gave 1,152 dumps and a
-  ``QUEUE_DROP_COUNT`` of 0.
+  cycles an entry, which no command sets. The test's stimulus (96 channels
+  closing in one block at the rate bound, 96 commits at every interval)
+  gave 1,152 dumps and a ``QUEUE_DROP_COUNT`` of 0. ``unit/track`` drops 188
+  flagged dumps at the full queue and checks that none of them pushes a
+  shape entry.
 * The signal generator quantizes mid-tread by default, with a level at
   zero, which keeps the stimulus of the tests written for it. ``unit/acqmodel``
   uses it, so the model's 159 of 200 located trials are for mid-tread input.
