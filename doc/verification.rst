@@ -1373,6 +1373,16 @@ issue in the same way, which covers every record.
      - k-induction, depth 6
      - ``dump_queue/``
      - ``csl_dump_queue_chk``
+   * - ``shape_pair``
+     - ``csl_dump_queue`` with its shape FIFO, two places of each kind,
+       behind a chain that holds up to two entries in order and a builder
+       that pops the shape FIFO for each flagged dump it takes: every
+       flagged dump meets the entry pushed with it (channel, generation and
+       a serial number), no entry is pushed for a dropped dump or a marker,
+       and none is left behind or popped twice
+     - k-induction, depth 6
+     - ``dump_queue/``
+     - ``csl_shape_fifo_chk``
    * - ``update_file``
      - ``csl_update_file``, one free channel: one update and one alignment
        entry per channel, a later post replaces the earlier one, a post in
@@ -1428,6 +1438,10 @@ Each proof reads its unit whole except for the cuts below.
      - The SRAMs read free, and the four datapath sub-units are stand-ins
    * - ``commit_file``, ``update_file``
      - The register files keep only the tracked channel's word
+   * - ``shape_pair``
+     - Two places of each kind instead of 96, a shape FIFO of four entries,
+       a two-entry chain in place of the dump side and the loop unit, and a
+       builder that takes at most every other cycle
    * - ``dump_queue``
      - Two places of each kind instead of 96, and the slot pipeline is a
        three-stage delay that carries markers only
