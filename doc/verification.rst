@@ -121,7 +121,11 @@ written in the test from the specification.
        results, markers dropped, ring writer under backpressure and bus
        errors, interrupts including the unit events and handover refusals,
        register windows, ``CH_LOOP`` timing, a queue drop in each cycle
-       around a ``QUEUE_DROP`` clear
+       around a ``QUEUE_DROP`` clear. Shape pairs on a fast and a slow bus,
+       their admission, room, pointer, bus errors and quiesce, and a pair
+       whose dump burst is answered before its shape burst is loaded (a
+       measurement burst waits in the AW register) after a ring enable, the
+       end of a quiesce and an error clear
    * - ``unit/loopdisc``
      - Discriminator datapath: every field bit for bit against the integer
        definition and within 1 LSB of double precision over sign and ratio

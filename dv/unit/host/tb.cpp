@@ -2837,6 +2837,83 @@ void test_shape_quiesce() {
   fast_slave();
 }
 
+// A pair's dump burst answered before its shape is loaded, because a
+// measurement burst waits in the AW register, in the first pair after each
+// way the ring restarts
+void pair_behind_measurement() {
+  g_slave.aw_ready_chance = 0.0;
+  const long bursts = g_slave.bursts;
+  const long okay = g_ring[0].okay;
+  push_pair();
+  check(wait_for([] { return bool(g_dut->m_axi_awvalid); }, 100), "pair's dump burst loaded");
+  g_track.meas.push_back(random_meas(0, 0x0BADC0DEull, 7));
+  run(10);
+
+  // One AW handshake, the dump's, and the measurement loads behind it
+  g_slave.aw_ready_chance = 1.0;
+  check(wait_for([bursts] { return g_slave.bursts > bursts; }, 10), "dump AW taken");
+  g_slave.aw_ready_chance = 0.0;
+  run(40);
+  check_eq(g_slave.bursts, bursts + 1, "only the dump burst on the bus");
+  check(g_ring[0].pair_half, "dump answered OKAY");
+  check(g_dut->m_axi_awvalid && ring_of(g_dut->m_axi_awaddr) == 1,
+        "measurement burst holds the AW register");
+
+  g_slave.aw_ready_chance = 1.0;
+  settle();
+  check_eq(g_ring[0].okay, okay + 2, "both records of the pair written");
+  check_eq(ring_reg(0, kWrPtr), g_ring[0].wr_ptr, "WR_PTR past the pair");
+}
+
+void test_shape_dump_alone() {
+  g_test = "pair dump answered alone";
+  reset_dut();
+  fast_slave();
+  setup_ring(0, 0x0007600000ull, 7);
+  setup_ring(1, 0x0008600000ull, 7);
+  enable_ring(0);
+  enable_ring(1);
+
+  // Ring enable
+  pair_behind_measurement();
+  check_eq(ring_reg(0, kWrPtr), 2, "WR_PTR after the first pair");
+  check_eq(ring_reg(0, kDropCount), 0, "no drop after the enable");
+
+  // End of a quiesce with ENABLE written during it
+  g_slave.b_delay_min = 300;
+  g_slave.b_delay_max = 300;
+  g_track.dumps.push_back(random_dump());
+  run(40);
+  write_ok(kDumpRing + kRingCtrl, 0);
+  write_ok(kDumpRing + kRingCtrl, 1);
+  check_eq(ring_reg(0, kRingCtrl), 3, "enable pending behind BUSY");
+  settle();
+  check_eq(ring_reg(0, kRingCtrl), 1, "enabled after the quiesce");
+  g_ring[0].fresh();
+  g_slave.b_delay_min = 1;
+  g_slave.b_delay_max = 1;
+  pair_behind_measurement();
+  check_eq(ring_reg(0, kWrPtr), 2, "WR_PTR after the quiesce");
+  check_eq(ring_reg(0, kDropCount), 0, "no drop after the quiesce");
+
+  // Clear of a bus error
+  const long failing = g_slave.bursts;
+  g_slave.error_plan = [failing](long burst) { return burst == failing ? kSlverr : kOkay; };
+  g_track.dumps.push_back(random_dump());
+  settle();
+  check(g_ring[0].error, "error seen");
+  g_slave.error_plan = nullptr;
+  write_ok(kDumpRing + kRingCtrl, 1);
+  run(5);
+  check_eq(ring_reg(0, kRingCtrl), 1, "ERROR cleared");
+  g_ring[0].error = false;
+  pair_behind_measurement();
+  check_eq(ring_reg(0, kWrPtr), 4, "WR_PTR after the error clear");
+  check_eq(ring_reg(0, kDropCount), 1, "only the failed dump dropped");
+  check_eq(read_ok(kMeasRing + kDropCount), 0, "no measurement drops");
+  fast_slave();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2886,6 +2963,7 @@ int main(int argc, char** argv) {
   test_shape_pair_error(1);
   test_shape_pair_missing();
   test_shape_quiesce();
+  test_shape_dump_alone();
   test_random_traffic();
   test_random_errors();
 
