@@ -418,6 +418,10 @@ Verification
   proof covers depths 16, 96 and 192 at reduced widths, and the proof of
   ``m31`` cuts the multiplier's partial products, assuming that equal
   operands give equal products.
+* Mutant ``m60`` is waived rather than proved. It changes only the tap
+  replica of a slot with the taps off, which the writeback discards, but its
+  miter proofs on ``csl_corr_integ`` and ``csl_corr_taps`` did not finish
+  within the 300 s proof time-out, by k-induction or by PDR.
 * Gate-level simulation and layout are outside CI.
 * ``make ci`` runs the tests once, in the coverage build of Verilator, so
   the simulator of ``make test`` runs in CI only for the mutants. A test

@@ -1228,7 +1228,9 @@ when the proof fails. It counts as equivalent only when the proof passes.
 A mutant counts as killed only when its test fails on its own checks or its
 cycle watchdog. A build error, or a run stopped by the runner's wall-clock
 limit, leaves it a survivor. At most two survivors may be waived, each with
-its reason in ``dv/mutants/waived.txt``, and none is waived today. A row
+its reason in ``dv/mutants/waived.txt``. One is waived today (``m60``, the
+tap replica of a slot with the taps off, which reaches no output but whose
+miter proof does not finish within the proof time-out). A row
 whose line left its file in a later change is reported as gone and fails the
 target, so such a row leaves the table (``m23``, ``m34``, whose adder moved
 into ``csl_loop_add``, ``m01``, whose field check moved a cycle earlier in
