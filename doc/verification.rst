@@ -121,7 +121,11 @@ written in the test from the specification.
        results, markers dropped, ring writer under backpressure and bus
        errors, interrupts including the unit events and handover refusals,
        register windows, ``CH_LOOP`` timing, a queue drop in each cycle
-       around a ``QUEUE_DROP`` clear
+       around a ``QUEUE_DROP`` clear. Shape pairs on a fast and a slow bus,
+       their admission, room, pointer, bus errors and quiesce, and a pair
+       whose dump burst is answered before its shape burst is loaded (a
+       measurement burst waits in the AW register) after a ring enable, the
+       end of a quiesce and an error clear
    * - ``unit/loopdisc``
      - Discriminator datapath: every field bit for bit against the integer
        definition and within 1 LSB of double precision over sign and ratio
@@ -1224,7 +1228,9 @@ when the proof fails. It counts as equivalent only when the proof passes.
 A mutant counts as killed only when its test fails on its own checks or its
 cycle watchdog. A build error, or a run stopped by the runner's wall-clock
 limit, leaves it a survivor. At most two survivors may be waived, each with
-its reason in ``dv/mutants/waived.txt``, and none is waived today. A row
+its reason in ``dv/mutants/waived.txt``. One is waived today (``m60``, the
+tap replica of a slot with the taps off, which reaches no output but whose
+miter proof does not finish within the proof time-out). A row
 whose line left its file in a later change is reported as gone and fails the
 target, so such a row leaves the table (``m23``, ``m34``, whose adder moved
 into ``csl_loop_add``, ``m01``, whose field check moved a cycle earlier in
