@@ -110,7 +110,7 @@ module csl_gate_xcheck;
 
     // Read back ID and VERSION, which shows that the netlist runs at all
     read_register(16'h0000, 32'h4353_4C42);
-    read_register(16'h0004, 32'h0001_0000);
+    read_register(16'h0004, 32'h0001_0100);
 
     if (failures != 0) $error("xcheck: %0d control outputs unknown", failures);
     else $display("xcheck: every control output known from the first reset cycle on");
