@@ -8,27 +8,29 @@ Features not built or not run
 -----------------------------
 
 * The shape taps are built and pass their top-level tests, but their
-  closure is not done. ``make synth``, ``make gate`` and ``make pnr`` of the
-  changed parts (correlator stage, code generator stage, context store,
-  dump queue with the shape FIFO, and the host parts) have not been run on
-  the RTL with the taps, and neither has ``.ci/run`` held to two cores. The
-  README's figures of CI time, coverage, proofs, mutants, synthesis and
-  layout are those of the 1.0 release, except where they name the taps.
+  closure is not done. ``make pnr`` of the changed parts (correlator stage,
+  code generator stage, context store, dump queue with the shape FIFO, and
+  the host parts) has not been run on the RTL with the taps, and neither has
+  ``.ci/run`` held to two cores. ``make synth`` and ``make gate`` have (see
+  the README). The README's figures of CI time, coverage, proofs, mutants,
+  synthesis and layout are those of the 1.0 release, except where they name
+  the taps.
 * ``csl_track`` is not laid out whole on its own. Its parts are laid out
   alone, and its wiring lies inside the layout of ``csl_baseband`` whole,
   which ``make pnr`` runs on the RTL of the 1.0 release.
-* The equivalence check of ``csl_baseband`` whole runs without eqcheck's
-  control rule (``control_rule: off``), because the rule does not pair the
-  reset synchronizer's output flop, which drives every asynchronous clear
-  of the design. Functional equality is proved, but a pulse that the routed
-  netlist might put on the reset net is not checked. The reset synchronizer
-  laid out alone is proved with the rule.
-* In the full design, synthesis drops two of the dump side's ten buffer
-  register files, which hold the secondary code bits of each dump, because
-  nothing behind the dump side reads them. The RTL still stores those bits,
-  and ``csl_sync`` laid out alone keeps the two macros because its outputs
-  carry them. The equivalence check of the full design leaves the read data
-  of the two dropped macros free on both sides.
+* The routed netlist of ``csl_baseband`` whole is not proved equal to its
+  RTL. The layout itself routed clean and meets setup and hold at both
+  corners (see the README). Two checks through ``make pnr`` gave no answer.
+  The first stopped because synthesis of the full design drops two of the
+  dump side's ten buffer register files, which hold the secondary code bits
+  of each dump that nothing behind the dump side reads, while the reference
+  keeps them. The second freed those macros' read data on both sides and
+  ran without eqcheck's control rule, which could not pair the reset
+  synchronizer's output flop (it drives every asynchronous clear). It found
+  no proof and no difference in 3,712 s, because the freed inputs kept it
+  from reading the synthesis stages as hints. Storing only the fields that
+  a later unit reads, in the RTL, would leave both sides with the same
+  macros. Every unit and part inside it is proved equal on its own.
 * ``csl_acq`` and ``csl_acq_corr`` are laid out with 64 of their 512
   correlators (``HYPS``). At that size the control and feed still count
   passes of 512 hypotheses, so the reduced unit is not a working search and

@@ -91,10 +91,14 @@ written in the test from the specification.
      - NCO, code generator and code SRAM: C/A, L5, L2C with short cycles,
        memory codes, secondary codes and their restart by an alignment, BOC,
        every offset, the SRAM priority of tracking, acquisition reads and host
-       accesses
+       accesses, and the shape taps' replicas at every offset from -48 to +48
+       against the bench's own model, with taps disabled giving 0
    * - ``unit/corr``
      - Wipe-off, correlation, segment split, rounding ties, saturation,
-       intervals, arm and stop, dump queue and measurement buffer
+       intervals, arm and stop, dump queue and measurement buffer, and the
+       shape taps against the bench's own model: rounding ties, clipping of
+       one tap, blanking, the split, taps enabled, changed and disabled by an
+       apply with ``PARTIAL``, and every shape entry through the shape FIFO
    * - ``unit/track``
      - Schedule and bank parity, lifecycle, commands at the cycle boundaries,
        commit against apply, update merge rules, context read-back, loop and
@@ -111,7 +115,11 @@ written in the test from the specification.
        of them at the slot of its block ``B``. The field rules of starts and
        commits at their edges: lengths that divide and that do not, a
        followed length of 0, and the epoch bound at 2,064 samples and one
-       rate step past it, at the clamp and at the cap
+       rate step past it, at the clamp and at the cap. The tap setup's field
+       rules at its corners (``FIRST`` -48, +48 and 8-bit values past the
+       7-bit range, ``STEP`` 0, 1, 13, 14 and 32, spans ending at +48 and
+       +49), its commit and apply, and the shape FIFO with 188 flagged dumps
+       dropped at the full queue pushing no entry
    * - ``unit/sync``
      - Dump side: bit sync, secondary sync on NH10, NH20 and a 25-chip code,
        failures on noise, restarts and commits, stale generations, alignment
