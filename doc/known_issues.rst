@@ -12,9 +12,10 @@ Features not built or not run
   code generator stage, context store, dump queue with the shape FIFO, and
   the host parts) has not been run on the RTL with the taps, and neither has
   ``.ci/run`` held to two cores. ``make synth`` and ``make gate`` have (see
-  the README). The README's figures of CI time, coverage, proofs, mutants,
-  synthesis and layout are those of the 1.0 release, except where they name
-  the taps.
+  the README). The test plan has no cover point of its own for the taps yet
+  (a ``PARTIAL`` record, a pair dropped whole, a shape burst failing). The
+  README's figures of CI time, coverage, proofs, mutants, synthesis and
+  layout are those of the 1.0 release, except where they name the taps.
 * ``csl_track`` is not laid out whole on its own. Its parts are laid out
   alone, and its wiring lies inside the layout of ``csl_baseband`` whole,
   which ``make pnr`` runs on the RTL of the 1.0 release.
