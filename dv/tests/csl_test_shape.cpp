@@ -1,7 +1,7 @@
 // Shape taps: setup checks, tap sums, shape records and their pairing with dumps
 #include <algorithm>
 
-#include "csl_test_util.h"
+#include "csl_test_acq_job.h"
 
 namespace csl_tb {
 namespace {
@@ -583,42 +583,6 @@ CSL_TEST(shape_96, 500000) {
 
 namespace {
 
-constexpr uint32_t kFastPeriodBlocks = 170;
-constexpr double kBinHz = 7000.0;
-
-AcqJob ca_job(int prn, uint32_t bins) {
-  Component reference;
-  reference.chips = ca_chips(prn);
-  reference.code_rate = kFastRate;
-  const Image code = ca_image(prn, reference, 0);
-  AcqJob job;
-  for (int g = 0; g < 2; ++g) {
-    job.lfsr[g].taps = code.lfsr_taps[g];
-    job.lfsr[g].init = code.lfsr_init[g];
-    job.lfsr[g].mask_pilot = code.lfsr_mask_pilot[g];
-    job.lfsr[g].mask_data = code.lfsr_mask_data[g];
-    job.lfsr[g].stages = code.lfsr_mode[g] & 0x1F;
-  }
-  job.code_len = 1023;
-  job.rate = kFastRate;
-  const double snapshot_rate = kSampleRate * 2.0 * double(kFastRate) / 4294967296.0;
-  job.freq = 0;
-  job.freq_step = static_cast<uint32_t>(std::llround(kBinHz / snapshot_rate * 4294967296.0));
-  job.ho_freq = 0;
-  job.ho_freq_step = freq_word(kBinHz);
-  job.bins = bins;
-  job.coherent = 1;
-  job.noncoherent = 1;
-  job.shift = 4;
-  job.thresh = 150;
-  job.new_snapshot = true;
-  job.detect_threshold = 16 * 256;
-  job.period = kFastPeriodBlocks;
-  return job;
-}
-
-uint16_t window(uint16_t offset) { return static_cast<uint16_t>(reg::ACQ_WINDOW + offset); }
-
 // One search with handover, its result from the acquisition model and its
 // start handed to the top-level model
 class Handover {
@@ -776,7 +740,7 @@ CSL_TEST(shape_handover, 1200000) {
   h.write(window(acq::kHoShape), 0xFFFFFFFF);
   h.read(window(acq::kHoShape));
 
-  AcqJob job = ca_job(7, 3);
+  AcqJob job = ca_job(7, kFastRate, 0.0, 3);
   job.handover = true;
   job.channel = 6;
   h.write(window(acq::kHoShape), shape_word(true, -42, 13));
