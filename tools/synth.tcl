@@ -31,8 +31,16 @@ foreach parameter $parameters {
 read_rtl -top $top {*}$options $files
 set_reset_inputs rst_n
 
-# Registers keep their polarity so that an equivalence check can pair them
-set_design_rules -same_polarity
+# Registers keep their polarity so that an equivalence check can pair them.
+# A build for layout keeps even the macros that nothing reads (two of the dump
+# side's buffer register files in the full design), because the equivalence
+# reference keeps every macro and a box without a partner leaves the check
+# without an answer.
+if {$stages ne ""} {
+  set_design_rules -same_polarity -keep_macros
+} else {
+  set_design_rules -same_polarity
+}
 
 read_sdc $sdc
 
