@@ -88,6 +88,9 @@ module csl_ring_ctrl
   logic                               wr_moved;
   logic                               rd_moved;
   logic [               TimeoutW-1:0] sweep_count;
+  logic                               timeout_raised;
+  logic                               timeout_reached;
+  logic                               timeout_overdue;
   logic                               room_pair;
   logic                               room_pair_held;
   logic                               room_pair_after_issue;
@@ -347,23 +350,34 @@ module csl_ring_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_count <= '0;
+      timeout_raised <= 1'b0;
     end else if (wr_moved || rd_moved || unread == '0) begin
       sweep_count <= '0;
-    end else if (front_ring_block_pulse && sweep_count != '1) begin
-      sweep_count <= sweep_count + TimeoutW'(1);
+      timeout_raised <= 1'b0;
+    end else begin
+      if (front_ring_block_pulse && sweep_count != '1) begin
+        sweep_count <= sweep_count + TimeoutW'(1);
+      end
+      if (ring_irq_timeout) begin
+        timeout_raised <= 1'b1;
+      end
     end
   end
+
+  // A TIMEOUT write can leave the count at or past the setting, where the
+  // equality never comes. Such a run times out at its next sweep, once.
+  assign timeout_reached = sweep_count + TimeoutW'(1) == regs_ring_timeout;
+  assign timeout_overdue = sweep_count >= regs_ring_timeout && !timeout_raised;
 
   if (HasInterrupts) begin : gen_interrupts
     assign ring_irq_watermark = wr_moved && (regs_ring_watermark != '0) &&
         (unread >= regs_ring_watermark);
     assign ring_irq_timeout = front_ring_block_pulse && !wr_moved && !rd_moved &&
-        (unread != '0) && (regs_ring_timeout != '0) &&
-        (sweep_count + TimeoutW'(1) == regs_ring_timeout);
+        (unread != '0) && (regs_ring_timeout != '0) && (timeout_reached || timeout_overdue);
   end else begin : gen_no_interrupts
     logic unused_interrupt_inputs;
-    assign unused_interrupt_inputs = ^{regs_ring_watermark, regs_ring_timeout,
-                                       front_ring_block_pulse, sweep_count};
+    assign unused_interrupt_inputs = ^{regs_ring_watermark, front_ring_block_pulse,
+                                       timeout_reached, timeout_overdue};
     assign ring_irq_watermark = 1'b0;
     assign ring_irq_timeout = 1'b0;
   end
