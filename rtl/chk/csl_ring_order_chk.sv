@@ -1,4 +1,4 @@
-// Record accounting, sequence number and pair checks on the ring writer
+// Record accounting, sequence number, pair and time-out checks on the ring writer
 module csl_ring_order_chk #(
     parameter int unsigned DEPTH = 192
 ) (
@@ -35,7 +35,13 @@ module csl_ring_order_chk #(
     input logic [ 1:0][31:0] ring_regs_seq,
     input logic              dump_fresh_start,
     input logic              dump_quiesce_end,
-    input logic              meas_fresh_start
+    input logic              meas_fresh_start,
+    input logic              dump_block_pulse,
+    input logic              dump_wr_moved,
+    input logic              dump_rd_moved,
+    input logic [16:0]       dump_unread,
+    input logic [23:0]       dump_timeout,
+    input logic              dump_irq_timeout
 );
 
   // Every dump that arrives is queued or dropped, never both
@@ -240,6 +246,50 @@ module csl_ring_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !pointer_reset && move_expected |-> wr_step == (move_by_two ? 17'd2 : 17'd1));
 
+  // Dump ring time-out, against an idle run count that never saturates
+  logic        run_end;
+  logic        idle_sweep;
+  logic [31:0] run_sweeps;
+  logic        run_timed_out;
+  logic [31:0] timeout_sweeps;
+
+  assign run_end = dump_wr_moved || dump_rd_moved || dump_unread == '0;
+  assign idle_sweep = dump_block_pulse && !run_end;
+  assign timeout_sweeps = 32'(dump_timeout);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_sweeps <= '0;
+      run_timed_out <= 1'b0;
+    end else if (run_end) begin
+      run_sweeps <= '0;
+      run_timed_out <= 1'b0;
+    end else begin
+      if (idle_sweep) run_sweeps <= run_sweeps + 32'd1;
+      if (dump_irq_timeout) run_timed_out <= 1'b1;
+    end
+  end
+
+  timeout_on_idle_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_irq_timeout |-> idle_sweep && timeout_sweeps != '0 &&
+      run_sweeps + 32'd1 >= timeout_sweeps);
+
+  timeout_when_reached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle_sweep && timeout_sweeps != '0 && run_sweeps + 32'd1 == timeout_sweeps |->
+      dump_irq_timeout);
+
+  // TIMEOUT written at or below the sweeps already counted
+  timeout_when_overdue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle_sweep && timeout_sweeps != '0 && run_sweeps >= timeout_sweeps && !run_timed_out |->
+      dump_irq_timeout);
+
+  timeout_once_when_overdue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dump_irq_timeout && run_timed_out |-> run_sweeps + 32'd1 == timeout_sweeps);
+
 endmodule
 
 bind csl_ring_writer csl_ring_order_chk #(
@@ -278,5 +328,11 @@ bind csl_ring_writer csl_ring_order_chk #(
     .ring_regs_seq            (ring_regs_seq),
     .dump_fresh_start         (u_dump_ring.fresh_start),
     .dump_quiesce_end         (u_dump_ring.quiesce_end),
-    .meas_fresh_start         (u_meas_ring.fresh_start)
+    .meas_fresh_start         (u_meas_ring.fresh_start),
+    .dump_block_pulse         (front_host_block_pulse),
+    .dump_wr_moved            (u_dump_ring.wr_moved),
+    .dump_rd_moved            (u_dump_ring.rd_moved),
+    .dump_unread              (u_dump_ring.unread),
+    .dump_timeout             (regs_ring_timeout),
+    .dump_irq_timeout         (ring_irq_timeout[0])
 );
