@@ -1984,7 +1984,10 @@ error free the buffer in the same way.
 ``IRQ_STATUS.DUMP_WATERMARK`` is set when the write pointer moves and the
 ring then holds ``WATERMARK`` records or more. ``DUMP_TIMEOUT`` is set when
 the ring has held unread records for ``TIMEOUT`` consecutive block sweeps with
-neither pointer moving.
+neither pointer moving. A write that leaves ``TIMEOUT`` at or below the sweeps
+already counted (lowered from 1,000 to 100 after 600 sweeps, or set from 0)
+sets ``DUMP_TIMEOUT`` at the next such sweep, unless the ring has already timed
+out since a pointer last moved or the ring last emptied.
 
 Bus errors
 ~~~~~~~~~~
