@@ -2055,6 +2055,80 @@ void test_watermark_timeout() {
   g_front.block_period = 0;
 }
 
+// TIMEOUT written below the sweeps already counted, lowered or set from 0
+struct TimeoutRule {
+  uint32_t timeout = 0;
+  uint32_t run = 0;
+  bool raised = false;
+
+  void restart() {
+    run = 0;
+    raised = false;
+  }
+
+  bool sweep() {
+    run++;
+    const bool due = timeout != 0 && (run == timeout || (run > timeout && !raised));
+    raised = raised || due;
+    return due;
+  }
+};
+
+void test_timeout_lowered() {
+  g_test = "timeout lowered below the count";
+  reset_dut();
+  fast_slave();
+  g_front.block_period = 0;
+  setup_ring(0, 0x0007400000ull, 7);
+  TimeoutRule rule;
+  auto set_timeout = [&rule](uint32_t timeout) {
+    write_ok(kDumpRing + kTimeout, timeout);
+    run(4);
+    rule.timeout = timeout;
+  };
+  set_timeout(1000);
+  enable_ring(0);
+  write_ok(kIrqEnable, kIrqTimeout);
+  for (int i = 0; i < 4; i++) g_track.dumps.push_back(random_dump());
+  settle();
+  write_ok(kIrqStatus, 0xFFFFFFFF);
+
+  // One sweep at a time, each compared with the rule
+  auto sweeps = [&rule](int count, const char* what) {
+    int wrong = 0;
+    for (int i = 0; i < count; i++) {
+      g_front.pulse_block = true;
+      run(8);
+      const bool seen = (read_ok(kIrqStatus) & kIrqTimeout) != 0;
+      if (seen != rule.sweep()) wrong++;
+      if (seen) write_ok(kIrqStatus, kIrqTimeout);
+    }
+    check_eq(wrong, 0, what);
+  };
+
+  sweeps(600, "600 sweeps below a TIMEOUT of 1000");
+  set_timeout(100);
+  sweeps(50, "TIMEOUT lowered to 100 after 600 sweeps");
+  write_ok(kDumpRing + kRdPtr, 1);
+  run(4);
+  rule.restart();
+  sweeps(110, "100 sweeps after a read pointer move");
+  set_timeout(130);
+  sweeps(30, "TIMEOUT raised above the count");
+  set_timeout(120);
+  sweeps(10, "TIMEOUT lowered again in the same run");
+
+  // From 0, which disables the time-out
+  write_ok(kDumpRing + kRdPtr, 2);
+  run(4);
+  rule.restart();
+  set_timeout(0);
+  sweeps(150, "no time-out with TIMEOUT 0");
+  set_timeout(100);
+  sweeps(20, "TIMEOUT set from 0 to 100 after 150 sweeps");
+  check_eq(rule.run, 170, "sweeps in the last run");
+}
+
 void test_interrupts() {
   g_test = "interrupts";
   reset_dut();
@@ -2952,6 +3026,7 @@ int main(int argc, char** argv) {
   test_measurements();
   test_meas_error();
   test_watermark_timeout();
+  test_timeout_lowered();
   test_reset_mid_burst();
   test_shape_staging();
   test_shape_pairs(false);
