@@ -119,11 +119,15 @@ in cycle ``t + 40 + c`` (its slot), and the pipeline writes its state back 31
 cycles later. These figures are ``CSL_SWEEP_DELAY`` and ``CSL_SLOT_LATENCY``
 in ``csl_pkg``. A stopped channel's slot reads and writes nothing.
 
-A write to the ``CMD`` register, or to a compare control register, is accepted
-in the cycle where both its address and data handshakes are complete (cycle
-``a``). The command takes effect in cycle ``a + 2``: its checks use the state
-of that cycle, and a slot read in cycle ``a + 2`` or earlier does not see it.
-A register read likewise returns the state held in cycle ``a + 2``.
+A write is accepted in the cycle where both its address and data handshakes
+are complete, and a read in the cycle of its address handshake (cycle ``a``
+for either). A write to the ``CMD`` register, or to a compare control
+register, takes effect in cycle ``a + 2``: its checks use the state of that
+cycle, and a slot read in cycle ``a + 2`` or earlier does not see it. A read
+of a register outside the register windows and the code memory returns the
+state held in cycle ``a + 1``, except ``CH_STATUS`` and ``CH_LOOP``, which
+return that of cycle ``a + 2``. For example, a ``TIME_LO`` read misses a
+sample accepted in cycle ``a + 1``.
 
 A slot's own effects on the channel's state reach the host at fixed points
 after the slot read in cycle ``r``. An abort, a commit apply and its setup
@@ -133,10 +137,10 @@ stopping to stopped (at the last dump) are written back in cycle ``r + 31`` and
 show from ``r + 32``, so a command decided before then still sees the old
 state.
 
-``CH_LOOP[c]`` likewise returns the loop status held in cycle ``a + 2``. A
-status carried by a loop update that merges in the channel's slot read in
-cycle ``r`` is held from cycle ``r + 3``, and an accepted start decided in
-cycle ``d`` holds 0 from cycle ``d + 1`` until the next such update.
+A loop status carried by an update that merges in the channel's slot read in
+cycle ``r`` is held for ``CH_LOOP[c]`` from cycle ``r + 3``, and an accepted
+start decided in cycle ``d`` holds 0 there from cycle ``d + 1`` until the
+next such update.
 
 Register map
 ------------
@@ -402,8 +406,8 @@ Input conditioning
      - ``IC_DC_I``
      - RO
      - 0
-     - DC estimate of I, ``acc >>> 8`` sign-extended. It may lag a sample
-       accepted in the three cycles before the read takes effect
+     - DC estimate of I, ``acc >>> 8`` sign-extended. A read may miss a
+       sample accepted in the three cycles before its cycle ``a + 1``
    * - 0x0118
      - ``IC_DC_Q``
      - RO
