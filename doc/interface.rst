@@ -1928,13 +1928,15 @@ to the ring's size (and so to 4 KB). Pointers count records modulo
 pointer moves only when a burst's response returns OKAY, in order.
 
 Enabling a disabled ring clears both pointers and ``SEQ`` but not
-``DROP_COUNT``. A dump whose slot was read up to 48 cycles before the enable
-takes effect may be numbered in either the old or the new enable, so firmware
-that needs an exact first record enables the ring between sweeps. Every record takes
-the next sequence number when it enters the ring's queue, or when it is
-dropped, so gaps in ``SEQ`` show drops. The master has at most eight bursts
-outstanding across both rings. W beats follow AW order, and a burst's first
-W beat is never presented before its AW.
+``DROP_COUNT``. A dump is numbered in the enable in force when it reaches the
+ring, which can be up to about 42,000 cycles after its slot read while the
+dump queue is full (200 entries of up to 208 cycles ahead of it in the queue,
+the dump side's buffer and the loop unit), so firmware that needs an exact
+first record selects it by ``BOUNDARY``. Every record takes the next sequence
+number when it enters the ring's queue, or when it is dropped, so gaps in
+``SEQ`` show drops. The master has at most eight bursts outstanding across
+both rings. W beats follow AW order, and a burst's first W beat is never
+presented before its AW.
 
 Dump records wait in a 192-record FIFO while the ring is full or the bus is
 slow. A dump that finds the FIFO full is dropped, counted in ``DROP_COUNT``
