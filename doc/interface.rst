@@ -429,16 +429,18 @@ Input conditioning
      - 0
      - Bin ``b`` of Q
 
+A write of ``IC_CTRL``, ``IC_THRESH``, ``IC_TARGET`` or ``IC_STEP`` is in
+force for a sample accepted in cycle ``a + 2`` or later, and a write to the
+notch and blanker registers for one accepted in cycle ``a + 3`` or later.
+
 Notch filters and blanker
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These registers sit behind the front end's register window, which answers
-every request in the next cycle. A write to a control register takes effect
-in the cycle after the request, and a sample uses the values in force in its
-accept cycle. The window answers with an error, and no effect, for offset
-0x013C, an offset that is not a multiple of four and a write to a read-only
-register. Read data is 0 for a write and for an error. The arithmetic is in
-the input conditioning section of :doc:`numerics`.
+every request in the next cycle. The window answers with an error, and no
+effect, for offset 0x013C, an offset that is not a multiple of four and a
+write to a read-only register. Read data is 0 for a write and for an error.
+The arithmetic is in the input conditioning section of :doc:`numerics`.
 
 .. list-table::
    :header-rows: 1
@@ -1689,7 +1691,9 @@ Meeting points
    * - Compare arm and the sweep of its block
      - Refused if the sweep started in cycle ``a + 2`` or earlier
    * - Host write and servo step on ``IC_THRESH``
-     - The host write wins
+     - The write wins if it takes effect in the accept cycle of the window's
+       last sample or later, and is stepped if earlier (:doc:`numerics`,
+       Threshold servo)
    * - Code SRAM: tracking, acquisition fill, host
      - Fixed priority in that order; the host response waits
    * - Host command and acquisition handover command

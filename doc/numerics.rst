@@ -150,8 +150,15 @@ The new threshold applies from the first sample of the next window. At the
 same point ``IC_OCC`` takes ``occ``, and the two 16-bin histograms take the
 counts of the window's raw 4-bit codes (bin ``b`` counts samples whose
 ``fe_i`` or ``fe_q`` bit pattern equals ``b``, so bins 8 to 15 hold -8 to -1).
-A host write of ``IC_THRESH`` sets ``T`` for the next sample accepted after
-the write and wins over a servo step in the same cycle.
+A host write of ``IC_THRESH`` sets ``T`` from the sample accepted in the cycle
+where the write takes effect, ``a + 2`` (:doc:`interface`, Input
+conditioning). The servo step counts as made in the accept cycle of the
+window's last sample. A write that takes effect in that cycle or later wins
+over the step, and one that takes effect earlier is stepped. For example,
+with ``SERVO_EN`` set, ``IC_STEP`` at 16 and the occupancy below target, a
+write of 4,000 whose handshake comes one or two cycles before the accept of
+the window's last sample leaves ``T`` at 4,000, and one whose handshake comes
+three cycles before gives 3,984.
 
 Carrier NCO
 -----------
