@@ -1563,8 +1563,12 @@ An accepted abort sets the channel's abort pending flag. In the channel's next
 slot read after cycle ``a + 2`` the channel is stopped: its open interval is
 discarded without a dump, and its pending commit and pending update are
 cleared. A slot already in the pipeline when the abort is accepted finishes as
-it would have, including its dump. Abort is the way out of a start naming a
-far-off block, a start with rate 0, or a running channel given rate 0.
+it would have, including its dump. An abort accepted after the slot read of
+the channel's ``LAST`` dump meets no further slot read. Its flag clears when
+the stopped state shows, and a pending commit stays pending until the next
+start. For example, ``CH_STATUS`` of such a channel in generation 1 then reads
+0x110. Abort is the way out of a start naming a far-off block, a start with
+rate 0, or a running channel given rate 0.
 
 Pending loop updates
 ~~~~~~~~~~~~~~~~~~~~
