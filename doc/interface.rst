@@ -1872,7 +1872,10 @@ A stopped or armed channel's record has only its header and strobe fields.
      - [6:0] channel
    * - 2
      - ``FLAGS``
-     - [1:0] generation, [4:2] state
+     - [1:0] generation, [4:2] state as the channel's slot read of the
+       strobe's block leaves it. A strobe in block ``B`` or in the block of
+       the arm epoch reads waiting, and one in the block of the ``LAST`` dump
+       reads stopping, each with full values
    * - 3
      - 
      - reserved
