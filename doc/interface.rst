@@ -658,7 +658,7 @@ defined with the loop unit and the dump side below.
      - 0
      - [4:0] ``BIT_LEN`` (bit length in epochs, 1 to 20, 0 for 20),
        [5] ``USE_DATA`` (sync on the data prompt DP instead of the pilot
-       prompt P)
+       prompt P), [15:6] unused (read back as written, no effect)
    * - 0x02E4
      - ``ST_SHAPE``
      - RW
