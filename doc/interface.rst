@@ -817,8 +817,10 @@ Channel status and context read-back
 The snapshot is taken from the context RAM in a cycle that no slot uses. It
 holds the channel's values at the first sample of the next block that the
 channel has not yet swept. It is meant for firmware and debug; with the input
-paused it is exact. A stopped channel reads as it was left, and a channel not
-started since reset reads whatever the RAM holds.
+paused it is exact. A stopped channel reads as it was left. One stopped by an
+abort reads as at the first sample of the block whose slot read stopped it,
+or of its start block if it was still armed. A channel not started since
+reset reads whatever the RAM holds.
 
 Rings
 ~~~~~
