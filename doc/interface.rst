@@ -320,7 +320,8 @@ Time base
      - ``STB_CTRL``
      - RW
      - 0
-     - [0] ``ARM``, [1] ``PERIODIC``, [2] ``ON_PPS``
+     - [0] ``ARM`` (write 1 to arm, reads 1 while armed), [1] ``PERIODIC``,
+       [2] ``ON_PPS``
    * - 0x0070
      - ``STB_COUNT``
      - RO
