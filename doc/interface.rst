@@ -1806,10 +1806,9 @@ takes its tap sums with it. The record builder pops the FIFO's head for each
 dump with ``SHAPE`` and checks that the entry's channel, generation and the
 low 16 bits of its boundary are the dump's. If the FIFO is empty or any of
 them differs, ``ERR_STATUS.SHAPE_PAIR`` is set and the pair is dropped as if
-the record FIFO were full: both records take their sequence numbers, count 2
-in ``DROP_COUNT`` and set ``ERR_STATUS.DUMP_DROP``. No sequence of commands
-can cause this, because no unit between the queue and the builder removes a
-dump.
+the record FIFO were full: both records take their sequence numbers and
+count 2 in ``DROP_COUNT``. No sequence of commands can cause this, because no
+unit between the queue and the builder removes a dump.
 
 The pair is decided once, when its dump reaches the ring: both records are
 numbered in the same enable of the ring and are admitted or dropped
@@ -1948,13 +1947,15 @@ dump queue is full (200 entries of up to 208 cycles ahead of it in the queue,
 the dump side's buffer and the loop unit), so firmware that needs an exact
 first record selects it by ``BOUNDARY``. Every record takes the next sequence
 number when it enters the ring's queue, or when it is dropped, so gaps in
-``SEQ`` show drops. The master has at most eight bursts outstanding across
-both rings. W beats follow AW order, and a burst's first W beat is never
-presented before its AW.
+``SEQ`` show drops. Every record that a ring drops counts in ``DROP_COUNT``
+and sets ``ERR_STATUS.DUMP_DROP`` or ``MEAS_DROP``, whatever the cause: a
+full FIFO, a disabled or quiescing ring, a queue cleared by a quiesce, a bus
+error or a ``SHAPE_PAIR`` error. The master has at most eight bursts
+outstanding across both rings. W beats follow AW order, and a burst's first W
+beat is never presented before its AW.
 
 Dump records wait in a 192-record FIFO while the ring is full or the bus is
-slow. A dump that finds the FIFO full is dropped, counted in ``DROP_COUNT``
-and flagged in ``ERR_STATUS.DUMP_DROP``.
+slow. A dump that finds the FIFO full is dropped.
 
 A dump with ``SHAPE`` and its shape record form a pair, which the ring takes
 or drops whole:
@@ -1997,9 +1998,8 @@ the ring's ``DROP_COUNT``.
 A strobe's 96 measurement records wait in the measurement buffer until they
 are written. The buffer is free again when each of them has had its OKAY
 response or has been dropped, and that sets ``IRQ_STATUS.MEAS_DONE``. With the
-measurement ring disabled the records are dropped, counted and flagged in
-``MEAS_DROP``, and the buffer frees at once. Records dropped after a bus
-error free the buffer in the same way.
+measurement ring disabled the records are dropped and the buffer frees at
+once. Records dropped after a bus error free the buffer in the same way.
 
 ``IRQ_STATUS.DUMP_WATERMARK`` is set when the write pointer moves and the
 ring then holds ``WATERMARK`` records or more. ``DUMP_TIMEOUT`` is set when
@@ -2020,14 +2020,13 @@ with ``SHAPE`` without its shape record.
 Write responses are registered before the rings see them, so the ring issues
 no AW presented later than the cycle after the failing response, and a burst
 loaded in the response's own cycle still goes out as an outstanding burst.
-Its outstanding bursts complete their W beats and
-their responses are absorbed, including any further error among them. The failed record, the records in flight after
-it, those waiting in its queue and those arriving while ``ERROR`` is set are
-all dropped and counted. Writing ``CTRL`` with ``ENABLE`` set clears
-``ERROR`` once the outstanding responses have returned, and the ring issues
-again from ``WR_PTR``.
+Its outstanding bursts complete their W beats and their responses are
+absorbed, including any further error among them. The failed record, the
+records in flight after it, those waiting in its queue and those arriving
+while ``ERROR`` is set are all dropped. Writing ``CTRL`` with ``ENABLE`` set
+clears ``ERROR`` once the outstanding responses have returned, and the ring
+issues again from ``WR_PTR``.
 
-Writing ``ENABLE`` as 0 starts a quiesce: the ring accepts no new records
-(they are dropped and counted), sends the W beats of every accepted AW, waits
-for every response, then clears its queue and pointers. ``BUSY`` reads 1
-until then.
+Writing ``ENABLE`` as 0 starts a quiesce: the ring drops every new record and
+every record in its queue, sends the W beats of every accepted AW, waits for
+every response, then clears its pointers. ``BUSY`` reads 1 until then.
