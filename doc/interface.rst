@@ -633,7 +633,8 @@ channels.
      - RW
      - 0
      - Write: [6:0] channel, [10:8] operation (0 commit, 1 start, 2 stop,
-       3 abort). Read: [2:0] result of the last command, [14:8] its channel
+       3 abort, and 4 to 7 are refused with ``BAD_FIELD`` after the channel
+       check). Read: [2:0] result of the last command, [14:8] its channel
 
 The loop and dump-side setup words are staged like every other channel
 field and reach the channel through a start or a commit. Their fields are
@@ -1283,8 +1284,10 @@ Commands
 
 A write of ``CMD`` issues one command for one channel. Its outcome is decided
 in cycle ``a + 2`` and written to ``CMD`` (read) and to the channel's
-``CH_STATUS``. The write response follows the decision (for a start, after the
-image is stored), so firmware can read the result right after the response.
+``CH_STATUS``. An operation of 4 to 7 never reaches the channel, so its
+refusal shows in ``CMD`` only and leaves ``CH_STATUS`` as it was. The write
+response follows the decision (for a start, after the image is stored), so
+firmware can read the result right after the response.
 Every refusal counts in ``REFUSE_COUNT`` and sets an ``ERR_STATUS`` bit: a
 late start sets ``START_LATE``, a busy start ``START_BUSY``, and the others
 ``CMD_REFUSED``.
