@@ -119,11 +119,15 @@ in cycle ``t + 40 + c`` (its slot), and the pipeline writes its state back 31
 cycles later. These figures are ``CSL_SWEEP_DELAY`` and ``CSL_SLOT_LATENCY``
 in ``csl_pkg``. A stopped channel's slot reads and writes nothing.
 
-A write to the ``CMD`` register, or to a compare control register, is accepted
-in the cycle where both its address and data handshakes are complete (cycle
-``a``). The command takes effect in cycle ``a + 2``: its checks use the state
-of that cycle, and a slot read in cycle ``a + 2`` or earlier does not see it.
-A register read likewise returns the state held in cycle ``a + 2``.
+A write is accepted in the cycle where both its address and data handshakes
+are complete, and a read in the cycle of its address handshake (cycle ``a``
+for either). A write to the ``CMD`` register, or to a compare control
+register, takes effect in cycle ``a + 2``: its checks use the state of that
+cycle, and a slot read in cycle ``a + 2`` or earlier does not see it. A read
+of a register outside the register windows and the code memory returns the
+state held in cycle ``a + 1``, except ``CH_STATUS`` and ``CH_LOOP``, which
+return that of cycle ``a + 2``. For example, a ``TIME_LO`` read misses a
+sample accepted in cycle ``a + 1``.
 
 A slot's own effects on the channel's state reach the host at fixed points
 after the slot read in cycle ``r``. An abort, a commit apply and its setup
@@ -133,10 +137,10 @@ stopping to stopped (at the last dump) are written back in cycle ``r + 31`` and
 show from ``r + 32``, so a command decided before then still sees the old
 state.
 
-``CH_LOOP[c]`` likewise returns the loop status held in cycle ``a + 2``. A
-status carried by a loop update that merges in the channel's slot read in
-cycle ``r`` is held from cycle ``r + 3``, and an accepted start decided in
-cycle ``d`` holds 0 from cycle ``d + 1`` until the next such update.
+A loop status carried by an update that merges in the channel's slot read in
+cycle ``r`` is held for ``CH_LOOP[c]`` from cycle ``r + 3``, and an accepted
+start decided in cycle ``d`` holds 0 there from cycle ``d + 1`` until the
+next such update.
 
 Register map
 ------------
@@ -316,7 +320,8 @@ Time base
      - ``STB_CTRL``
      - RW
      - 0
-     - [0] ``ARM``, [1] ``PERIODIC``, [2] ``ON_PPS``
+     - [0] ``ARM`` (write 1 to arm, reads 1 while armed), [1] ``PERIODIC``,
+       [2] ``ON_PPS``
    * - 0x0070
      - ``STB_COUNT``
      - RO
@@ -402,8 +407,8 @@ Input conditioning
      - ``IC_DC_I``
      - RO
      - 0
-     - DC estimate of I, ``acc >>> 8`` sign-extended. It may lag a sample
-       accepted in the three cycles before the read takes effect
+     - DC estimate of I, ``acc >>> 8`` sign-extended. A read may miss a
+       sample accepted in the three cycles before its cycle ``a + 1``
    * - 0x0118
      - ``IC_DC_Q``
      - RO
@@ -425,16 +430,18 @@ Input conditioning
      - 0
      - Bin ``b`` of Q
 
+A write of ``IC_CTRL``, ``IC_THRESH``, ``IC_TARGET`` or ``IC_STEP`` is in
+force for a sample accepted in cycle ``a + 2`` or later, and a write to the
+notch and blanker registers for one accepted in cycle ``a + 3`` or later.
+
 Notch filters and blanker
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These registers sit behind the front end's register window, which answers
-every request in the next cycle. A write to a control register takes effect
-in the cycle after the request, and a sample uses the values in force in its
-accept cycle. The window answers with an error, and no effect, for offset
-0x013C, an offset that is not a multiple of four and a write to a read-only
-register. Read data is 0 for a write and for an error. The arithmetic is in
-the input conditioning section of :doc:`numerics`.
+every request in the next cycle. The window answers with an error, and no
+effect, for offset 0x013C, an offset that is not a multiple of four and a
+write to a read-only register. Read data is 0 for a write and for an error.
+The arithmetic is in the input conditioning section of :doc:`numerics`.
 
 .. list-table::
    :header-rows: 1
@@ -626,7 +633,8 @@ channels.
      - RW
      - 0
      - Write: [6:0] channel, [10:8] operation (0 commit, 1 start, 2 stop,
-       3 abort). Read: [2:0] result of the last command, [14:8] its channel
+       3 abort, and 4 to 7 are refused with ``BAD_FIELD`` after the channel
+       check). Read: [2:0] result of the last command, [14:8] its channel
 
 The loop and dump-side setup words are staged like every other channel
 field and reach the channel through a start or a commit. Their fields are
@@ -652,7 +660,7 @@ defined with the loop unit and the dump side below.
      - 0
      - [4:0] ``BIT_LEN`` (bit length in epochs, 1 to 20, 0 for 20),
        [5] ``USE_DATA`` (sync on the data prompt DP instead of the pilot
-       prompt P)
+       prompt P), [15:6] unused (read back as written, no effect)
    * - 0x02E4
      - ``ST_SHAPE``
      - RW
@@ -811,8 +819,10 @@ Channel status and context read-back
 The snapshot is taken from the context RAM in a cycle that no slot uses. It
 holds the channel's values at the first sample of the next block that the
 channel has not yet swept. It is meant for firmware and debug; with the input
-paused it is exact. A stopped channel reads as it was left, and a channel not
-started since reset reads whatever the RAM holds.
+paused it is exact. A stopped channel reads as it was left. One stopped by an
+abort reads as at the first sample of the block whose slot read stopped it,
+or of its start block if it was still armed. A channel not started since
+reset reads whatever the RAM holds.
 
 Rings
 ~~~~~
@@ -1274,8 +1284,10 @@ Commands
 
 A write of ``CMD`` issues one command for one channel. Its outcome is decided
 in cycle ``a + 2`` and written to ``CMD`` (read) and to the channel's
-``CH_STATUS``. The write response follows the decision (for a start, after the
-image is stored), so firmware can read the result right after the response.
+``CH_STATUS``. An operation of 4 to 7 never reaches the channel, so its
+refusal shows in ``CMD`` only and leaves ``CH_STATUS`` as it was. The write
+response follows the decision (for a start, after the image is stored), so
+firmware can read the result right after the response.
 Every refusal counts in ``REFUSE_COUNT`` and sets an ``ERR_STATUS`` bit: a
 late start sets ``START_LATE``, a busy start ``START_BUSY``, and the others
 ``CMD_REFUSED``.
@@ -1557,8 +1569,12 @@ An accepted abort sets the channel's abort pending flag. In the channel's next
 slot read after cycle ``a + 2`` the channel is stopped: its open interval is
 discarded without a dump, and its pending commit and pending update are
 cleared. A slot already in the pipeline when the abort is accepted finishes as
-it would have, including its dump. Abort is the way out of a start naming a
-far-off block, a start with rate 0, or a running channel given rate 0.
+it would have, including its dump. An abort accepted after the slot read of
+the channel's ``LAST`` dump meets no further slot read. Its flag clears when
+the stopped state shows, and a pending commit stays pending until the next
+start. For example, ``CH_STATUS`` of such a channel in generation 1 then reads
+0x110. Abort is the way out of a start naming a far-off block, a start with
+rate 0, or a running channel given rate 0.
 
 Pending loop updates
 ~~~~~~~~~~~~~~~~~~~~
@@ -1685,7 +1701,9 @@ Meeting points
    * - Compare arm and the sweep of its block
      - Refused if the sweep started in cycle ``a + 2`` or earlier
    * - Host write and servo step on ``IC_THRESH``
-     - The host write wins
+     - The write wins if it takes effect in the accept cycle of the window's
+       last sample or later, and is stepped if earlier (:doc:`numerics`,
+       Threshold servo)
    * - Code SRAM: tracking, acquisition fill, host
      - Fixed priority in that order; the host response waits
    * - Host command and acquisition handover command
@@ -1791,10 +1809,9 @@ takes its tap sums with it. The record builder pops the FIFO's head for each
 dump with ``SHAPE`` and checks that the entry's channel, generation and the
 low 16 bits of its boundary are the dump's. If the FIFO is empty or any of
 them differs, ``ERR_STATUS.SHAPE_PAIR`` is set and the pair is dropped as if
-the record FIFO were full: both records take their sequence numbers, count 2
-in ``DROP_COUNT`` and set ``ERR_STATUS.DUMP_DROP``. No sequence of commands
-can cause this, because no unit between the queue and the builder removes a
-dump.
+the record FIFO were full: both records take their sequence numbers and
+count 2 in ``DROP_COUNT``. No sequence of commands can cause this, because no
+unit between the queue and the builder removes a dump.
 
 The pair is decided once, when its dump reaches the ring: both records are
 numbered in the same enable of the ring and are admitted or dropped
@@ -1860,7 +1877,10 @@ A stopped or armed channel's record has only its header and strobe fields.
      - [6:0] channel
    * - 2
      - ``FLAGS``
-     - [1:0] generation, [4:2] state
+     - [1:0] generation, [4:2] state as the channel's slot read of the
+       strobe's block leaves it. A strobe in block ``B`` or in the block of
+       the arm epoch reads waiting, and one in the block of the ``LAST`` dump
+       reads stopping, each with full values
    * - 3
      - 
      - reserved
@@ -1924,17 +1944,21 @@ to the ring's size (and so to 4 KB). Pointers count records modulo
 pointer moves only when a burst's response returns OKAY, in order.
 
 Enabling a disabled ring clears both pointers and ``SEQ`` but not
-``DROP_COUNT``. A dump whose slot was read up to 48 cycles before the enable
-takes effect may be numbered in either the old or the new enable, so firmware
-that needs an exact first record enables the ring between sweeps. Every record takes
-the next sequence number when it enters the ring's queue, or when it is
-dropped, so gaps in ``SEQ`` show drops. The master has at most eight bursts
-outstanding across both rings. W beats follow AW order, and a burst's first
-W beat is never presented before its AW.
+``DROP_COUNT``. A dump is numbered in the enable in force when it reaches the
+ring, which can be up to about 42,000 cycles after its slot read while the
+dump queue is full (200 entries of up to 208 cycles ahead of it in the queue,
+the dump side's buffer and the loop unit), so firmware that needs an exact
+first record selects it by ``BOUNDARY``. Every record takes the next sequence
+number when it enters the ring's queue, or when it is dropped, so gaps in
+``SEQ`` show drops. Every record that a ring drops counts in ``DROP_COUNT``
+and sets ``ERR_STATUS.DUMP_DROP`` or ``MEAS_DROP``, whatever the cause: a
+full FIFO, a disabled or quiescing ring, a queue cleared by a quiesce, a bus
+error or a ``SHAPE_PAIR`` error. The master has at most eight bursts
+outstanding across both rings. W beats follow AW order, and a burst's first W
+beat is never presented before its AW.
 
 Dump records wait in a 192-record FIFO while the ring is full or the bus is
-slow. A dump that finds the FIFO full is dropped, counted in ``DROP_COUNT``
-and flagged in ``ERR_STATUS.DUMP_DROP``.
+slow. A dump that finds the FIFO full is dropped.
 
 A dump with ``SHAPE`` and its shape record form a pair, which the ring takes
 or drops whole:
@@ -1977,9 +2001,8 @@ the ring's ``DROP_COUNT``.
 A strobe's 96 measurement records wait in the measurement buffer until they
 are written. The buffer is free again when each of them has had its OKAY
 response or has been dropped, and that sets ``IRQ_STATUS.MEAS_DONE``. With the
-measurement ring disabled the records are dropped, counted and flagged in
-``MEAS_DROP``, and the buffer frees at once. Records dropped after a bus
-error free the buffer in the same way.
+measurement ring disabled the records are dropped and the buffer frees at
+once. Records dropped after a bus error free the buffer in the same way.
 
 ``IRQ_STATUS.DUMP_WATERMARK`` is set when the write pointer moves and the
 ring then holds ``WATERMARK`` records or more. ``DUMP_TIMEOUT`` is set when
@@ -2003,14 +2026,13 @@ with ``SHAPE`` without its shape record.
 Write responses are registered before the rings see them, so the ring issues
 no AW presented later than the cycle after the failing response, and a burst
 loaded in the response's own cycle still goes out as an outstanding burst.
-Its outstanding bursts complete their W beats and
-their responses are absorbed, including any further error among them. The failed record, the records in flight after
-it, those waiting in its queue and those arriving while ``ERROR`` is set are
-all dropped and counted. Writing ``CTRL`` with ``ENABLE`` set clears
-``ERROR`` once the outstanding responses have returned, and the ring issues
-again from ``WR_PTR``.
+Its outstanding bursts complete their W beats and their responses are
+absorbed, including any further error among them. The failed record, the
+records in flight after it, those waiting in its queue and those arriving
+while ``ERROR`` is set are all dropped. Writing ``CTRL`` with ``ENABLE`` set
+clears ``ERROR`` once the outstanding responses have returned, and the ring
+issues again from ``WR_PTR``.
 
-Writing ``ENABLE`` as 0 starts a quiesce: the ring accepts no new records
-(they are dropped and counted), sends the W beats of every accepted AW, waits
-for every response, then clears its queue and pointers. ``BUSY`` reads 1
-until then.
+Writing ``ENABLE`` as 0 starts a quiesce: the ring drops every new record and
+every record in its queue, sends the W beats of every accepted AW, waits for
+every response, then clears its pointers. ``BUSY`` reads 1 until then.
