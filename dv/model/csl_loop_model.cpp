@@ -540,7 +540,14 @@ LoopResult LoopModel::process(const DumpEntry &dump, const SyncInfo &sync) {
     s.sum_p = (s.sum_p + d.prompt_power) & ((uint64_t(1) << 40) - 1);
     s.win_count += 1;
     const uint8_t log2k = std::min<uint8_t>(std::max<uint8_t>(e.cn0_log2, 1), 8);
-    if (s.win_count >= (1u << log2k)) {
+    // A commit that lowered CN0_LOG2 below the open count ends the window
+    // without an estimate, because its sums cover more than K dumps
+    if (s.win_count > (1u << log2k)) {
+      s.win_count = 0;
+      s.sum_i = 0;
+      s.sum_q = 0;
+      s.sum_p = 0;
+    } else if (s.win_count == (1u << log2k)) {
       const unsigned __int128 nb128 =
           (unsigned __int128)(s.sum_i * s.sum_i) + (unsigned __int128)(s.sum_q * s.sum_q);
       const int64_t nb = int64_t(uint64_t(nb128 >> 16));

@@ -227,6 +227,63 @@ void test_cn0() {
   }
 }
 
+csl::DumpEntry cn0_marker(bool apply, bool version, uint8_t cn0_log2) {
+  csl::DumpEntry e;
+  e.start_marker = !apply;
+  e.apply_marker = apply;
+  e.setup_version = version;
+  csl::Marker m;
+  m.mask = apply ? (1u << 5) : 0;
+  m.loop_cfg[0] = uint32_t(cn0_log2) << 12;
+  m.loop_cfg[4] = uint32_t(0x1E00) << 16;
+  csl::encode_marker(e, m);
+  return e;
+}
+
+csl::DumpEntry cn0_dump(int n, bool version) {
+  csl::DumpEntry d;
+  d.setup_version = version;
+  d.boundary = 38400 * uint64_t(n + 1);
+  d.sums[2] = {int32_t(20000 + 700 * (n % 5)), int32_t(1500 - 900 * (n % 3))};
+  return d;
+}
+
+// CN0_LOG2 lowered below the open count: the window ends without an estimate
+// at the dump that passes K, and the next K dumps give one
+void test_cn0_lowered() {
+  for (int first : {0, 8}) {
+    csl::LoopModel model;
+    model.process(cn0_marker(false, false, first ? 3 : 4), csl::SyncInfo{});
+    int n = 0;
+    csl::LoopResult r;
+    for (; n < first; ++n) r = model.process(cn0_dump(n, false), csl::SyncInfo{});
+    const uint16_t kept = r.cn0;
+    const std::string name = first ? "after a completed window" : "in the first window";
+    check(!first || (r.flags & csl::loopflag::kCn0Valid), "first window completed " + name);
+    for (int i = 0; i < 5; ++i, ++n) r = model.process(cn0_dump(n, false), csl::SyncInfo{});
+    check(model.state(0).win_count == 5, "count 5 before the apply " + name);
+
+    model.process(cn0_marker(true, true, 1), csl::SyncInfo{});
+    r = model.process(cn0_dump(n++, true), csl::SyncInfo{});
+    check(model.state(0).win_count == 0, "window ended at the dump past K " + name);
+    check(r.cn0 == kept && bool(r.flags & csl::loopflag::kCn0Valid) == bool(first),
+          "CN0 and CN0_VALID kept at the dump past K " + name);
+    r = model.process(cn0_dump(n++, true), csl::SyncInfo{});
+    check(r.cn0 == kept && model.state(0).win_count == 1, "no estimate one dump later " + name);
+    r = model.process(cn0_dump(n++, true), csl::SyncInfo{});
+
+    // Reference: a channel started with K = 2 on the same two dumps
+    csl::LoopModel fresh;
+    fresh.process(cn0_marker(false, false, 1), csl::SyncInfo{});
+    fresh.process(cn0_dump(n - 2, false), csl::SyncInfo{});
+    const csl::LoopResult expected = fresh.process(cn0_dump(n - 1, false), csl::SyncInfo{});
+    check((r.flags & csl::loopflag::kCn0Valid) && r.cn0 == expected.cn0 && r.cn0 != 0 &&
+              r.cn0 != 0xFFFF,
+          "estimate of the two dumps after the end " + name + ": got " + std::to_string(r.cn0) +
+              ", expected " + std::to_string(expected.cn0));
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -235,6 +292,7 @@ int main() {
   test_marker();
   test_filter_step();
   test_cn0();
+  test_cn0_lowered();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }
