@@ -621,6 +621,14 @@ When ``WIN_COUNT`` reaches ``K``:
        = sat(((LG(x) - LG(y)) * 12330 >>> 12) + CN0_OFFSET, 0, 0xFFFF)   otherwise
    CN0_VALID = 1,  WIN_COUNT = 0,  sums = 0
 
+If ``WIN_COUNT`` passes ``K``, because a commit lowered ``CN0_LOG2``, the
+window ends without an estimate. ``WIN_COUNT`` and the three sums return to 0,
+and ``CN0`` and ``CN0_VALID`` keep their values. Such a window holds more than
+``K`` dumps, so its ``y`` would be negative for any real signal. For example,
+with ``K`` lowered from 16 to 2 at ``WIN_COUNT`` 5, the next dump that uses the
+new setup ends the old window and is dropped with its sums, and the second dump
+after it gives the estimate.
+
 ``CN0_OFFSET`` is a signed 8.8 dB value from the setup, ``-10 log10(T)`` plus
 any calibration (0x1E00 for 1 ms). ``LG(z)`` is ``log2(z)`` in 2^-8 units for
 ``z >= 1``: with ``k`` the index of the leading one and ``j`` the six bits

@@ -109,6 +109,8 @@ module csl_loop_lock
   logic            [     16:0]       error_magnitude;
   logic            [     15:0]       error_clamped;
   logic signed     [     16:0]       pli_step;
+  logic                              window_full;
+  logic                              window_over;
   logic                              locked;
   logic                              jump;
   logic                              half;
@@ -119,6 +121,8 @@ module csl_loop_lock
     wiped_q = (prompt_i[31] ? -33'(prompt_q) : 33'(prompt_q)) >>> CSL_LOOP_PROMPT_SHIFT;
     error_magnitude = e_p[15] ? -17'(e_p) : 17'(e_p);
     error_clamped = (error_magnitude > 17'h7FFF) ? 16'h7FFF : error_magnitude[15:0];
+    window_full = st.win_count == CSL_LOOP_WIN_W'(1 << cn0_log2);
+    window_over = st.win_count > CSL_LOOP_WIN_W'(1 << cn0_log2);
     pli_step = pli_diff >>> setup.pli_shift;
     locked = st.pli < {3'b000, setup.lock_thr, 7'h00};
     jump = was_locked && st.prev_valid && (setup.jump_thr != '0) && (delta_abs > {1'b0, setup.jump_thr, 9'h000});
@@ -252,7 +256,7 @@ module csl_loop_lock
         LOCK_ACCUMULATE: state <= LOCK_ACCUMULATE_HIGH;
 
         LOCK_ACCUMULATE_HIGH: begin
-          if (st.win_count == CSL_LOOP_WIN_W'(1 << cn0_log2)) begin
+          if (window_full) begin
             narrow    <= 1'b1;
             mul_issue <= '0;
             mul_count <= 3'd6;
@@ -347,8 +351,17 @@ module csl_loop_lock
       end
 
       LOCK_ACCUMULATE_HIGH: begin
-        st.sum_p[CSL_LOOP_POWER_SUM_W-1:32] <= st.sum_p[CSL_LOOP_POWER_SUM_W-1:32] +
-            (CSL_LOOP_POWER_SUM_W - 32)'(power_carry);
+        // Drop a window that a lowered CN0_LOG2 has left past K, because its
+        // sums cover more than K dumps and would read as C/N0 0xFFFF
+        if (window_over) begin
+          st.win_count <= '0;
+          st.sum_i     <= '0;
+          st.sum_q     <= '0;
+          st.sum_p     <= '0;
+        end else begin
+          st.sum_p[CSL_LOOP_POWER_SUM_W-1:32] <= st.sum_p[CSL_LOOP_POWER_SUM_W-1:32] +
+              (CSL_LOOP_POWER_SUM_W - 32)'(power_carry);
+        end
         // |SUM_Q| for its square, kept in x until the sums need it
         x <= {32'h0, st.sum_q[31] ? -st.sum_q : st.sum_q};
       end
