@@ -1,6 +1,7 @@
 // Assertions on the loop unit
 module csl_loop_chk
   import csl_pkg::*;
+  import csl_loop_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -25,7 +26,12 @@ module csl_loop_chk
     input logic loop_host_late,
 
     input logic                     disc_core_valid,
-    input logic [CSL_CHANNEL_W-1:0] disc_core_tag
+    input logic [CSL_CHANNEL_W-1:0] disc_core_tag,
+
+    // Lock detector result, kept public for the loop unit testbench
+    input logic                      lock_done,
+    input logic [CSL_LOOP_WIN_W-1:0] lock_win_count  /*verilator public_flat_rd*/,
+    input logic [               3:0] lock_cn0_log2
 );
 
   logic                         intake;
@@ -35,6 +41,7 @@ module csl_loop_chk
   logic                         window_busy;
   logic [CSL_BLOCK_INDEX_W-1:0] last_block;
   logic [    CSL_CHANNEL_W-1:0] intake_channel;
+  logic [   CSL_LOOP_WIN_W-1:0] window_size;
 
   assign intake = sync_loop_valid && loop_sync_ready;
   assign handed = loop_host_valid && host_loop_ready;
@@ -114,6 +121,13 @@ module csl_loop_chk
       loop_host_valid && (loop_host_dump.start_marker || loop_host_dump.apply_marker)
       |-> loop_host_res == '0);
 
+  // A C/N0 window ends at K dumps, or with the dump that takes it past K
+  // after CN0_LOG2 was lowered, so no dump leaves it at K or above
+  assign window_size = CSL_LOOP_WIN_W'(1 << csl_loop_cn0_log2(lock_cn0_log2));
+
+  window_below_k :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_done |-> lock_win_count < window_size);
+
   // Window, one request at a time and one done each
   window_one_request :
   assert property (@(posedge clk) disable iff (!rst_n) host_loop_win_valid |-> !window_busy);
@@ -146,5 +160,8 @@ bind csl_loop csl_loop_chk u_loop_chk (
     .loop_host_win_done            (loop_host_win_done),
     .loop_host_late                (loop_host_late),
     .disc_core_valid               (disc_core_valid),
-    .disc_core_tag                 (disc_core_tag)
+    .disc_core_tag                 (disc_core_tag),
+    .lock_done                     (lock_done),
+    .lock_win_count                (lock_state.win_count),
+    .lock_cn0_log2                 (setup_q.cn0_log2)
 );
