@@ -27,6 +27,7 @@ rtl/chk/csl_fifo_chk.sv
 rtl/chk/csl_front_chk.sv
 rtl/chk/csl_generation_chk.sv
 rtl/chk/csl_host_chk.sv
+rtl/chk/csl_host_irq_chk.sv
 rtl/chk/csl_host_win_chk.sv
 rtl/chk/csl_ic_notch_chk.sv
 rtl/chk/csl_lifecycle_chk.sv

@@ -169,6 +169,20 @@ module csl_host_irq
   assign irq_regs_queue_drop_count = queue_drop_count;
   assign irq_regs_queue_drop_channel = queue_drop_first_channel;
 
-  assign irq = |(status & {enable[8:6], enable[4:0]}) || (error_any && enable[5]);
+  // Interrupt output
+  // irq leaves the block straight from this flop, with no logic after it. The
+  // receiver synchronizes irq on another clock and would catch a glitch of the
+  // AND-OR between the status and enable flops' clock-to-Q times.
+  logic irq_pending;
+
+  assign irq_pending = |(status & {enable[8:6], enable[4:0]}) || (error_any && enable[5]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= irq_pending;
+    end
+  end
 
 endmodule

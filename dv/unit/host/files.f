@@ -23,5 +23,6 @@ rtl/chk/csl_fifo_chk.sv
 rtl/chk/csl_axil_chk.sv
 rtl/chk/csl_axi_wr_chk.sv
 rtl/chk/csl_host_chk.sv
+rtl/chk/csl_host_irq_chk.sv
 rtl/chk/csl_ring_order_chk.sv
 rtl/chk/csl_host_win_chk.sv

@@ -2055,6 +2055,8 @@ void test_watermark_timeout() {
   g_front.block_period = 0;
 }
 
+// write_ok returns in cycle a + 4 at the soonest, the first cycle in which irq
+// shows the write
 void test_interrupts() {
   g_test = "interrupts";
   reset_dut();
@@ -2079,6 +2081,114 @@ void test_interrupts() {
   check_eq(g_dut->irq, 1, "ERROR is read-only in IRQ_STATUS");
   write_ok(kErrStatus, kErrInputProtocol);
   check_eq(g_dut->irq, 0, "ERROR follows ERR_STATUS");
+}
+
+// The bench's own IRQ_STATUS and IRQ_ENABLE, stepped by g_cycle_hook. An event
+// in cycle e sets its bit from cycle e + 1, a write accepted in cycle a changes
+// the register from cycle a + 3 (a set of the same edge wins over the clear),
+// and irq follows the registers one cycle later.
+struct IrqModel {
+  uint32_t status = 0;
+  uint32_t enable = 0;
+  uint32_t set_next = 0;
+  bool irq = false;
+  std::map<long, uint32_t> events;
+  std::map<long, uint32_t> clears;
+  std::map<long, uint32_t> enables;
+  long mismatches = 0;
+  long first_mismatch = -1;
+};
+
+IrqModel g_irq;
+
+void irq_model_cycle() {
+  IrqModel& m = g_irq;
+  if ((g_dut->irq != 0) != m.irq) {
+    if (m.first_mismatch < 0) m.first_mismatch = g_cycle;
+    m.mismatches++;
+  }
+
+  // Registers of this cycle
+  const auto clear = m.clears.find(g_cycle);
+  if (clear != m.clears.end()) m.status &= ~clear->second;
+  m.status |= m.set_next;
+  const auto enable = m.enables.find(g_cycle);
+  if (enable != m.enables.end()) m.enable = enable->second;
+  m.irq = (m.status & m.enable) != 0;
+
+  // Events driven in this cycle
+  m.set_next = 0;
+  const auto event = m.events.find(g_cycle);
+  if (event != m.events.end()) {
+    check_eq(event->second & ~(kIrqPps | kIrqStrobe), 0, "modelled events only");
+    g_front.pulse_pps = (event->second & kIrqPps) != 0;
+    g_front.pulse_strobe_taken = (event->second & kIrqStrobe) != 0;
+    m.set_next = event->second;
+  }
+}
+
+// A write that the idle slave accepts in the cycle it starts
+void irq_write(uint32_t addr, uint32_t data) {
+  const long accept = g_cycle;
+  if (addr == kIrqEnable) {
+    g_irq.enables[accept + 3] = data;
+  } else {
+    g_irq.clears[accept + 3] = data;
+  }
+  const AxilResult result = axil_write(addr, data);
+  check_eq(result.resp, kOkay, "write OKAY");
+  check_eq(result.accept_cycle, accept, "write accepted in its first cycle");
+}
+
+void irq_phase(const char* what) {
+  check(g_irq.mismatches == 0, what, g_irq.first_mismatch, 0);
+  g_irq.mismatches = 0;
+  g_irq.first_mismatch = -1;
+}
+
+// irq in every cycle, with the two register changes of one edge that leave
+// the enabled status unchanged: a disable of PPS as PPS is set, and a W1C of
+// STROBE as PPS is set
+void test_irq_timing() {
+  g_test = "irq timing";
+  reset_dut();
+  g_irq = IrqModel();
+  g_cycle_hook = irq_model_cycle;
+
+  // Rise after an event and fall after its clear
+  irq_write(kIrqEnable, kIrqPps);
+  g_irq.events[g_cycle + 3] = kIrqPps;
+  run(8);
+  irq_phase("irq rises two cycles after the PPS event");
+  irq_write(kIrqStatus, kIrqPps);
+  run(4);
+  irq_phase("irq falls in cycle a + 4 after the W1C");
+
+  // IRQ_ENABLE.PPS cleared at the edge that sets IRQ_STATUS.PPS
+  g_irq.events[g_cycle + 2] = kIrqPps;
+  irq_write(kIrqEnable, 0);
+  run(4);
+  irq_phase("irq stays low when PPS is disabled at the edge that sets it");
+  check_eq(read_ok(kIrqStatus), kIrqPps, "PPS set at the disable");
+  irq_write(kIrqEnable, kIrqPps);
+  run(4);
+  irq_phase("irq rises in cycle a + 4 after the enable");
+
+  // STROBE cleared at the edge that sets PPS, both enabled
+  irq_write(kIrqStatus, kIrqPps);
+  irq_write(kIrqEnable, kIrqPps | kIrqStrobe);
+  g_irq.events[g_cycle] = kIrqStrobe;
+  run(4);
+  irq_phase("irq rises two cycles after the STROBE event");
+  g_irq.events[g_cycle + 2] = kIrqPps;
+  irq_write(kIrqStatus, kIrqStrobe);
+  run(4);
+  irq_phase("irq stays high when STROBE is cleared at the edge that sets PPS");
+  check_eq(read_ok(kIrqStatus), kIrqPps, "PPS set and STROBE clear");
+  irq_write(kIrqStatus, kIrqPps);
+  run(4);
+  irq_phase("irq falls in cycle a + 4 after the last clear");
+  g_cycle_hook = nullptr;
 }
 
 // Loop and sync words staged and carried in the command image
@@ -2935,6 +3045,7 @@ int main(int argc, char** argv) {
   test_commands();
   test_read_write_same_cycle();
   test_interrupts();
+  test_irq_timing();
   test_loop_staging();
   test_windows();
   test_loop_status();
