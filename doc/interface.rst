@@ -214,7 +214,12 @@ Global
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Same bit positions. ``irq`` is high while any enabled status bit is set
+     - Same bit positions. ``irq`` is a register output that follows
+       ``IRQ_STATUS`` and ``IRQ_ENABLE`` one cycle later, so it is high in
+       every cycle after one in which an enabled status bit is set. A write of
+       ``IRQ_ENABLE``, or a W1C write of ``IRQ_STATUS``, accepted in cycle
+       ``a`` (see Block schedule) shows in the register from cycle ``a + 3``
+       and in ``irq`` from cycle ``a + 4``
    * - 0x0028
      - ``ERR_STATUS``
      - W1C
