@@ -19,8 +19,8 @@ MACRO_MODELS = dv/macros/csl_macro_pkg.sv dv/macros/csl_sram_model.sv dv/macros/
 TB_SOURCES = $(sort $(wildcard dv/tb/*.cpp dv/model/*.cpp dv/siggen/*.cpp dv/tests/*.cpp))
 TB_INCLUDES = $(foreach folder,include dv/tb dv/model dv/siggen dv/tests,-CFLAGS -I$(CURDIR)/$(folder))
 
-.PHONY: gate gate-tests gate-xcheck
-gate: gate-tests gate-xcheck
+.PHONY: gate gate-tests gate-xcheck gate-ports
+gate: gate-tests gate-xcheck gate-ports
 
 # Top-level tests through the C++ harness, two-state
 gate-tests:
@@ -46,3 +46,14 @@ gate-xcheck:
 	  $(CURDIR)/rtl/csl_pkg.sv $(GATE_NETLIST) $(CELL_MODELS) $(addprefix $(CURDIR)/,$(MACRO_MODELS)) \
 	  $(CURDIR)/dv/gate/csl_gate_xcheck.sv > run.log 2>&1
 	grep "^xcheck" $(GATE_DIR)/xcheck/run.log
+
+# Ports that must come from a flop, through at most one buffer or inverter
+GATE_FLOP_PORTS ?= irq
+GATE_FLOP_CELLS = ^(ASYNC_)?S?DFF
+GATE_SINGLE_CELLS = ^(BUF|HB[0-9]|INV|CKINV)
+gate-ports:
+	@test -f $(GATE_NETLIST) || { echo "no netlist at $(GATE_NETLIST), run make synth first"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	@python3 scripts/port_from_flop.py $(GATE_NETLIST) --top $(GATE_TOP) $(addprefix --port ,$(GATE_FLOP_PORTS)) \
+	  --cells $(CELL_MODELS) $(MACRO_MODELS) --flop '$(GATE_FLOP_CELLS)' --single '$(GATE_SINGLE_CELLS)' \
+	  > $(GATE_DIR)/ports.txt; status=$$?; cat $(GATE_DIR)/ports.txt; exit $$status
