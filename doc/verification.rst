@@ -133,7 +133,11 @@ written in the test from the specification.
        their admission, room, pointer, bus errors and quiesce, and a pair
        whose dump burst is answered before its shape burst is loaded (a
        measurement burst waits in the AW register) after a ring enable, the
-       end of a quiesce and an error clear
+       end of a quiesce and an error clear. ``irq`` against the bench's own
+       copy of ``IRQ_STATUS`` and ``IRQ_ENABLE`` in every cycle, one cycle
+       behind them, with an enable write and a W1C landing on the edge that
+       sets another bit. The dump ring's time-out with ``TIMEOUT`` lowered
+       below the idle sweeps counted or set from 0
    * - ``unit/loopdisc``
      - Discriminator datapath: every field bit for bit against the integer
        definition and within 1 LSB of double precision over sign and ratio
@@ -1071,9 +1075,17 @@ The test calls the script at run time and reads its printed values.
    * - ``window``
      - Reads and writes of the loop register range
      - Every access answered with an error
+   * - ``cn0_window_lowered``
+     - Channel 9 with loops open and ``CN0_LOG2`` 4, given ``CN0_LOG2`` 1 by a
+       commit of ``ST_LOOP0`` alone at ``WIN_COUNT`` 5, in the first window
+       and again after a window has completed
+     - Bit for bit, ``WIN_COUNT`` 0, 1, 0 after each commit, ``CN0`` and
+       ``CN0_VALID`` kept through the dropped window, an estimate at the
+       second dump after it
 
-Every test also compares every record and update bit for bit with the model
-and fails on a late update, an assertion or the cycle watchdog.
+Every test also compares every record and update bit for bit with the model,
+and the design's ``WIN_COUNT`` with the model's after every dump, and fails
+on a late update, an assertion or the cycle watchdog.
 
 ``make test UNITS=loop`` runs short variants: 500 epochs for ``jitter``, 300
 for ``dynamics``, 150 for ``pcpc_compare``, 900 for ``pcpc_wrap`` and 40
