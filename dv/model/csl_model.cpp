@@ -344,12 +344,12 @@ void Model::condition(int i4, int q4) {
   }
 
   // PPS compare
-  if (pps_.armed && pps_.compare == n) {
+  if (pps_.armed && pps_.armed_compare == n) {
     irq_status_ |= irq::kPps;
     pps_samples.push_back(n);
     pps_pending_.push_back(n);
     if (pps_.periodic) {
-      pps_.compare += pps_.period;
+      pps_.armed_compare += pps_.armed_period;
     } else {
       pps_.armed = false;
     }
@@ -443,9 +443,9 @@ void Model::sweep_start(int64_t block) {
         sample = pps_pending_.front();
         pps_pending_.pop_front();
       }
-    } else if (int64_t(stb_.compare / kBlockSamples) == block) {
+    } else if (int64_t(stb_.armed_compare / kBlockSamples) == block) {
       candidate = true;
-      sample = stb_.compare;
+      sample = stb_.armed_compare;
     }
   }
   if (!candidate) return;
@@ -466,7 +466,7 @@ void Model::sweep_start(int64_t block) {
   }
   if (!stb_.on_pps) {
     if (stb_.periodic) {
-      stb_.compare += stb_.period;
+      stb_.armed_compare += stb_.armed_period;
     } else {
       stb_.armed = false;
     }
@@ -1493,6 +1493,8 @@ void Model::arm_pps(uint32_t data, Position when) {
     return;
   }
   pps_.armed = true;
+  pps_.armed_compare = pps_.compare;
+  pps_.armed_period = pps_.period;
 }
 
 void Model::arm_strobe(uint32_t data, Position when) {
@@ -1513,6 +1515,8 @@ void Model::arm_strobe(uint32_t data, Position when) {
     return;
   }
   stb_.armed = true;
+  stb_.armed_compare = stb_.compare;
+  stb_.armed_period = stb_.period;
 }
 
 // Context snapshot

@@ -579,12 +579,15 @@ struct Channel {
   bool checked_use_data = false;
 };
 
+// Register values, and the compare and period taken at the arm
 struct Compare {
   uint64_t compare = 0;
   uint32_t period = 0;
   bool armed = false;
   bool periodic = false;
   bool on_pps = false;
+  uint64_t armed_compare = 0;
+  uint32_t armed_period = 0;
 };
 
 struct Ring {

@@ -1779,7 +1779,7 @@ void test_commands_and_registers() {
   bench.at(12, 0);
   // Pulses at 100, 150 and 200 within the first 208 samples
   check_eq("PPS pulses", bench.model.pps_samples.size(), 3);
-  check_eq("PPS compare moved", bench.read(reg::kPpsCmpLo, bench.at(12, 0)), 250);
+  check_eq("PPS_CMP as written", bench.read(reg::kPpsCmpLo, bench.at(12, 0)), 100);
   check_eq("PPS still armed", bench.read(reg::kPpsCtrl, bench.at(12, 0)), 3);
 }
 
