@@ -536,6 +536,24 @@ in ``make test-long`` (see `Not run in CI`_).
    * - ``ring_full_wrap``, ``axi_lossless`` (long), ``axi_long_stall``
      - Ring full and wrap, backpressure below the lossless bound (no ring
        drop on either ring) and above it (counted drops, no corruption)
+   * - ``compare_rewrite``
+     - ``PPS_CMP`` and ``STB_CMP`` written below the sample count while a
+       one-shot compare is armed, and ``PPS_PERIOD`` or ``STB_PERIOD`` set to
+       0 with ``CMP`` below the count after the first periodic pulse or
+       strobe. Pulses and strobes keep the compare and period of the arm.
+       ``pps_out`` edges and widths, ``STB_COUNT``, ``STB_LAST`` and the
+       measurement records are checked, and the compare registers must read
+       back as written
+   * - ``dump_timeout``
+     - Records left unread in the dump ring with every channel stopped, and
+       block sweeps counted by the test from a ``RD_PTR`` move. ``TIMEOUT``
+       30 is reached once (on the 30th or 31st sweep, which the interface
+       leaves open) and again after another move. ``TIMEOUT`` lowered from
+       1,000 to 100 after 600 sweeps, or set from 0 to 20 after 50, sets
+       ``DUMP_TIMEOUT`` at the next sweep, and only once. The bit is read
+       30 cycles before that sweep and 150 cycles after it starts, because
+       the interface gives it no cycle within the sweep. An emptied ring
+       never times out
    * - ``dump_rate``
      - Starts refused with ``TOO_FAST`` (a 16-chip code at 20 epochs, one chip
        short of the bound), bit alignment on 600 chips refused with
