@@ -91,12 +91,8 @@ Failing tests
 
 In ``make test``, ``shape_queue_drop`` fails because no dump is dropped at
 the dump queue (see Verification below), and ``unit/track`` covers that
-rule instead. ``dump_timeout`` fails because the dump ring's time-out ends
-only on a count equal to ``TIMEOUT``: with records left unread, lowering
-``TIMEOUT`` below the running count (1,000 to 100 after 600 idle sweeps), or
-setting it from 0 after the count passed it, gives no ``DUMP_TIMEOUT``. In
-``make test-long``, ``unit/acq +targets +trials=20`` fails on its missed
-target (above). All three are listed in
+rule instead. In ``make test-long``, ``unit/acq +targets +trials=20`` fails
+on its missed target (above). Both are listed in
 ``dv/tests/known_failures.txt``.
 
 Weaknesses
