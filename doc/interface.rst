@@ -359,9 +359,12 @@ long as ``PPS_PERIOD`` is 16 samples or more. Compares are latched once a
 block, so with a shorter period only the first PPS of a block gives a strobe,
 and firmware must not set ``ON_PPS`` with such a period. A
 refused arm leaves the compare disarmed, sets ``ERR_STATUS.COMPARE_REFUSED``
-and counts in ``REFUSE_COUNT``. Writing ``ARM`` as 0 disarms. The compare
-registers read back as written, and the advance of a periodic compare is kept
-inside. With ``ON_PPS`` set, ``STB_CMP`` and ``PERIODIC`` are ignored.
+and counts in ``REFUSE_COUNT``. Writing ``ARM`` as 0 disarms. An arm takes
+the compare and the period as they stand at its write, so a later write of
+``PPS_CMP``, ``PPS_PERIOD``, ``STB_CMP`` or ``STB_PERIOD`` changes only what
+reads back until the next arm. The compare registers read back as written,
+and the advance of a periodic compare is kept inside. With ``ON_PPS`` set,
+``STB_CMP`` and ``PERIODIC`` are ignored.
 
 A strobe whose block starts its sweep while the measurement buffer still holds
 the previous strobe is refused. The buffer counts as free for a sweep that
