@@ -197,6 +197,19 @@ Tracking path and host
   read by the time base, because ``csl_compare_t`` is shared with the
   strobe compare. A struct of its own would change the port widths of six
   modules.
+* A periodic PPS armed with ``PPS_PERIOD`` 0 is accepted. It pulses once,
+  then its compare stays on the sample already passed, so no further pulse
+  comes until the 64-bit sample count wraps while ``PPS_CTRL.ARM`` still reads
+  1. The strobe refuses a period below 16, and the PPS has no such rule.
+  ``compare_rewrite`` writes a period of 0 only while the PPS is armed, where
+  the arm keeps the period it took.
+* ``irq`` is a flop output one cycle behind ``IRQ_STATUS`` and ``IRQ_ENABLE``,
+  which ``csl_host_irq_chk`` asserts in simulation. The glitch this rules out
+  lies inside a cycle, so no simulation shows it: an enable write or a W1C
+  landing on the edge that sets another bit passes on the old combinational
+  output too. Only the netlist check of ``make gate``, which finds a flop
+  behind the ``irq`` port through at most one buffer or inverter, sees the
+  cause, and ``make gate`` is not part of CI.
 * A PPS period below 16 samples with ``ON_PPS`` set is ruled out for firmware
   by the interface specification but not refused by the design, which then
   gives a strobe at the first PPS of a block only. This is not tested.
