@@ -627,6 +627,79 @@ CSL_TEST(loop_partial_commit, 1600000) {
   }
 }
 
+// CN0_LOG2 lowered from 4 to 1 by a commit at WIN_COUNT 5 of the first window.
+// The commit applies at the boundary that closes the sixth dump, the seventh
+// takes the count past 2 and ends the window without an estimate, and the
+// ninth gives the first estimate, over dumps 8 and 9.
+CSL_TEST(loop_cn0_lowered, 700000) {
+  bring_up(h);
+  LoopBench bench(h, 12, fast_sat(12, 900.0, 71 + h.options.seed), h.options.seed ^ 0xC40);
+  const int channel = 9;
+  LoopDesign open;
+  open.carrier = false;
+  open.code = false;
+  std::array<uint32_t, 8> words = loop_words(open);
+  words[0] = (words[0] & ~(0xFu << 12)) | (4u << 12);
+  Image image = aligned(ca_image(12, bench.sat, 0), bench.sat, block_ahead(h, 20));
+  set_position(image, ((static_cast<uint64_t>(image.code_chip) << 32) | image.code_frac) % kSpan);
+  image = loop_image(image, words);
+  start_channel(h, channel, image);
+  strobe_every(h, 9001);
+
+  // Commit mid-interval after the fifth dump
+  auto dumps_seen = [&] {
+    h.model.advance(h.position_at(h.cycle()));
+    std::vector<uint64_t> boundaries;
+    for (const auto &link : h.model.chain) {
+      if (link.entry.channel == channel && !link.entry.marker()) boundaries.push_back(link.entry.boundary);
+    }
+    return boundaries;
+  };
+  h.wait_until([&] { return dumps_seen().size() >= 5; }, 250000, "the fifth dump");
+  const uint64_t fifth = dumps_seen()[4];
+  h.wait_until([&] { return h.samples() >= fifth + kEpoch / 3; }, 40000, "a third of the sixth interval");
+  h.write(static_cast<uint16_t>(reg::ST_LOOP), (words[0] & ~(0xFu << 12)) | (1u << 12));
+  h.write(reg::ST_MASK, MASK_LOOP_WORD0);
+  h.check(h.command(channel, OP_COMMIT) == RESULT_ACCEPTED, "commit of CN0_LOG2 1 refused");
+  run_reading(h, {channel}, 8 * 10 * kEpoch, 9001);
+  h.write(reg::STB_CTRL, 0);
+  finish(h);
+
+  // Committed at WIN_COUNT 5, applied after the interval open at the commit
+  int before = 0;
+  bool applied = false;
+  for (const auto &link : h.model.chain) {
+    if (link.entry.channel != channel) continue;
+    if (link.entry.apply_marker) {
+      applied = true;
+      break;
+    }
+    if (!link.entry.marker()) ++before;
+  }
+  h.check(applied && before == 6, "apply marker after %d dumps (found %d), expected after 6", before, applied);
+
+  // Records as the ring gave them
+  std::vector<csl::DumpFields> records;
+  for (const auto &record : h.dump.seen) {
+    if (record.bytes[0] == 0x01 && (record.bytes[1] & 0x7F) == channel) records.push_back(record.dump());
+  }
+  if (!h.check(records.size() >= 13, "only %zu dump records of channel %d", records.size(), channel)) return;
+  for (size_t n = 0; n < records.size(); ++n) {
+    h.note("dump %zu: CN0 0x%04x, LOCK 0x%04x", n + 1, records[n].cn0, records[n].lock);
+  }
+  for (size_t n = 0; n < 8; ++n) {
+    h.check(records[n].cn0 == 0 && (records[n].lock & 2) == 0,
+            "dump %zu: CN0 0x%04x and CN0_VALID %d before the first estimate", n + 1, records[n].cn0,
+            (records[n].lock >> 1) & 1);
+  }
+  for (size_t n = 8; n < 13; n += 2) {
+    h.check((records[n].lock & 2) != 0 && records[n].cn0 != 0 && records[n].cn0 != 0xFFFF,
+            "dump %zu: CN0 0x%04x and CN0_VALID %d, an estimate of 2 dumps expected", n + 1, records[n].cn0,
+            (records[n].lock >> 1) & 1);
+  }
+  h.check(h.meas.records > 0, "no measurement record");
+}
+
 // Stop, then start on another PRN within 128 blocks of the last dump
 CSL_TEST(loop_restart, 1600000) {
   bring_up(h);
