@@ -7,6 +7,7 @@
 #ifndef CSL_LOOP_TB_MODEL_ONLY
 #include "csl_coverage.h"
 #include "Vcsl_loop.h"
+#include "Vcsl_loop___024root.h"
 #include "verilated.h"
 #endif
 
@@ -132,6 +133,7 @@ class ModelUnit : public LoopUnit {
       out.dumps.push_back(entries[n]);
       out.dump_words.push_back(pack_dump(entries[n], gaps[n] != 0).words);
       out.results.push_back(pack_result(r));
+      out.win_counts.push_back(model_.state(entries[n].channel).win_count);
       if (r.has_update) {
         out.updates.push_back(Posted{entries[n].channel, r.update});
         if (r.update.status.flags &
@@ -231,6 +233,8 @@ class RtlUnit : public LoopUnit {
         out.dumps.push_back(unpack_dump(record));
         out.dump_words.push_back(record.words);
         out.results.push_back(d.loop_host_res);
+        // The lock detector holds the state of the last dump it ran until the next one
+        out.win_counts.push_back(d.rootp->csl_loop__DOT__u_loop_chk__DOT__lock_win_count);
       }
       if (d.loop_track_update_valid) {
         out.updates.push_back(Posted{int(d.loop_track_update_channel),

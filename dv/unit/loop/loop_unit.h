@@ -52,6 +52,7 @@ struct Outcome {
   std::vector<csl::DumpEntry> dumps;      // passed on to the host, in order
   std::vector<std::vector<uint32_t>> dump_words;
   std::vector<uint64_t> results;
+  std::vector<uint32_t> win_counts;       // WIN_COUNT after each record's dump
   std::vector<Posted> updates;            // posted, in order
   int late = 0;
   int events = 0;

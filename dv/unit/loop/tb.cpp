@@ -156,6 +156,15 @@ struct Loop {
 
 // Harness: one bench, the unit under test and the model side by side
 
+// A processed dump as the unit and the model left it
+struct DumpSeen {
+  bool setup_version = false;
+  uint32_t win_count = 0;
+  uint32_t model_win_count = 0;
+  csl::LoopResult result;
+  csl::LoopResult model_result;
+};
+
 class Harness {
  public:
   explicit Harness(uint64_t seed, const std::string &name)
@@ -191,6 +200,8 @@ class Harness {
     }
     std::vector<csl::SyncInfo> syncs;
     std::vector<csl::LoopResult> expected;
+    // The model's WIN_COUNT after each dump it processed, -1 for other entries
+    std::vector<int64_t> windows;
     for (size_t n = 0; n < entries.size(); ++n) {
       csl::DumpEntry e = entries[n];
       loopbench::set_model_gap(e, gaps[n] != 0, 0);
@@ -205,6 +216,9 @@ class Harness {
       s.align.sec_index = uint8_t((r >> 10) & 127);
       syncs.push_back(s);
       expected.push_back(model.process(e, s));
+      const csl::LoopModel::State &state = model.state(e.channel);
+      const bool processed = !e.start_marker && !e.apply_marker && state.valid && state.generation == e.generation;
+      windows.push_back(processed ? int64_t(state.win_count) : -1);
     }
     for (const auto &e : entries) {
       if (!e.start_marker && !e.apply_marker) prompts[e.channel].push_back(e.sums[2]);
@@ -213,11 +227,22 @@ class Harness {
     cycles += out.cycles;
     max_cycles = std::max(max_cycles, out.cycles);
     late += out.late;
-    compare(entries, gaps, expected, out);
+    compare(entries, gaps, expected, windows, out);
     for (size_t n = 0; n < std::min(entries.size(), out.results.size()); ++n) {
       const auto &e = entries[n];
       if (e.start_marker || e.apply_marker) continue;
       flags[e.channel].push_back(uint16_t(out.results[n]));
+      if (windows[n] < 0 || n >= out.win_counts.size()) continue;
+      DumpSeen d;
+      d.setup_version = e.setup_version;
+      d.win_count = out.win_counts[n];
+      d.model_win_count = uint32_t(windows[n]);
+      d.result.phase_err = uint16_t(out.results[n] >> 48);
+      d.result.code_err = uint16_t(out.results[n] >> 32);
+      d.result.cn0 = uint16_t(out.results[n] >> 16);
+      d.result.flags = uint16_t(out.results[n]);
+      d.model_result = expected[n];
+      seen[e.channel].push_back(d);
     }
     check_rate_clamp(entries, expected, out);
     for (const auto &p : out.updates) bench.post(p.channel, p.update);
@@ -257,6 +282,7 @@ class Harness {
   std::map<int, std::vector<csl::LoopSum>> prompts;
   // Record flags of every dump
   std::map<int, std::vector<uint16_t>> flags;
+  std::map<int, std::vector<DumpSeen>> seen;
   // Posted code rates above R + (R >> 4), and those exactly at it
   std::map<int, int> rates_over_limit;
   std::map<int, int> rates_at_limit;
@@ -293,7 +319,8 @@ class Harness {
   }
 
   void compare(const std::vector<csl::DumpEntry> &entries, const std::vector<uint8_t> &gaps,
-               const std::vector<csl::LoopResult> &expected, const loopbench::Outcome &out) {
+               const std::vector<csl::LoopResult> &expected, const std::vector<int64_t> &windows,
+               const loopbench::Outcome &out) {
     if (out.timed_out) ++timeouts;
     entries_seen += entries.size();
     if (out.dumps.size() != entries.size()) {
@@ -312,6 +339,12 @@ class Harness {
                       entries[n].channel, (unsigned long long)entries[n].boundary,
                       entries[n].start_marker ? " (start)" : entries[n].apply_marker ? " (apply)" : "",
                       (unsigned long long)out.results[n], (unsigned long long)want);
+        mismatch(text);
+      }
+      if (windows[n] >= 0 && (n >= out.win_counts.size() || out.win_counts[n] != uint64_t(windows[n]))) {
+        std::snprintf(text, sizeof text, "channel %d boundary %llu: WIN_COUNT %lld, model %lld",
+                      entries[n].channel, (unsigned long long)entries[n].boundary,
+                      n < out.win_counts.size() ? (long long)out.win_counts[n] : -1LL, (long long)windows[n]);
         mismatch(text);
       }
     }
@@ -917,6 +950,75 @@ void test_rate_clamp() {
   check(before > 0 && h.rates_at_limit[0] > before, "rate_clamp: the clamp never bound");
 }
 
+// CN0_LOG2 lowered from 4 to 1 by a commit of ST_LOOP[0] alone while the
+// window of an open-loop channel stands at WIN_COUNT 5. We lower it first in
+// the channel's first window and then once more after a window has
+// completed, so that the dropped window has an estimate to keep.
+void test_cn0_window_lowered() {
+  const int channel = 9;
+  Harness h(30, "cn0_window_lowered");
+  Loop loop;
+  loop.carrier = false;
+  loop.code = false;
+  loop.cn0_log2 = 4;
+  Loop lowered = loop;
+  lowered.cn0_log2 = 1;
+  check(h.bench.add(channel, static_signal(45.0), loop_start(loop)), "cn0_window_lowered: start refused");
+  const auto &seen = h.seen[channel];
+  int64_t guard = 0;
+  auto run_until = [&](const std::function<bool()> &done) {
+    while (!done() && guard++ < 2000000) h.block();
+  };
+  auto lower_at_five = [&](size_t &first_lowered) {
+    run_until([&] { return !seen.empty() && seen.back().model_win_count == 5; });
+    const size_t committed = seen.size();
+    const bool version = seen.empty() ? false : seen.back().setup_version;
+    h.bench.commit_loop(channel, 0x01, lowered.words());
+    run_until([&] { return seen.size() >= committed + 3 && seen[seen.size() - 3].setup_version != version; });
+    first_lowered = seen.size() - 3;
+  };
+
+  size_t first = 0, second = 0;
+  lower_at_five(first);
+  h.bench.commit_loop(channel, 0x01, loop.words());
+  lower_at_five(second);
+  h.finish();
+
+  std::printf("cn0_window_lowered: dump, setup version, WIN_COUNT, CN0, CN0_VALID (design/model)\n");
+  for (size_t k = 0; k < seen.size(); ++k) {
+    const DumpSeen &d = seen[k];
+    const bool valid = d.result.flags & csl::loopflag::kCn0Valid;
+    const bool model_valid = d.model_result.flags & csl::loopflag::kCn0Valid;
+    std::printf("  %3zu  v%d  %3u/%-3u  %04x/%04x  %d/%d%s\n", k + 1, int(d.setup_version), d.win_count,
+                d.model_win_count, d.result.cn0, d.model_result.cn0, int(valid), int(model_valid),
+                k == first || k == second ? "  (first dump with K = 2)" : "");
+    check(d.win_count == d.model_win_count && d.result.cn0 == d.model_result.cn0 && valid == model_valid,
+          "cn0_window_lowered: dump " + std::to_string(k + 1) + " differs from the model");
+  }
+
+  // The first dump with K = 2 drops the window and keeps CN0 and CN0_VALID,
+  // and the second after it closes a new window of two dumps
+  check(second + 2 < seen.size() && first > 0 && second > first,
+        "cn0_window_lowered: a commit was never applied");
+  if (!(second + 2 < seen.size() && first > 0 && second > first)) return;
+  for (const size_t k : {first, second}) {
+    const std::string when = k == first ? " in the first window" : " after a completed window";
+    const DumpSeen &last = seen[k - 1], &drop = seen[k], &next = seen[k + 1], &estimate = seen[k + 2];
+    check(last.model_win_count >= 5, "cn0_window_lowered: the window was not past K at the commit" + when);
+    check(drop.win_count == 0 && next.win_count == 1 && estimate.win_count == 0,
+          "cn0_window_lowered: WIN_COUNT is not 0, 1, 0 after the commit" + when);
+    check(drop.result.cn0 == last.result.cn0 && next.result.cn0 == last.result.cn0 &&
+              ((drop.result.flags ^ last.result.flags) & csl::loopflag::kCn0Valid) == 0,
+          "cn0_window_lowered: the dropped window changed CN0 or CN0_VALID" + when);
+    check((estimate.result.flags & csl::loopflag::kCn0Valid) && estimate.result.cn0 != 0 &&
+              estimate.result.cn0 != 0xFFFF,
+          "cn0_window_lowered: no estimate at the second dump after the drop" + when);
+  }
+  check(!(seen[first].result.flags & csl::loopflag::kCn0Valid) &&
+            (seen[second].result.flags & csl::loopflag::kCn0Valid),
+        "cn0_window_lowered: CN0_VALID not clear in the first window and set after a completed one");
+}
+
 void test_burst() {
   Harness h(22, "burst96");
   Loop loop;
@@ -991,6 +1093,7 @@ int main(int argc, char **argv) {
       {"interval_change_pcpc", test_interval_change_pcpc},
       {"gap", test_gap},                 {"gap_pcpc", test_gap_pcpc},
       {"rate_clamp", test_rate_clamp},
+      {"cn0_window_lowered", test_cn0_window_lowered},
   };
   // Failing tests listed in doc/known_issues.rst; they are reported but do not fail the run.
   const std::vector<std::string> known = {};
