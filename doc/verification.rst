@@ -146,7 +146,9 @@ written in the test from the specification.
    * - ``unit/loopmodel``
      - Self-tests of the loop unit model: discriminator corners and random
        sums against double precision, marker packing, one filter step worked
-       by hand, C/N0 of synthetic sums against the value they were made with
+       by hand, C/N0 of synthetic sums against the value they were made with,
+       and a window ended without an estimate when ``CN0_LOG2`` is lowered
+       below its count
    * - ``unit/loop``
      - The loop unit in a closed loop with the channel model, below
    * - ``unit/acq``
@@ -732,6 +734,13 @@ in ``make test-long`` (see `Not run in CI`_).
    * - ``plumb_irq``
      - ``IRQ_STATUS`` bits 16 to 18 and their enables, ``SYNC_EVENT`` from a
        sync failure
+   * - ``irq_registered``
+     - ``irq`` in every cycle against the ``IRQ_STATUS`` and ``IRQ_ENABLE``
+       contents one cycle earlier, through enable, disable and W1C writes and
+       PPS pulses. A write of ``IRQ_ENABLE`` that clears ``PPS``, and a W1C of
+       ``STROBE`` with both enabled, are placed on the edge that sets
+       ``IRQ_STATUS.PPS`` and a cycle either side of it. That edge is found
+       by reads placed on each cycle of a pulse
    * - ``plumb_reset`` (long)
      - Reset during a search and record traffic. Reads of ``ST_SYNC`` and
        ``CH_LOOP`` and a write of ``ST_MASK`` are presented in the first
@@ -761,6 +770,13 @@ in ``make test-long`` (see `Not run in CI`_).
      - Commits of loop words 1 to 3, then of word 0 alone. The apply markers
        carry the merged words. Once the carrier loop is opened, the carrier
        word stops moving after the first dump of the new setup version
+   * - ``loop_cn0_lowered``
+     - A commit of ``ST_LOOP0`` alone lowers ``CN0_LOG2`` from 4 to 1 after
+       the fifth dump of a channel's first C/N0 window, with the loops open.
+       Records, measurement records and ``CH_LOOP`` are compared bit for bit.
+       The dump that takes the count past 2 carries no estimate, and the
+       second dump after it must carry ``CN0_VALID`` and a ``CN0`` other than
+       0 and 0xFFFF
    * - ``loop_restart``
      - Stop and restart on another PRN and Doppler within 128 blocks of the
        last dump. The new run starts on its own carrier word and tracks its
