@@ -217,7 +217,8 @@ class Harness {
       syncs.push_back(s);
       expected.push_back(model.process(e, s));
       const csl::LoopModel::State &state = model.state(e.channel);
-      const bool processed = !e.start_marker && !e.apply_marker && state.valid && state.generation == e.generation;
+      const bool processed =
+          !e.start_marker && !e.apply_marker && state.valid && state.generation == e.generation;
       windows.push_back(processed ? int64_t(state.win_count) : -1);
     }
     for (const auto &e : entries) {
