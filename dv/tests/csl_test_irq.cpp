@@ -113,14 +113,14 @@ int64_t write_holding_from(Harness &h, uint16_t addr, uint32_t data, int64_t hol
 
 // IRQ_STATUS without the model, from a read placed on a chosen cycle
 uint32_t status_held_in(Harness &h, int64_t cycle, int64_t latency) {
-  const int64_t present = cycle - 2 - latency;
+  const int64_t present = cycle - 1 - latency;
   while (static_cast<int64_t>(h.cycle()) < present) h.step();
   auto txn = std::make_shared<AxilTxn>();
   txn->addr = reg::IRQ_STATUS;
   txn->check_model = false;
   h.access(txn);
-  h.check(txn->accept_cycle + 2 == cycle, "IRQ_STATUS read placed %lld cycles off its aim",
-          static_cast<long long>(txn->accept_cycle + 2 - cycle));
+  h.check(txn->accept_cycle + 1 == cycle, "IRQ_STATUS read placed %lld cycles off its aim",
+          static_cast<long long>(txn->accept_cycle + 1 - cycle));
   return txn->rdata;
 }
 
@@ -180,7 +180,7 @@ CSL_TEST(irq_registered, 400000) {
   h.check((h.read(reg::IRQ_STATUS) & IRQ_STROBE) == 0, "STROBE not cleared");
 
   // IRQ_STATUS.PPS is set at the pulse, in a cycle that the interface leaves
-  // open. Reads return the state held in cycle a + 2, so one read on each of
+  // open. Reads return the state held in cycle a + 1, so one read on each of
   // six pulses, with PPS disabled, finds the first cycle that holds it. Then
   // irq must follow it one cycle later with PPS enabled.
   const int64_t width = 5;
