@@ -347,7 +347,8 @@ Time base
 for ``PPS_WIDTH`` cycles. Writing ``PPS_CTRL`` with ``ARM`` set arms the
 compare, refused if the sample named by ``PPS_CMP`` has already been accepted
 in cycle ``a + 2``. A periodic PPS adds ``PPS_PERIOD`` to the compare at each
-pulse and stays armed. ``IRQ_STATUS.PPS`` is set at each pulse.
+pulse and stays armed. ``IRQ_STATUS.PPS`` is set at each pulse and holds
+from the cycle after ``pps_out`` rises.
 
 Writing ``STB_CTRL`` with ``ARM`` set arms the strobe at sample ``STB_CMP``.
 It is refused if the sweep of the block holding that sample has started in

@@ -523,6 +523,15 @@ Verification
 * The signal generator quantizes mid-tread by default, with a level at
   zero, which keeps the stimulus of the tests written for it. ``unit/acqmodel``
   uses it, so the model's 159 of 200 located trials are for mid-tread input.
+* The harness hands a register read to the model at cycle ``a + 2``, the
+  point of a command, while a read outside the channel registers returns the
+  state of cycle ``a + 1`` (interface specification, Block schedule). A read
+  of a register that changes in cycle ``a + 2`` (``TIME_LO``, the front-end
+  statistics, ``IRQ_STATUS``) can therefore be predicted a cycle late. No
+  test has failed from it. ``irq_registered`` places its own reads by the
+  ``a + 1`` rule and checks ``IRQ_STATUS`` without the model, and the model
+  sets ``IRQ_STATUS.PPS`` for reads from the PPS sample's own cycle, two
+  cycles before the design.
 * Some code is repeated rather than shared, so a fix in one copy must be
   made in the other: the saturation of ``csl_ic_notch`` at two widths, the
   carrier quadrant rotation in ``csl_acq_feed`` and ``csl_corr_wipe``, the
