@@ -529,9 +529,9 @@ Verification
   of a register that changes in cycle ``a + 2`` (``TIME_LO``, the front-end
   statistics, ``IRQ_STATUS``) can therefore be predicted a cycle late. No
   test has failed from it. ``irq_registered`` places its own reads by the
-  ``a + 1`` rule and checks ``IRQ_STATUS`` without the model, and the model
-  sets ``IRQ_STATUS.PPS`` for reads from the PPS sample's own cycle, two
-  cycles before the design.
+  ``a + 1`` rule and checks ``IRQ_STATUS`` without the model. The model
+  shows ``IRQ_STATUS.PPS`` to a read accepted two cycles before the PPS
+  sample's accept or later, three cycles sooner than the design.
 * Some code is repeated rather than shared, so a fix in one copy must be
   made in the other: the saturation of ``csl_ic_notch`` at two widths, the
   carrier quadrant rotation in ``csl_acq_feed`` and ``csl_corr_wipe``, the
