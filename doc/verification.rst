@@ -1248,6 +1248,18 @@ Invariants and corner cases
        with the loop held on the clamp through bit alignment
    * - A secondary search follows a code that the other code's length divides
      - ``use_data_refused``, ``sync_sec_data``, ``unit/model``
+   * - A window or time-out still ends when a write lowers its setting below
+       the running count
+     - ``loop_cn0_lowered`` and ``unit/loop`` (``CN0_LOG2``), ``dump_timeout``
+       and ``unit/host`` (``TIMEOUT``), ``compare_rewrite`` (compare and
+       period written while armed), and the assertions ``window_below_k`` of
+       ``csl_loop_chk`` and ``timeout_when_overdue`` of
+       ``csl_ring_order_chk``
+   * - ``irq`` comes from a flop, one cycle behind ``IRQ_STATUS`` and
+       ``IRQ_ENABLE``
+     - ``irq_registered`` and ``unit/host`` cycle by cycle,
+       ``csl_host_irq_chk`` in every simulation, and the netlist check of
+       ``make gate`` (outside CI), which finds a flop behind the port
    * - Reset in mid-traffic
      - At the top level ``reset_traffic`` and ``acq_reset_midjob`` in CI,
        and ``plumb_reset`` in ``make test-long``. At unit level
