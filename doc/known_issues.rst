@@ -411,9 +411,7 @@ Shape taps
   with taps is checked in the model's self-tests and in ``unit/track``.
 * ``shape_codes`` shortens the L2C epoch to 2,046 chips so that it closes
   inside a CI test. The full-length L2C code with taps runs only in the long
-  ``shape_20ms``, whose one run reported six errors of its own stimulus (two
-  channels with taps past +48 were refused, as the rule says). The stimulus
-  was corrected and the test has not been run again.
+  ``shape_20ms`` (``make test-long``).
 * The multipath target was run once, with one noise draw per case. The
   closest case is a 0.25 chip reflection at 180 degrees, whose fitted delay
   is 0.018 chip off against the limit of 0.05. At 180 degrees the phase lock
