@@ -61,10 +61,10 @@ ifeq ($(DESIGN_NAME),csl_acq_post)
 export CORE_UTILIZATION = 30
 endif
 
-# The slot preparation and the lifecycle have 5,401 and 3,997 ports, which
-# need a die perimeter of about 519 and 384 um
+# The slot preparation and the lifecycle have 6,489 and 4,062 ports, which
+# need a die perimeter of about 623 and 390 um
 ifeq ($(DESIGN_NAME),csl_slot_prep)
-export CORE_UTILIZATION = 15
+export CORE_UTILIZATION = 12
 endif
 ifeq ($(DESIGN_NAME),csl_lifecycle)
 export CORE_UTILIZATION = 35
@@ -76,9 +76,12 @@ ifeq ($(DESIGN_NAME),csl_status_store)
 export CORE_UTILIZATION = 12
 endif
 
-# The slot delay carries two slots of 2,297 bits as ports, which need a die
-# perimeter of about 441 um
+# The slot delay and the NCO stage carry two slots of 2,961 bits as ports,
+# which need a die perimeter of about 569 um
 ifeq ($(DESIGN_NAME),csl_slot_delay)
+export CORE_UTILIZATION = 27
+endif
+ifeq ($(DESIGN_NAME),csl_nco_stage)
 export CORE_UTILIZATION = 35
 endif
 
