@@ -18,7 +18,7 @@ Features not built or not run
   layout are those of the 1.0 release, except where they name the taps.
 * ``csl_track`` is not laid out whole on its own. Its parts are laid out
   alone, and its wiring lies inside the layout of ``csl_baseband`` whole,
-  which ``make pnr`` runs on the RTL of the 1.0 release.
+  which ``make pnr`` runs whole.
 * The routed netlist of ``csl_baseband`` whole is not proved equal to its
   RTL. The layout itself routed clean and meets setup and hold at both
   corners (see the README). Two checks through ``make pnr`` gave no answer.
@@ -101,19 +101,21 @@ Weaknesses
 Tracking path and host
 ~~~~~~~~~~~~~~~~~~~~~~
 
-* Static timing of the full design meets 384 MHz at the slow corner with
-  132.0 ps to spare (``make synth``: 638,154 cells, 169,632 registers,
-  estimate of the layout met by 18 ps), but an edit anywhere moves untouched
-  paths by up to about 150 ps (see ``tools/README.rst``), so a path that
-  passes by less than that can fail after an unrelated change. Runs on the
-  RTL of the last changes gave between -53.7 ps and +132.0 ps. The
-  thinnest paths now run from the host's command channel register through
-  the decision of a start to the word file's write enables, and inside the
-  command checks. ``csl_track`` alone shows -119.7 ps static, on paths from
-  its own command port under the full port budget, which the full design
-  does not see, and at one register inside the command checks (-38.7 ps)
-  that meets by +180.1 ps inside the full design. Hold is timed only in the
-  layouts.
+* Static timing of the full design misses by 51.9 ps at the slow corner
+  (``make synth`` on the RTL of commit ``a6f22de``: 714,867 cells, 190,994
+  registers, estimate of the layout met by 3 ps), at 46 endpoints of
+  acquisition's peak list that ``csl_acq`` alone meets by 258.1 ps. The
+  estimate decides synthesis, and the full design's layout meets setup at
+  both corners, but an edit anywhere moves untouched paths by up to about
+  150 ps (see ``tools/README.rst``), so a path that passes by less than that
+  can fail after an unrelated change. The RTL of the 1.0 release met by
+  132.0 ps, and builds of the full design since then gave from -178.3 ps
+  (the build for layout, which keeps two unread macros) to +100.8 ps.
+  ``csl_track`` alone shows
+  -59.0 ps static, on paths from its own command port under the full port
+  budget, which the full design does not see, and at two registers inside
+  the command checks (-36.2 ps) that meet inside the full design. Hold is
+  timed only in the layouts.
 * The dump rate check counts dumps only. Markers have places of their own
   in the queue but take the loop unit's time, so a commit round on many
   channels that close in one block at the shortest intervals can make the
