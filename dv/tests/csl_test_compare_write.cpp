@@ -6,18 +6,11 @@
 namespace csl_tb {
 namespace {
 
-// Every pps_out pulse as (rise cycle, width), and the cycle each sample was accepted in
-struct PulseWatch {
-  std::vector<std::pair<uint64_t, uint64_t>> pulses;
+// pps_out pulses, and the cycle in which each sample was accepted
+struct PulseWatch : PpsWatch {
   std::map<uint64_t, uint64_t> accepted;
-  bool high = false;
-  uint64_t rise = 0;
   void sample(Harness &h) {
-    // Sampled after the edge, so the value is the one of the next cycle
-    const bool now = h.dut_pps();
-    if (now && !high) rise = h.cycle() + 1;
-    if (!now && high) pulses.emplace_back(rise, h.cycle() + 1 - rise);
-    high = now;
+    PpsWatch::sample(h);
     if (h.last_accept() >= 0) accepted[h.samples() - 1] = static_cast<uint64_t>(h.last_accept());
   }
 };

@@ -34,20 +34,6 @@ void populate(Harness &h, Composite &signal) {
   }
 }
 
-// Records every pps_out pulse as (rise cycle, width)
-struct PpsWatch {
-  std::vector<std::pair<uint64_t, uint64_t>> pulses;
-  bool high = false;
-  uint64_t rise = 0;
-  void sample(Harness &h) {
-    // Sampled after the edge, so the value is the one of the next cycle
-    const bool now = h.dut_pps();
-    if (now && !high) rise = h.cycle() + 1;
-    if (!now && high) pulses.emplace_back(rise, h.cycle() + 1 - rise);
-    high = now;
-  }
-};
-
 }  // namespace
 
 CSL_TEST(strobe_modes, 1200000) {

@@ -141,4 +141,18 @@ inline int64_t write_latency(Harness &h) {
   return txn->accept_cycle - static_cast<int64_t>(txn->present_cycle);
 }
 
+// pps_out pulses as (first cycle, width)
+struct PpsWatch {
+  std::vector<std::pair<uint64_t, uint64_t>> pulses;
+  bool high = false;
+  uint64_t rise = 0;
+  void sample(Harness &h) {
+    // Sampled after the edge, so the value is the one of the next cycle
+    const bool now = h.dut_pps();
+    if (now && !high) rise = h.cycle() + 1;
+    if (!now && high) pulses.emplace_back(rise, h.cycle() + 1 - rise);
+    high = now;
+  }
+};
+
 }  // namespace csl_tb
