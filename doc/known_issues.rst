@@ -19,19 +19,11 @@ Features not built or not run
 * ``csl_track`` is not laid out whole on its own. Its parts are laid out
   alone, and its wiring lies inside the layout of ``csl_baseband`` whole,
   which ``make pnr`` runs whole.
-* The routed netlist of ``csl_baseband`` whole is not proved equal to its
-  RTL. The layout itself routed clean and meets setup and hold at both
-  corners (see the README). Two checks through ``make pnr`` gave no answer.
-  The first stopped because synthesis of the full design drops two of the
-  dump side's ten buffer register files, which hold the secondary code bits
-  of each dump that nothing behind the dump side reads, while the reference
-  keeps them. The second freed those macros' read data on both sides and
-  ran without eqcheck's control rule, which could not pair the reset
-  synchronizer's output flop (it drives every asynchronous clear). It found
-  no proof and no difference in 3,712 s, because the freed inputs kept it
-  from reading the synthesis stages as hints. Storing only the fields that
-  a later unit reads, in the RTL, would leave both sides with the same
-  macros. Every unit and part inside it is proved equal on its own.
+* The routed netlist of ``csl_baseband`` whole is proved equal to its RTL
+  without eqcheck's control rule, so glitches on its clock and asynchronous
+  clears are not looked for there. The rule cannot pair the reset
+  synchronizer's output flop, which drives every asynchronous clear. Every
+  unit and part laid out alone is proved with the rule on.
 * ``csl_acq`` and ``csl_acq_corr`` are laid out with 64 of their 512
   correlators (``HYPS``). At that size the control and feed still count
   passes of 512 hypotheses, so the reduced unit is not a working search and
