@@ -7,15 +7,12 @@ failing test, or a weakness found by a test, a probe or by reasoning.
 Features not built or not run
 -----------------------------
 
-* The shape taps are built and pass their top-level tests, but their
-  closure is not done. ``make pnr`` of the changed parts (correlator stage,
-  code generator stage, context store, dump queue with the shape FIFO, and
-  the host parts) has not been run on the RTL with the taps, and neither has
-  ``.ci/run`` held to two cores. ``make synth`` and ``make gate`` have (see
-  the README). The test plan has no cover point of its own for the taps yet
-  (a ``PARTIAL`` record, a pair dropped whole, a shape burst failing). The
-  README's figures of CI time, coverage, proofs, mutants, synthesis and
-  layout are those of the 1.0 release, except where they name the taps.
+* The test plan has no cover point of its own for the shape taps (a
+  ``PARTIAL`` record, a pair dropped whole, a shape burst failing), so
+  version 1.1 is not released. ``make test-long`` has been repeated on the
+  RTL with the taps and the fixes only for ``shape_20ms`` and
+  ``loop_lock_loss``. Its other figures are those of the 1.0 release, or of
+  commit ``cc12dd6`` for the shape runs and the multipath target.
 * ``csl_track`` is not laid out whole on its own. Its parts are laid out
   alone, and its wiring lies inside the layout of ``csl_baseband`` whole,
   which ``make pnr`` runs whole.
